@@ -1,0 +1,142 @@
+Design review
+=============
+
+The architecture plan was reviewed before any RTL was written, by reviewers who had no part in
+it and worked only from the requirements and the plan. Each row below is a fault they showed
+with a concrete failing case, the fix taken into the plan, and the test or run that covers it.
+A second set of cases (rows R1 to R6) came from a later reading of the plan, with nothing run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 1
+     - A window block ends with a not-taken branch that is the last micro-op of the open trace
+       fill line. The next block hits the trace cache, and the branch later resolves taken. The
+       fill unit appends the corrected path, so a line named "not taken" holds the taken path.
+     - high
+     - The fill unit closes the open line before any micro-op that does not follow its
+       predecessor's recorded next PC, and drops the line when a redirect names a point at or
+       before its last micro-op.
+     - not built yet (trace fill unit)
+   * - 2
+     - A branch the BTB never saw resolves taken. The redirect names only the FTQ index and
+       slot, so history repair cannot hash its PC, the RAS cannot push ``PC + 2`` or
+       ``PC + 4`` for an unseen call, and training cannot allocate.
+     - high
+     - The redirect port carries the instruction's PC, length and transfer kind. Each FTQ entry
+       keeps the history bits of its predicted taken exit.
+     - TBD
+   * - 3
+     - A call commits and frees its speculative RAS entry while the top still names it. After
+       32 more pushes the entry is reused and linked to itself, and a later return predicts the
+       wrong address.
+     - high
+     - RAS buffer entries carry their depth and a generation bit in every link. A top or link
+       that names a freed entry resolves to the commit stack at that depth.
+     - not built yet (return stack)
+   * - 4
+     - A trace line embeds a direct call and ends inside the callee. No return address is
+       pushed, so the callee's return mispredicts and repair restores a stack one entry short.
+     - high
+     - A trace line ends after a direct call, so every block has at most one RAS action, at its
+       exit. P1 also overrides when the exit kind differs from the micro-BTB's.
+     - not built yet (trace cache, return stack)
+   * - 5
+     - F1 reads line Q from (set, way). An install then replaces Q in that slot and broadcasts
+       the kill, but Q's micro-ops, still in F2, reach the fill unit later and build a trace
+       line that no invalidation of Q can kill. A forwarded half from a fill later marked stale
+       escapes the same way.
+     - high
+     - The kill is also compared with the source locations of bundles in F1 to F3, which marks
+       them unfit for filling. Forwarded fill data is never a trace source.
+     - TBD
+   * - 6
+     - A completed trace line waits in the write queue; the program stores new code and
+       executes fence.i; the queued line is then written and hits with the old code. The same
+       happens after sfence.vma with an old physical page.
+     - high
+     - fence.i, sfence.vma and setting the chicken bit also empty the write queue, cancel a
+       write in progress and mark F1 to F3 unfit.
+     - not built yet (trace cache)
+   * - 7
+     - With the FTQ full of blocks of three taken transfers, the blocks in P0 and P1 overwrite
+       history bits behind the oldest snapshot, and repair of the oldest entry folds wrong bits.
+     - high
+     - The history ring holds at least the longest history plus 52 x 6 bits (1,024 bits are
+       built).
+     - TBD
+   * - 8
+     - Fill buffer 0 has a read in flight and the block alone is reset. After reset buffer 0
+       reuses ID 0 and takes the old line's beats as the new line. The walker port has the same
+       hole.
+     - medium
+     - The L2 read port, the walker and the back end share the block's reset, and the reset
+       tests reset the models with the block.
+     - TBD
+   * - 9
+     - Trace-hit redirect: P1 picks the way at edge 3, F0 reads the new FTQ entry in cycle 4,
+       and the micro-op transfers at edge 6, over the 5-cycle limit.
+     - high
+     - P1 drives the trace data-array address directly when the fetch path holds no older
+       block. The I-cache-hit count is redone as transfer at edge 8 (no early ITLB start is
+       built), which meets its limit of 8.
+     - TBD
+   * - 10
+     - Deep recursion with commit delayed fills a 32-entry speculative RAS, and after a
+       mispredict the first call stalls on commit while the FTQ has room, so the redirect bound
+       depends on commit.
+     - medium
+     - With one RAS action per block the speculative buffer has 64 entries, more than the
+       blocks in flight. The bound's preconditions are stated.
+     - not built yet (return stack)
+   * - R1
+     - Window block X is in F0 and gets the old page from the ITLB while an sfence.vma is
+       accepted. Only F1 to F3 are marked unfit, so X builds a trace line with the old
+       translation, and the After redirect squashes only the micro-ops.
+     - high
+     - sfence.vma also marks the bundle in F0 (and a lookup made for a redirect target) unfit.
+     - not built yet (trace cache); rule in the plan for the fill unit
+   * - R2
+     - A trace line is rewritten with the same name but fewer micro-ops while an older FTQ
+       entry still names it with a count of eight. The entry passes the name check and reads
+       micro-ops that are not there.
+     - high
+     - When a trace way is rewritten or killed, every unfetched FTQ entry that names it is
+       marked and takes the mismatch redirect whatever name it finds.
+     - not built yet (trace cache)
+   * - R3
+     - A sequential block ends with a 32-bit instruction that straddles its window. The next
+       block is predicted at the window end, in the middle of that instruction, and nothing
+       checks the fall-through address.
+     - high
+     - Blocks record their end in halfwords (17 for a straddle). Predecode compares every
+       block's real end with the predicted next PC and raises a decode redirect, and a straddle
+       without its continuation restarts at the instruction.
+     - TBD
+   * - R4
+     - A 32-bit instruction straddles a page whose second page faults. The micro-op looks the
+       same as a fault on the first page, so the trap value is wrong and the fault repeats.
+     - high
+     - Each micro-op lane has ``exc_upper``, set when the fault belongs to ``pc + 2``.
+     - TBD
+   * - R5
+     - A Sv48 512 GB leaf is cached as two 1 GB entries. An sfence.vma by address removes only
+       the one that matches, and the other keeps the old mapping.
+     - medium
+     - The ITLB stores a 512 GB leaf as one entry of its own level, matched and flushed on
+       ``VA[47:39]`` only, and applies the same rule to a walk in flight.
+     - TBD
+   * - R6
+     - A trace-tag read-modify-write or a full training queue stalls the first prediction read
+       after a redirect, and the trace-hit redirect takes 6 or 7 cycles.
+     - medium
+     - The first prediction read after a redirect has priority over trace-tag writes and
+       training. An interrupted tag write is restarted, and training updates wait or are
+       dropped.
+     - not built yet (trace cache, training)

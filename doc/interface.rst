@@ -1,0 +1,717 @@
+Larawag-IFU interface specification
+===================================
+
+Larawag-IFU is the instruction fetch unit of one RV64GC hart. It predicts fetch blocks,
+fetches and decodes them, and hands up to eight micro-ops per cycle to rename. This note
+specifies what is seen at the ports of ``lfe_top`` and at the register port, fully enough to
+verify from. Widths and encodings are named by their ``LFE_*`` macros in ``rtl/lfe_defs.vh``.
+How the RTL meets this is described in *Larawag-IFU microarchitecture*.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, and one reset domain. ``rst_n`` is a synchronous active-low reset
+of the whole block. The L2 read port, the page walker and the back end share this reset,
+because a fill or walk response in flight across a reset would otherwise be matched with a new
+request carrying the same ID.
+
+While ``rst_n`` is low:
+
+* every ready output is low and every valid output is low, including ``m_axi_rready``,
+  ``m_uop_valid`` and ``m_reg_rvalid``;
+* every valid input is ignored (``s_redirect_valid``, ``s_commit_valid``,
+  ``s_ptw_resp_valid``, ``m_axi_rvalid``).
+
+Reset clears the FTQ, the fetch pipeline, the micro-op queue, every valid bit (I-cache, ITLB,
+micro-BTB), the fill buffers, the walker state, the history ring and pointer, the control
+register and the counters. SRAM contents are not cleared and are never used before they are
+written. In the first cycle after reset every ready output may be high and every input is
+sampled normally. The front end stays idle until the first redirect, which must name no entry
+(``s_redirect_ftq_valid = 0``).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 12 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock, synchronous active-low reset
+   * - ``hart_id``
+     - in
+     - 16
+     - static strap, readable in ``HART_ID``
+   * - ``s_redirect_valid``
+     - in
+     - 1
+     - one redirect in this cycle
+   * - ``s_redirect_kind``
+     - in
+     - 2
+     - ``LFE_RDR_BRANCH``, ``LFE_RDR_AFTER`` or ``LFE_RDR_AT``
+   * - ``s_redirect_ftq_valid``
+     - in
+     - 1
+     - the redirect names an FTQ entry and slot
+   * - ``s_redirect_ftq_idx``
+     - in
+     - 6
+     - FTQ index of the redirecting micro-op
+   * - ``s_redirect_slot``
+     - in
+     - 4
+     - slot of the redirecting micro-op
+   * - ``s_redirect_pc``
+     - in
+     - 64
+     - PC of the redirecting instruction
+   * - ``s_redirect_rvc``
+     - in
+     - 1
+     - the redirecting instruction is 16 bits long
+   * - ``s_redirect_xfer``
+     - in
+     - 3
+     - its transfer kind (``LFE_XFER_*``), ``NONE`` for a non-transfer
+   * - ``s_redirect_taken``
+     - in
+     - 1
+     - resolved direction (Branch only)
+   * - ``s_redirect_target``
+     - in
+     - 64
+     - PC from which fetch restarts
+   * - ``s_commit_valid``
+     - in
+     - 1
+     - the oldest uncommitted FTQ entry retires
+   * - ``s_commit_ftq_idx``
+     - in
+     - 6
+     - its index
+   * - ``s_ctx_priv``
+     - in
+     - 2
+     - privilege of the code after the next redirect (0 U, 1 S, 3 M)
+   * - ``s_ctx_satp``
+     - in
+     - 64
+     - satp of the code after the next redirect
+   * - ``s_fencei_valid``, ``s_fencei_ready``
+     - in, out
+     - 1
+     - fence.i
+   * - ``s_sfence_valid``, ``s_sfence_ready``
+     - in, out
+     - 1
+     - sfence.vma
+   * - ``s_sfence_addr_valid``, ``s_sfence_addr``
+     - in
+     - 1, 64
+     - address operand (rs1 not x0)
+   * - ``s_sfence_asid_valid``, ``s_sfence_asid``
+     - in
+     - 1, 16
+     - ASID operand (rs2 not x0)
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - AXI4 read address handshake
+   * - ``m_axi_arid``
+     - out
+     - 2
+     - fill buffer number
+   * - ``m_axi_araddr``
+     - out
+     - 48
+     - PA of the needed 32-byte half of the line
+   * - ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - out
+     - 8, 3, 2
+     - always 1, 5 (32 bytes), 2 (WRAP)
+   * - ``m_axi_arcache``, ``m_axi_arprot``
+     - out
+     - 4, 3
+     - ``4'b0010``; {instruction, non-secure, privileged}
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - AXI4 read data handshake, ready high outside reset
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
+     - 2, 256, 2, 1
+     - read data beat
+   * - ``s_inval_valid``, ``s_inval_ready``
+     - in, out
+     - 1
+     - L2 invalidation of one line
+   * - ``s_inval_addr``
+     - in
+     - 48
+     - PA of the line (bits 5:0 ignored)
+   * - ``m_ptw_req_valid``, ``m_ptw_req_ready``
+     - out, in
+     - 1
+     - walk request
+   * - ``m_ptw_req_vpn``
+     - out
+     - 36
+     - VA[47:12] (Sv39 uses bits 26:0)
+   * - ``m_ptw_req_mode``, ``m_ptw_req_root_ppn``, ``m_ptw_req_asid``
+     - out
+     - 4, 44, 16
+     - satp fields of the walk
+   * - ``s_ptw_resp_valid``
+     - in
+     - 1
+     - walk response, always accepted outside reset
+   * - ``s_ptw_resp_pte``, ``s_ptw_resp_level``, ``s_ptw_resp_status``
+     - in
+     - 64, 2, 2
+     - leaf PTE, its level (``LFE_LVL_*``), status (``LFE_PTW_*``)
+   * - ``m_uop_valid``
+     - out
+     - 8
+     - lane valid mask, packed from lane 0
+   * - ``m_uop_ready``
+     - in
+     - 1
+     - rename takes every valid lane
+   * - ``m_uop_<field>``
+     - out
+     - 8 x field
+     - one field of the eight lanes, lane ``i`` at bits ``[i*W +: W]``
+   * - ``s_reg_valid``, ``s_reg_ready``
+     - in, out
+     - 1
+     - register request
+   * - ``s_reg_write``, ``s_reg_addr``, ``s_reg_wdata``
+     - in
+     - 1, 8, 64
+     - request fields
+   * - ``m_reg_rvalid``, ``m_reg_rdata``
+     - out
+     - 1, 64
+     - response, one cycle after the request is accepted
+
+Micro-op output
+---------------
+
+A transfer happens at every rising edge where ``m_uop_valid[0]`` and ``m_uop_ready`` are both
+high, and it moves every valid lane at once. Lanes are in program order from lane 0, and the
+valid mask is always of the form ``0...01...1``. While a group is valid and not taken, the mask
+and every field stay unchanged. The back end may hold ``m_uop_ready`` low for any number of
+cycles. A transfer in a cycle in which ``s_redirect_valid`` is high is void: the back end drops
+those micro-ops, which are younger than the redirect point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``pc``
+     - 64
+     - address of the instruction's first byte
+   * - ``ftq_idx``
+     - 6
+     - FTQ entry (fetch block) that holds it
+   * - ``slot``
+     - 4
+     - position in the block, from 0, increasing by one per instruction
+   * - ``instr``
+     - 32
+     - the instruction expanded to its 32-bit encoding; for an illegal compressed
+       instruction the raw 16 bits zero-extended; 0 with a fetch fault
+   * - ``rvc``
+     - 1
+     - the instruction is 16 bits long (0 with a fetch fault)
+   * - ``pred_taken``
+     - 1
+     - the front end follows a taken transfer after this instruction
+   * - ``pred_target``
+     - 64
+     - the PC that the front end delivers after this instruction: the predicted target when
+       ``pred_taken``, else ``pc + 2`` or ``pc + 4``
+   * - ``exc``
+     - 2
+     - ``LFE_EXC_NONE``, ``ACCESS``, ``PAGE`` or ``ILLEGAL``
+   * - ``exc_upper``
+     - 1
+     - the fetch fault belongs to the second half of a 32-bit instruction that straddles a
+       page (fault address ``pc + 2``)
+   * - ``fu``
+     - 4
+     - functional-unit class (``LFE_FU_*``)
+   * - ``rd``, ``rs1``, ``rs2``, ``rs3``
+     - 5 each
+     - ``instr[11:7]``, ``[19:15]``, ``[24:20]``, ``[31:27]``, whatever their use
+   * - ``reg_valid``
+     - 4
+     - bit ``LFE_REG_RD``, ``RS1``, ``RS2``, ``RS3``: the operand is written or read
+   * - ``reg_fp``
+     - 4
+     - same bits: the operand is a floating-point register
+   * - ``imm``
+     - 32
+     - immediate, see the decoded-field table
+   * - ``xfer``
+     - 3
+     - transfer kind (``LFE_XFER_*``)
+
+A micro-op with a fetch fault (``ACCESS`` or ``PAGE``) has ``instr``, ``rvc``, ``rd`` to
+``rs3``, ``reg_valid``, ``reg_fp``, ``imm`` and ``xfer`` all zero and ``fu = NONE``. It is the
+last micro-op of its block. A fault on the first byte of an instruction gives ``exc_upper =
+0``. An ``ILLEGAL`` micro-op has ``fu = NONE`` and every decoded field zero, and keeps ``instr``
+and ``rvc``. ``pred_taken`` and ``pred_target`` are valid on every micro-op, including faulting
+ones (a faulting micro-op has ``pred_taken = 0``).
+
+Every correct-path micro-op's ``pred_target`` is the PC of the next micro-op the front end
+delivers, unless a redirect intervenes. The back end uses that to detect mispredictions.
+
+Decoded fields
+~~~~~~~~~~~~~~
+
+Decoding covers RV64 I, M, A, F, D and C, Zicsr, Zifencei, and ``ecall``, ``ebreak``,
+``mret``, ``sret``, ``wfi`` and ``sfence.vma``. A compressed instruction is decoded as its
+32-bit expansion from *The RISC-V Instruction Set Manual, Volume I*, chapter "C" Standard
+Extension. HINT encodings are legal and expand normally; reserved compressed encodings
+(including ``0x0000``, ``c.addi4spn`` with zero immediate, ``c.lui`` and ``c.addi16sp`` with
+zero immediate, ``c.lwsp``/``c.ldsp`` with ``rd = 0``, ``c.jr`` with ``rs1 = 0``,
+``c.addiw`` with ``rd = 0``) are illegal. Every 32-bit encoding that the table below does not
+list is illegal. The floating-point rounding mode is not checked.
+
+``rd`` is marked valid when the instruction writes it, except that an integer ``rd`` of ``x0``
+is never valid. A source is valid when the instruction reads it, ``x0`` included. Immediates
+are sign-extended to 32 bits: I ``instr[31:20]``, S, B (byte offset), U (``instr[31:12] <<
+12``), J (byte offset).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 14 14 28
+
+   * - Instructions
+     - ``fu``
+     - Destination
+     - Sources
+     - ``imm``, ``xfer``
+   * - ``lui``, ``auipc``
+     - ALU
+     - rd
+     -
+     - U
+   * - ``jal``
+     - JUMP
+     - rd
+     -
+     - J; ``CALL`` if rd is x1 or x5, else ``JAL``
+   * - ``jalr``
+     - JUMP
+     - rd
+     - rs1
+     - I; link rules below
+   * - ``beq`` ... ``bgeu``
+     - BRANCH
+     -
+     - rs1, rs2
+     - B; ``COND``
+   * - integer loads (``lb`` ... ``ld``, ``lbu``, ``lhu``, ``lwu``)
+     - LOAD
+     - rd
+     - rs1
+     - I
+   * - integer stores (``sb`` ... ``sd``)
+     - STORE
+     -
+     - rs1, rs2
+     - S
+   * - OP-IMM and OP-IMM-32 (shifts with legal funct6/funct7 only)
+     - ALU
+     - rd
+     - rs1
+     - I (shift amounts included as encoded)
+   * - OP and OP-32 with funct7 ``0000000``/``0100000``
+     - ALU
+     - rd
+     - rs1, rs2
+     - 0
+   * - ``mul*``
+     - MUL
+     - rd
+     - rs1, rs2
+     - 0
+   * - ``div*``, ``rem*``
+     - DIV
+     - rd
+     - rs1, rs2
+     - 0
+   * - ``fence``, ``fence.i``
+     - FENCE
+     -
+     -
+     - I
+   * - ``lr.w``, ``lr.d``
+     - AMO
+     - rd
+     - rs1
+     - 0
+   * - ``sc.*``, ``amo*.w``, ``amo*.d``
+     - AMO
+     - rd
+     - rs1, rs2
+     - 0
+   * - ``csrrw``, ``csrrs``, ``csrrc``
+     - CSR
+     - rd
+     - rs1
+     - ``{15'b0, instr[19:15], csr}``
+   * - ``csrrwi``, ``csrrsi``, ``csrrci``
+     - CSR
+     - rd
+     -
+     - ``{15'b0, instr[19:15], csr}``
+   * - ``ecall``, ``ebreak``, ``mret``, ``sret``, ``wfi``
+     - SYSTEM
+     -
+     -
+     - 0
+   * - ``sfence.vma``
+     - SYSTEM
+     -
+     - rs1, rs2
+     - 0
+   * - ``flw``, ``fld``
+     - FLOAD
+     - rd (fp)
+     - rs1
+     - I
+   * - ``fsw``, ``fsd``
+     - FSTORE
+     -
+     - rs1, rs2 (fp)
+     - S
+   * - ``fmadd``, ``fmsub``, ``fnmsub``, ``fnmadd`` (S, D)
+     - FPU
+     - rd (fp)
+     - rs1, rs2, rs3 (fp)
+     - 0
+   * - ``fadd``, ``fsub``, ``fmul``, ``fsgnj*``, ``fmin``, ``fmax``, ``fcvt.s.d``,
+       ``fcvt.d.s``
+     - FPU
+     - rd (fp)
+     - rs1 (fp), rs2 (fp) where the format has it
+     - 0
+   * - ``fdiv``, ``fsqrt``
+     - FDIV
+     - rd (fp)
+     - rs1 (fp), rs2 (fp) for ``fdiv``
+     - 0
+   * - ``feq``, ``flt``, ``fle``
+     - FPU
+     - rd
+     - rs1 (fp), rs2 (fp)
+     - 0
+   * - ``fclass``, ``fmv.x.w``, ``fmv.x.d``, ``fcvt.{w,wu,l,lu}.{s,d}``
+     - FPU
+     - rd
+     - rs1 (fp)
+     - 0
+   * - ``fmv.w.x``, ``fmv.d.x``, ``fcvt.{s,d}.{w,wu,l,lu}``
+     - FPU
+     - rd (fp)
+     - rs1
+     - 0
+
+The link registers are x1 and x5. A ``jalr`` whose ``rd`` is a link and whose ``rs1`` is not
+is ``ICALL``. One whose ``rs1`` is a link and whose ``rd`` is not is ``RET``. When both are
+links, it is ``ICALL`` if they are the same register and ``CORET`` otherwise. With neither, it
+is ``JALR``. Every other instruction has ``xfer = NONE``.
+
+Redirect port
+-------------
+
+The redirect port has no ready and is sampled at every rising edge outside reset. A redirect
+names the micro-op at which the correct path leaves the delivered one, by FTQ index and slot
+(``s_redirect_ftq_valid = 1``), or it names nothing. A named micro-op must have been
+transferred, and its entry must not have been committed before the cycle of the redirect. The
+redirect carries the instruction's PC, length and transfer kind so that the history and return
+stack can be repaired for a transfer that the predictors never saw.
+
+========  ===================================================  ===============================
+Kind      Use                                                  Named micro-op
+========  ===================================================  ===============================
+Branch    a control transfer resolved against its prediction   kept, with ``s_redirect_taken``
+                                                               and ``s_redirect_target``
+After     after fence.i, sfence.vma, CSR writes that change    kept, fetch restarts at the
+          fetch, and ``mret``/``sret``                         target
+At        exceptions, interrupts and replays                   squashed with everything younger
+========  ===================================================  ===============================
+
+Branch is only sent for an instruction whose transfer kind is not ``NONE``, or for a
+non-transfer that the front end predicted taken (then ``s_redirect_taken = 0``). After is
+never sent for a transfer. A redirect that names nothing drops every uncommitted FTQ entry and
+restores the history of the last committed entry. It is used after reset, and by a back end
+that has discarded everything it received.
+
+Every micro-op in the front end is younger than every micro-op it has delivered, so a redirect
+removes all of them. From the cycle after the redirect is sampled, ``m_uop_valid`` is low until
+the first micro-op of the new path, whose ``pc`` is ``s_redirect_target``. An At redirect at
+slot 0 removes the named FTQ entry, which is then never committed, and its index is given to a
+later block. Every other named entry stays, truncated after the named slot (Branch, After) or
+before it (At).
+
+``s_ctx_priv`` and ``s_ctx_satp`` are sampled with every redirect and apply to every fetch
+after it. A redirect that changes ``satp.MODE`` flushes the ITLB. A change of privilege, ASID
+or root PPN needs no flush (entries are tagged with their ASID, and permission checks use the
+current privilege), but software follows a root PPN change with ``sfence.vma`` as the
+privileged specification requires. In M-mode, and whenever ``satp.MODE`` is Bare, there is no
+translation.
+
+Redirect bound
+~~~~~~~~~~~~~~
+
+Cycles are counted from the edge at which the redirect is sampled to the edge at which the
+first micro-op of the new path transfers, with ``m_uop_ready`` high throughout.
+
+* With the target's translation in the ITLB and its 32-byte window in the I-cache, the first
+  micro-op transfers within 8 cycles (the specification's limit for an I-cache hit).
+* Each ITLB miss adds at most the walk latency (request accepted to response) plus 4 cycles, and
+  each I-cache miss at most the fill latency (AR accepted to last beat) plus 6 cycles.
+* A first instruction that starts at window offset 30 and is 32 bits long adds at most one more
+  window, so at most one more ITLB miss and one more I-cache miss, plus 10 cycles.
+
+The bound holds when the FTQ is not full of entries older than the redirect point and the
+walker and L2 answer within bounded time. The trace-cache-hit limit of 5 cycles applies once
+the trace cache is built.
+
+Commit port
+-----------
+
+``s_commit_valid`` retires the oldest uncommitted FTQ entry, at most one per cycle, and
+``s_commit_ftq_idx`` must name it. The back end commits an entry once every surviving micro-op
+of it has retired and no more can come (a micro-op of a later entry has been transferred, or a
+redirect has truncated it). A commit and a redirect in the same cycle are applied commit first,
+so the redirect may name the entry that commits in that cycle. The FTQ holds 48 entries, and
+prediction stalls while it is full.
+
+fence.i and sfence.vma
+----------------------
+
+Both ports are valid/ready. The back end holds valid and the operands until ready. A request
+takes effect for every I-cache or ITLB lookup that starts after the cycle in which it is
+accepted, and the back end follows each one with an After redirect at the instruction's slot,
+in the same cycle as the acceptance or later. Micro-ops fetched before that are removed by the
+redirect.
+
+* fence.i clears every I-cache valid bit in one cycle and marks every fill in flight stale. A
+  stale fill completes on AXI but is neither installed nor forwarded, and a later miss on the same
+  line allocates a new buffer.
+* sfence.vma follows the privileged specification. No address and no ASID removes every entry.
+  An ASID alone removes the non-global entries of that ASID. An address alone removes every
+  entry that maps the address, global ones included. Both remove the non-global entries of that
+  ASID that map the address. An entry made from a Sv48 512 GB leaf maps every address with the
+  same ``VA[47:39]``. A walk in flight that the request could cover is marked stale. Its response
+  is dropped, and the next lookup walks again.
+
+``s_fencei_ready`` and ``s_sfence_ready`` are high outside reset, except that
+``s_fencei_ready`` is low in a cycle in which a fill is installed.
+
+AXI4 read master
+----------------
+
+Each I-cache fill is one AXI4 read of the 64-byte line: ``ARLEN = 1``, ``ARSIZE = 5``,
+``ARBURST = WRAP``, ``ARADDR`` the 32-byte-aligned PA of the needed half, so that the half
+holding the fetch arrives first. ``ARID`` is the number of the fill buffer (0 to 3), and no ID
+is reused before its last beat. ``ARVALID`` and the AR fields stay stable until ``ARREADY``.
+Beats of different IDs may interleave in any order. ``RREADY`` is high in every cycle outside
+reset, because every buffer owns its storage. ``RLAST`` must be set on the second beat of each
+burst. A beat with ``RRESP`` of ``SLVERR`` or ``DECERR`` makes the whole fill an error: nothing
+is installed, and the instruction that waited for the line becomes an access fault.
+
+There are four fill buffers. A miss on a line that a live fill already holds waits for that
+fill, and the needed half is forwarded as soon as it arrives. A fill that ended in error answers
+the next lookup of its line with an access fault and is then freed. It is also freed by a
+redirect, or reused for a new miss when every buffer is busy (a wrong-path error that nobody
+looks up again must not hold a buffer), in which case a later lookup of that line misses and
+fetches it again. A buffer allocated in the same cycle in which fence.i, or an invalidation of
+its line, is accepted starts stale. A stale fill that ends in error is retired without an
+answer.
+
+L2 invalidate port
+------------------
+
+``s_inval_valid``/``s_inval_ready`` carry the PA of one 64-byte line. ``s_inval_ready`` is low in
+reset and while a completed fill waits to be installed: in its install cycle, and in the cycle
+before it when the previous cycle accepted an invalidation. An install is held for the cycle in
+which a probe result is used, because both need the one kill broadcast. Without the second rule
+back-to-back invalidations could hold an install back forever. An accepted invalidation removes the line
+from the I-cache (every lookup that starts after the cycle of acceptance misses the old bytes),
+marks a fill in flight for the same line stale, and (once the trace cache is built) kills every
+trace line built from it. If the line is being filled, the fill ends with the line invalid. An
+invalidation of a line that is not cached has no effect.
+
+Page-walker port
+----------------
+
+A walk request carries the VPN, the translation mode, the root PPN and the ASID. At most one
+walk is outstanding, and the request stays stable until ready. The walker answers each accepted
+request with exactly one response, in a later cycle. The response gives the leaf PTE as read
+from memory and its level, or a status of page fault (invalid or reserved PTE, non-leaf at the
+last level, misaligned superpage) or access fault (PTE address outside memory). The front end
+then checks, for the current privilege, that X is set, that U is set in U-mode and clear in
+S-mode, that A is set (a page fault otherwise), and that the PA lies within 48 bits (an access
+fault otherwise). A Sv48 512 GB leaf has level 3.
+
+Registers
+---------
+
+The register port takes one request per accepted cycle. Every accepted request, read or write,
+gets one response with ``m_reg_rvalid`` high in the next cycle, carrying the read data (zero for
+a write). ``s_reg_ready`` is low in reset and may be high every cycle otherwise. Addresses are
+byte offsets of 64-bit registers. The C header ``sw/lfe_regs.h`` gives the same map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 66
+
+   * - Offset
+     - Name
+     - Access
+     - Meaning
+   * - 0x00
+     - ``CTRL``
+     - RW
+     - bit 0 ``TC_DISABLE``, the trace-cache chicken bit (reset 0); other bits read 0
+   * - 0x08
+     - ``HART_ID``
+     - RO
+     - the ``hart_id`` strap
+   * - 0x40
+     - ``CYCLES``
+     - RO
+     - cycles since reset
+   * - 0x48
+     - ``UOPS``
+     - RO
+     - micro-ops transferred to rename
+   * - 0x50
+     - ``BLOCKS``
+     - RO
+     - FTQ entries taken by the fetch pipeline
+   * - 0x58
+     - ``REDIRECTS``
+     - RO
+     - redirects sampled on the redirect port
+   * - 0x60
+     - ``DREDIRECTS``
+     - RO
+     - decode redirects raised by predecode
+   * - 0x68
+     - ``IC_MISSES``
+     - RO
+     - fill buffers allocated for demand misses
+   * - 0x70
+     - ``ITLB_MISSES``
+     - RO
+     - walks issued
+   * - 0x78
+     - ``TC_HITS``
+     - RO
+     - blocks delivered from the trace cache (always 0 until the trace cache is built)
+
+Writes to read-only registers and reads of undefined offsets are ignored and return zero.
+Counters are 64 bits, count from reset and wrap. ``TC_DISABLE`` will make every trace lookup miss
+and stop trace fills. Setting it will clear every trace line, empty the trace write queue,
+cancel a write in progress and drop the open fill line. Until the trace cache is built it
+changes nothing but the register.
+
+History and return stack
+------------------------
+
+The global history is a taken-path history. Every taken control transfer (a taken conditional
+branch, and every ``jal`` and ``jalr``) appends two bits, and nothing else changes it. For a
+transfer whose instruction ends at address ``E`` (``pc + 2`` or ``pc + 4``) and whose target is
+``T``, the two bits are::
+
+    h = E[2:1] ^ E[4:3] ^ T[2:1] ^ T[4:3]
+
+``h[0]`` is appended first, then ``h[1]``. After reset the history is empty and reads as zeros.
+
+The return stack follows the link-register rules of the transfer kinds. ``CALL`` and ``ICALL``
+push ``E``. ``RET`` pops. ``CORET`` pops, then pushes ``E``. The return stack is not built yet,
+so there is no observation point for it.
+
+Observation points
+~~~~~~~~~~~~~~~~~~
+
+The checker ``lfe_obs`` is bound into ``lfe_top`` as instance ``u_obs`` and gives the
+testbench the following signals without opening unit bodies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``u_obs.hist_newest``
+     - 64
+     - the newest 64 history bits, bit 0 the most recently appended
+   * - ``u_obs.hist_check``
+     - 1
+     - high in the second cycle after a redirect that names an entry is sampled
+
+When ``hist_check`` is high, ``hist_newest`` equals the newest 64 bits of the history of the
+correct path up to the redirect point. That history holds every taken transfer that retires
+before the named instruction, and the named instruction itself when the redirect is Branch with
+``s_redirect_taken = 1``.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Requests in one cycle
+     - Outcome
+   * - redirect and commit of the entry it names
+     - commit first, then the redirect truncates the entry
+   * - redirect and fence.i, sfence.vma, invalidation or register access
+     - independent, each as if alone
+   * - invalidation of a line whose fill is in flight
+     - the fill is stale, the line ends invalid, a later miss refills it
+   * - invalidation and install of the same line
+     - cannot meet, because ``s_inval_ready`` is low in an install cycle; an invalidation
+       accepted before the install leaves the line invalid
+   * - invalidation or fence.i and the allocation of a fill buffer for the line
+     - the new buffer starts stale, and a later miss allocates another
+   * - fence.i with fills in flight
+     - every one of them is stale
+   * - fence.i and invalidation
+     - both take effect, order free
+   * - sfence.vma with a walk in flight
+     - the walk is stale if the request could cover it, else it installs as usual
+   * - a miss on a line whose only fill buffer is stale
+     - a new buffer is allocated; both reads may be in flight at once on different IDs
+   * - ``TC_DISABLE`` written in mid-traffic
+     - the register changes at once; the trace cache will clear itself then
+   * - redirect and a completing trace fill, kill and a queued trace write
+     - the trace cache is not built yet; the fill line is dropped, and the queued line is
+       killed
+
+Measurement conditions
+----------------------
+
+Bandwidth is committed correct-path micro-ops divided by the cycles from the first redirect to
+the last commit. It is measured with rename always ready, branch resolution 10 cycles after
+delivery, commit 20 cycles after delivery, L2 fill latency 20 cycles and walk latency 20
+cycles, the same for runs with and without ``TC_DISABLE``.
