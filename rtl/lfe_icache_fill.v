@@ -1,0 +1,353 @@
+// I-cache fill buffers with the AXI4 read master and install selection.
+`include "lfe_defs.vh"
+
+module lfe_icache_fill (
+    input wire clk,
+    input wire rst_n,
+    input wire [`LFE_PRIV_W-1:0] priv,
+
+    // F1 lookup and allocation
+    input  wire [`LFE_PA_W-1:`LFE_IC_LINE_OFF_W] lk_line,
+    input  wire                                  lk_half,
+    output wire                                  lk_fwd,        // needed half held
+    output wire [            `LFE_IC_HALF_W-1:0] lk_fwd_data,
+    output wire                                  lk_err,        // finished in error
+    output wire                                  lk_busy,       // a live fill holds the line
+    output wire                                  lk_free,       // a buffer is free
+    output wire [              `LFE_IC_WAYS-1:0] lk_way_taken,  // victims in the set
+    input  wire                                  alloc_valid,
+    input  wire [             `LFE_IC_WAY_W-1:0] alloc_way,
+    input  wire                                  err_ack,
+    input  wire                                  be_flush,
+
+    // coherence
+    input wire                                  fencei_fire,
+    input wire                                  inval_fire,
+    input wire [`LFE_PA_W-1:`LFE_IC_LINE_OFF_W] inval_line,
+
+    // install
+    input  wire                                  inst_hold,
+    output wire                                  inst_pending,
+    output wire                                  inst_valid,
+    output wire [`LFE_PA_W-1:`LFE_IC_LINE_OFF_W] inst_line,
+    output wire [             `LFE_IC_WAY_W-1:0] inst_way,
+    output wire [          2*`LFE_IC_HALF_W-1:0] inst_data,
+
+    // AXI4 read master
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    output wire [  `LFE_AXI_ID_W-1:0] m_axi_arid,
+    output wire [      `LFE_PA_W-1:0] m_axi_araddr,
+    output wire [ `LFE_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [                2:0] m_axi_arsize,
+    output wire [                1:0] m_axi_arburst,
+    output wire [                3:0] m_axi_arcache,
+    output wire [                2:0] m_axi_arprot,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
+    input  wire [  `LFE_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [`LFE_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    // The beats are counted per buffer and RLAST is checked by the bound checker only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                       m_axi_rlast
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam BUFS = `LFE_IC_FILL_BUFS;
+  localparam ID_W = `LFE_AXI_ID_W;
+  localparam LINE_LSB = `LFE_IC_LINE_OFF_W;
+  localparam LINE_W = `LFE_PA_W - LINE_LSB;
+  localparam SET_W = `LFE_IC_SET_W;
+  localparam WAYS = `LFE_IC_WAYS;
+  localparam WAY_W = `LFE_IC_WAY_W;
+  localparam HALF_W = `LFE_IC_HALF_W;
+  localparam HALF_OFF_W = `LFE_WIN_OFF_W;
+
+  // AR constants
+  localparam [`LFE_AXI_LEN_W-1:0] AR_LEN = 1;
+  localparam [3:0] AR_CACHE = 4'b0010;  // normal, non-cacheable, non-bufferable
+  localparam AR_PROT_INSTR = 1'b1;
+  localparam AR_PROT_NONSECURE = 1'b1;
+
+  // BUFFER STATE
+  reg  [         BUFS-1:0] busy_reg;
+  reg  [         BUFS-1:0] ar_wait_reg;  // AR not yet in the AR register
+  reg  [         BUFS-1:0] stale_reg;
+  reg  [         BUFS-1:0] err_reg;
+  reg  [         BUFS-1:0] crit_reg;  // half of the first beat
+  reg  [         BUFS-1:0] privileged_reg;
+  reg  [       2*BUFS-1:0] got_reg;  // halves arrived, by PA[5]
+  reg  [   BUFS*WAY_W-1:0] way_reg;
+  reg  [  BUFS*LINE_W-1:0] line_reg;
+  reg  [2*BUFS*HALF_W-1:0] data_reg;
+
+  reg  [         BUFS-1:0] busy_next;
+  reg  [         BUFS-1:0] ar_wait_next;
+  reg  [         BUFS-1:0] stale_next;
+  reg  [         BUFS-1:0] err_next;
+  reg  [         BUFS-1:0] crit_next;
+  reg  [         BUFS-1:0] privileged_next;
+  reg  [       2*BUFS-1:0] got_next;
+  reg  [   BUFS*WAY_W-1:0] way_next;
+  reg  [  BUFS*LINE_W-1:0] line_next;
+
+  // AR register
+  reg                      ar_valid_reg;
+  reg  [         ID_W-1:0] ar_id_reg;
+  reg  [       LINE_W-1:0] ar_line_reg;
+  reg                      ar_half_reg;
+  reg                      ar_privileged_reg;
+  reg                      ar_valid_next;
+  reg  [         ID_W-1:0] ar_id_next;
+  reg  [       LINE_W-1:0] ar_line_next;
+  reg                      ar_half_next;
+  reg                      ar_privileged_next;
+
+  // PER-BUFFER DECODE
+  wire [         BUFS-1:0] done;
+  wire [         BUFS-1:0] live;
+  wire [         BUFS-1:0] lk_match;
+  wire [         BUFS-1:0] inval_match;
+  wire [         BUFS-1:0] inst_cand;
+  wire [         BUFS-1:0] beat_here;
+  wire [         BUFS-1:0] beat_half;
+  wire [         BUFS-1:0] reclaim;
+
+  genvar buf_index;
+  generate
+    for (buf_index = 0; buf_index < BUFS; buf_index = buf_index + 1) begin : g_decode
+      wire [LINE_W-1:0] line = line_reg[buf_index*LINE_W+:LINE_W];
+      wire [1:0] got = got_reg[2*buf_index+:2];
+
+      assign done[buf_index] = &got;
+      assign live[buf_index] = busy_reg[buf_index] && !stale_reg[buf_index];
+      assign lk_match[buf_index] = live[buf_index] && (line == lk_line);
+      assign inval_match[buf_index] = busy_reg[buf_index] && (line == inval_line);
+      assign inst_cand[buf_index] = live[buf_index] && done[buf_index] && !err_reg[buf_index];
+      assign beat_here[buf_index] = m_axi_rvalid && (m_axi_rid == buf_index) && busy_reg[buf_index];
+
+      // The WRAP burst returns the critical half first.
+      assign beat_half[buf_index] = got[crit_reg[buf_index]] ? !crit_reg[buf_index] :
+          crit_reg[buf_index];
+    end
+  endgenerate
+
+  // LOOKUP
+  integer scan_index;
+  reg [HALF_W-1:0] fwd_data;
+  reg [WAYS-1:0] way_taken;
+  reg fwd_any;
+  reg err_any;
+
+  always @* begin
+    fwd_data  = {HALF_W{1'b0}};
+    way_taken = {WAYS{1'b0}};
+    fwd_any   = 1'b0;
+    err_any   = 1'b0;
+    for (scan_index = 0; scan_index < BUFS; scan_index = scan_index + 1) begin
+      if (lk_match[scan_index] && got_reg[2*scan_index+lk_half] && !err_reg[scan_index]) begin
+        fwd_any  = 1'b1;
+        fwd_data = fwd_data | data_reg[(2*scan_index+lk_half)*HALF_W+:HALF_W];
+      end
+      if (lk_match[scan_index] && done[scan_index] && err_reg[scan_index]) begin
+        err_any = 1'b1;
+      end
+      if (live[scan_index] && !err_reg[scan_index] &&
+          (line_reg[scan_index*LINE_W+:SET_W] == lk_line[LINE_LSB+:SET_W])) begin
+        way_taken[way_reg[scan_index*WAY_W+:WAY_W]] = 1'b1;
+      end
+    end
+  end
+
+  assign lk_fwd = fwd_any;
+  assign lk_fwd_data = fwd_data;
+  assign lk_err = err_any;
+  assign lk_busy = |lk_match;
+  assign lk_free = !(&busy_reg) || (|reclaim);
+  assign lk_way_taken = way_taken;
+
+  // FREE BUFFER AND INSTALL CHOICE
+  // A finished error fill is taken for a new miss when no buffer is free. Otherwise error fills
+  // left behind by wrong-path fetches that are never looked up again could hold every buffer
+  // until the next back-end flush.
+  assign reclaim = busy_reg & done & err_reg;
+
+  integer pick_index;
+  reg [ID_W-1:0] alloc_id;
+  reg [ID_W-1:0] inst_id;
+  reg [ID_W-1:0] ar_pick_id;
+
+  always @* begin
+    alloc_id   = {ID_W{1'b0}};
+    inst_id    = {ID_W{1'b0}};
+    ar_pick_id = {ID_W{1'b0}};
+    for (pick_index = BUFS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (reclaim[pick_index]) begin
+        alloc_id = pick_index[ID_W-1:0];
+      end
+    end
+    for (pick_index = BUFS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (!busy_reg[pick_index]) begin
+        alloc_id = pick_index[ID_W-1:0];
+      end
+      if (inst_cand[pick_index]) begin
+        inst_id = pick_index[ID_W-1:0];
+      end
+      if (ar_wait_reg[pick_index]) begin
+        ar_pick_id = pick_index[ID_W-1:0];
+      end
+    end
+  end
+
+  assign inst_pending = |inst_cand;
+  assign inst_valid = rst_n && inst_pending && !inst_hold;
+  assign inst_line = line_reg[inst_id*LINE_W+:LINE_W];
+  assign inst_way = way_reg[inst_id*WAY_W+:WAY_W];
+  assign inst_data = data_reg[inst_id*2*HALF_W+:2*HALF_W];
+
+  // AR REGISTER
+  wire ar_open = !ar_valid_reg || m_axi_arready;
+  wire ar_from_wait = |ar_wait_reg;
+  wire ar_from_alloc = alloc_valid && !ar_from_wait;
+  wire ar_load = ar_open && (ar_from_wait || alloc_valid);
+
+  always @* begin
+    ar_valid_next      = ar_valid_reg;
+    ar_id_next         = ar_id_reg;
+    ar_line_next       = ar_line_reg;
+    ar_half_next       = ar_half_reg;
+    ar_privileged_next = ar_privileged_reg;
+    if (ar_open) begin
+      ar_valid_next = 1'b0;
+    end
+    if (ar_load && ar_from_wait) begin
+      ar_valid_next      = 1'b1;
+      ar_id_next         = ar_pick_id;
+      ar_line_next       = line_reg[ar_pick_id*LINE_W+:LINE_W];
+      ar_half_next       = crit_reg[ar_pick_id];
+      ar_privileged_next = privileged_reg[ar_pick_id];
+    end else if (ar_load) begin
+      ar_valid_next      = 1'b1;
+      ar_id_next         = alloc_id;
+      ar_line_next       = lk_line;
+      ar_half_next       = lk_half;
+      ar_privileged_next = (priv != `LFE_PRIV_U);
+    end
+  end
+
+  // BUFFER NEXT STATE
+  integer next_index;
+  wire beat_err = (m_axi_rresp == `LFE_AXI_RESP_SLVERR) || (m_axi_rresp == `LFE_AXI_RESP_DECERR);
+
+  always @* begin
+    busy_next       = busy_reg;
+    ar_wait_next    = ar_wait_reg;
+    stale_next      = stale_reg;
+    err_next        = err_reg;
+    crit_next       = crit_reg;
+    privileged_next = privileged_reg;
+    got_next        = got_reg;
+    way_next        = way_reg;
+    line_next       = line_reg;
+
+    for (next_index = 0; next_index < BUFS; next_index = next_index + 1) begin
+      // R beats
+      if (beat_here[next_index]) begin
+        got_next[2*next_index+beat_half[next_index]] = 1'b1;
+        if (beat_err) begin
+          err_next[next_index] = 1'b1;
+        end
+      end
+
+      // AR taken into the register
+      if (ar_load && ar_from_wait && (ar_pick_id == next_index[ID_W-1:0])) begin
+        ar_wait_next[next_index] = 1'b0;
+      end
+
+      // fence.i and invalidation
+      if (fencei_fire || (inval_fire && inval_match[next_index])) begin
+        stale_next[next_index] = 1'b1;
+      end
+
+      // release
+      if ((inst_valid && (inst_id == next_index[ID_W-1:0])) ||
+          (err_ack && lk_match[next_index] && done[next_index] && err_reg[next_index]) ||
+          (busy_reg[next_index] && done[next_index] &&
+           (stale_reg[next_index] || (be_flush && err_reg[next_index])))) begin
+        busy_next[next_index] = 1'b0;
+      end
+
+      // allocation
+      if (alloc_valid && (alloc_id == next_index[ID_W-1:0])) begin
+        busy_next[next_index] = 1'b1;
+        ar_wait_next[next_index] = !ar_from_alloc || !ar_open;
+        stale_next[next_index] = fencei_fire || (inval_fire && (inval_line == lk_line));
+        err_next[next_index] = 1'b0;
+        crit_next[next_index] = lk_half;
+        privileged_next[next_index] = (priv != `LFE_PRIV_U);
+        got_next[2*next_index+:2] = 2'b00;
+        way_next[next_index*WAY_W+:WAY_W] = alloc_way;
+        line_next[next_index*LINE_W+:LINE_W] = lk_line;
+      end
+    end
+  end
+
+  // REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg          <= {BUFS{1'b0}};
+      ar_wait_reg       <= {BUFS{1'b0}};
+      stale_reg         <= {BUFS{1'b0}};
+      err_reg           <= {BUFS{1'b0}};
+      crit_reg          <= {BUFS{1'b0}};
+      privileged_reg    <= {BUFS{1'b0}};
+      got_reg           <= {2 * BUFS{1'b0}};
+      way_reg           <= {BUFS * WAY_W{1'b0}};
+      line_reg          <= {BUFS * LINE_W{1'b0}};
+      ar_valid_reg      <= 1'b0;
+      ar_id_reg         <= {ID_W{1'b0}};
+      ar_line_reg       <= {LINE_W{1'b0}};
+      ar_half_reg       <= 1'b0;
+      ar_privileged_reg <= 1'b0;
+    end else begin
+      busy_reg          <= busy_next;
+      ar_wait_reg       <= ar_wait_next;
+      stale_reg         <= stale_next;
+      err_reg           <= err_next;
+      crit_reg          <= crit_next;
+      privileged_reg    <= privileged_next;
+      got_reg           <= got_next;
+      way_reg           <= way_next;
+      line_reg          <= line_next;
+      ar_valid_reg      <= ar_valid_next;
+      ar_id_reg         <= ar_id_next;
+      ar_line_reg       <= ar_line_next;
+      ar_half_reg       <= ar_half_next;
+      ar_privileged_reg <= ar_privileged_next;
+    end
+  end
+
+  // Line data is not reset, because a half is used only after its beat has set got_reg.
+  integer data_index;
+
+  always @(posedge clk) begin
+    for (data_index = 0; data_index < BUFS; data_index = data_index + 1) begin
+      if (beat_here[data_index]) begin
+        data_reg[(2*data_index+beat_half[data_index])*HALF_W+:HALF_W] <= m_axi_rdata;
+      end
+    end
+  end
+
+  // AXI OUTPUTS
+  assign m_axi_arvalid = rst_n && ar_valid_reg;
+  assign m_axi_arid = ar_id_reg;
+  assign m_axi_araddr = {ar_line_reg, ar_half_reg, {HALF_OFF_W{1'b0}}};
+  assign m_axi_arlen = AR_LEN;
+  assign m_axi_arsize = `LFE_AXI_SIZE_32B;
+  assign m_axi_arburst = `LFE_AXI_BURST_WRAP;
+  assign m_axi_arcache = AR_CACHE;
+  assign m_axi_arprot = {AR_PROT_INSTR, AR_PROT_NONSECURE, ar_privileged_reg};
+  assign m_axi_rready = rst_n;
+
+endmodule
