@@ -233,6 +233,28 @@ pointers to no further than the BPU pointer. The named entry is rewritten with t
 direction, kind and next PC. A redirect that names no entry empties the FTQ. Commit advances
 the commit pointer first, so a redirect may name the entry committing in the same cycle.
 
+The named entry is rewritten as follows. ``E`` is the instruction's end in halfwords from the
+entry's window base (``pc[4:1]`` plus 1 or 2), and ``P`` its start (``pc[4:1]``).
+
+============  ==============  =============  ========  ==================  ==================
+Redirect      ``end_hoff``    ``taken``      kind      ``next_pc``         trains micro-BTB
+============  ==============  =============  ========  ==================  ==================
+Branch        ``E``           resolved       resolved  target              yes
+After         ``E``           0              NONE      target              no
+At            ``P``           0              NONE      instruction's PC    no
+decode        predecode's     predecode's    its       predecode's target  yes
+decode At     ``P``           0              NONE      instruction's PC    yes, as end 17,
+                                                                           not taken, next
+                                                                           ``W + 34``
+============  ==============  =============  ========  ==================  ==================
+
+Removal (At at slot 0) is decided by the slot. If the entry commits in the same cycle it is not
+removed and stays as an empty committed block. A commit is ignored when the entry was never
+fetched, and a checker flags it. The training read-out (``trn_valid``, ``trn_blk``) comes one
+cycle after the edge at which the commit is sampled, and shows the corrected exit when a redirect
+naming that entry was sampled at the same edge. The prefetch pointer is dragged along with the
+fetch pointer while ``pf_ready`` is low. The undefined redirect kind 3 is treated as Branch.
+
 lfe_fseq
 ~~~~~~~~
 

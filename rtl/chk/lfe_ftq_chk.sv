@@ -1,0 +1,167 @@
+// Bound checker for the fetch target queue.
+`include "lfe_defs.vh"
+
+module lfe_ftq_chk #(
+    parameter int DEPTH = `LFE_FTQ_DEPTH,
+    parameter int IDX_W = `LFE_FTQ_IDX_W
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             s_redirect_valid,
+    input wire             s_redirect_ftq_valid,
+    input wire [IDX_W-1:0] s_redirect_ftq_idx,
+    input wire             s_commit_valid,
+    input wire [IDX_W-1:0] s_commit_ftq_idx,
+    input wire             bpu_wr_valid,
+    input wire             bpu_wr_ready,
+    input wire             fetch_valid,
+    input wire             fetch_ready,
+    input wire [IDX_W-1:0] fetch_idx,
+    input wire             pf_valid,
+    input wire             dec_rdr_valid,
+    input wire [IDX_W-1:0] dec_rdr_idx,
+    input wire             rep_valid,
+    input wire             rep_none,
+    input wire             full,
+    input wire [  IDX_W:0] bpu_ptr_reg,
+    input wire [  IDX_W:0] fetch_ptr_reg,
+    input wire [  IDX_W:0] pf_ptr_reg,
+    input wire [  IDX_W:0] commit_ptr_reg
+);
+
+  localparam logic [IDX_W-1:0] LAST_IDX = IDX_W'(DEPTH - 1);
+
+  // Entries from the commit pointer up to a pointer.
+  function automatic int ptr_dist(input logic [IDX_W:0] ptr);
+    if (ptr[IDX_W] == commit_ptr_reg[IDX_W])
+      return int'(ptr[IDX_W-1:0]) - int'(commit_ptr_reg[IDX_W-1:0]);
+    else return int'(ptr[IDX_W-1:0]) + DEPTH - int'(commit_ptr_reg[IDX_W-1:0]);
+  endfunction
+
+  // Entries from the commit pointer up to a live index.
+  function automatic int idx_dist(input logic [IDX_W-1:0] idx);
+    if (idx >= commit_ptr_reg[IDX_W-1:0]) return int'(idx) - int'(commit_ptr_reg[IDX_W-1:0]);
+    else return int'(idx) + DEPTH - int'(commit_ptr_reg[IDX_W-1:0]);
+  endfunction
+
+  int bpu_dist;
+  int fetch_dist;
+  int pf_dist;
+
+  always_comb begin
+    bpu_dist   = ptr_dist(bpu_ptr_reg);
+    fetch_dist = ptr_dist(fetch_ptr_reg);
+    pf_dist    = ptr_dist(pf_ptr_reg);
+  end
+
+  logic [DEPTH-1:0] fetched_reg;  // taken by fetch since written or since the last repair
+  logic started_reg;  // a redirect has been sampled since reset
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetched_reg <= '0;
+      started_reg <= 1'b0;
+    end else begin
+      if (s_redirect_valid) started_reg <= 1'b1;
+      if (rep_valid) begin
+        fetched_reg <= '0;
+      end else begin
+        if (fetch_valid && fetch_ready) fetched_reg[fetch_idx] <= 1'b1;
+        if (bpu_wr_valid && bpu_wr_ready) fetched_reg[bpu_ptr_reg[IDX_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  // POINTER ORDER
+  a_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bpu_ptr_reg[IDX_W-1:0] <= LAST_IDX && fetch_ptr_reg[IDX_W-1:0] <= LAST_IDX &&
+      pf_ptr_reg[IDX_W-1:0] <= LAST_IDX && commit_ptr_reg[IDX_W-1:0] <= LAST_IDX)
+  else $error("ftq: pointer index out of range");
+
+  a_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) bpu_dist >= 0 && bpu_dist <= DEPTH)
+  else $error("ftq: %0d entries held", bpu_dist);
+
+  a_fetch_order :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_dist >= 0 && fetch_dist <= bpu_dist)
+  else $error("ftq: fetch pointer outside commit..BPU");
+
+  a_pf_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_dist >= fetch_dist && pf_dist <= bpu_dist)
+  else $error("ftq: prefetch pointer outside fetch..BPU");
+
+  a_full :
+  assert property (@(posedge clk) disable iff (!rst_n) full == (bpu_dist == DEPTH))
+  else $error("ftq: full flag disagrees with the pointers");
+
+  // BPU WRITE
+  a_no_write_full :
+  assert property (@(posedge clk) disable iff (!rst_n) bpu_wr_valid && bpu_wr_ready |-> !full)
+  else $error("ftq: BPU write accepted while full");
+
+  a_no_ready_repair :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> !bpu_wr_ready)
+  else $error("ftq: BPU write accepted during repair");
+
+  // FETCH
+  a_fetch_idle_repair :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> !fetch_valid && !pf_valid)
+  else $error("ftq: fetch or prefetch valid in the repair cycle");
+
+  a_fetch_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid && fetch_ready |-> !fetched_reg[fetch_idx])
+  else $error("ftq: entry %0d given to fetch twice", fetch_idx);
+
+  a_fetch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid && !fetch_ready ##1 !rep_valid |-> fetch_valid && $stable(
+      fetch_idx
+  ))
+  else $error("ftq: fetch entry withdrawn without a repair");
+
+  // COMMIT
+  a_commit_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n) s_commit_valid |-> fetch_dist > 0)
+  else $error("ftq: commit of an entry not taken by fetch");
+
+  a_commit_idx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_commit_valid |-> s_commit_ftq_idx == commit_ptr_reg[IDX_W-1:0])
+  else $error("ftq: commit names %0d, oldest is %0d", s_commit_ftq_idx, commit_ptr_reg[IDX_W-1:0]);
+
+  // REDIRECTS
+  a_first_redirect_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_redirect_valid && !started_reg |-> !s_redirect_ftq_valid)
+  else $error("ftq: first redirect after reset names an entry");
+
+  a_redirect_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_redirect_valid && s_redirect_ftq_valid |->
+      s_redirect_ftq_idx <= LAST_IDX && idx_dist(
+      s_redirect_ftq_idx
+  ) < fetch_dist)
+  else $error("ftq: redirect names entry %0d, not a fetched live entry", s_redirect_ftq_idx);
+
+  a_dec_redirect_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_rdr_valid |-> dec_rdr_idx <= LAST_IDX && idx_dist(
+      dec_rdr_idx
+  ) < fetch_dist)
+  else $error("ftq: decode redirect names entry %0d, not a fetched live entry", dec_rdr_idx);
+
+  // COVERAGE
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) full && bpu_wr_valid);
+  c_redirect_on_commit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_redirect_valid && s_redirect_ftq_valid && s_commit_valid &&
+      s_redirect_ftq_idx == commit_ptr_reg[IDX_W-1:0]);
+  c_redirect_none :
+  cover property (@(posedge clk) disable iff (!rst_n) rep_valid && rep_none);
+  c_dec_redirect :
+  cover property (@(posedge clk) disable iff (!rst_n) rep_valid && dec_rdr_valid);
+
+endmodule
