@@ -1,0 +1,416 @@
+`include "lfe_defs.vh"
+
+package lfe_ftq_model_pkg;
+
+  localparam int Depth = `LFE_FTQ_DEPTH;
+  localparam longint unsigned DepthSeq = longint'(Depth);
+
+  typedef logic [`LFE_BLK_W-1:0] blk_t;
+  typedef logic [`LFE_VA_W-1:0] va_t;
+
+  typedef struct {
+    logic rst_n;
+    logic redirect_valid;
+    logic [`LFE_RDR_KIND_W-1:0] redirect_kind;
+    logic redirect_ftq_valid;
+    logic [`LFE_FTQ_IDX_W-1:0] redirect_ftq_idx;
+    logic [`LFE_SLOT_W-1:0] redirect_slot;
+    va_t redirect_pc;
+    logic redirect_rvc;
+    logic [`LFE_XFER_W-1:0] redirect_xfer;
+    logic redirect_taken;
+    va_t redirect_target;
+    logic commit_valid;
+    logic [`LFE_FTQ_IDX_W-1:0] commit_ftq_idx;
+    logic bpu_wr_valid;
+    blk_t bpu_wr_blk;
+    logic fetch_ready;
+    logic pf_ready;
+    logic dec_valid;
+    logic [`LFE_FTQ_IDX_W-1:0] dec_idx;
+    logic [`LFE_SLOT_W-1:0] dec_slot;
+    logic dec_at;
+    va_t dec_pc;
+    va_t dec_target;
+    logic [`LFE_HOFF_W-1:0] dec_end_hoff;
+    logic dec_taken;
+    logic [`LFE_XFER_W-1:0] dec_kind;
+  } inputs_t;
+
+  // Expected outputs of one cycle. The rep_* fields past rep_valid and rep_none are compared
+  // only where the matching check bit is set.
+  typedef struct {
+    logic bpu_wr_ready;
+    logic fetch_check;
+    logic fetch_valid;
+    logic [`LFE_FTQ_IDX_W-1:0] fetch_idx;
+    blk_t fetch_blk;
+    logic rep_valid;
+    logic rep_none;
+    va_t rep_target;
+    logic rep_entry;  // rep_hist_ptr, rep_hist_push and rep_train are defined
+    logic [`LFE_GHIST_PTR_W-1:0] rep_hist_ptr;
+    logic rep_hist_push;
+    logic [`LFE_GHIST_BITS-1:0] rep_hist_bits;
+    logic rep_train;
+    blk_t rep_blk;
+    logic rep_from_decode;
+  } expect_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    logic [`LFE_FTQ_IDX_W-1:0] idx;
+    blk_t blk;
+    string corrected_by;  // empty for an entry as the BPU wrote it
+    string redirected;  // a redirect at the port or in repair names it in the commit cycle
+    longint unsigned seq;
+  } training_t;
+
+  // Position of a block count in the queue.
+  function automatic int pos(longint unsigned seq);
+    return int'(seq % DepthSeq);
+  endfunction
+
+  // BLOCK FIELDS
+  function automatic va_t blk_start(blk_t blk);
+    return blk[`LFE_BLK_START_LSB+:`LFE_VA_W];
+  endfunction
+
+  function automatic va_t blk_next(blk_t blk);
+    return blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
+  endfunction
+
+  function automatic logic [`LFE_HOFF_W-1:0] blk_end(blk_t blk);
+    return blk[`LFE_BLK_END_LSB+:`LFE_HOFF_W];
+  endfunction
+
+  function automatic logic blk_taken(blk_t blk);
+    return blk[`LFE_BLK_TAKEN_BIT];
+  endfunction
+
+  function automatic logic [`LFE_XFER_W-1:0] blk_kind(blk_t blk);
+    return blk[`LFE_BLK_KIND_LSB+:`LFE_XFER_W];
+  endfunction
+
+  function automatic logic [`LFE_GHIST_PTR_W-1:0] blk_hptr(blk_t blk);
+    return blk[`LFE_BLK_HPTR_LSB+:`LFE_GHIST_PTR_W];
+  endfunction
+
+  function automatic va_t window_of(va_t pc);
+    return {pc[`LFE_VA_W-1:`LFE_WIN_OFF_W], {`LFE_WIN_OFF_W{1'b0}}};
+  endfunction
+
+  function automatic blk_t with_exit(blk_t blk, logic [`LFE_HOFF_W-1:0] end_hoff, logic taken,
+                                     logic [`LFE_XFER_W-1:0] kind, va_t next_pc);
+    blk_t result = blk;
+    result[`LFE_BLK_END_LSB+:`LFE_HOFF_W]  = end_hoff;
+    result[`LFE_BLK_TAKEN_BIT]             = taken;
+    result[`LFE_BLK_KIND_LSB+:`LFE_XFER_W] = kind;
+    result[`LFE_BLK_NEXT_LSB+:`LFE_VA_W]   = next_pc;
+    return result;
+  endfunction
+
+  // Mask of the fields that the correction leaves defined. The history bits of a corrected
+  // entry are not specified, so they are left out.
+  function automatic blk_t corrected_mask();
+    blk_t mask = '1;
+    mask[`LFE_BLK_HBITS_LSB+:`LFE_GHIST_BITS] = '0;
+    return mask;
+  endfunction
+
+  // Fields named for micro-BTB training: start, end, taken, kind and next.
+  function automatic blk_t training_mask();
+    blk_t mask = '0;
+    mask[`LFE_BLK_START_LSB+:`LFE_VA_W]  = '1;
+    mask[`LFE_BLK_NEXT_LSB+:`LFE_VA_W]   = '1;
+    mask[`LFE_BLK_END_LSB+:`LFE_HOFF_W]  = '1;
+    mask[`LFE_BLK_TAKEN_BIT]             = 1'b1;
+    mask[`LFE_BLK_KIND_LSB+:`LFE_XFER_W] = '1;
+    return mask;
+  endfunction
+
+  function automatic logic [`LFE_GHIST_BITS-1:0] history_bits(va_t end_addr, va_t target);
+    return end_addr[2:1] ^ end_addr[4:3] ^ target[2:1] ^ target[4:3];
+  endfunction
+
+  class lfe_ftq_model;
+
+    blk_t entry[Depth];
+    string corrected_by[Depth];
+
+    // Pointers count blocks from reset and never wrap. Index = count mod depth.
+    longint unsigned commit_seq;
+    longint unsigned fetch_seq;
+    longint unsigned bpu_seq;
+
+    // registered back-end redirect
+    logic rdr_valid;
+    logic rdr_named;
+    longint unsigned rdr_seq;
+    logic [`LFE_RDR_KIND_W-1:0] rdr_kind;
+    logic [`LFE_SLOT_W-1:0] rdr_slot;
+    va_t rdr_pc;
+    logic rdr_rvc;
+    logic [`LFE_XFER_W-1:0] rdr_xfer;
+    logic rdr_taken;
+    va_t rdr_target;
+
+    training_t training[$];
+    longint unsigned cycle;
+
+    // READINGS, SELECTED BY PLUSARG
+    // By default a read-out shows its entry as it was before a correction in the commit cycle,
+    // and an At cut takes its next PC from the redirect target.
+    bit train_corrected = 1'b1;  // read-out shows a same-cycle correction of its entry
+    bit at_next_fallthrough = 1'b1;  // At cut sets next_pc to the squashed instruction
+
+    function new();
+      cycle = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      commit_seq = 0;
+      fetch_seq  = 0;
+      bpu_seq    = 0;
+      rdr_valid  = 1'b0;
+      training.delete();
+      foreach (corrected_by[i]) corrected_by[i] = "";
+    endfunction
+
+    // QUERIES
+    function int unsigned count();
+      return int'(bpu_seq - commit_seq);
+    endfunction
+
+    function bit full();
+      return count() == Depth;
+    endfunction
+
+    static function logic [`LFE_FTQ_IDX_W-1:0] index_of(longint unsigned seq);
+      return `LFE_FTQ_IDX_W'(pos(seq));
+    endfunction
+
+    // The live entry with this index, counted from the oldest uncommitted one.
+    function longint unsigned seq_of(logic [`LFE_FTQ_IDX_W-1:0] idx);
+      return forward(commit_seq, idx);
+    endfunction
+
+    // The first block count at or after base whose index is idx.
+    static function longint unsigned forward(longint unsigned base, logic [`LFE_FTQ_IDX_W-1:0] idx);
+      int distance = (int'(idx) + Depth - pos(base)) % Depth;
+      return base + longint'(unsigned'(distance));
+    endfunction
+
+    function blk_t entry_at(longint unsigned seq);
+      return entry[pos(seq)];
+    endfunction
+
+    function logic back_end_repair();
+      return rdr_valid;
+    endfunction
+
+    function logic decode_repair(inputs_t in);
+      return in.dec_valid && !rdr_valid;
+    endfunction
+
+    // CORRECTED BLOCKS
+    function blk_t back_end_correction(blk_t blk);
+      va_t window = window_of(blk_start(blk));
+      va_t end_addr = rdr_pc + (rdr_rvc ? 64'd2 : 64'd4);
+      logic [`LFE_HOFF_W-1:0] end_hoff;
+      if (rdr_kind == `LFE_RDR_AT) begin
+        end_hoff = `LFE_HOFF_W'((rdr_pc - window) >> 1);
+        return with_exit(
+            blk, end_hoff, 1'b0, `LFE_XFER_NONE, at_next_fallthrough ? rdr_pc : rdr_target
+        );
+      end
+      end_hoff = `LFE_HOFF_W'((end_addr - window) >> 1);
+      if (rdr_kind == `LFE_RDR_AFTER) return with_exit(blk, end_hoff, 1'b0, rdr_xfer, rdr_target);
+      return with_exit(blk, end_hoff, rdr_taken, rdr_xfer, rdr_target);
+    endfunction
+
+    // An At decode redirect cuts the entry before the straddling instruction. Its end_hoff,
+    // direction and kind describe the block to train, not the entry.
+    function blk_t decode_correction(blk_t blk, inputs_t in);
+      va_t window = window_of(blk_start(blk));
+      if (in.dec_at) begin
+        return with_exit(blk, `LFE_HOFF_W'((in.dec_pc - window) >> 1), 1'b0, `LFE_XFER_NONE,
+                         in.dec_target);
+      end
+      return with_exit(blk, in.dec_end_hoff, in.dec_taken, in.dec_kind, in.dec_target);
+    endfunction
+
+    function blk_t decode_training(blk_t blk, inputs_t in);
+      return
+          training_block(with_exit(blk, in.dec_end_hoff, in.dec_taken, in.dec_kind, in.dec_target));
+    endfunction
+
+    // A not-taken exit trains the sequential next PC.
+    function blk_t training_block(blk_t corrected);
+      va_t next_pc = blk_next(corrected);
+      if (!blk_taken(corrected))
+        next_pc = window_of(blk_start(corrected)) + 64'(blk_end(corrected)) * 2;
+      return with_exit(
+          corrected, blk_end(corrected), blk_taken(corrected), blk_kind(corrected), next_pc
+      );
+    endfunction
+
+    // EXPECTED OUTPUTS
+    function expect_t outputs(inputs_t in);
+      expect_t e;
+      blk_t named;
+      blk_t corrected;
+      va_t end_addr;
+
+      e = '{default: '0};
+      if (!in.rst_n) return e;
+
+      e.rep_valid    = back_end_repair() || decode_repair(in);
+      e.bpu_wr_ready = !full() && !e.rep_valid;
+
+      // In a repair cycle the fetch pointer is pulled back to the BPU pointer whatever F0 does,
+      // so the fetch port is not compared there.
+      e.fetch_check  = !e.rep_valid;
+      e.fetch_valid  = fetch_seq != bpu_seq;
+      e.fetch_idx    = index_of(fetch_seq);
+      e.fetch_blk    = entry_at(fetch_seq);
+
+      if (back_end_repair()) begin
+        e.rep_none   = !rdr_named;
+        e.rep_target = rdr_target;
+        if (rdr_named) begin
+          named           = entry_at(rdr_seq);
+          corrected       = back_end_correction(named);
+          end_addr        = rdr_pc + (rdr_rvc ? 64'd2 : 64'd4);
+          e.rep_entry     = 1'b1;
+          e.rep_hist_ptr  = blk_hptr(named);
+          e.rep_hist_push = rdr_kind == `LFE_RDR_BRANCH && rdr_taken;
+          e.rep_hist_bits = history_bits(end_addr, rdr_target);
+          e.rep_train     = rdr_kind == `LFE_RDR_BRANCH;
+          e.rep_blk       = training_block(corrected);
+        end
+      end else if (decode_repair(in)) begin
+        named             = entry_at(seq_of(in.dec_idx));
+        end_addr          = window_of(blk_start(named)) + 64'(in.dec_end_hoff) * 2;
+        e.rep_from_decode = 1'b1;
+        e.rep_target      = in.dec_target;
+        e.rep_entry       = 1'b1;
+        e.rep_hist_ptr    = blk_hptr(named);
+        e.rep_hist_push   = !in.dec_at && in.dec_taken;
+        e.rep_hist_bits   = history_bits(end_addr, in.dec_target);
+        e.rep_train       = 1'b1;
+        e.rep_blk         = decode_training(named, in);
+      end
+      return e;
+    endfunction
+
+    function string correction_name(inputs_t in);
+      if (!back_end_repair()) return in.dec_at ? "decode At" : "decode Branch";
+      case (rdr_kind)
+        `LFE_RDR_BRANCH: return "back-end Branch";
+        `LFE_RDR_AFTER: return "back-end After";
+        default: return "back-end At";
+      endcase
+    endfunction
+
+    // CLOCK EDGE
+    function void step(inputs_t in);
+      longint unsigned named_seq;
+      longint unsigned new_bpu;
+      logic repair;
+      logic remove;
+      logic write_open;
+      logic take;
+      string redirected;
+
+      if (!in.rst_n) begin
+        reset();
+        cycle++;
+        return;
+      end
+
+      repair     = back_end_repair() || decode_repair(in);
+      write_open = !full() && !repair;
+      take       = !repair && in.fetch_ready && fetch_seq != bpu_seq;
+      if (back_end_repair()) named_seq = rdr_seq;
+      else if (decode_repair(in)) named_seq = seq_of(in.dec_idx);
+
+      // commit first
+      if (in.commit_valid) begin
+        redirected = "";
+        if (repair && named_seq == commit_seq) redirected = "in repair";
+        else if (in.redirect_valid && in.redirect_ftq_valid && seq_of(
+                in.redirect_ftq_idx
+            ) == commit_seq) begin
+          redirected = "at the port";
+        end
+        training.push_back('{cycle, index_of(commit_seq), entry_at(commit_seq),
+                           corrected_by[pos(commit_seq)], redirected, commit_seq});
+        commit_seq++;
+      end
+
+      // truncation and rewrite
+      if (back_end_repair() && !rdr_named) begin
+        truncate(commit_seq);
+      end else if (repair) begin
+        if (back_end_repair()) remove = rdr_kind == `LFE_RDR_AT && rdr_slot == '0;
+        else remove = in.dec_at && in.dec_slot == '0;
+        new_bpu = remove ? named_seq : named_seq + 1;
+        if (!remove) begin
+          if (back_end_repair()) entry[pos(named_seq)] = back_end_correction(entry_at(named_seq));
+          else entry[pos(named_seq)] = decode_correction(entry_at(named_seq), in);
+          corrected_by[pos(named_seq)] = correction_name(in);
+          if (train_corrected) refresh_training(named_seq);
+        end
+        truncate(new_bpu < commit_seq ? commit_seq : new_bpu);
+      end
+
+      // BPU write and fetch take, both closed in a repair cycle
+      if (write_open && in.bpu_wr_valid) begin
+        entry[pos(bpu_seq)]        = in.bpu_wr_blk;
+        corrected_by[pos(bpu_seq)] = "";
+        bpu_seq++;
+      end
+      if (take) fetch_seq++;
+
+      // register the back-end redirect, naming by the pointers at the start of this cycle
+      rdr_valid = in.redirect_valid;
+      if (in.redirect_valid) begin
+        rdr_named  = in.redirect_ftq_valid;
+        rdr_seq    = seq_of_before_commit(in.redirect_ftq_idx, in.commit_valid);
+        rdr_kind   = in.redirect_kind;
+        rdr_slot   = in.redirect_slot;
+        rdr_pc     = in.redirect_pc;
+        rdr_rvc    = in.redirect_rvc;
+        rdr_xfer   = in.redirect_xfer;
+        rdr_taken  = in.redirect_taken;
+        rdr_target = in.redirect_target;
+      end
+      cycle++;
+    endfunction
+
+    // Under the corrected reading, a read-out still waiting for its check follows the
+    // correction of its entry.
+    function void refresh_training(longint unsigned seq);
+      foreach (training[i]) begin
+        if (training[i].seq == seq && training[i].redirected != "") begin
+          training[i].blk          = entry_at(seq);
+          training[i].corrected_by = corrected_by[pos(seq)];
+        end
+      end
+    endfunction
+
+    function longint unsigned seq_of_before_commit(logic [`LFE_FTQ_IDX_W-1:0] idx, logic committed);
+      longint unsigned oldest = committed ? commit_seq - 1 : commit_seq;
+      return forward(oldest, idx);
+    endfunction
+
+    function void truncate(longint unsigned new_bpu);
+      bpu_seq = new_bpu;
+      if (fetch_seq > bpu_seq) fetch_seq = bpu_seq;
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,989 @@
+`include "lfe_defs.vh"
+
+module lfe_ftq_tb;
+  import lfe_ftq_model_pkg::*;
+
+  localparam int ReportedPerCheck = 3;
+  localparam int MaxErrors = 2000;
+  localparam int TrainingLatencyMax = 2;
+  localparam longint unsigned StallLimit = 4000;
+  localparam int HistoryDepth = 8;
+
+  typedef enum int {
+    ModeBalanced,
+    ModeFill,
+    ModeDrain,
+    ModeRedirects
+  } mode_e;
+
+  // DUT PORTS
+  logic                        clk = 1'b0;
+  logic                        rst_n;
+  logic                        s_redirect_valid;
+  logic [ `LFE_RDR_KIND_W-1:0] s_redirect_kind;
+  logic                        s_redirect_ftq_valid;
+  logic [  `LFE_FTQ_IDX_W-1:0] s_redirect_ftq_idx;
+  logic [     `LFE_SLOT_W-1:0] s_redirect_slot;
+  logic [       `LFE_VA_W-1:0] s_redirect_pc;
+  logic                        s_redirect_rvc;
+  logic [     `LFE_XFER_W-1:0] s_redirect_xfer;
+  logic                        s_redirect_taken;
+  logic [       `LFE_VA_W-1:0] s_redirect_target;
+  logic                        s_commit_valid;
+  logic [  `LFE_FTQ_IDX_W-1:0] s_commit_ftq_idx;
+  logic                        bpu_wr_valid;
+  logic                        bpu_wr_ready;
+  logic [      `LFE_BLK_W-1:0] bpu_wr_blk;
+  logic                        fetch_valid;
+  logic                        fetch_ready;
+  logic [  `LFE_FTQ_IDX_W-1:0] fetch_idx;
+  logic [      `LFE_BLK_W-1:0] fetch_blk;
+  logic                        pf_valid;
+  logic                        pf_ready;
+  logic [  `LFE_FTQ_IDX_W-1:0] pf_idx;
+  logic [      `LFE_BLK_W-1:0] pf_blk;
+  logic                        dec_rdr_valid;
+  logic [  `LFE_FTQ_IDX_W-1:0] dec_rdr_idx;
+  logic [     `LFE_SLOT_W-1:0] dec_rdr_slot;
+  logic                        dec_rdr_at;
+  logic [       `LFE_VA_W-1:0] dec_rdr_pc;
+  logic [       `LFE_VA_W-1:0] dec_rdr_target;
+  logic [     `LFE_HOFF_W-1:0] dec_rdr_end_hoff;
+  logic                        dec_rdr_taken;
+  logic [     `LFE_XFER_W-1:0] dec_rdr_kind;
+  logic                        rep_valid;
+  logic                        rep_none;
+  logic [       `LFE_VA_W-1:0] rep_target;
+  logic                        rep_train;
+  logic [      `LFE_BLK_W-1:0] rep_blk;
+  logic [`LFE_GHIST_PTR_W-1:0] rep_hist_ptr;
+  logic                        rep_hist_push;
+  logic [ `LFE_GHIST_BITS-1:0] rep_hist_bits;
+  logic                        trn_valid;
+  logic [  `LFE_FTQ_IDX_W-1:0] trn_idx;
+  logic [      `LFE_BLK_W-1:0] trn_blk;
+
+  always #5 clk = ~clk;
+
+  lfe_ftq u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_redirect_valid    (s_redirect_valid),
+      .s_redirect_kind     (s_redirect_kind),
+      .s_redirect_ftq_valid(s_redirect_ftq_valid),
+      .s_redirect_ftq_idx  (s_redirect_ftq_idx),
+      .s_redirect_slot     (s_redirect_slot),
+      .s_redirect_pc       (s_redirect_pc),
+      .s_redirect_rvc      (s_redirect_rvc),
+      .s_redirect_xfer     (s_redirect_xfer),
+      .s_redirect_taken    (s_redirect_taken),
+      .s_redirect_target   (s_redirect_target),
+      .s_commit_valid      (s_commit_valid),
+      .s_commit_ftq_idx    (s_commit_ftq_idx),
+      .bpu_wr_valid        (bpu_wr_valid),
+      .bpu_wr_ready        (bpu_wr_ready),
+      .bpu_wr_blk          (bpu_wr_blk),
+      .fetch_valid         (fetch_valid),
+      .fetch_ready         (fetch_ready),
+      .fetch_idx           (fetch_idx),
+      .fetch_blk           (fetch_blk),
+      .pf_valid            (pf_valid),
+      .pf_ready            (pf_ready),
+      .pf_idx              (pf_idx),
+      .pf_blk              (pf_blk),
+      .dec_rdr_valid       (dec_rdr_valid),
+      .dec_rdr_idx         (dec_rdr_idx),
+      .dec_rdr_slot        (dec_rdr_slot),
+      .dec_rdr_at          (dec_rdr_at),
+      .dec_rdr_pc          (dec_rdr_pc),
+      .dec_rdr_target      (dec_rdr_target),
+      .dec_rdr_end_hoff    (dec_rdr_end_hoff),
+      .dec_rdr_taken       (dec_rdr_taken),
+      .dec_rdr_kind        (dec_rdr_kind),
+      .rep_valid           (rep_valid),
+      .rep_none            (rep_none),
+      .rep_target          (rep_target),
+      .rep_train           (rep_train),
+      .rep_blk             (rep_blk),
+      .rep_hist_ptr        (rep_hist_ptr),
+      .rep_hist_push       (rep_hist_push),
+      .rep_hist_bits       (rep_hist_bits),
+      .trn_valid           (trn_valid),
+      .trn_idx             (trn_idx),
+      .trn_blk             (trn_blk)
+  );
+
+  // MODEL AND BOOKKEEPING
+  lfe_ftq_model model;
+  inputs_t in;
+  expect_t expected;
+
+  // What the back end has received: entries below deliver_seq were transferred. Decode
+  // redirects name fetched entries from max(deliver_seq, decode_floor) up.
+  longint unsigned deliver_seq;
+  longint unsigned decode_floor;
+  int max_slot[Depth];  // youngest slot still alive in the entry
+  int live_end[Depth];  // end_hoff after the latest correction
+
+  mode_e mode;
+  int mode_cycles;
+  longint unsigned cycle;
+  longint unsigned last_progress;
+  int reset_cycles;
+  logic first_after_reset;
+  int errors;
+  int unsigned failures[string];
+  string history[$];
+
+  // coverage of the stimulus
+  int unsigned covered[string];
+  int unsigned training_latency[TrainingLatencyMax+1];
+  string required[] = '{
+      "full",
+      "write while full",
+      "empty",
+      "fetch while empty",
+      "redirect naming no entry",
+      "redirect on the committing entry",
+      "redirect branch taken",
+      "redirect branch not taken",
+      "redirect after",
+      "redirect at",
+      "redirect at slot 0",
+      "back-to-back redirects",
+      "decode branch taken",
+      "decode branch not taken",
+      "decode at",
+      "decode at slot 0",
+      "decode dropped under back-end repair",
+      "commit in a repair cycle",
+      "access after reset",
+      "reset in traffic"
+  };
+
+  // KNOBS FROM PLUSARGS
+  int unsigned seed;
+  int unsigned run_cycles;
+  bit trace;
+
+  // HELPERS
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    if (high <= low) return low;
+    return low + int'($urandom_range(high - low, 0));
+  endfunction
+
+  function automatic va_t random_pc();
+    return {32'h0, 32'h8000_0000 | ($urandom & 32'h000f_fffe)};
+  endfunction
+
+  function automatic va_t random_far_pc();
+    return {$urandom, $urandom & 32'hffff_fffe};
+  endfunction
+
+  function automatic void count_event(string name);
+    if (covered.exists(name)) covered[name]++;
+    else covered[name] = 1;
+  endfunction
+
+  // Mismatches are counted by check, and the first few of each are printed with the inputs
+  // of the cycles before them.
+  function automatic void fail(string check, string what);
+    errors++;
+    if (failures.exists(check)) failures[check]++;
+    else failures[check] = 1;
+    if (failures[check] <= ReportedPerCheck) begin
+      $display("ERROR cycle %0d: %s: %s", cycle, check, what);
+      foreach (history[i]) $display("    %s", history[i]);
+    end
+  endfunction
+
+  function automatic blk_t random_bits();
+    logic [`LFE_BLK_W+31:0] wide;
+    for (int k = 0; k < `LFE_BLK_W; k += 32) wide[k+:32] = $urandom;
+    return wide[`LFE_BLK_W-1:0];
+  endfunction
+
+  function automatic logic [`LFE_XFER_W-1:0] random_transfer();
+    return `LFE_XFER_W'(pick(int'(`LFE_XFER_COND), int'(`LFE_XFER_CORET)));
+  endfunction
+
+  // BLOCKS
+  function automatic blk_t random_block();
+    blk_t blk;
+    va_t window;
+    int offset;
+    int end_hoff;
+    logic taken;
+    logic [`LFE_XFER_W-1:0] kind;
+
+    blk = random_bits();
+    window = {random_pc()} & ~va_t'(31);
+    offset = chance(10) ? 15 : pick(0, 15);
+    end_hoff = chance(15) ? 17 : pick(offset + 1, 16);
+    taken = chance(50);
+    kind = taken ? random_transfer() : (chance(50) ? `LFE_XFER_COND : `LFE_XFER_NONE);
+    blk[`LFE_BLK_START_LSB+:`LFE_VA_W] = window + va_t'(2 * offset);
+    blk = with_exit(blk, `LFE_HOFF_W'(end_hoff), taken, kind,
+                    taken ? random_pc() : window + va_t'(2 * end_hoff));
+    return blk;
+  endfunction
+
+  function automatic int slots_of(blk_t blk);
+    int halfwords = int'(blk_end(blk)) - int'((blk_start(blk) - window_of(blk_start(blk))) >> 1);
+    return halfwords > `LFE_MAX_BLOCK_INSNS ? `LFE_MAX_BLOCK_INSNS : halfwords;
+  endfunction
+
+  // A PC for the micro-op at slot in an entry that ends at live_end. Slot 0 is the block start.
+  function automatic void named_pc(input longint unsigned seq, inout int slot, output va_t pc,
+                                   output logic rvc);
+    blk_t blk = model.entry_at(seq);
+    va_t  start = blk_start(blk);
+    va_t  window = window_of(start);
+    va_t  limit = window + va_t'(2 * live_end[pos(seq)]);
+    va_t  last = limit - 2 > window + 30 ? window + 30 : limit - 2;
+    int   choices;
+
+    if (slot != 0 && last < start + 2) slot = 0;
+    if (slot == 0) begin
+      pc = start;
+    end else begin
+      choices = int'((last - start - 2) >> 1);
+      pc = start + 2 + va_t'(2 * pick(0, choices));
+    end
+    rvc = pc + 4 > limit ? 1'b1 : chance(50);
+  endfunction
+
+  // STIMULUS
+  function automatic void idle_inputs();
+    s_redirect_valid     = 1'b0;
+    s_redirect_kind      = '0;
+    s_redirect_ftq_valid = 1'b0;
+    s_redirect_ftq_idx   = '0;
+    s_redirect_slot      = '0;
+    s_redirect_pc        = '0;
+    s_redirect_rvc       = 1'b0;
+    s_redirect_xfer      = '0;
+    s_redirect_taken     = 1'b0;
+    s_redirect_target    = '0;
+    s_commit_valid       = 1'b0;
+    s_commit_ftq_idx     = '0;
+    bpu_wr_valid         = 1'b0;
+    bpu_wr_blk           = '0;
+    fetch_ready          = 1'b0;
+    pf_ready             = 1'b0;
+    dec_rdr_valid        = 1'b0;
+    dec_rdr_idx          = '0;
+    dec_rdr_slot         = '0;
+    dec_rdr_at           = 1'b0;
+    dec_rdr_pc           = '0;
+    dec_rdr_target       = '0;
+    dec_rdr_end_hoff     = '0;
+    dec_rdr_taken        = 1'b0;
+    dec_rdr_kind         = '0;
+  endfunction
+
+  // Every input toggles at random in reset, because all of it must be ignored.
+  function automatic void junk_inputs();
+    blk_t blk = random_bits();
+    s_redirect_valid     = chance(50);
+    s_redirect_kind      = `LFE_RDR_KIND_W'($urandom);
+    s_redirect_ftq_valid = chance(50);
+    s_redirect_ftq_idx   = `LFE_FTQ_IDX_W'($urandom);
+    s_redirect_slot      = `LFE_SLOT_W'($urandom);
+    s_redirect_pc        = random_far_pc();
+    s_redirect_rvc       = chance(50);
+    s_redirect_xfer      = `LFE_XFER_W'($urandom);
+    s_redirect_taken     = chance(50);
+    s_redirect_target    = random_far_pc();
+    s_commit_valid       = chance(50);
+    s_commit_ftq_idx     = `LFE_FTQ_IDX_W'($urandom);
+    bpu_wr_valid         = chance(50);
+    bpu_wr_blk           = blk;
+    fetch_ready          = chance(50);
+    pf_ready             = chance(50);
+    dec_rdr_valid        = chance(50);
+    dec_rdr_idx          = `LFE_FTQ_IDX_W'($urandom);
+    dec_rdr_slot         = `LFE_SLOT_W'($urandom);
+    dec_rdr_at           = chance(50);
+    dec_rdr_pc           = random_far_pc();
+    dec_rdr_target       = random_far_pc();
+    dec_rdr_end_hoff     = `LFE_HOFF_W'($urandom);
+    dec_rdr_taken        = chance(50);
+    dec_rdr_kind         = `LFE_XFER_W'($urandom);
+  endfunction
+
+  function automatic void choose_mode();
+    if (mode_cycles > 0) begin
+      mode_cycles--;
+      return;
+    end
+    mode        = mode_e'(pick(0, 3));
+    mode_cycles = pick(200, 1500);
+    count_event($sformatf("mode %s", mode.name()));
+  endfunction
+
+  function automatic void drive_decode_redirect();
+    longint unsigned low = deliver_seq > decode_floor ? deliver_seq : decode_floor;
+    longint unsigned seq;
+    blk_t blk;
+    va_t window;
+    va_t start;
+    int slot;
+    int end_hoff;
+
+    if (model.fetch_seq <= low) return;
+    seq    = low + longint'(pick(0, int'(model.fetch_seq - low) - 1));
+    blk    = model.entry_at(seq);
+    start  = blk_start(blk);
+    window = window_of(start);
+
+    dec_rdr_valid = 1'b1;
+    dec_rdr_idx   = lfe_ftq_model::index_of(seq);
+    if (chance(25) && start <= window + 30) begin
+      // straddling last instruction without a continuation
+      dec_rdr_at       = 1'b1;
+      dec_rdr_pc       = window + 30;
+      slot             = start == window + 30 ? 0 : pick(1, `LFE_MAX_BLOCK_INSNS - 1);
+      dec_rdr_end_hoff = `LFE_HOFF_STRADDLE;
+      dec_rdr_taken    = 1'b0;
+      dec_rdr_kind     = `LFE_XFER_NONE;
+      dec_rdr_target   = window + 30;
+    end else begin
+      dec_rdr_at = 1'b0;
+      slot       = pick(0, `LFE_MAX_BLOCK_INSNS - 1);
+      if (slot == 0 || start == window + 30) begin
+        slot       = 0;
+        dec_rdr_pc = start;
+      end else begin
+        dec_rdr_pc = start + 2 + va_t'(2 * pick(0, int'((window + 28 - start) >> 1)));
+      end
+      end_hoff         = int'((dec_rdr_pc - window) >> 1) + (chance(50) ? 1 : 2);
+      dec_rdr_end_hoff = `LFE_HOFF_W'(end_hoff);
+      dec_rdr_taken    = chance(60);
+      dec_rdr_kind     = dec_rdr_taken ? random_transfer() : `LFE_XFER_COND;
+      dec_rdr_target   = dec_rdr_taken ? random_pc() : window + va_t'(2 * end_hoff);
+    end
+    dec_rdr_slot = `LFE_SLOT_W'(slot);
+  endfunction
+
+  function automatic void drive_back_end_redirect(logic committing);
+    longint unsigned seq;
+    int slot;
+    int choice;
+    va_t pc;
+    logic rvc;
+
+    s_redirect_valid  = 1'b1;
+    s_redirect_target = random_pc();
+    if (chance(8) || deliver_seq == model.commit_seq) begin
+      s_redirect_ftq_valid = 1'b0;
+      s_redirect_ftq_idx   = `LFE_FTQ_IDX_W'($urandom);
+      s_redirect_kind      = `LFE_RDR_KIND_W'(pick(0, 2));
+      s_redirect_slot      = `LFE_SLOT_W'($urandom);
+      s_redirect_pc        = random_pc();
+      return;
+    end
+
+    if (committing && chance(40)) seq = model.commit_seq;
+    else seq = model.commit_seq + longint'(pick(0, int'(deliver_seq - model.commit_seq) - 1));
+    slot = pick(0, max_slot[pos(seq)]);
+    named_pc(seq, slot, pc, rvc);
+
+    s_redirect_ftq_valid = 1'b1;
+    s_redirect_ftq_idx   = lfe_ftq_model::index_of(seq);
+    s_redirect_slot      = `LFE_SLOT_W'(slot);
+    s_redirect_pc        = pc;
+    s_redirect_rvc       = rvc;
+
+    choice               = pick(0, 9);
+    if (choice < 5) begin
+      s_redirect_kind = `LFE_RDR_BRANCH;
+      if (chance(10)) begin
+        // a non-transfer that was predicted taken
+        s_redirect_xfer  = `LFE_XFER_NONE;
+        s_redirect_taken = 1'b0;
+      end else begin
+        s_redirect_xfer  = random_transfer();
+        s_redirect_taken = s_redirect_xfer == `LFE_XFER_COND ? chance(50) : 1'b1;
+      end
+      if (!s_redirect_taken) s_redirect_target = pc + (rvc ? 64'd2 : 64'd4);
+    end else if (choice < 7) begin
+      s_redirect_kind  = `LFE_RDR_AFTER;
+      s_redirect_xfer  = `LFE_XFER_NONE;
+      s_redirect_taken = 1'b0;
+    end else begin
+      s_redirect_kind  = `LFE_RDR_AT;
+      s_redirect_xfer  = `LFE_XFER_NONE;
+      s_redirect_taken = 1'b0;
+      if (committing && seq == model.commit_seq && slot == 0) begin
+        // an entry that commits keeps its first micro-op
+        s_redirect_kind  = `LFE_RDR_BRANCH;
+        s_redirect_xfer  = `LFE_XFER_JAL;
+        s_redirect_taken = 1'b1;
+      end else if (chance(50)) begin
+        s_redirect_target = pc;
+      end
+    end
+  endfunction
+
+  function automatic void drive_inputs();
+    int   write_pct;
+    int   fetch_pct;
+    int   commit_pct;
+    int   deliver_pct;
+    int   redirect_pmil;
+    int   decode_pmil;
+    logic committing;
+
+    idle_inputs();
+    choose_mode();
+    case (mode)
+      ModeFill: begin
+        write_pct = 90;
+        fetch_pct = 15;
+        commit_pct = 10;
+        deliver_pct = 30;
+        redirect_pmil = 5;
+        decode_pmil = 5;
+      end
+      ModeDrain: begin
+        write_pct = 10;
+        fetch_pct = 90;
+        commit_pct = 80;
+        deliver_pct = 90;
+        redirect_pmil = 5;
+        decode_pmil = 5;
+      end
+      ModeRedirects: begin
+        write_pct = 70;
+        fetch_pct = 70;
+        commit_pct = 50;
+        deliver_pct = 70;
+        redirect_pmil = 150;
+        decode_pmil = 120;
+      end
+      default: begin
+        write_pct = 60;
+        fetch_pct = 60;
+        commit_pct = 40;
+        deliver_pct = 60;
+        redirect_pmil = 30;
+        decode_pmil = 30;
+      end
+    endcase
+
+    bpu_wr_valid = chance(write_pct);
+    bpu_wr_blk   = random_block();
+    fetch_ready  = chance(fetch_pct);
+    pf_ready     = chance(50);
+
+    // first cycle after reset: every input that may carry an access does
+    if (first_after_reset) begin
+      bpu_wr_valid         = 1'b1;
+      fetch_ready          = 1'b1;
+      pf_ready             = 1'b1;
+      s_redirect_valid     = 1'b1;
+      s_redirect_ftq_valid = 1'b0;
+      s_redirect_kind      = `LFE_RDR_AT;
+      s_redirect_target    = random_pc();
+      count_event("access after reset");
+      return;
+    end
+
+    committing = model.commit_seq < deliver_seq && chance(commit_pct);
+    if (committing) begin
+      s_commit_valid   = 1'b1;
+      s_commit_ftq_idx = lfe_ftq_model::index_of(model.commit_seq);
+    end
+
+    if ($urandom_range(999, 0) < decode_pmil) drive_decode_redirect();
+    if ($urandom_range(999, 0) < redirect_pmil || (committing && chance(3))) begin
+      drive_back_end_redirect(committing);
+    end
+
+    // deliver fetched entries in order, outside redirect cycles
+    if (!s_redirect_valid && !model.rdr_valid && !dec_rdr_valid &&
+        deliver_seq < model.fetch_seq && chance(
+            deliver_pct
+        )) begin
+      deliver_seq++;
+    end
+  endfunction
+
+  // Bookkeeping that follows the cycle's inputs, applied with the model step.
+  function automatic void follow_inputs(expect_t e);
+    longint unsigned seq;
+    longint unsigned point;
+    int slot;
+    int end_hoff;
+
+    if (e.rep_from_decode) begin
+      seq  = model.seq_of(dec_rdr_idx);
+      slot = int'(dec_rdr_slot);
+      if (dec_rdr_at) begin
+        max_slot[pos(seq)] = slot - 1;
+        live_end[pos(seq)] = int'((dec_rdr_pc - window_of(blk_start(model.entry_at(seq)))) >> 1);
+        decode_floor       = slot == 0 ? seq : seq + 1;
+        count_event(slot == 0 ? "decode at slot 0" : "decode at");
+      end else begin
+        max_slot[pos(seq)] = slot;
+        live_end[pos(seq)] = int'(dec_rdr_end_hoff);
+        decode_floor       = seq + 1;
+        count_event(dec_rdr_taken ? "decode branch taken" : "decode branch not taken");
+      end
+    end else if (dec_rdr_valid) begin
+      count_event("decode dropped under back-end repair");
+    end
+
+    if (s_redirect_valid) begin
+      if (model.rdr_valid) count_event("back-to-back redirects");
+      if (!s_redirect_ftq_valid) begin
+        point = s_commit_valid ? model.commit_seq + 1 : model.commit_seq;
+        count_event("redirect naming no entry");
+      end else begin
+        seq  = model.seq_of(s_redirect_ftq_idx);
+        slot = int'(s_redirect_slot);
+        if (s_commit_valid && seq == model.commit_seq)
+          count_event("redirect on the committing entry");
+        case (s_redirect_kind)
+          `LFE_RDR_AT: begin
+            point = slot == 0 ? seq : seq + 1;
+            max_slot[pos(seq)] = slot - 1;
+            live_end[pos(seq)] =
+                int'((s_redirect_pc - window_of(blk_start(model.entry_at(seq)))) >> 1);
+            count_event(slot == 0 ? "redirect at slot 0" : "redirect at");
+          end
+          default: begin
+            point = seq + 1;
+            max_slot[pos(seq)] = slot;
+            end_hoff = int'((s_redirect_pc + (s_redirect_rvc ? 2 : 4) -
+                             window_of(blk_start(model.entry_at(seq)))) >> 1);
+            live_end[pos(seq)] = end_hoff;
+            count_event(
+                s_redirect_kind == `LFE_RDR_AFTER ? "redirect after" :
+                  s_redirect_taken ? "redirect branch taken" : "redirect branch not taken");
+          end
+        endcase
+      end
+      if (deliver_seq > point) deliver_seq = point;
+      decode_floor = point;
+    end
+
+    if (model.full()) count_event("full");
+    if (model.full() && bpu_wr_valid) count_event("write while full");
+    if (model.count() == 0) count_event("empty");
+    if (model.count() == 0 && fetch_ready) count_event("fetch while empty");
+    if (s_commit_valid && e.rep_valid) count_event("commit in a repair cycle");
+  endfunction
+
+  function automatic void note_accepted_write(longint unsigned bpu_before);
+    blk_t blk;
+    if (model.bpu_seq == bpu_before + 1) begin
+      blk = model.entry_at(bpu_before);
+      max_slot[pos(bpu_before)] = slots_of(blk) - 1;
+      live_end[pos(bpu_before)] = int'(blk_end(blk));
+    end
+  endfunction
+
+  // CHECKS
+  function automatic void check_outputs(expect_t e);
+    longint unsigned seq;
+
+    // Outputs in reset are only counted, because the unit ports have no reset rule of their
+    // own. Whether the inputs were ignored shows in the cycles after reset.
+    if (!rst_n) begin
+      if (reset_cycles > 1) begin
+        if (bpu_wr_ready) count_event("reset: bpu_wr_ready high");
+        if (fetch_valid) count_event("reset: fetch_valid high");
+        if (pf_valid) count_event("reset: pf_valid high");
+        if (rep_valid) count_event("reset: rep_valid high");
+        if (trn_valid) count_event("reset: trn_valid high");
+      end
+      return;
+    end
+
+    if (bpu_wr_ready !== e.bpu_wr_ready) begin
+      fail("bpu_wr_ready", $sformatf(
+           "bpu_wr_ready %b, expected %b (count %0d, repair %b)",
+           bpu_wr_ready,
+           e.bpu_wr_ready,
+           model.count(),
+           e.rep_valid
+           ));
+    end
+
+    if (e.fetch_check) begin
+      if (fetch_valid !== e.fetch_valid) begin
+        fail("fetch_valid", $sformatf("fetch_valid %b, expected %b", fetch_valid, e.fetch_valid));
+      end else if (e.fetch_valid && (fetch_idx !== e.fetch_idx || fetch_blk !== e.fetch_blk)) begin
+        fail("fetch_idx/fetch_blk", $sformatf(
+             "fetch idx %0d blk %h, expected idx %0d blk %h",
+             fetch_idx,
+             fetch_blk,
+             e.fetch_idx,
+             e.fetch_blk
+             ));
+      end
+    end
+
+    if (pf_valid) count_event("prefetch entry offered");
+    if (pf_valid && !e.rep_valid) begin
+      seq = model.seq_of(pf_idx);
+      if (seq >= model.bpu_seq) begin
+        fail("pf_idx", $sformatf(
+             "pf_idx %0d names no live entry (%0d live from index %0d)",
+             pf_idx,
+             model.count(),
+             lfe_ftq_model::index_of(
+                 model.commit_seq
+             )
+             ));
+      end else if (pf_blk !== model.entry_at(seq)) begin
+        fail("pf_blk", $sformatf(
+             "pf_blk of index %0d is %h, expected %h", pf_idx, pf_blk, model.entry_at(seq)));
+      end
+    end
+
+    if (rep_valid !== e.rep_valid) begin
+      fail("rep_valid", $sformatf("rep_valid %b, expected %b", rep_valid, e.rep_valid));
+      return;
+    end
+    if (!e.rep_valid) return;
+
+    if (rep_none !== e.rep_none || rep_target !== e.rep_target) begin
+      fail("rep_none/rep_target", $sformatf(
+           "rep_none %b rep_target %h, expected %b %h",
+           rep_none,
+           rep_target,
+           e.rep_none,
+           e.rep_target
+           ));
+    end
+    if (e.rep_none && (rep_train || rep_hist_push)) begin
+      fail("repair of a redirect naming no entry", $sformatf(
+           "redirect naming no entry: rep_train %b rep_hist_push %b, expected 0 0",
+           rep_train,
+           rep_hist_push
+           ));
+    end
+    if (!e.rep_entry) return;
+
+    if (rep_hist_ptr !== e.rep_hist_ptr) begin
+      fail("rep_hist_ptr", $sformatf(
+           "rep_hist_ptr %h, expected %h (named entry's snapshot)", rep_hist_ptr, e.rep_hist_ptr));
+    end
+    if (rep_hist_push !== e.rep_hist_push ||
+        (e.rep_hist_push && rep_hist_bits !== e.rep_hist_bits)) begin
+      fail("rep_hist_push/rep_hist_bits", $sformatf(
+           "rep_hist_push %b bits %b, expected %b %b",
+           rep_hist_push,
+           rep_hist_bits,
+           e.rep_hist_push,
+           e.rep_hist_bits
+           ));
+    end
+    if (rep_train !== e.rep_train) begin
+      fail("rep_train", $sformatf(
+           "rep_train %b, expected %b (%s)",
+           rep_train,
+           e.rep_train,
+           e.rep_from_decode ? "decode redirect" : "back-end redirect"
+           ));
+    end else if (e.rep_train && (rep_blk & training_mask()) !== (e.rep_blk & training_mask())) begin
+      fail("rep_blk", $sformatf(
+           "rep_blk start %h end %0d taken %b kind %0d next %h, expected %h %0d %b %0d %h",
+           blk_start(
+               rep_blk
+           ),
+           blk_end(
+               rep_blk
+           ),
+           blk_taken(
+               rep_blk
+           ),
+           blk_kind(
+               rep_blk
+           ),
+           blk_next(
+               rep_blk
+           ),
+           blk_start(
+               e.rep_blk
+           ),
+           blk_end(
+               e.rep_blk
+           ),
+           blk_taken(
+               e.rep_blk
+           ),
+           blk_kind(
+               e.rep_blk
+           ),
+           blk_next(
+               e.rep_blk
+           )
+           ));
+    end
+  endfunction
+
+  function automatic void check_training();
+    training_t t;
+    blk_t mask;
+
+    if (!rst_n) return;
+    while (model.training.size() != 0 && model.training[0].cycle + longint'(TrainingLatencyMax) < cycle) begin
+      fail("trn_valid missing", $sformatf(
+           "no trn_valid for the commit of index %0d in cycle %0d",
+           model.training[0].idx,
+           model.training[0].cycle
+           ));
+      void'(model.training.pop_front());
+    end
+    if (!trn_valid) return;
+
+    if (model.training.size() == 0) begin
+      fail("trn_valid extra", $sformatf(
+           "trn_valid for index %0d with no commit outstanding", trn_idx));
+      return;
+    end
+    t    = model.training.pop_front();
+    mask = t.corrected_by != "" ? corrected_mask() : '1;
+    training_latency[int'(cycle-t.cycle)]++;
+    if (trn_idx !== t.idx || (trn_blk & mask) !== (t.blk & mask)) begin
+      fail(
+          t.redirected != "" ? {"trn_blk of an entry named in its commit cycle by a redirect ", t.redirected} :
+           t.corrected_by != "" ? {"trn_blk of an entry corrected by ", t.corrected_by} :
+           "trn_idx/trn_blk",
+          $sformatf(
+          "trn idx %0d blk start %h end %0d taken %b kind %0d next %h, expected idx %0d start %h end %0d taken %b kind %0d next %h%s",
+          trn_idx,
+          blk_start(
+              trn_blk
+          ),
+          blk_end(
+              trn_blk
+          ),
+          blk_taken(
+              trn_blk
+          ),
+          blk_kind(
+              trn_blk
+          ),
+          blk_next(
+              trn_blk
+          ),
+          t.idx,
+          blk_start(
+              t.blk
+          ),
+          blk_end(
+              t.blk
+          ),
+          blk_taken(
+              t.blk
+          ),
+          blk_kind(
+              t.blk
+          ),
+          blk_next(
+              t.blk
+          ),
+          t.corrected_by != "" ? {" (corrected by ", t.corrected_by, ")"} : ""
+          ));
+    end
+  endfunction
+
+  function automatic void record_history();
+    string line;
+    line = $sformatf("cycle %0d: rst_n %b", cycle, rst_n);
+    if (s_redirect_valid) begin
+      line = {
+        line,
+        $sformatf(
+            " | redirect kind %0d named %b idx %0d slot %0d pc %h rvc %b xfer %0d taken %b target %h",
+            s_redirect_kind,
+            s_redirect_ftq_valid,
+            s_redirect_ftq_idx,
+            s_redirect_slot,
+            s_redirect_pc,
+            s_redirect_rvc,
+            s_redirect_xfer,
+            s_redirect_taken,
+            s_redirect_target
+        )
+      };
+    end
+    if (s_commit_valid) line = {line, $sformatf(" | commit %0d", s_commit_ftq_idx)};
+    if (dec_rdr_valid) begin
+      line = {
+        line,
+        $sformatf(
+            " | decode idx %0d slot %0d at %b pc %h end %0d taken %b kind %0d target %h",
+            dec_rdr_idx,
+            dec_rdr_slot,
+            dec_rdr_at,
+            dec_rdr_pc,
+            dec_rdr_end_hoff,
+            dec_rdr_taken,
+            dec_rdr_kind,
+            dec_rdr_target
+        )
+      };
+    end
+    if (bpu_wr_valid) line = {line, $sformatf(" | write ready %b", bpu_wr_ready)};
+    if (fetch_ready) line = {line, $sformatf(" | fetch valid %b idx %0d", fetch_valid, fetch_idx)};
+    line = {
+      line,
+      $sformatf(
+          " | model commit %0d fetch %0d bpu %0d", model.commit_seq, model.fetch_seq, model.bpu_seq
+      )
+    };
+    if (trace) $display("%s", line);
+    history.push_back(line);
+    if (history.size() > HistoryDepth) void'(history.pop_front());
+  endfunction
+
+  function automatic inputs_t sample_inputs();
+    inputs_t sample;
+    sample.rst_n              = rst_n;
+    sample.redirect_valid     = s_redirect_valid;
+    sample.redirect_kind      = s_redirect_kind;
+    sample.redirect_ftq_valid = s_redirect_ftq_valid;
+    sample.redirect_ftq_idx   = s_redirect_ftq_idx;
+    sample.redirect_slot      = s_redirect_slot;
+    sample.redirect_pc        = s_redirect_pc;
+    sample.redirect_rvc       = s_redirect_rvc;
+    sample.redirect_xfer      = s_redirect_xfer;
+    sample.redirect_taken     = s_redirect_taken;
+    sample.redirect_target    = s_redirect_target;
+    sample.commit_valid       = s_commit_valid;
+    sample.commit_ftq_idx     = s_commit_ftq_idx;
+    sample.bpu_wr_valid       = bpu_wr_valid;
+    sample.bpu_wr_blk         = bpu_wr_blk;
+    sample.fetch_ready        = fetch_ready;
+    sample.pf_ready           = pf_ready;
+    sample.dec_valid          = dec_rdr_valid;
+    sample.dec_idx            = dec_rdr_idx;
+    sample.dec_slot           = dec_rdr_slot;
+    sample.dec_at             = dec_rdr_at;
+    sample.dec_pc             = dec_rdr_pc;
+    sample.dec_target         = dec_rdr_target;
+    sample.dec_end_hoff       = dec_rdr_end_hoff;
+    sample.dec_taken          = dec_rdr_taken;
+    sample.dec_kind           = dec_rdr_kind;
+    return sample;
+  endfunction
+
+  // ONE CYCLE
+  // Inputs change at the falling edge, outputs are compared just after, and the model steps
+  // to the state that the rising edge gives.
+  task automatic run_cycle(input logic reset_now);
+    longint unsigned bpu_before;
+    longint unsigned fetch_before;
+    longint unsigned commit_before;
+
+    @(negedge clk);
+    if (reset_now) begin
+      rst_n = 1'b0;
+      reset_cycles++;
+      junk_inputs();
+    end else begin
+      rst_n = 1'b1;
+      drive_inputs();
+    end
+    #1;
+
+    in       = sample_inputs();
+    expected = model.outputs(in);
+    check_outputs(expected);
+    record_history();
+
+    bpu_before    = model.bpu_seq;
+    fetch_before  = model.fetch_seq;
+    commit_before = model.commit_seq;
+    if (rst_n) follow_inputs(expected);
+    model.step(in);
+    check_training();
+
+    if (!rst_n) begin
+      deliver_seq   = 0;
+      decode_floor  = 0;
+      last_progress = cycle;
+    end else begin
+      note_accepted_write(bpu_before);
+      if (model.bpu_seq != bpu_before || model.fetch_seq != fetch_before ||
+          model.commit_seq != commit_before) begin
+        last_progress = cycle;
+      end
+    end
+    first_after_reset = !rst_n;
+    if (rst_n) reset_cycles = 0;
+
+    if (cycle - last_progress > StallLimit) begin
+      fail("watchdog", $sformatf("watchdog: no write, fetch or commit for %0d cycles", StallLimit));
+      finish();
+    end
+    cycle++;
+  endtask
+
+  function automatic void finish();
+    bit failed = errors != 0;
+    $display("ftq seed %0d: %0d cycles, %0d mismatches", seed, cycle, errors);
+    foreach (failures[name]) $display("  mismatches %-40s %0d", name, failures[name]);
+    foreach (covered[name]) $display("  covered %-40s %0d", name, covered[name]);
+    foreach (training_latency[i])
+    $display("  training read-out latency %0d: %0d", i, training_latency[i]);
+    foreach (required[i]) begin
+      if (!covered.exists(required[i])) begin
+        $display("ERROR: stimulus never reached '%s'", required[i]);
+        failed = 1;
+      end
+    end
+    if (failed) $fatal(1, "lfe_ftq_tb seed %0d FAILED", seed);
+    $display("lfe_ftq_tb seed %0d PASSED", seed);
+    $finish;
+  endfunction
+
+  // MAIN
+  initial begin
+    longint unsigned next_reset;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 50000;
+    trace = $test$plusargs("trace");
+    model = new();
+    model.train_corrected = 1'b1;
+    model.at_next_fallthrough = 1'b1;
+    void'($urandom(seed));
+
+    mode              = ModeBalanced;
+    mode_cycles       = 0;
+    cycle             = 0;
+    last_progress     = 0;
+    reset_cycles      = 0;
+    first_after_reset = 1'b0;
+    errors            = 0;
+    deliver_seq       = 0;
+    decode_floor      = 0;
+    idle_inputs();
+    rst_n = 1'b0;
+
+    repeat (4) run_cycle(1'b1);
+    next_reset = longint'(pick(2000, 8000));
+    while (cycle < longint'(run_cycles)) begin
+      if (cycle == next_reset) begin
+        count_event("reset in traffic");
+        repeat (pick(1, 4)) run_cycle(1'b1);
+        next_reset = cycle + longint'(pick(2000, 8000));
+      end
+      run_cycle(1'b0);
+      if (errors > MaxErrors) finish();
+    end
+    finish();
+  end
+
+endmodule
