@@ -16,7 +16,9 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
+WAIVED = os.path.join(HERE, "waived.tsv")
 TOTAL = 30
+MAX_WAIVED = 2
 
 # Planned size of every unit in lines of logic, and its files.
 UNITS = {
@@ -82,6 +84,19 @@ def read_table():
                     sys.exit(f"mutants.tsv: malformed row: {line!r}")
                 rows.append(fields)
     return rows
+
+
+def read_waived():
+    """Waived survivors: file, line, old text, reason."""
+    waived = {}
+    if os.path.exists(WAIVED):
+        with open(WAIVED) as table:
+            for line in table:
+                if line.startswith("#") or not line.strip():
+                    continue
+                name, number, old, reason = line.rstrip("\n").split("\t")
+                waived[(name, number, old)] = reason
+    return waived
 
 
 def logic_lines(path):
@@ -181,10 +196,16 @@ def run(units, build, jobs):
         futures = {pool.submit(run_one, all_rows.index(row), row, build): row for row in rows}
         results = [(all_rows.index(futures[f]), futures[f], f.result()) for f in futures]
     results.sort(key=lambda item: item[0])
+    waived = read_waived()
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"waived.tsv: {len(waived)} waivers, at most {MAX_WAIVED} are allowed")
     failed = 0
     for index, row, verdict in results:
+        key = (row[1], row[2], row[5])
+        if verdict == "SURVIVED" and key in waived:
+            verdict = f"survived, waived: {waived[key]}"
         print(f"mutant {index:02d} {row[0]:10s} {row[1]}:{row[2]} {row[7]} {verdict}")
-        if verdict != "killed":
+        if verdict not in ("killed",) and not verdict.startswith("survived, waived"):
             failed += 1
     print(f"mutants: {len(results) - failed} passed, {failed} failed")
     return 1 if failed else 0

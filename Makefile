@@ -1,0 +1,48 @@
+# Larawag-IFU build, lint and test entry points.
+
+SHELL := /bin/bash
+BUILD ?= build
+RTL_DIR ?= rtl
+RTL_F := $(RTL_DIR)/lfe.f
+SIM_F := $(RTL_DIR)/lfe_macros_sim.f
+CHK_F := $(RTL_DIR)/chk/lfe_chk.f
+TOP   := lfe_top
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+.PHONY: all ci lint lint-verilator lint-slang test elab model mutants measure clean
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -I$(RTL_DIR) --top-module $(TOP) \
+	  $(RTL_DIR)/lint_waivers.vlt -F $(RTL_F) -F $(SIM_F)
+
+lint-slang:
+	$(SLANG) -q --top $(TOP) -I$(RTL_DIR) -F $(RTL_F) -F $(SIM_F)
+	$(SLANG) -q --top $(TOP) -I$(RTL_DIR) -F $(RTL_F) -F $(SIM_F) -F $(CHK_F)
+
+# TESTS
+test: test-units test-top
+
+test-units: test-ftq
+
+# PLANTED FAULTS (deliberate test bugs, each run on a copy of rtl/)
+MUTANT_UNITS ?= ftq
+
+mutants:
+	python3 dv/mutants/mutants.py run --build $(abspath $(BUILD))/mutants $(MUTANT_UNITS)
+
+clean:
+	rm -rf $(BUILD)
+
+include dv/dv.mk
+include dv/ftq/ftq.mk
+-include model/model.mk
+include tools/tools.mk
