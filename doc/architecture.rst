@@ -281,7 +281,10 @@ continuation request), ``last`` (no continuation follows), ``exc`` (fault on thi
 line, not forwarded from a fill), ``src_set``, ``src_way``, ``unfit``.
 
 An ITLB miss holds F0 and retries every cycle. An I-cache miss in F1 cancels the request in F0
-and re-issues the missed request from F0 until it hits or reports an error. A faulting first
+and re-issues the missed request from F0 until it hits or reports an error. The I-cache therefore
+sees repeated and cancelled lookups. A cancelled lookup can start a fill early, as a prefetch
+would, or take the one error answer of a failed fill, and then the real request misses, fetches
+again and gets the error itself. This costs time and never correctness. A faulting first
 window makes a bundle with ``exc`` set and no data, after which F0 issues nothing until the next
 flush. An error on a continuation window marks only the continuation.
 

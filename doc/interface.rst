@@ -601,7 +601,8 @@ byte offsets of 64-bit registers. The C header ``sw/lfe_regs.h`` gives the same 
    * - 0x48
      - ``UOPS``
      - RO
-     - micro-ops transferred to rename
+     - micro-ops transferred to rename, including those voided by a redirect in the same
+       cycle
    * - 0x50
      - ``BLOCKS``
      - RO

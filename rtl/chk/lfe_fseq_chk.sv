@@ -1,0 +1,230 @@
+// Assertions for the fetch sequencer, bound into lfe_fseq.
+`include "lfe_defs.vh"
+
+module lfe_fseq_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                      fetch_valid,
+    input logic                      fetch_ready,
+    input logic [`LFE_FTQ_IDX_W-1:0] fetch_idx,
+    input logic                      be_flush,
+    input logic                      rep_valid,
+
+    input logic tlb_lk_valid,
+    input logic ic_req_valid,
+    input logic ic_req_ready,
+    input logic ic_resp_valid,
+
+    input logic                     kill_valid,
+    input logic [`LFE_IC_SET_W-1:0] kill_set,
+    input logic [`LFE_IC_WAY_W-1:0] kill_way,
+
+    input logic                      fb_valid,
+    input logic                      fb_pop,
+    input logic [`LFE_FTQ_IDX_W-1:0] fb_ftq_idx,
+    input logic                      fb_cont,
+    input logic                      fb_last,
+    input logic [    `LFE_EXC_W-1:0] fb_exc,
+    input logic                      fb_src_valid,
+    input logic [ `LFE_IC_SET_W-1:0] fb_src_set,
+    input logic [ `LFE_IC_WAY_W-1:0] fb_src_way,
+    input logic                      fb_unfit,
+
+    // internal
+    input logic                      stop_reg,
+    input logic                      f1_valid_reg,
+    input logic [               2:0] fb_count_reg,
+    input logic                      fb_push,
+    input logic [`LFE_FTQ_IDX_W-1:0] f1_idx_reg,
+    input logic                      f1_cont_reg,
+    input logic                      push_last,
+    input logic [    `LFE_EXC_W-1:0] push_exc
+);
+
+  localparam logic [2:0] FB_DEPTH = 3'd4;
+  localparam int SHADOW_W = `LFE_FTQ_IDX_W + 1 + 1 + `LFE_EXC_W;
+
+  logic flush;
+  logic pop;
+  logic ftq_take;
+
+  assign flush    = be_flush | rep_valid;
+  assign pop      = fb_pop & fb_valid;
+  assign ftq_take = fetch_valid & fetch_ready;
+
+  function automatic logic [`LFE_FTQ_IDX_W-1:0] idx_inc(input logic [`LFE_FTQ_IDX_W-1:0] idx);
+    return (idx == `LFE_FTQ_DEPTH - 1) ? '0 : idx + 1'b1;
+  endfunction
+
+  // SHADOW FIFO
+  logic [SHADOW_W-1:0] shadow_reg       [FB_DEPTH];
+  logic [         1:0] shadow_wr_reg;
+  logic [         1:0] shadow_rd_reg;
+  logic [         2:0] shadow_count_reg;
+  logic [SHADOW_W-1:0] shadow_head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      shadow_wr_reg    <= '0;
+      shadow_rd_reg    <= '0;
+      shadow_count_reg <= '0;
+    end else begin
+      if (fb_push) begin
+        shadow_reg[shadow_wr_reg] <= {f1_idx_reg, f1_cont_reg, push_last, push_exc};
+        shadow_wr_reg <= shadow_wr_reg + 1'b1;
+      end
+      if (pop) shadow_rd_reg <= shadow_rd_reg + 1'b1;
+      shadow_count_reg <= shadow_count_reg + 3'(fb_push) - 3'(pop);
+    end
+  end
+
+  assign shadow_head = shadow_reg[shadow_rd_reg];
+
+  // head held without a pop
+  logic [SHADOW_W-1:0] head_fields;
+  logic                hold_reg;
+  logic [SHADOW_W-1:0] hold_fields_reg;
+
+  assign head_fields = {fb_ftq_idx, fb_cont, fb_last, fb_exc};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hold_reg <= 1'b0;
+    else hold_reg <= fb_valid && !fb_pop && !flush;
+    hold_fields_reg <= head_fields;
+  end
+
+  // PUSH ORDER
+  logic                      last_push_valid_reg;  // a bundle was pushed since the flush
+  logic [`LFE_FTQ_IDX_W-1:0] last_push_idx_reg;
+  logic                      last_push_last_reg;
+  logic                      push_order_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      last_push_valid_reg <= 1'b0;
+      last_push_idx_reg   <= '0;
+      last_push_last_reg  <= 1'b0;
+    end else if (fb_push) begin
+      last_push_valid_reg <= 1'b1;
+      last_push_idx_reg   <= f1_idx_reg;
+      last_push_last_reg  <= push_last;
+    end
+  end
+
+  always_comb begin
+    if (f1_cont_reg)
+      push_order_ok = last_push_valid_reg && !last_push_last_reg && f1_idx_reg == last_push_idx_reg;
+    else
+      push_order_ok = !last_push_valid_reg || (last_push_last_reg && f1_idx_reg == idx_inc(
+        last_push_idx_reg
+      ));
+  end
+
+  // FTQ TAKE ORDER
+  logic                      last_take_valid_reg;
+  logic [`LFE_FTQ_IDX_W-1:0] last_take_idx_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      last_take_valid_reg <= 1'b0;
+      last_take_idx_reg   <= '0;
+    end else if (ftq_take) begin
+      last_take_valid_reg <= 1'b1;
+      last_take_idx_reg   <= fetch_idx;
+    end
+  end
+
+  // FAULT STOP
+  logic fault_seen_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) fault_seen_reg <= 1'b0;
+    else if (fb_push && push_exc != `LFE_EXC_NONE) fault_seen_reg <= 1'b1;
+  end
+
+  // FIFO RULES
+  a_fb_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_pop |-> fb_valid)
+  else $error("fetch buffer popped while empty");
+
+  a_fb_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_push |-> fb_count_reg < FB_DEPTH || pop)
+  else $error("fetch buffer written while full");
+
+  a_fb_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_count_reg <= FB_DEPTH)
+  else $error("fetch buffer count out of range");
+
+  a_fb_valid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_valid == (fb_count_reg != 0))
+  else $error("fetch buffer valid disagrees with its count");
+
+  a_fb_shadow_count :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_count_reg == shadow_count_reg)
+  else $error("fetch buffer count disagrees with the pushes and pops");
+
+  a_fb_head_order :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> head_fields == shadow_head)
+  else $error("fetch buffer head is not the oldest bundle");
+
+  a_fb_head_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_reg |-> fb_valid && head_fields == hold_fields_reg)
+  else $error("fetch buffer head changed before it was popped");
+
+  a_fb_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !fb_valid && !f1_valid_reg)
+  else $error("fetch buffer or F1 not cleared by a flush");
+
+  // BUNDLE RULES
+  a_fb_fault_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_valid && fb_exc != `LFE_EXC_NONE |-> fb_last && !fb_src_valid)
+  else $error("faulting bundle is followed by a continuation or names a source");
+
+  a_fb_kill_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_valid && fb_src_valid && kill_valid && kill_set == fb_src_set && kill_way == fb_src_way
+      |-> fb_unfit)
+  else $error("killed source not marked unfit");
+
+  // IN-ORDER ISSUE
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_ready |-> fetch_valid)
+  else $error("FTQ entry taken while none is offered");
+
+  a_take_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftq_take && last_take_valid_reg |-> fetch_idx == idx_inc(
+      last_take_idx_reg
+  ))
+  else $error("FTQ entries taken out of order");
+
+  a_push_order :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_push |-> push_order_ok)
+  else $error("bundle pushed out of order");
+
+  a_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush |-> !fetch_ready && !ic_req_valid && !tlb_lk_valid)
+  else $error("F0 active in a flush cycle");
+
+  // I-CACHE CONTRACT
+  a_ic_resp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ic_req_valid && ic_req_ready |=> ic_resp_valid)
+  else $error("accepted I-cache request got no response");
+
+  // STOP AFTER FAULT
+  a_stop_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stop_reg |-> !ic_req_valid && !tlb_lk_valid && !fetch_ready)
+  else $error("F0 issued after a fault");
+
+  a_fault_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_seen_reg |-> !ic_req_valid && !fetch_ready && !fb_push)
+  else $error("fetch went on after a faulting bundle");
+
+endmodule

@@ -1,0 +1,333 @@
+// Fetch sequencer: F0 and F1 control and the fetch buffer.
+`include "lfe_defs.vh"
+
+module lfe_fseq (
+    input wire clk,
+    input wire rst_n,
+
+    // FTQ fetch port
+    input  wire                      fetch_valid,
+    output wire                      fetch_ready,
+    input  wire [`LFE_FTQ_IDX_W-1:0] fetch_idx,
+    // The predictor fields of the block go to repair and training, not to fetch.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    `LFE_BLK_W-1:0] fetch_blk,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // flushes
+    input wire be_flush,
+    input wire rep_valid,
+
+    // ITLB lookup
+    output wire                  tlb_lk_valid,
+    output wire [ `LFE_VA_W-1:0] tlb_lk_va,
+    input  wire                  tlb_lk_hit,
+    input  wire                  tlb_lk_fault,
+    input  wire [`LFE_EXC_W-1:0] tlb_lk_exc,
+    // The window offset bits of the PA are not used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `LFE_PA_W-1:0] tlb_lk_pa,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // I-cache request and response
+    output wire                              ic_req_valid,
+    input  wire                              ic_req_ready,
+    output wire [`LFE_PA_W-1:`LFE_WIN_OFF_W] ic_req_pa,
+    input  wire                              ic_resp_valid,
+    input  wire                              ic_resp_hit,
+    input  wire                              ic_resp_err,
+    input  wire                              ic_resp_fwd,
+    input  wire [        `LFE_IC_HALF_W-1:0] ic_resp_data,
+    input  wire [         `LFE_IC_SET_W-1:0] ic_resp_set,
+    input  wire [         `LFE_IC_WAY_W-1:0] ic_resp_way,
+
+    // trace kill broadcast
+    input wire                     kill_valid,
+    input wire [`LFE_IC_SET_W-1:0] kill_set,
+    input wire [`LFE_IC_WAY_W-1:0] kill_way,
+
+    // fetch buffer head
+    output wire                      fb_valid,
+    input  wire                      fb_pop,
+    output wire [`LFE_FTQ_IDX_W-1:0] fb_ftq_idx,
+    output wire [     `LFE_VA_W-1:0] fb_start_pc,
+    output wire [   `LFE_HOFF_W-1:0] fb_end_hoff,
+    output wire                      fb_taken,
+    output wire [   `LFE_XFER_W-1:0] fb_kind,
+    output wire [     `LFE_VA_W-1:0] fb_next_pc,
+    output wire [     `LFE_VA_W-1:0] fb_win_va,
+    output wire                      fb_cont,
+    output wire                      fb_last,
+    output wire [    `LFE_EXC_W-1:0] fb_exc,
+    output wire [`LFE_IC_HALF_W-1:0] fb_data,
+    output wire                      fb_src_valid,
+    output wire [ `LFE_IC_SET_W-1:0] fb_src_set,
+    output wire [ `LFE_IC_WAY_W-1:0] fb_src_way,
+    output wire                      fb_unfit,
+
+    // events
+    output wire block_event
+);
+
+  localparam integer WIN_W = `LFE_VA_W - `LFE_WIN_OFF_W;  // window number
+  localparam integer FB_DEPTH = 4;
+  localparam integer FB_PTR_W = 2;
+  localparam integer FB_CNT_W = 3;
+  localparam [FB_CNT_W:0] FB_ROOM = FB_DEPTH[FB_CNT_W:0];
+
+  // bundle layout in the fetch buffer
+  localparam integer BUN_IDX_LSB = 0;
+  localparam integer BUN_START_LSB = BUN_IDX_LSB + `LFE_FTQ_IDX_W;
+  localparam integer BUN_END_LSB = BUN_START_LSB + `LFE_VA_W;
+  localparam integer BUN_TAKEN_BIT = BUN_END_LSB + `LFE_HOFF_W;
+  localparam integer BUN_KIND_LSB = BUN_TAKEN_BIT + 1;
+  localparam integer BUN_NEXT_LSB = BUN_KIND_LSB + `LFE_XFER_W;
+  localparam integer BUN_WIN_LSB = BUN_NEXT_LSB + `LFE_VA_W;
+  localparam integer BUN_CONT_BIT = BUN_WIN_LSB + WIN_W;
+  localparam integer BUN_LAST_BIT = BUN_CONT_BIT + 1;
+  localparam integer BUN_EXC_LSB = BUN_LAST_BIT + 1;
+  localparam integer BUN_SRC_BIT = BUN_EXC_LSB + `LFE_EXC_W;
+  localparam integer BUN_SET_LSB = BUN_SRC_BIT + 1;
+  localparam integer BUN_WAY_LSB = BUN_SET_LSB + `LFE_IC_SET_W;
+  localparam integer BUN_DATA_LSB = BUN_WAY_LSB + `LFE_IC_WAY_W;
+  localparam integer BUN_W = BUN_DATA_LSB + `LFE_IC_HALF_W;
+
+  // STATE
+  reg stop_reg;  // fault delivered, wait for a flush
+  reg stop_next;
+  reg cont_reg;  // FTQ head has its first window issued
+  reg cont_next;
+  reg [WIN_W-1:0] cont_win_reg;
+  reg retry_reg;  // F0 re-issues the F1 request
+  reg retry_next;
+
+  reg f1_valid_reg;
+  reg f1_valid_next;
+  reg f1_fault_reg;  // ITLB fault, no I-cache read
+  reg [`LFE_EXC_W-1:0] f1_exc_reg;
+  reg f1_cont_reg;
+  reg f1_last_reg;
+  reg [`LFE_FTQ_IDX_W-1:0] f1_idx_reg;
+  reg [`LFE_VA_W-1:0] f1_start_reg;
+  reg [`LFE_HOFF_W-1:0] f1_end_reg;
+  reg f1_taken_reg;
+  reg [`LFE_XFER_W-1:0] f1_kind_reg;
+  reg [`LFE_VA_W-1:0] f1_next_reg;
+  reg [WIN_W-1:0] f1_win_reg;
+
+  reg [BUN_W-1:0] fb_entry_reg[0:FB_DEPTH-1];
+  reg [FB_DEPTH-1:0] fb_unfit_reg;
+  reg [FB_DEPTH-1:0] fb_unfit_next;
+  reg [FB_PTR_W-1:0] fb_wr_ptr_reg;
+  reg [FB_PTR_W-1:0] fb_rd_ptr_reg;
+  reg [FB_CNT_W-1:0] fb_count_reg;
+  reg [FB_CNT_W-1:0] fb_count_next;
+
+  // BLOCK FIELDS
+  wire [`LFE_VA_W-1:0] blk_start = fetch_blk[`LFE_BLK_START_LSB+:`LFE_VA_W];
+  wire [`LFE_VA_W-1:0] blk_next = fetch_blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
+  wire [`LFE_HOFF_W-1:0] blk_end = fetch_blk[`LFE_BLK_END_LSB+:`LFE_HOFF_W];
+  wire blk_taken = fetch_blk[`LFE_BLK_TAKEN_BIT];
+  wire [`LFE_XFER_W-1:0] blk_kind = fetch_blk[`LFE_BLK_KIND_LSB+:`LFE_XFER_W];
+  wire blk_straddle = blk_end == `LFE_HOFF_STRADDLE;
+  wire [WIN_W-1:0] blk_win = blk_start[`LFE_VA_W-1:`LFE_WIN_OFF_W];
+
+  wire flush = be_flush | rep_valid;
+
+  // F0 REQUEST SELECT
+  // A missed request is re-issued from the F1 copy, otherwise the FTQ head is used.
+  wire [WIN_W-1:0] f0_win = retry_reg ? f1_win_reg : cont_reg ? cont_win_reg : blk_win;
+  wire f0_cont = retry_reg ? f1_cont_reg : cont_reg;
+  wire f0_last = retry_reg ? f1_last_reg : cont_reg | ~blk_straddle;
+  wire [`LFE_FTQ_IDX_W-1:0] f0_idx = retry_reg ? f1_idx_reg : fetch_idx;
+  wire [`LFE_VA_W-1:0] f0_start = retry_reg ? f1_start_reg : blk_start;
+  wire [`LFE_HOFF_W-1:0] f0_end = retry_reg ? f1_end_reg : blk_end;
+  wire f0_taken = retry_reg ? f1_taken_reg : blk_taken;
+  wire [`LFE_XFER_W-1:0] f0_kind = retry_reg ? f1_kind_reg : blk_kind;
+  wire [`LFE_VA_W-1:0] f0_next = retry_reg ? f1_next_reg : blk_next;
+
+  wire f0_want = ~flush & ~stop_reg & (retry_reg | fetch_valid);
+
+  // buffer credit
+  wire fb_do_pop = fb_pop & fb_valid;
+  wire [FB_CNT_W:0] fb_claim = {1'b0, fb_count_reg} + {{FB_CNT_W{1'b0}}, f1_valid_reg};
+  wire [FB_CNT_W:0] fb_room = FB_ROOM + {{FB_CNT_W{1'b0}}, fb_do_pop};
+  wire f0_credit = fb_claim < fb_room;
+
+  // ITLB and I-cache request
+  assign tlb_lk_valid = f0_want;
+  assign tlb_lk_va = {f0_win, {`LFE_WIN_OFF_W{1'b0}}};
+  assign ic_req_valid = f0_want & f0_credit & tlb_lk_hit;
+  assign ic_req_pa = tlb_lk_pa[`LFE_PA_W-1:`LFE_WIN_OFF_W];
+
+  wire f0_fault = f0_want & f0_credit & tlb_lk_fault & ~tlb_lk_hit;
+  wire f0_issue = (ic_req_valid & ic_req_ready) | f0_fault;
+
+  // F1 RESULT
+  wire f1_lookup = f1_valid_reg & ~f1_fault_reg;
+  wire f1_err = f1_lookup & ic_resp_valid & ic_resp_err;
+  wire f1_hit = f1_lookup & ic_resp_valid & ic_resp_hit & ~ic_resp_err;
+  wire f1_miss = f1_lookup & ~f1_err & ~f1_hit;
+  wire f1_done = f1_valid_reg & ~f1_miss;
+
+  // F0 cancel
+  // The I-cache request is sent before the F1 result is known, so a cancelled request is
+  // dropped at the F1 register and its response is ignored. While retrying, F0 re-issues the
+  // same request every cycle, and the copy in F0 is dropped once F1 resolves.
+  wire f0_cancel = retry_reg ? f1_done : f1_miss | f1_err;
+  wire f0_take = f0_issue & ~f0_cancel;
+  wire ftq_take = f0_take & ~retry_reg & (f0_last | f0_fault);
+
+  assign fetch_ready = ftq_take;
+  assign block_event = ftq_take;
+
+  // FETCH BUFFER WRITE
+  wire [`LFE_EXC_W-1:0] push_exc = f1_fault_reg ? f1_exc_reg :
+                                   f1_err ? `LFE_EXC_ACCESS : `LFE_EXC_NONE;
+  wire push_src = f1_hit & ~ic_resp_fwd;
+  wire push_last = f1_last_reg | (push_exc != `LFE_EXC_NONE);
+  wire push_unfit = push_src & kill_valid & (kill_set == ic_resp_set) & (kill_way == ic_resp_way);
+  wire [`LFE_IC_HALF_W-1:0] push_data = f1_hit ? ic_resp_data : {`LFE_IC_HALF_W{1'b0}};
+  wire fb_push = ~flush & f1_done;
+
+  wire [BUN_W-1:0] push_bundle = {
+    push_data,
+    ic_resp_way,
+    ic_resp_set,
+    push_src,
+    push_exc,
+    push_last,
+    f1_cont_reg,
+    f1_win_reg,
+    f1_next_reg,
+    f1_kind_reg,
+    f1_taken_reg,
+    f1_end_reg,
+    f1_start_reg,
+    f1_idx_reg
+  };
+
+  // held bundles hit by a kill
+  wire [FB_DEPTH-1:0] fb_kill_hit;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < FB_DEPTH; entry = entry + 1) begin : gen_kill
+      localparam [FB_PTR_W-1:0] ENTRY_ID = entry;
+      wire [FB_PTR_W-1:0] offset = ENTRY_ID - fb_rd_ptr_reg;
+      wire held = {1'b0, offset} < fb_count_reg;
+      wire [BUN_W-1:0] bundle = fb_entry_reg[entry];
+      assign fb_kill_hit[entry] = held & kill_valid & bundle[BUN_SRC_BIT] &
+          (bundle[BUN_SET_LSB+:`LFE_IC_SET_W] == kill_set) &
+          (bundle[BUN_WAY_LSB+:`LFE_IC_WAY_W] == kill_way);
+    end
+  endgenerate
+
+  // NEXT STATE
+  always @* begin
+    f1_valid_next = ~flush & f0_take;
+
+    retry_next = retry_reg;
+    if (flush) retry_next = 1'b0;
+    else if (~retry_reg & f1_miss) retry_next = 1'b1;
+    else if (retry_reg & f1_done) retry_next = 1'b0;
+
+    cont_next = cont_reg;
+    if (flush) cont_next = 1'b0;
+    else if (f0_take & ~retry_reg) cont_next = ~cont_reg & blk_straddle & ~f0_fault;
+
+    stop_next = ~flush & (stop_reg | (f0_take & f0_fault) | f1_err);
+
+    fb_count_next = fb_count_reg;
+    fb_unfit_next = fb_unfit_reg | fb_kill_hit;
+    if (flush) begin
+      fb_count_next = {FB_CNT_W{1'b0}};
+      fb_unfit_next = {FB_DEPTH{1'b0}};
+    end else begin
+      fb_count_next = fb_count_reg + {{(FB_CNT_W - 1) {1'b0}}, fb_push} -
+          {{(FB_CNT_W - 1) {1'b0}}, fb_do_pop};
+      if (fb_push) fb_unfit_next[fb_wr_ptr_reg] = push_unfit;
+    end
+  end
+
+  // CONTROL REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stop_reg      <= 1'b0;
+      cont_reg      <= 1'b0;
+      retry_reg     <= 1'b0;
+      f1_valid_reg  <= 1'b0;
+      f1_fault_reg  <= 1'b0;
+      f1_exc_reg    <= `LFE_EXC_NONE;
+      f1_cont_reg   <= 1'b0;
+      f1_last_reg   <= 1'b0;
+      fb_unfit_reg  <= {FB_DEPTH{1'b0}};
+      fb_wr_ptr_reg <= {FB_PTR_W{1'b0}};
+      fb_rd_ptr_reg <= {FB_PTR_W{1'b0}};
+      fb_count_reg  <= {FB_CNT_W{1'b0}};
+    end else begin
+      stop_reg     <= stop_next;
+      cont_reg     <= cont_next;
+      retry_reg    <= retry_next;
+      f1_valid_reg <= f1_valid_next;
+      if (f0_take) begin
+        f1_fault_reg <= f0_fault;
+        f1_exc_reg   <= f0_fault ? tlb_lk_exc : `LFE_EXC_NONE;
+        f1_cont_reg  <= f0_cont;
+        f1_last_reg  <= f0_last;
+      end
+      fb_unfit_reg <= fb_unfit_next;
+      fb_count_reg <= fb_count_next;
+      if (flush) begin
+        fb_wr_ptr_reg <= {FB_PTR_W{1'b0}};
+        fb_rd_ptr_reg <= {FB_PTR_W{1'b0}};
+      end else begin
+        fb_wr_ptr_reg <= fb_wr_ptr_reg + {{(FB_PTR_W - 1) {1'b0}}, fb_push};
+        fb_rd_ptr_reg <= fb_rd_ptr_reg + {{(FB_PTR_W - 1) {1'b0}}, fb_do_pop};
+      end
+    end
+  end
+
+  // F1 REQUEST COPY
+  always @(posedge clk) begin
+    if (f0_take) begin
+      f1_idx_reg   <= f0_idx;
+      f1_start_reg <= f0_start;
+      f1_end_reg   <= f0_end;
+      f1_taken_reg <= f0_taken;
+      f1_kind_reg  <= f0_kind;
+      f1_next_reg  <= f0_next;
+      f1_win_reg   <= f0_win;
+    end
+    if (f0_take & ~retry_reg & ~cont_reg) cont_win_reg <= blk_win + {{(WIN_W - 1) {1'b0}}, 1'b1};
+  end
+
+  // FETCH BUFFER STORAGE
+  always @(posedge clk) begin
+    if (fb_push) fb_entry_reg[fb_wr_ptr_reg] <= push_bundle;
+  end
+
+  // HEAD BUNDLE
+  wire [BUN_W-1:0] head = fb_entry_reg[fb_rd_ptr_reg];
+
+  assign fb_valid     = fb_count_reg != {FB_CNT_W{1'b0}};
+  assign fb_ftq_idx   = head[BUN_IDX_LSB+:`LFE_FTQ_IDX_W];
+  assign fb_start_pc  = head[BUN_START_LSB+:`LFE_VA_W];
+  assign fb_end_hoff  = head[BUN_END_LSB+:`LFE_HOFF_W];
+  assign fb_taken     = head[BUN_TAKEN_BIT];
+  assign fb_kind      = head[BUN_KIND_LSB+:`LFE_XFER_W];
+  assign fb_next_pc   = head[BUN_NEXT_LSB+:`LFE_VA_W];
+  assign fb_win_va    = {head[BUN_WIN_LSB+:WIN_W], {`LFE_WIN_OFF_W{1'b0}}};
+  assign fb_cont      = head[BUN_CONT_BIT];
+  assign fb_last      = head[BUN_LAST_BIT];
+  assign fb_exc       = head[BUN_EXC_LSB+:`LFE_EXC_W];
+  assign fb_data      = head[BUN_DATA_LSB+:`LFE_IC_HALF_W];
+  assign fb_src_valid = head[BUN_SRC_BIT];
+  assign fb_src_set   = head[BUN_SET_LSB+:`LFE_IC_SET_W];
+  assign fb_src_way   = head[BUN_WAY_LSB+:`LFE_IC_WAY_W];
+
+  // A kill in this cycle also marks the head, so that a bundle popped in the same cycle is
+  // not used for a trace fill.
+  assign fb_unfit     = fb_unfit_reg[fb_rd_ptr_reg] | fb_kill_hit[fb_rd_ptr_reg];
+
+endmodule
