@@ -1,0 +1,659 @@
+`include "lfe_defs.vh"
+
+module lfe_tb_backend (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 rst_release,
+    input  logic [                         63:0] cycle,
+    input  logic                                 hold,
+    input  logic                                 fill_in_flight,
+    input  logic                                 walk_in_flight,
+    input  logic [               `LFE_LANES-1:0] s_uop_valid,
+    output logic                                 s_uop_ready,
+    input  logic [     `LFE_LANES*`LFE_VA_W-1:0] s_uop_pc,
+    input  logic [`LFE_LANES*`LFE_FTQ_IDX_W-1:0] s_uop_ftq_idx,
+    input  logic [   `LFE_LANES*`LFE_SLOT_W-1:0] s_uop_slot,
+    input  logic [  `LFE_LANES*`LFE_INSTR_W-1:0] s_uop_instr,
+    input  logic [               `LFE_LANES-1:0] s_uop_rvc,
+    input  logic [               `LFE_LANES-1:0] s_uop_pred_taken,
+    input  logic [     `LFE_LANES*`LFE_VA_W-1:0] s_uop_pred_target,
+    input  logic [    `LFE_LANES*`LFE_EXC_W-1:0] s_uop_exc,
+    input  logic [               `LFE_LANES-1:0] s_uop_exc_upper,
+    input  logic [     `LFE_LANES*`LFE_FU_W-1:0] s_uop_fu,
+    input  logic [   `LFE_LANES*`LFE_REGN_W-1:0] s_uop_rd,
+    input  logic [   `LFE_LANES*`LFE_REGN_W-1:0] s_uop_rs1,
+    input  logic [   `LFE_LANES*`LFE_REGN_W-1:0] s_uop_rs2,
+    input  logic [   `LFE_LANES*`LFE_REGN_W-1:0] s_uop_rs3,
+    input  logic [             `LFE_LANES*4-1:0] s_uop_reg_valid,
+    input  logic [             `LFE_LANES*4-1:0] s_uop_reg_fp,
+    input  logic [    `LFE_LANES*`LFE_IMM_W-1:0] s_uop_imm,
+    input  logic [   `LFE_LANES*`LFE_XFER_W-1:0] s_uop_xfer,
+    output logic                                 m_redirect_valid,
+    output logic [          `LFE_RDR_KIND_W-1:0] m_redirect_kind,
+    output logic                                 m_redirect_ftq_valid,
+    output logic [           `LFE_FTQ_IDX_W-1:0] m_redirect_ftq_idx,
+    output logic [              `LFE_SLOT_W-1:0] m_redirect_slot,
+    output logic [                `LFE_VA_W-1:0] m_redirect_pc,
+    output logic                                 m_redirect_rvc,
+    output logic [              `LFE_XFER_W-1:0] m_redirect_xfer,
+    output logic                                 m_redirect_taken,
+    output logic [                `LFE_VA_W-1:0] m_redirect_target,
+    output logic                                 m_commit_valid,
+    output logic [           `LFE_FTQ_IDX_W-1:0] m_commit_ftq_idx,
+    output logic [              `LFE_PRIV_W-1:0] m_ctx_priv,
+    output logic [                `LFE_XLEN-1:0] m_ctx_satp,
+    output logic                                 m_fencei_valid,
+    input  logic                                 m_fencei_ready,
+    output logic                                 m_sfence_valid,
+    input  logic                                 m_sfence_ready,
+    output logic                                 m_sfence_addr_valid,
+    output logic [                `LFE_VA_W-1:0] m_sfence_addr,
+    output logic                                 m_sfence_asid_valid,
+    output logic [              `LFE_ASID_W-1:0] m_sfence_asid,
+    output logic                                 finished
+);
+  import lfe_tb_pkg::*;
+  import lfe_tb_ref_pkg::*;
+
+  typedef enum int {
+    NEED_NONE,
+    NEED_BRANCH,
+    NEED_AFTER,
+    NEED_AT_TRAP,   // squash the slot, continue at the next golden record
+    NEED_AT_REPLAY  // squash the slot, fetch it again
+  } need_t;
+
+  typedef enum int {
+    PORT_NONE,
+    PORT_FENCEI,
+    PORT_SFENCE
+  } port_t;
+
+  typedef struct {
+    int              g;
+    int              entry;    // serial of its FTQ entry
+    uop_t            uop;
+    longint unsigned deliver;
+    longint unsigned resolve;
+    bit              causes;   // names the pending redirect
+  } rob_t;
+
+  typedef struct {
+    int              serial;
+    int              idx;
+    bit              closed;
+    int              survivors;
+    int              retired;
+    int              last_slot;
+    longint unsigned last_deliver;
+    int              delay;
+  } entry_t;
+
+  typedef struct {
+    need_t     need;
+    port_t     port;
+    bit        sfence_addr_valid;
+    bit [63:0] sfence_addr;
+    bit        sfence_asid_valid;
+    bit [15:0] sfence_asid;
+    int        target_g;
+    bit [63:0] target;
+    bit        taken;
+    bit [2:0]  xfer;
+    bit        error_replay;
+    int        rob_serial;
+  } pending_t;
+
+  lfe_tb_board board;
+
+  // KNOBS
+  int unsigned ready_pct = 80;
+  int unsigned resolve_min = 1;
+  int unsigned resolve_max = 12;
+  int unsigned commit_min = 1;
+  int unsigned commit_max = 30;
+  int unsigned interrupt_per_mille = 4;
+  int unsigned fence_per_mille = 3;
+  bit fencei_on_fill = 0;  // hold a random fence.i until a fill is in flight
+  bit sfence_on_walk = 0;  // hold a random ASID sfence.vma until a walk is in flight
+  bit first_cycle_access = 1;
+  bit trace = 0;  // print every redirect and port request
+  bit direction_check = 1;
+  bit [63:0] sfence_pages[$];
+
+  // STATE
+  rob_t rob[$];
+  entry_t entries[$];
+  pending_t pend;
+  bit pending = 0;
+  bit port_busy = 0;
+  bit port_done = 0;
+  longint unsigned fire_at = 0;
+  bit on_path = 0;
+  int g_next = 0;  // next correct-path record
+  int g_done = 0;  // records retired or consumed by an At redirect
+  int next_entry = 0;
+  int rob_serial = 0;
+  int last_redirect_gap = 0;
+  bit past_end = 0;
+  bit first_access = 0;
+
+  assign finished = board != null && g_done >= board.gold.size() && entries.size() == 0;
+
+  // LANE FIELDS
+  function automatic uop_t lane(int i);
+    uop_t u;
+    u.pc          = s_uop_pc[i*`LFE_VA_W+:`LFE_VA_W];
+    u.ftq_idx     = s_uop_ftq_idx[i*`LFE_FTQ_IDX_W+:`LFE_FTQ_IDX_W];
+    u.slot        = s_uop_slot[i*`LFE_SLOT_W+:`LFE_SLOT_W];
+    u.instr       = s_uop_instr[i*`LFE_INSTR_W+:`LFE_INSTR_W];
+    u.rvc         = s_uop_rvc[i];
+    u.pred_taken  = s_uop_pred_taken[i];
+    u.pred_target = s_uop_pred_target[i*`LFE_VA_W+:`LFE_VA_W];
+    u.exc         = s_uop_exc[i*`LFE_EXC_W+:`LFE_EXC_W];
+    u.exc_upper   = s_uop_exc_upper[i];
+    u.fu          = s_uop_fu[i*`LFE_FU_W+:`LFE_FU_W];
+    u.rd          = s_uop_rd[i*`LFE_REGN_W+:`LFE_REGN_W];
+    u.rs1         = s_uop_rs1[i*`LFE_REGN_W+:`LFE_REGN_W];
+    u.rs2         = s_uop_rs2[i*`LFE_REGN_W+:`LFE_REGN_W];
+    u.rs3         = s_uop_rs3[i*`LFE_REGN_W+:`LFE_REGN_W];
+    u.reg_valid   = s_uop_reg_valid[i*4+:4];
+    u.reg_fp      = s_uop_reg_fp[i*4+:4];
+    u.imm         = s_uop_imm[i*`LFE_IMM_W+:`LFE_IMM_W];
+    u.xfer        = s_uop_xfer[i*`LFE_XFER_W+:`LFE_XFER_W];
+    return u;
+  endfunction
+
+  function automatic int pick(int unsigned low, int unsigned high);
+    if (high <= low) return int'(low);
+    return int'($urandom_range(high, low));
+  endfunction
+
+  function automatic bit chance_per_mille(int unsigned rate);
+    return $urandom_range(999, 0) < rate;
+  endfunction
+
+  function automatic int entry_pos(int serial);
+    foreach (entries[i]) if (entries[i].serial == serial) return i;
+    return -1;
+  endfunction
+
+  // WHAT A CORRECT-PATH MICRO-OP NEEDS
+  function automatic pending_t classify(int g, uop_t u);
+    pending_t p;
+    golden_t r = board.gold.records[g];
+    bit [63:0] next_pc;
+    bit [63:0] lines[$];
+    bit allowed;
+
+    p = '{need: NEED_NONE, port: PORT_NONE, target_g: g + 1, default: 0};
+    next_pc = g + 1 < board.gold.size() ? board.gold.records[g+1].pc : 0;
+    p.target = next_pc;
+
+    // an access fault from an injected AXI error is replayed
+    if (u.exc == `LFE_EXC_ACCESS && r.exc != `LFE_EXC_ACCESS) begin
+      board.lines_of(g, lines);
+      allowed = 0;
+      foreach (lines[i]) begin
+        if (board.errored_line.exists(lines[i])) begin
+          allowed = 1;
+          board.errored_line.delete(lines[i]);
+        end
+      end
+      if (allowed) begin
+        board.replays++;
+        p.error_replay = 1;
+        p.need = NEED_AT_REPLAY;
+        p.target_g = g;
+        p.target = r.pc;
+        return p;
+      end
+    end
+
+    if (r.len == 0 || r.trap) begin
+      p.need = NEED_AT_TRAP;
+      return p;
+    end
+    if (g + 1 >= board.gold.size()) return p;
+
+    if (board.gold.is_fencei(g)) begin
+      p.need = NEED_AFTER;
+      p.port = PORT_FENCEI;
+      return p;
+    end
+    if (board.gold.is_sfence(g)) begin
+      p.need = NEED_AFTER;
+      p.port = PORT_SFENCE;
+      p.sfence_addr_valid = r.raw[19:15] != 0;
+      p.sfence_addr = r.rs1_value;
+      p.sfence_asid_valid = r.raw[24:20] != 0;
+      p.sfence_asid = r.rs2_value[15:0];
+      return p;
+    end
+    if (board.gold.is_xret(
+            g
+        ) || board.gold.writes_satp(
+            g
+        ) || board.gold.records[g+1].priv != r.priv || board.gold.records[g+1].satp != r.satp) begin
+      p.need = NEED_AFTER;
+      return p;
+    end
+
+    // A transfer whose target is its own fall-through address is mispredicted when its
+    // direction is, because the history holds its bits only when it is followed as taken.
+    p.xfer  = board.gold.xfer(g);
+    p.taken = p.xfer == `LFE_XFER_COND ? next_pc != r.pc + 64'(r.len) : p.xfer != `LFE_XFER_NONE;
+    if (u.pred_target != next_pc || (direction_check && u.pred_taken != p.taken)) begin
+      p.need = NEED_BRANCH;
+      return p;
+    end
+
+    // random interrupt or replay, and random fences on non-transfers
+    if (chance_per_mille(interrupt_per_mille)) begin
+      p.need = NEED_AT_REPLAY;
+      p.target_g = g;
+      p.target = r.pc;
+      return p;
+    end
+    if (p.xfer == `LFE_XFER_NONE && sfence_on_walk && walk_in_flight && r.priv != 2'd3) begin
+      p.need = NEED_AFTER;
+      p.port = PORT_SFENCE;
+      p.sfence_asid_valid = 1;
+      p.sfence_asid = r.satp[`LFE_SATP_ASID_LSB+:`LFE_ASID_W];
+      return p;
+    end
+    if (p.xfer == `LFE_XFER_NONE && chance_per_mille(fence_per_mille)) begin
+      p.need = NEED_AFTER;
+      p.port = $urandom_range(1, 0) != 0 ? PORT_FENCEI : PORT_SFENCE;
+      if (p.port == PORT_SFENCE && sfence_on_walk) begin
+        p.sfence_asid_valid = 1;
+        p.sfence_asid = r.satp[`LFE_SATP_ASID_LSB+:`LFE_ASID_W];
+      end else if (p.port == PORT_SFENCE) begin
+        case ($urandom_range(
+            2, 0
+        ))
+          0: ;
+          1: begin
+            p.sfence_addr_valid = 1;
+            p.sfence_addr = r.pc;
+          end
+          default: begin
+            p.sfence_asid_valid = 1;
+            p.sfence_asid = r.satp[`LFE_SATP_ASID_LSB+:`LFE_ASID_W];
+          end
+        endcase
+      end
+      return p;
+    end
+    return p;
+  endfunction
+
+  // DELIVERY
+  task automatic take_lane(uop_t u);
+    pending_t p;
+    rob_t slot_entry;
+    entry_t e;
+    int pos;
+
+    // past the last record, only close the open entry
+    if (past_end && !pending) begin
+      pos = entries.size() - 1;
+      if (pos >= 0 && entries[pos].idx != int'(u.ftq_idx)) entries[pos].closed = 1;
+      return;
+    end
+    if (!on_path) return;
+
+    // FTQ entry bookkeeping
+    pos = entries.size() - 1;
+    if (pos < 0 || entries[pos].closed || entries[pos].idx != int'(u.ftq_idx)) begin
+      if (pos >= 0) entries[pos].closed = 1;
+      if (u.slot != 0) begin
+        board.fail($sformatf(
+                   "pc %h: first micro-op of FTQ entry %0d has slot %0d", u.pc, u.ftq_idx, u.slot));
+      end
+      e = '{
+          serial: next_entry++,
+          idx: int'(u.ftq_idx),
+          closed: 0,
+          survivors: 0,
+          retired: 0,
+          last_slot: int'(u.slot),
+          last_deliver: cycle,
+          delay: pick(commit_min, commit_max)
+      };
+      entries.push_back(e);
+      pos = entries.size() - 1;
+    end else begin
+      if (int'(u.slot) != entries[pos].last_slot + 1) begin
+        board.fail($sformatf(
+                   "pc %h: slot %0d follows slot %0d in FTQ entry %0d",
+                   u.pc,
+                   u.slot,
+                   entries[pos].last_slot,
+                   u.ftq_idx
+                   ));
+      end
+      entries[pos].last_slot = int'(u.slot);
+    end
+    entries[pos].survivors++;
+    entries[pos].last_deliver = cycle;
+
+    p = classify(g_next, u);
+    if (!p.error_replay) begin
+      board.check_uop(g_next, u);
+      board.check_fresh(g_next, longint'(cycle));
+      board.check_tlb_fresh(g_next, longint'(cycle));
+    end
+
+    slot_entry = '{
+        g: g_next,
+        entry: entries[pos].serial,
+        uop: u,
+        deliver: cycle,
+        resolve: cycle + longint'(pick(resolve_min, resolve_max)),
+        causes: 0
+    };
+    if (p.need != NEED_NONE) begin
+      slot_entry.causes = 1;
+      p.rob_serial = rob_serial;
+      pend = p;
+      pending = 1;
+      port_busy = 0;
+      port_done = p.port == PORT_NONE;
+      fire_at = slot_entry.resolve;
+      on_path = 0;
+    end
+    rob_serial++;
+    rob.push_back(slot_entry);
+    g_next++;
+    if (g_next >= board.gold.size()) begin
+      on_path  = 0;
+      past_end = 1;
+    end
+  endtask
+
+  // REDIRECT SAMPLED BY THE FRONT END
+  task automatic redirect_sampled();
+    int pos;
+    int head;
+    bit [63:0] expect_history;
+    rob_t cause;
+
+    board.redirect_edges.push_back(longint'(cycle));
+    if (board.first_redirect_edge == 0) board.first_redirect_edge = cycle;
+    if (!m_redirect_ftq_valid) begin
+      on_path = 1;
+      return;
+    end
+    board.redirect_count[m_redirect_kind]++;
+
+    cause = rob[$];
+    pos = entry_pos(cause.entry);
+    expect_history = board.history_before[cause.g];
+    if (m_redirect_kind == `LFE_RDR_BRANCH && m_redirect_taken) begin
+      expect_history = board.history_before[cause.g+1];
+    end
+    board.hist_expect.push_back('{at: cycle, value: expect_history, g: cause.g,
+                                after: m_redirect_kind == `LFE_RDR_BRANCH && m_redirect_taken});
+
+    if (m_redirect_kind == `LFE_RDR_AT) begin
+      void'(rob.pop_back());
+      if (pos >= 0) begin
+        if (cause.uop.slot == 0) entries.delete(pos);
+        else begin
+          entries[pos].closed = 1;
+          entries[pos].survivors--;
+        end
+      end
+      if (pend.need == NEED_AT_TRAP) g_done = cause.g + 1;
+      g_next = pend.target_g;
+    end else begin
+      rob[$].causes = 0;
+      if (pos >= 0) entries[pos].closed = 1;
+      g_next = cause.g + 1;
+    end
+    on_path = 1;
+    pending = 0;
+  endtask
+
+  // RETIREMENT
+  task automatic retire();
+    rob_t head;
+    golden_t r;
+    xlate_t where;
+    int pos;
+    bit [63:0] line;
+
+    while (rob.size() != 0) begin
+      head = rob[0];
+      if (head.causes || head.resolve > cycle) return;
+      r = board.gold.records[head.g];
+      board.check_retire(head.g);
+      for (int s = r.store_first; s < r.store_first + r.store_count; s++) begin
+        where = translate(board.mem, board.gold.stores[s].addr, r.satp, r.priv);
+        if (!where.ok) begin
+          board.fail($sformatf(
+                     "store at %h from pc %h has no translation", board.gold.stores[s].addr, r.pc));
+          continue;
+        end
+        board.mem.write_bytes(where.pa, board.gold.stores[s].data, board.gold.stores[s].bytes);
+        line = {where.pa[63:6], 6'b0};
+        if (board.ar_edge.exists(line)) top_invalidate(line);
+      end
+      pos = entry_pos(head.entry);
+      if (pos >= 0) entries[pos].retired++;
+      g_done = head.g + 1;
+      void'(rob.pop_front());
+    end
+  endtask
+
+  // the top hands invalidations to the L2 model
+  bit [63:0] inval_requests[$];
+  task automatic top_invalidate(bit [63:0] line);
+    inval_requests.push_back(line);
+  endtask
+
+  // COMMIT
+  task automatic try_commit();
+    entry_t head;
+    m_commit_valid <= 1'b0;
+    if (entries.size() == 0) return;
+    head = entries[0];
+    if (!head.closed || head.retired != head.survivors || head.survivors == 0) return;
+    if (cycle < head.last_deliver + longint'(head.delay)) return;
+    m_commit_valid   <= 1'b1;
+    m_commit_ftq_idx <= `LFE_FTQ_IDX_W'(head.idx);
+    board.uops_committed += longint'(head.survivors);
+    board.last_commit_edge = cycle + 1;
+    void'(entries.pop_front());
+  endtask
+
+  // REDIRECT AND FENCE PORTS
+  task automatic drive_redirect();
+    rob_t cause;
+    golden_t target_record;
+    int pos;
+
+    m_redirect_valid <= 1'b0;
+    if (!pending || cycle < fire_at) return;
+    cause = rob[$];
+
+    // everything but a branch waits until the older micro-ops have retired
+    if (pend.need != NEED_BRANCH && rob.size() != 1) return;
+    if (last_redirect_gap < 3) return;
+
+    if (!port_done) begin
+      if (!port_busy) begin
+        if (pend.port == PORT_FENCEI && fencei_on_fill && !fill_in_flight &&
+            cycle < fire_at + 200) begin
+          return;
+        end
+        if (pend.port == PORT_SFENCE && sfence_on_walk && !walk_in_flight &&
+            cycle < fire_at + 200) begin
+          return;
+        end
+        port_busy = 1;
+        if (pend.port == PORT_FENCEI && fill_in_flight) board.fencei_during_fill++;
+        if (pend.port == PORT_SFENCE && walk_in_flight && pend.sfence_asid_valid) begin
+          board.sfence_during_walk++;
+        end
+        if (trace) begin
+          $display("@%0d %s addr %0d:%h asid %0d:%h", cycle, pend.port.name(),
+                   pend.sfence_addr_valid, pend.sfence_addr, pend.sfence_asid_valid,
+                   pend.sfence_asid);
+        end
+        if (pend.port == PORT_FENCEI) m_fencei_valid <= 1'b1;
+        else begin
+          m_sfence_valid      <= 1'b1;
+          m_sfence_addr_valid <= pend.sfence_addr_valid;
+          m_sfence_addr       <= pend.sfence_addr;
+          m_sfence_asid_valid <= pend.sfence_asid_valid;
+          m_sfence_asid       <= pend.sfence_asid;
+        end
+      end
+      return;
+    end
+
+    target_record = board.gold.records[pend.target_g<board.gold.size()?pend.target_g : cause.g];
+    m_redirect_valid <= 1'b1;
+    m_redirect_ftq_valid <= 1'b1;
+    m_redirect_ftq_idx <= cause.uop.ftq_idx;
+    m_redirect_slot <= cause.uop.slot;
+    m_redirect_pc <= cause.uop.pc;
+    m_redirect_rvc <= cause.uop.rvc;
+    m_redirect_xfer <= board.gold.records[cause.g].len == 0 ? `LFE_XFER_NONE : board.gold.xfer(
+        cause.g
+    );
+    m_redirect_taken <= pend.need == NEED_BRANCH && pend.taken;
+    m_redirect_target <= pend.target;
+    m_ctx_priv <= target_record.priv;
+    m_ctx_satp <= target_record.satp;
+    case (pend.need)
+      NEED_BRANCH: m_redirect_kind <= `LFE_RDR_BRANCH;
+      NEED_AFTER:  m_redirect_kind <= `LFE_RDR_AFTER;
+      default:     m_redirect_kind <= `LFE_RDR_AT;
+    endcase
+    pos = entry_pos(cause.entry);
+    board.redirect_target_g = pend.target_g;
+    board.redirect_older_entries = pos + 1;
+    if (trace) begin
+      $display(
+          "@%0d redirect %s ftq %0d slot %0d pc %h xfer %0d taken %0d target %h priv %0d satp %h",
+          cycle, pend.need.name(), cause.uop.ftq_idx, cause.uop.slot, cause.uop.pc, board.gold.xfer(
+          cause.g), pend.taken, pend.target, target_record.priv, target_record.satp);
+    end
+    fire_at = ~64'd0;
+  endtask
+
+  // first redirect after reset, naming no entry
+  task automatic drive_restart();
+    golden_t r = board.gold.records[g_done];
+    m_redirect_valid     <= 1'b1;
+    m_redirect_kind      <= `LFE_RDR_AT;
+    m_redirect_ftq_valid <= 1'b0;
+    m_redirect_ftq_idx   <= '0;
+    m_redirect_slot      <= '0;
+    m_redirect_pc        <= '0;
+    m_redirect_rvc       <= 1'b0;
+    m_redirect_xfer      <= `LFE_XFER_NONE;
+    m_redirect_taken     <= 1'b0;
+    m_redirect_target    <= r.pc;
+    m_ctx_priv           <= r.priv;
+    m_ctx_satp           <= r.satp;
+    board.redirect_target_g = g_done;
+    board.redirect_older_entries = 0;
+    if (first_cycle_access) begin
+      first_access = 1;
+      m_fencei_valid      <= 1'b1;
+      m_sfence_valid      <= 1'b1;
+      m_sfence_addr_valid <= 1'b0;
+      m_sfence_asid_valid <= 1'b0;
+    end
+  endtask
+
+  // RESET
+  task automatic reset_state();
+    rob.delete();
+    entries.delete();
+    pending   = 0;
+    port_busy = 0;
+    on_path   = 0;
+    past_end  = 0;
+    g_next    = g_done;
+    if (board != null) begin
+      board.set_history_origin(g_done);
+      board.hist_expect.delete();
+    end
+    s_uop_ready          <= 1'b0;
+    m_redirect_valid     <= 1'b0;
+    m_redirect_kind      <= '0;
+    m_redirect_ftq_valid <= 1'b0;
+    m_redirect_ftq_idx   <= '0;
+    m_redirect_slot      <= '0;
+    m_redirect_pc        <= '0;
+    m_redirect_rvc       <= 1'b0;
+    m_redirect_xfer      <= '0;
+    m_redirect_taken     <= 1'b0;
+    m_redirect_target    <= '0;
+    m_commit_valid       <= 1'b0;
+    m_commit_ftq_idx     <= '0;
+    m_ctx_priv           <= 2'd3;
+    m_ctx_satp           <= '0;
+    m_fencei_valid       <= 1'b0;
+    m_sfence_valid       <= 1'b0;
+    m_sfence_addr_valid  <= 1'b0;
+    m_sfence_addr        <= '0;
+    m_sfence_asid_valid  <= 1'b0;
+    m_sfence_asid        <= '0;
+  endtask
+
+  // MAIN LOOP
+  always @(posedge clk) begin
+    if (board != null) board.cycle = cycle;
+    if (!rst_n || board == null) begin
+      // the restart redirect goes out in the first cycle after reset
+      reset_state();
+      if (board != null && rst_release && g_done < board.gold.size()) begin
+        last_redirect_gap = 0;
+        drive_restart();
+        s_uop_ready <= !hold && $urandom_range(99, 0) < ready_pct;
+      end
+    end else begin
+      // this edge's transfers, then the redirect sampled with them
+      if (s_uop_valid[0] && s_uop_ready && !m_redirect_valid) begin
+        for (int i = 0; i < `LFE_LANES; i++) begin
+          if (s_uop_valid[i]) take_lane(lane(i));
+        end
+      end
+      last_redirect_gap++;
+      if (m_redirect_valid) begin
+        redirect_sampled();
+        last_redirect_gap = 0;
+      end
+
+      // the fences of the first cycle after reset need no redirect of their own
+      if (first_access) begin
+        first_access = 0;
+        if (m_fencei_valid && !m_fencei_ready)
+          board.fail("fence.i not ready in the first cycle after reset");
+        if (m_sfence_valid && !m_sfence_ready)
+          board.fail("sfence.vma not ready in the first cycle after reset");
+        m_fencei_valid <= 1'b0;
+        m_sfence_valid <= 1'b0;
+      end else if (m_fencei_valid && m_fencei_ready) begin
+        m_fencei_valid <= 1'b0;
+        if (pending && port_busy && pend.port == PORT_FENCEI) port_done = 1;
+      end
+      if (m_sfence_valid && m_sfence_ready) begin
+        m_sfence_valid <= 1'b0;
+        if (pending && port_busy && pend.port == PORT_SFENCE) port_done = 1;
+      end
+
+      retire();
+      try_commit();
+      drive_redirect();
+      s_uop_ready <= !hold && $urandom_range(99, 0) < ready_pct;
+    end
+  end
+
+endmodule

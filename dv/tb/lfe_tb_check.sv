@@ -1,0 +1,281 @@
+`include "lfe_defs.vh"
+
+module lfe_tb_check #(
+    parameter int UopBits = 1
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic [                63:0] cycle,
+    input  logic                        axi_arvalid,
+    input  logic                        axi_arready,
+    input  logic [   `LFE_AXI_ID_W-1:0] axi_arid,
+    input  logic [       `LFE_PA_W-1:0] axi_araddr,
+    input  logic                        axi_rvalid,
+    input  logic                        axi_rready,
+    input  logic [   `LFE_AXI_ID_W-1:0] axi_rid,
+    input  logic [                 1:0] axi_rresp,
+    input  logic                        axi_rlast,
+    input  logic                        inval_valid,
+    input  logic                        inval_ready,
+    input  logic [       `LFE_PA_W-1:0] inval_addr,
+    input  logic                        fencei_valid,
+    input  logic                        fencei_ready,
+    input  logic                        sfence_valid,
+    input  logic                        sfence_ready,
+    input  logic                        sfence_addr_valid,
+    input  logic [       `LFE_VA_W-1:0] sfence_addr,
+    input  logic                        sfence_asid_valid,
+    input  logic [     `LFE_ASID_W-1:0] sfence_asid,
+    input  logic                        ptw_req_valid,
+    input  logic                        ptw_req_ready,
+    input  logic [      `LFE_VPN_W-1:0] ptw_req_vpn,
+    input  logic [`LFE_SATP_MODE_W-1:0] ptw_req_mode,
+    input  logic [     `LFE_ASID_W-1:0] ptw_req_asid,
+    input  logic                        ptw_resp_valid,
+    input  logic                        redirect_valid,
+    input  logic                        redirect_ftq_valid,
+    input  logic [       `LFE_VA_W-1:0] redirect_target,
+    input  logic [      `LFE_LANES-1:0] uop_valid,
+    input  logic                        uop_ready,
+    input  logic [       `LFE_VA_W-1:0] uop_pc0,
+    input  logic [         UopBits-1:0] uop_group,
+    input  logic [`LFE_GHIST_OBS_W-1:0] hist_newest,
+    input  logic                        hist_check,
+`ifdef LFE_TB_RAS_OBS
+    input  logic [       `LFE_VA_W-1:0] ras_top,
+`endif
+    output logic                        fill_in_flight,
+    output logic                        walk_in_flight
+);
+  import lfe_tb_pkg::*;
+  import lfe_tb_ref_pkg::*;
+
+  localparam int Ids = 1 << `LFE_AXI_ID_W;
+
+  lfe_tb_board board;
+  bit check_history = 1;
+
+  // FILL AND WALK SPANS
+  longint unsigned ar_wait_start;
+  bit ar_waiting = 0;
+  longint unsigned fill_start[Ids];
+  bit [63:0] fill_line[Ids];
+  bit fill_open[Ids];
+  longint unsigned walk_wait_start;
+  bit walk_waiting = 0;
+  longint unsigned walk_start;
+  bit walk_open = 0;
+
+  // REDIRECT BOUND
+  bit waiting = 0;
+  longint unsigned redirect_edge;
+  bit [63:0] target;
+  bit ready_throughout;
+  bit straddle;
+  int older_entries;
+
+  // OUTPUT HOLD
+  bit held = 0;
+  bit redirect_seen = 0;
+  logic [`LFE_LANES-1:0] held_valid;
+  logic [UopBits-1:0] held_group;
+
+  // COUNTS SINCE RESET
+  longint unsigned lanes_transferred = 0;
+  longint unsigned redirects = 0;
+  longint unsigned reads = 0;
+  longint unsigned walks = 0;
+
+  always_comb begin
+    fill_in_flight = 0;
+    for (int i = 0; i < Ids; i++) fill_in_flight |= fill_open[i];
+    walk_in_flight = walk_open;
+  end
+
+  function automatic bit [63:0] line_of(bit [63:0] addr);
+    return {addr[63:`LFE_IC_LINE_OFF_W], {`LFE_IC_LINE_OFF_W{1'b0}}};
+  endfunction
+
+  task automatic finish_bound(longint unsigned now);
+    longint unsigned allowance = 8;
+    longint unsigned latency = now - redirect_edge;
+    bit quiet = 1;
+    span_t s;
+
+    if (uop_pc0 != target) begin
+      board.fail($sformatf(
+                 "first micro-op after the redirect at %0d has pc %h, target %h",
+                 redirect_edge,
+                 uop_pc0,
+                 target
+                 ));
+    end
+    foreach (board.spans[i]) begin
+      s = board.spans[i];
+      if (s.done > redirect_edge && s.done <= now) begin
+        allowance += s.done - (s.start > redirect_edge ? s.start : redirect_edge);
+        allowance += s.fill ? 6 : 4;
+        quiet = 0;
+      end
+    end
+    if (fill_in_flight || walk_open) quiet = 0;
+    if (straddle) allowance += 10;
+    if (!ready_throughout || older_entries >= `LFE_FTQ_DEPTH) return;
+
+    board.bound_checked++;
+    if (latency > allowance) begin
+      board.fail($sformatf(
+                 "redirect at %0d to %h: first micro-op after %0d cycles, bound %0d",
+                 redirect_edge,
+                 target,
+                 latency,
+                 allowance
+                 ));
+    end
+    if (quiet && !straddle) board.hit_latency.push_back(int'(latency));
+  endtask
+
+  always @(posedge clk) begin
+    if (board != null) board.cycle = cycle;
+    if (!rst_n || board == null) begin
+      ar_waiting = 0;
+      walk_waiting = 0;
+      walk_open = 0;
+      waiting = 0;
+      held = 0;
+      foreach (fill_open[i]) fill_open[i] = 0;
+      lanes_transferred = 0;
+      redirects = 0;
+      reads = 0;
+      walks = 0;
+      if (board != null) board.spans.delete();
+    end else begin
+      // fills
+      if (axi_arvalid && !ar_waiting) begin
+        ar_waiting = 1;
+        ar_wait_start = cycle;
+      end
+      if (axi_arvalid && axi_arready) begin
+        ar_waiting = 0;
+        reads++;
+        fill_open[axi_arid] = 1;
+        fill_start[axi_arid] = ar_wait_start;
+        fill_line[axi_arid] = line_of(64'(axi_araddr));
+        board.ar_edge[line_of(64'(axi_araddr))] = longint'(cycle);
+      end
+      if (axi_rvalid && axi_rready) begin
+        if (axi_rresp != `LFE_AXI_RESP_OKAY) board.errored_line[fill_line[axi_rid]] = 1;
+        if (axi_rlast) begin
+          board.spans.push_back('{start: fill_start[axi_rid], done: cycle, fill: 1});
+          fill_open[axi_rid] = 0;
+        end
+      end
+
+      // walks
+      if (ptw_req_valid && !walk_waiting && !walk_open) begin
+        walk_waiting = 1;
+        walk_wait_start = cycle;
+      end
+      if (ptw_req_valid && ptw_req_ready) begin
+        board.walks.push_back('{at: longint'(cycle), vpn: ptw_req_vpn, mode: ptw_req_mode,
+                              asid: ptw_req_asid});
+        walks++;
+        walk_waiting = 0;
+        walk_open = 1;
+        walk_start = walk_wait_start;
+      end
+      if (ptw_resp_valid) begin
+        board.spans.push_back('{start: walk_start, done: cycle, fill: 0});
+        walk_open = 0;
+      end
+
+      // invalidations
+      if (inval_valid && inval_ready) board.inval_edge[line_of(64'(inval_addr))] = longint'(cycle);
+      if (fencei_valid && fencei_ready) board.fencei_edge = longint'(cycle);
+      if (sfence_valid && sfence_ready) begin
+        board.sfences.push_back('{at: longint'(cycle), addr_valid: sfence_addr_valid,
+                                addr: sfence_addr, asid_valid: sfence_asid_valid,
+                                asid: sfence_asid});
+      end
+
+      // output group: packed mask, held until taken
+      if (!$onehot0(uop_valid + 1'b1))
+        board.fail($sformatf("valid mask %b is not packed", uop_valid));
+      if (held && !redirect_seen && (uop_valid != held_valid || uop_group != held_group)) begin
+        board.fail("micro-op group changed before it was taken");
+      end
+      held          = uop_valid[0] && !uop_ready;
+      held_valid    = uop_valid;
+      held_group    = uop_group;
+      redirect_seen = redirect_valid;
+
+      // redirect to first micro-op
+      if (uop_valid[0] && uop_ready) begin
+        lanes_transferred += $countones(uop_valid);
+      end
+      if (waiting && !uop_ready) ready_throughout = 0;
+      if (waiting && uop_valid[0] && uop_ready && !redirect_valid) begin
+        finish_bound(cycle);
+        waiting = 0;
+      end
+      if (redirect_valid) begin
+        redirects++;
+        waiting          = 1;
+        redirect_edge    = cycle;
+        target           = redirect_target;
+        ready_throughout = 1;
+        older_entries    = board.redirect_older_entries;
+        straddle         = 0;
+        if (target[4:0] == 5'd30 && board.redirect_target_g >= 0 &&
+            board.redirect_target_g < board.gold.size()) begin
+          straddle = board.gold.records[board.redirect_target_g].len != 2;
+        end
+        while (board.spans.size() != 0 && board.spans[0].done <= cycle) begin
+          void'(board.spans.pop_front());
+        end
+      end
+
+      // history at the observation point
+      if (check_history) begin
+        while (board.hist_expect.size() != 0 && board.hist_expect[0].at + 2 < cycle) begin
+          board.fail(
+              $sformatf(
+              "no history check two cycles after the redirect at %0d", board.hist_expect[0].at));
+          void'(board.hist_expect.pop_front());
+        end
+        if (hist_check) begin
+          if (board.hist_expect.size() != 0 && board.hist_expect[0].at + 2 == cycle) begin
+            board.hist_checked++;
+            if (hist_newest != board.hist_expect[0].value) begin
+              board.fail($sformatf(
+                         "history after the redirect at %0d (golden %0d, pc %h): %h, expected %h",
+                         board.hist_expect[0].at,
+                         board.hist_expect[0].g,
+                         board.gold.records[board.hist_expect[0].g].pc,
+                         hist_newest,
+                         board.hist_expect[0].value
+                         ));
+            end
+`ifdef LFE_TB_RAS_OBS
+            begin
+              automatic int g = board.hist_expect[0].g + int'(board.hist_expect[0].after);
+              if (ras_top != board.ras_top_before[g]) begin
+                board.fail($sformatf(
+                           "return stack top after the redirect at %0d: %h, expected %h",
+                           board.hist_expect[0].at,
+                           ras_top,
+                           board.ras_top_before[g]
+                           ));
+              end
+            end
+`endif
+            void'(board.hist_expect.pop_front());
+          end else begin
+            board.fail("history check without a named redirect two cycles before");
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,655 @@
+`include "lfe_defs.vh"
+
+module lfe_tb_top;
+  import lfe_tb_pkg::*;
+  import lfe_tb_ref_pkg::*;
+
+  // CLOCK, CYCLE COUNT AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [63:0] cycle = '0;
+  int reset_left = 4;
+  logic rst_release;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    rst_n <= reset_left <= 1;
+    if (reset_left > 0) reset_left <= reset_left - 1;
+  end
+
+  assign rst_release = !rst_n && reset_left == 1;
+
+  // DUT SIGNALS
+  logic [`LFE_HART_ID_W-1:0] hart_id;
+
+  logic s_redirect_valid;
+  logic [`LFE_RDR_KIND_W-1:0] s_redirect_kind;
+  logic s_redirect_ftq_valid;
+  logic [`LFE_FTQ_IDX_W-1:0] s_redirect_ftq_idx;
+  logic [`LFE_SLOT_W-1:0] s_redirect_slot;
+  logic [`LFE_VA_W-1:0] s_redirect_pc;
+  logic s_redirect_rvc;
+  logic [`LFE_XFER_W-1:0] s_redirect_xfer;
+  logic s_redirect_taken;
+  logic [`LFE_VA_W-1:0] s_redirect_target;
+  logic s_commit_valid;
+  logic [`LFE_FTQ_IDX_W-1:0] s_commit_ftq_idx;
+  logic [`LFE_PRIV_W-1:0] s_ctx_priv;
+  logic [`LFE_XLEN-1:0] s_ctx_satp;
+  logic s_fencei_valid;
+  logic s_fencei_ready;
+  logic s_sfence_valid;
+  logic s_sfence_ready;
+  logic s_sfence_addr_valid;
+  logic [`LFE_VA_W-1:0] s_sfence_addr;
+  logic s_sfence_asid_valid;
+  logic [`LFE_ASID_W-1:0] s_sfence_asid;
+
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [`LFE_AXI_ID_W-1:0] m_axi_arid;
+  logic [`LFE_PA_W-1:0] m_axi_araddr;
+  logic [`LFE_AXI_LEN_W-1:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [`LFE_AXI_ID_W-1:0] m_axi_rid;
+  logic [`LFE_AXI_DATA_W-1:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+
+  logic s_inval_valid;
+  logic s_inval_ready;
+  logic [`LFE_PA_W-1:0] s_inval_addr;
+  logic l2_inval_valid;
+  logic l2_inval_ready;
+  logic [`LFE_PA_W-1:0] l2_inval_addr;
+  logic first_inval_valid;
+  logic [`LFE_PA_W-1:0] first_inval_addr;
+
+  logic m_ptw_req_valid;
+  logic m_ptw_req_ready;
+  logic [`LFE_VPN_W-1:0] m_ptw_req_vpn;
+  logic [`LFE_SATP_MODE_W-1:0] m_ptw_req_mode;
+  logic [`LFE_PPN_W-1:0] m_ptw_req_root_ppn;
+  logic [`LFE_ASID_W-1:0] m_ptw_req_asid;
+  logic s_ptw_resp_valid;
+  logic [`LFE_XLEN-1:0] s_ptw_resp_pte;
+  logic [`LFE_LVL_W-1:0] s_ptw_resp_level;
+  logic [`LFE_PTW_ST_W-1:0] s_ptw_resp_status;
+
+  logic [`LFE_LANES-1:0] m_uop_valid;
+  logic m_uop_ready;
+  logic [`LFE_LANES*`LFE_VA_W-1:0] m_uop_pc;
+  logic [`LFE_LANES*`LFE_FTQ_IDX_W-1:0] m_uop_ftq_idx;
+  logic [`LFE_LANES*`LFE_SLOT_W-1:0] m_uop_slot;
+  logic [`LFE_LANES*`LFE_INSTR_W-1:0] m_uop_instr;
+  logic [`LFE_LANES-1:0] m_uop_rvc;
+  logic [`LFE_LANES-1:0] m_uop_pred_taken;
+  logic [`LFE_LANES*`LFE_VA_W-1:0] m_uop_pred_target;
+  logic [`LFE_LANES*`LFE_EXC_W-1:0] m_uop_exc;
+  logic [`LFE_LANES-1:0] m_uop_exc_upper;
+  logic [`LFE_LANES*`LFE_FU_W-1:0] m_uop_fu;
+  logic [`LFE_LANES*`LFE_REGN_W-1:0] m_uop_rd;
+  logic [`LFE_LANES*`LFE_REGN_W-1:0] m_uop_rs1;
+  logic [`LFE_LANES*`LFE_REGN_W-1:0] m_uop_rs2;
+  logic [`LFE_LANES*`LFE_REGN_W-1:0] m_uop_rs3;
+  logic [`LFE_LANES*4-1:0] m_uop_reg_valid;
+  logic [`LFE_LANES*4-1:0] m_uop_reg_fp;
+  logic [`LFE_LANES*`LFE_IMM_W-1:0] m_uop_imm;
+  logic [`LFE_LANES*`LFE_XFER_W-1:0] m_uop_xfer;
+
+  logic s_reg_valid;
+  logic s_reg_ready;
+  logic s_reg_write;
+  logic [`LFE_REG_ADDR_W-1:0] s_reg_addr;
+  logic [`LFE_XLEN-1:0] s_reg_wdata;
+  logic m_reg_rvalid;
+  logic [`LFE_XLEN-1:0] m_reg_rdata;
+
+  logic hold;
+  logic finished;
+
+  lfe_tb_mem mem;
+  lfe_tb_golden gold;
+  lfe_tb_board board;
+  string name;
+  string stream_file;
+  string image_file;
+  bit tc_disable = 0;
+  bit first_cycle_access = 1;
+  bit measure_run = 0;
+  int value;
+  int force_error_first = 0;
+  bit first_reg = 0;
+  logic fill_in_flight;
+  logic walk_in_flight;
+
+  // DEVICE UNDER TEST
+  lfe_top dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .hart_id             (hart_id),
+      .s_redirect_valid    (s_redirect_valid),
+      .s_redirect_kind     (s_redirect_kind),
+      .s_redirect_ftq_valid(s_redirect_ftq_valid),
+      .s_redirect_ftq_idx  (s_redirect_ftq_idx),
+      .s_redirect_slot     (s_redirect_slot),
+      .s_redirect_pc       (s_redirect_pc),
+      .s_redirect_rvc      (s_redirect_rvc),
+      .s_redirect_xfer     (s_redirect_xfer),
+      .s_redirect_taken    (s_redirect_taken),
+      .s_redirect_target   (s_redirect_target),
+      .s_commit_valid      (s_commit_valid),
+      .s_commit_ftq_idx    (s_commit_ftq_idx),
+      .s_ctx_priv          (s_ctx_priv),
+      .s_ctx_satp          (s_ctx_satp),
+      .s_fencei_valid      (s_fencei_valid),
+      .s_fencei_ready      (s_fencei_ready),
+      .s_sfence_valid      (s_sfence_valid),
+      .s_sfence_ready      (s_sfence_ready),
+      .s_sfence_addr_valid (s_sfence_addr_valid),
+      .s_sfence_addr       (s_sfence_addr),
+      .s_sfence_asid_valid (s_sfence_asid_valid),
+      .s_sfence_asid       (s_sfence_asid),
+      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arready       (m_axi_arready),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
+      .m_axi_arcache       (m_axi_arcache),
+      .m_axi_arprot        (m_axi_arprot),
+      .m_axi_rvalid        (m_axi_rvalid),
+      .m_axi_rready        (m_axi_rready),
+      .m_axi_rid           (m_axi_rid),
+      .m_axi_rdata         (m_axi_rdata),
+      .m_axi_rresp         (m_axi_rresp),
+      .m_axi_rlast         (m_axi_rlast),
+      .s_inval_valid       (s_inval_valid),
+      .s_inval_ready       (s_inval_ready),
+      .s_inval_addr        (s_inval_addr),
+      .m_ptw_req_valid     (m_ptw_req_valid),
+      .m_ptw_req_ready     (m_ptw_req_ready),
+      .m_ptw_req_vpn       (m_ptw_req_vpn),
+      .m_ptw_req_mode      (m_ptw_req_mode),
+      .m_ptw_req_root_ppn  (m_ptw_req_root_ppn),
+      .m_ptw_req_asid      (m_ptw_req_asid),
+      .s_ptw_resp_valid    (s_ptw_resp_valid),
+      .s_ptw_resp_pte      (s_ptw_resp_pte),
+      .s_ptw_resp_level    (s_ptw_resp_level),
+      .s_ptw_resp_status   (s_ptw_resp_status),
+      .m_uop_valid         (m_uop_valid),
+      .m_uop_ready         (m_uop_ready),
+      .m_uop_pc            (m_uop_pc),
+      .m_uop_ftq_idx       (m_uop_ftq_idx),
+      .m_uop_slot          (m_uop_slot),
+      .m_uop_instr         (m_uop_instr),
+      .m_uop_rvc           (m_uop_rvc),
+      .m_uop_pred_taken    (m_uop_pred_taken),
+      .m_uop_pred_target   (m_uop_pred_target),
+      .m_uop_exc           (m_uop_exc),
+      .m_uop_exc_upper     (m_uop_exc_upper),
+      .m_uop_fu            (m_uop_fu),
+      .m_uop_rd            (m_uop_rd),
+      .m_uop_rs1           (m_uop_rs1),
+      .m_uop_rs2           (m_uop_rs2),
+      .m_uop_rs3           (m_uop_rs3),
+      .m_uop_reg_valid     (m_uop_reg_valid),
+      .m_uop_reg_fp        (m_uop_reg_fp),
+      .m_uop_imm           (m_uop_imm),
+      .m_uop_xfer          (m_uop_xfer),
+      .s_reg_valid         (s_reg_valid),
+      .s_reg_ready         (s_reg_ready),
+      .s_reg_write         (s_reg_write),
+      .s_reg_addr          (s_reg_addr),
+      .s_reg_wdata         (s_reg_wdata),
+      .m_reg_rvalid        (m_reg_rvalid),
+      .m_reg_rdata         (m_reg_rdata)
+  );
+
+  // MODELS
+  lfe_tb_l2 l2 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_arvalid(m_axi_arvalid),
+      .s_axi_arready(m_axi_arready),
+      .s_axi_arid   (m_axi_arid),
+      .s_axi_araddr (m_axi_araddr),
+      .s_axi_arlen  (m_axi_arlen),
+      .s_axi_arsize (m_axi_arsize),
+      .s_axi_arburst(m_axi_arburst),
+      .s_axi_arcache(m_axi_arcache),
+      .s_axi_arprot (m_axi_arprot),
+      .s_axi_rvalid (m_axi_rvalid),
+      .s_axi_rready (m_axi_rready),
+      .s_axi_rid    (m_axi_rid),
+      .s_axi_rdata  (m_axi_rdata),
+      .s_axi_rresp  (m_axi_rresp),
+      .s_axi_rlast  (m_axi_rlast),
+      .m_inval_valid(l2_inval_valid),
+      .m_inval_ready(l2_inval_ready),
+      .m_inval_addr (l2_inval_addr)
+  );
+
+  // The first-cycle access on the invalidate port is put in front of the L2 model, which
+  // cannot drive it before its own first edge out of reset.
+  assign s_inval_valid  = l2_inval_valid || first_inval_valid;
+  assign s_inval_addr   = first_inval_valid ? first_inval_addr : l2_inval_addr;
+  assign l2_inval_ready = s_inval_ready && !first_inval_valid;
+
+  lfe_tb_ptw ptw (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_ptw_req_valid   (m_ptw_req_valid),
+      .s_ptw_req_ready   (m_ptw_req_ready),
+      .s_ptw_req_vpn     (m_ptw_req_vpn),
+      .s_ptw_req_mode    (m_ptw_req_mode),
+      .s_ptw_req_root_ppn(m_ptw_req_root_ppn),
+      .s_ptw_req_asid    (m_ptw_req_asid),
+      .m_ptw_resp_valid  (s_ptw_resp_valid),
+      .m_ptw_resp_pte    (s_ptw_resp_pte),
+      .m_ptw_resp_level  (s_ptw_resp_level),
+      .m_ptw_resp_status (s_ptw_resp_status)
+  );
+
+  lfe_tb_backend backend (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rst_release         (rst_release),
+      .cycle               (cycle),
+      .hold                (hold),
+      .s_uop_valid         (m_uop_valid),
+      .s_uop_ready         (m_uop_ready),
+      .s_uop_pc            (m_uop_pc),
+      .s_uop_ftq_idx       (m_uop_ftq_idx),
+      .s_uop_slot          (m_uop_slot),
+      .s_uop_instr         (m_uop_instr),
+      .s_uop_rvc           (m_uop_rvc),
+      .s_uop_pred_taken    (m_uop_pred_taken),
+      .s_uop_pred_target   (m_uop_pred_target),
+      .s_uop_exc           (m_uop_exc),
+      .s_uop_exc_upper     (m_uop_exc_upper),
+      .s_uop_fu            (m_uop_fu),
+      .s_uop_rd            (m_uop_rd),
+      .s_uop_rs1           (m_uop_rs1),
+      .s_uop_rs2           (m_uop_rs2),
+      .s_uop_rs3           (m_uop_rs3),
+      .s_uop_reg_valid     (m_uop_reg_valid),
+      .s_uop_reg_fp        (m_uop_reg_fp),
+      .s_uop_imm           (m_uop_imm),
+      .s_uop_xfer          (m_uop_xfer),
+      .m_redirect_valid    (s_redirect_valid),
+      .m_redirect_kind     (s_redirect_kind),
+      .m_redirect_ftq_valid(s_redirect_ftq_valid),
+      .m_redirect_ftq_idx  (s_redirect_ftq_idx),
+      .m_redirect_slot     (s_redirect_slot),
+      .m_redirect_pc       (s_redirect_pc),
+      .m_redirect_rvc      (s_redirect_rvc),
+      .m_redirect_xfer     (s_redirect_xfer),
+      .m_redirect_taken    (s_redirect_taken),
+      .m_redirect_target   (s_redirect_target),
+      .m_commit_valid      (s_commit_valid),
+      .m_commit_ftq_idx    (s_commit_ftq_idx),
+      .m_ctx_priv          (s_ctx_priv),
+      .m_ctx_satp          (s_ctx_satp),
+      .m_fencei_valid      (s_fencei_valid),
+      .m_fencei_ready      (s_fencei_ready),
+      .m_sfence_valid      (s_sfence_valid),
+      .m_sfence_ready      (s_sfence_ready),
+      .m_sfence_addr_valid (s_sfence_addr_valid),
+      .m_sfence_addr       (s_sfence_addr),
+      .m_sfence_asid_valid (s_sfence_asid_valid),
+      .m_sfence_asid       (s_sfence_asid),
+      .fill_in_flight      (fill_in_flight),
+      .walk_in_flight      (walk_in_flight),
+      .finished            (finished)
+  );
+
+  localparam int UopBits = `LFE_LANES * (2 * `LFE_VA_W + `LFE_FTQ_IDX_W + `LFE_SLOT_W +
+      `LFE_INSTR_W + 3 + `LFE_EXC_W + `LFE_FU_W + 4 * `LFE_REGN_W + 8 + `LFE_IMM_W + `LFE_XFER_W);
+
+  lfe_tb_check #(
+      .UopBits(UopBits)
+  ) check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .axi_arvalid(m_axi_arvalid),
+      .axi_arready(m_axi_arready),
+      .axi_arid(m_axi_arid),
+      .axi_araddr(m_axi_araddr),
+      .axi_rvalid(m_axi_rvalid),
+      .axi_rready(m_axi_rready),
+      .axi_rid(m_axi_rid),
+      .axi_rresp(m_axi_rresp),
+      .axi_rlast(m_axi_rlast),
+      .inval_valid(s_inval_valid),
+      .inval_ready(s_inval_ready),
+      .inval_addr(s_inval_addr),
+      .fencei_valid(s_fencei_valid),
+      .fencei_ready(s_fencei_ready),
+      .sfence_valid(s_sfence_valid),
+      .sfence_ready(s_sfence_ready),
+      .sfence_addr_valid(s_sfence_addr_valid),
+      .sfence_addr(s_sfence_addr),
+      .sfence_asid_valid(s_sfence_asid_valid),
+      .sfence_asid(s_sfence_asid),
+      .ptw_req_valid(m_ptw_req_valid),
+      .ptw_req_ready(m_ptw_req_ready),
+      .ptw_req_vpn(m_ptw_req_vpn),
+      .ptw_req_mode(m_ptw_req_mode),
+      .ptw_req_asid(m_ptw_req_asid),
+      .ptw_resp_valid(s_ptw_resp_valid),
+      .redirect_valid(s_redirect_valid),
+      .redirect_ftq_valid(s_redirect_ftq_valid),
+      .redirect_target(s_redirect_target),
+      .uop_valid(m_uop_valid),
+      .uop_ready(m_uop_ready),
+      .uop_pc0(m_uop_pc[`LFE_VA_W-1:0]),
+      .uop_group({
+        m_uop_pc,
+        m_uop_ftq_idx,
+        m_uop_slot,
+        m_uop_instr,
+        m_uop_rvc,
+        m_uop_pred_taken,
+        m_uop_pred_target,
+        m_uop_exc,
+        m_uop_exc_upper,
+        m_uop_fu,
+        m_uop_rd,
+        m_uop_rs1,
+        m_uop_rs2,
+        m_uop_rs3,
+        m_uop_reg_valid,
+        m_uop_reg_fp,
+        m_uop_imm,
+        m_uop_xfer
+      }),
+`ifdef LFE_TB_NO_OBS
+      .hist_newest('0),
+      .hist_check(1'b0),
+`else
+      .hist_newest(dut.u_obs.hist_newest),
+      .hist_check(dut.u_obs.hist_check),
+`endif
+`ifdef LFE_TB_RAS_OBS
+      .ras_top(dut.u_obs.ras_top),
+`endif
+      .fill_in_flight(fill_in_flight),
+      .walk_in_flight(walk_in_flight)
+  );
+
+  lfe_tb_watchdog watchdog (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cycle   (cycle),
+      .transfer(m_uop_valid[0] && m_uop_ready)
+  );
+
+  lfe_tb_measure measure ();
+
+  // REGISTER PORT
+  typedef enum int {
+    EXPECT_NONE,
+    EXPECT_VALUE,
+    EXPECT_UOPS,
+    EXPECT_REDIRECTS,
+    EXPECT_READS,
+    EXPECT_WALKS,
+    EXPECT_CYCLES
+  } expect_t;
+
+  typedef struct {
+    bit                       write;
+    bit [`LFE_REG_ADDR_W-1:0] addr;
+    bit [63:0]                wdata;
+    expect_t                  kind;
+    bit [63:0]                value;
+    string                    what;
+  } reg_req_t;
+
+  reg_req_t reg_queue[$];
+  reg_req_t reg_current;
+  reg_req_t reg_answer;
+  bit reg_busy = 0;
+  bit reg_wait = 0;
+  longint unsigned release_edge = 0;
+
+  function automatic void reg_push(bit write, bit [7:0] addr, bit [63:0] wdata, expect_t kind,
+                                   bit [63:0] value, string what);
+    reg_queue.push_back('{write: write, addr: addr, wdata: wdata, kind: kind, value: value,
+                        what: what});
+  endfunction
+
+  function automatic void reg_check(reg_req_t r, bit [63:0] data);
+    bit [63:0] want;
+    case (r.kind)
+      EXPECT_NONE: return;
+      EXPECT_VALUE: want = r.value;
+      EXPECT_UOPS: want = check.lanes_transferred;
+      EXPECT_REDIRECTS: want = check.redirects;
+      EXPECT_READS: want = check.reads;
+      EXPECT_WALKS: want = check.walks;
+      default: begin
+        want = cycle - release_edge;
+        if (data + 2 >= want && data <= want + 2) return;
+      end
+    endcase
+    if (data != want)
+      board.fail($sformatf("register %s reads %0d, expected %0d", r.what, data, want));
+  endfunction
+
+  task automatic reg_drive(reg_req_t r);
+    reg_current = r;
+    reg_busy    = 1;
+    s_reg_valid <= 1'b1;
+    s_reg_write <= r.write;
+    s_reg_addr  <= r.addr;
+    s_reg_wdata <= r.wdata;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reg_busy = 0;
+      reg_wait = 0;
+      s_reg_valid <= 1'b0;
+      s_reg_write <= 1'b0;
+      s_reg_addr  <= '0;
+      s_reg_wdata <= '0;
+      if (rst_release) begin
+        release_edge = cycle + 1;
+        if (tc_disable) begin
+          reg_drive('{write: 1, addr: `LFE_REG_CTRL, wdata: 64'd1, kind: EXPECT_VALUE,
+                    value: 0, what: "CTRL write"});
+        end else begin
+          reg_drive('{write: 0, addr: `LFE_REG_HART_ID, wdata: 0, kind: EXPECT_VALUE,
+                    value: 64'(hart_id), what: "HART_ID"});
+        end
+        first_reg = 1;
+      end
+    end else begin
+      if (reg_wait) begin
+        reg_wait = 0;
+        if (!m_reg_rvalid) board.fail($sformatf("register %s: no response", reg_answer.what));
+        else reg_check(reg_answer, m_reg_rdata);
+      end
+      if (first_reg) begin
+        first_reg = 0;
+        if (!s_reg_ready) board.fail("register port not ready in the first cycle after reset");
+      end
+      if (s_reg_valid && s_reg_ready) begin
+        reg_answer = reg_current;
+        reg_wait   = 1;
+        reg_busy   = 0;
+        s_reg_valid <= 1'b0;
+      end
+      if (!reg_busy && reg_queue.size() != 0) reg_drive(reg_queue.pop_front());
+    end
+  end
+
+  // FIRST-CYCLE INVALIDATION
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_inval_valid <= rst_release && first_cycle_access;
+      first_inval_addr  <= `LFE_PA_W'(64'h8000_0000);
+    end else begin
+      if (first_inval_valid && !s_inval_ready) begin
+        board.fail("invalidate port not ready in the first cycle after reset");
+      end
+      first_inval_valid <= 1'b0;
+    end
+  end
+
+  // L2 INVALIDATIONS FOR STORES INTO FETCHED LINES
+  always @(posedge clk) begin
+    while (backend.inval_requests.size() != 0)
+    l2.invalidate(backend.inval_requests.pop_front() [`LFE_PA_W-1:0]);
+  end
+
+  // MID-TRAFFIC RESET
+  longint unsigned reset_at = 0;
+  int reset_length = 3;
+  bit reset_busy = 0;
+  bit reset_done = 0;
+  always @(posedge clk) begin
+    if (rst_n && reset_at != 0 && !reset_done && cycle >= reset_at) begin
+      if (!reset_busy || (fill_in_flight && walk_in_flight)) begin
+        $display("%s: reset at cycle %0d (fill %0d, walk %0d)", board.name, cycle, fill_in_flight,
+                 walk_in_flight);
+        reset_done = 1;
+        reset_left <= reset_length;
+      end else if (cycle > reset_at + 20000) begin
+        board.fail("no cycle with a fill and a walk outstanding for the reset");
+        reset_done = 1;
+      end
+    end
+  end
+
+  // TEST SEQUENCE
+
+  initial begin
+    hold = 1'b0;
+    hart_id = 16'h0005;
+    if (!$value$plusargs("name=%s", name)) name = "test";
+    if (!$value$plusargs("stream=%s", stream_file)) $fatal(1, "no +stream= file");
+    if (!$value$plusargs("image=%s", image_file)) $fatal(1, "no +image= file");
+
+    mem = new();
+    load_image(mem, image_file);
+    gold = new();
+    gold.load(stream_file);
+    board = new(gold, mem);
+    board.name = name;
+    l2.mem = mem;
+    ptw.mem = mem;
+    backend.board = board;
+    check.board = board;
+    watchdog.board = board;
+    measure.board = board;
+
+    // knobs
+    if ($value$plusargs("ready_pct=%d", value)) backend.ready_pct = value;
+    if ($value$plusargs("resolve_min=%d", value)) backend.resolve_min = value;
+    if ($value$plusargs("resolve_max=%d", value)) backend.resolve_max = value;
+    if ($value$plusargs("commit_min=%d", value)) backend.commit_min = value;
+    if ($value$plusargs("commit_max=%d", value)) backend.commit_max = value;
+    if ($value$plusargs("interrupt_per_mille=%d", value)) backend.interrupt_per_mille = value;
+    if ($value$plusargs("fence_per_mille=%d", value)) backend.fence_per_mille = value;
+    if ($test$plusargs("fencei_on_fill")) backend.fencei_on_fill = 1;
+    if ($test$plusargs("sfence_on_walk")) backend.sfence_on_walk = 1;
+    if ($value$plusargs("l2_min=%d", value)) l2.min_latency = value;
+    if ($value$plusargs("l2_max=%d", value)) l2.max_latency = value;
+    if ($value$plusargs("ar_ready_pct=%d", value)) l2.ar_ready_pct = value;
+    if ($value$plusargs("beat_gap_pct=%d", value)) l2.beat_gap_pct = value;
+    if ($value$plusargs("interleave=%d", value)) l2.interleave = value != 0;
+    if ($value$plusargs("l2_error_pct=%d", value)) l2.error_pct = value;
+    if ($value$plusargs("inval_per_mille=%d", value)) l2.inval_per_mille = value;
+    if ($value$plusargs("inval_inflight_pct=%d", value)) l2.inval_inflight_pct = value;
+    if ($value$plusargs("ptw_min=%d", value)) ptw.min_latency = value;
+    if ($value$plusargs("ptw_max=%d", value)) ptw.max_latency = value;
+    if ($value$plusargs("ptw_ready_pct=%d", value)) ptw.ready_pct = value;
+    if ($value$plusargs("force_error_first=%d", value)) force_error_first = value;
+    if ($value$plusargs("reset_at=%d", value)) reset_at = longint'(value);
+    if ($value$plusargs("reset_length=%d", value)) reset_length = value;
+    if ($test$plusargs("reset_busy")) reset_busy = 1;
+    if ($value$plusargs("idle_limit=%d", value)) watchdog.idle_limit = longint'(value);
+    if ($value$plusargs("budget=%d", value)) watchdog.budget = longint'(value);
+    if ($test$plusargs("tc_disable")) tc_disable = 1;
+    if ($test$plusargs("trace")) backend.trace = 1;
+    if ($test$plusargs("no_direction_check")) backend.direction_check = 0;
+    if ($test$plusargs("no_first_cycle_access")) first_cycle_access = 0;
+    if ($test$plusargs("measure")) measure_run = 1;
+    backend.first_cycle_access = first_cycle_access;
+`ifdef LFE_TB_NO_OBS
+    check.check_history = 0;
+`endif
+
+    // directed AXI error on the first demand fills of the program
+    for (int i = 0; i < force_error_first; i++) begin
+      l2.force_error(`LFE_PA_W'(gold.records[0].pc + 64'(i * `LFE_IC_LINE_BYTES)));
+    end
+
+    $display("%s: %0d golden instructions, seed %0d", name, gold.size(), $urandom);
+
+    wait (finished === 1'b1);
+    hold = 1'b1;
+    repeat (400) @(posedge clk);
+
+    // COUNTERS
+    reg_push(0, `LFE_REG_HART_ID, 0, EXPECT_VALUE, 64'(hart_id), "HART_ID");
+    reg_push(0, `LFE_REG_CTRL, 0, EXPECT_VALUE, 64'(tc_disable), "CTRL");
+    reg_push(0, `LFE_REG_UOPS, 0, EXPECT_UOPS, 0, "UOPS");
+    reg_push(0, `LFE_REG_REDIRECTS, 0, EXPECT_REDIRECTS, 0, "REDIRECTS");
+    reg_push(0, `LFE_REG_IC_MISSES, 0, EXPECT_READS, 0, "IC_MISSES");
+    reg_push(0, `LFE_REG_ITLB_MISSES, 0, EXPECT_WALKS, 0, "ITLB_MISSES");
+    reg_push(0, `LFE_REG_CYCLES, 0, EXPECT_CYCLES, 0, "CYCLES");
+    reg_push(0, `LFE_REG_TC_HITS, 0, EXPECT_VALUE, 0, "TC_HITS");
+    reg_push(1, `LFE_REG_HART_ID, 64'hffff, EXPECT_VALUE, 0, "HART_ID write");
+    reg_push(0, `LFE_REG_HART_ID, 0, EXPECT_VALUE, 64'(hart_id), "HART_ID after a write");
+    reg_push(0, 8'h30, 0, EXPECT_VALUE, 0, "undefined offset");
+    reg_push(1, `LFE_REG_CTRL, 64'hffff_fff0 | 64'(tc_disable), EXPECT_VALUE, 0, "CTRL write");
+    reg_push(0, `LFE_REG_CTRL, 0, EXPECT_VALUE, 64'(tc_disable), "CTRL after a write");
+    wait (reg_queue.size() == 0 && !reg_busy && !reg_wait);
+    repeat (2) @(posedge clk);
+
+    // RESULT
+    if (board.uops_checked == 0) board.fail("no micro-op was checked");
+    if (backend.fencei_on_fill && board.fencei_during_fill == 0)
+      board.fail("no fence.i met a fill");
+    if (backend.sfence_on_walk && board.sfence_during_walk == 0)
+      board.fail("no ASID sfence.vma met a walk");
+    if (force_error_first != 0 && board.replays == 0) board.fail("no access fault was replayed");
+    if (l2.inval_inflight_pct != 0 && l2.invals_inflight == 0)
+      board.fail("no invalidation met a fill");
+    if (reset_at != 0 && !reset_done) board.fail("the mid-traffic reset never happened");
+    if (board.bound_checked == 0) board.fail("no redirect bound was checked");
+    if (check.check_history && board.redirect_count[`LFE_RDR_BRANCH] + board.redirect_count[`LFE_RDR_AFTER] +
+        board.redirect_count[`LFE_RDR_AT] != 0 && board.hist_checked == 0) begin
+      board.fail("no history check ran");
+    end
+    l2.report();
+    ptw.report();
+    $display(
+        "%s: %0d micro-ops checked, %0d committed, redirects branch %0d after %0d at %0d, %0d replays",
+        name, board.uops_checked, board.uops_committed, board.redirect_count[`LFE_RDR_BRANCH],
+        board.redirect_count[`LFE_RDR_AFTER], board.redirect_count[`LFE_RDR_AT], board.replays);
+    $display(
+        "%s: %0d bound checks, %0d history checks, %0d fresh-line checks, %0d fresh-translation checks",
+        name, board.bound_checked, board.hist_checked, board.fresh_checked, board.tlb_checked);
+    $display("%s: %0d fence.i during a fill, %0d ASID sfence.vma during a walk", name,
+             board.fencei_during_fill, board.sfence_during_walk);
+    if (measure_run) measure.report(tc_disable);
+    if (board.errors != 0) $fatal(1, "TEST FAILED %s: %0d errors", name, board.errors);
+    $display("TEST PASSED %s", name);
+    $finish;
+  end
+
+endmodule
