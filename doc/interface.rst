@@ -455,8 +455,11 @@ After     after fence.i, sfence.vma, CSR writes that change    kept, fetch resta
 At        exceptions, interrupts and replays                   squashed with everything younger
 ========  ===================================================  ===============================
 
-Branch is only sent for an instruction whose transfer kind is not ``NONE``, or for a
-non-transfer that the front end predicted taken (then ``s_redirect_taken = 0``). After is
+The back end sends Branch for a transfer whose resolved next PC differs from ``pred_target``,
+and also for one whose resolved direction differs from ``pred_taken`` even when the target equals
+the fall-through address (a ``jr`` to the next instruction), because the history records the
+direction. It also sends Branch with ``s_redirect_taken = 0`` for a non-transfer that the front
+end predicted taken. Branch is never sent for any other instruction. After is
 never sent for a transfer. A redirect that names nothing drops every uncommitted FTQ entry and
 restores the history of the last committed entry. It is used after reset, and by a back end
 that has discarded everything it received.
@@ -483,8 +486,9 @@ first micro-op of the new path transfers, with ``m_uop_ready`` high throughout.
 
 * With the target's translation in the ITLB and its 32-byte window in the I-cache, the first
   micro-op transfers within 8 cycles (the specification's limit for an I-cache hit).
-* Each ITLB miss adds at most the walk latency (request accepted to response) plus 4 cycles, and
-  each I-cache miss at most the fill latency (AR accepted to last beat) plus 6 cycles.
+* Each ITLB miss adds at most the walk latency plus 4 cycles, and each I-cache miss at most the
+  fill latency plus 6 cycles. Both latencies count from the first cycle in which the request is
+  valid, so walker and AR backpressure are included, to the response or the last beat.
 * A first instruction that starts at window offset 30 and is 32 bits long adds at most one more
   window, so at most one more ITLB miss and one more I-cache miss, plus 10 cycles.
 
