@@ -528,6 +528,21 @@ redirect.
 ``s_fencei_ready`` and ``s_sfence_ready`` are high outside reset, except that
 ``s_fencei_ready`` is low in a cycle in which a fill is installed.
 
+The ITLB's remaining rules, which a testbench can observe on the walker port:
+
+* A walk is not started in a cycle with a redirect or an accepted sfence.vma, and the lookup
+  retried in the next cycle starts it.
+* An sfence.vma with an address marks a walk in flight stale when the address and the walk agree
+  on the bits of the largest page of the walk's mode (``VA[47:39]`` for Sv48, ``VA[38:30]`` for
+  Sv39), because the leaf level is not known yet. A redirect that changes ``satp.MODE`` also
+  marks it stale.
+* A faulting walk response is held for the retried lookup with the same VPN, ASID and mode, and
+  is cleared by any redirect or sfence.vma. A faulting response that arrives in a redirect or
+  sfence.vma cycle is not held. A level-3 response to a Sv39 walk is a page fault.
+* A new translation takes the lowest free entry, or else the entry named by a round-robin
+  pointer that starts at entry 0 after reset. When two entries match (the page tables changed
+  without sfence.vma), the lower index wins.
+
 AXI4 read master
 ----------------
 
@@ -632,7 +647,9 @@ byte offsets of 64-bit registers. The C header ``sw/lfe_regs.h`` gives the same 
      - RO
      - blocks delivered from the trace cache (always 0 until the trace cache is built)
 
-Writes to read-only registers and reads of undefined offsets are ignored and return zero.
+Writes to read-only registers and reads of undefined offsets are ignored and return zero. A read
+returns the value held in the cycle in which the request is accepted, before that cycle's events
+are counted.
 Counters are 64 bits, count from reset and wrap. ``TC_DISABLE`` will make every trace lookup miss
 and stop trace fills. Setting it will clear every trace line, empty the trace write queue,
 cancel a write in progress and drop the open fill line. Until the trace cache is built it

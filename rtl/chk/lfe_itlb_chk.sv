@@ -1,0 +1,150 @@
+// Assertions for the ITLB: walker and sfence.vma handshakes, lookup outcome, flushes.
+`include "lfe_defs.vh"
+
+module lfe_itlb_chk (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                        s_redirect_valid,
+    // only the mode field is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [       `LFE_XLEN-1:0] s_ctx_satp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                        lk_valid,
+    input wire                        lk_hit,
+    input wire                        lk_fault,
+    input wire [      `LFE_EXC_W-1:0] lk_exc,
+    input wire                        s_sfence_valid,
+    input wire                        s_sfence_ready,
+    input wire                        s_sfence_addr_valid,
+    input wire [       `LFE_VA_W-1:0] s_sfence_addr,
+    input wire                        s_sfence_asid_valid,
+    input wire [     `LFE_ASID_W-1:0] s_sfence_asid,
+    input wire                        m_ptw_req_valid,
+    input wire                        m_ptw_req_ready,
+    input wire [      `LFE_VPN_W-1:0] m_ptw_req_vpn,
+    input wire [`LFE_SATP_MODE_W-1:0] m_ptw_req_mode,
+    input wire [      `LFE_PPN_W-1:0] m_ptw_req_root_ppn,
+    input wire [     `LFE_ASID_W-1:0] m_ptw_req_asid,
+    input wire                        s_ptw_resp_valid,
+    input wire [   `LFE_PTW_ST_W-1:0] s_ptw_resp_status,
+    input wire                        miss_event,
+
+    // internal state
+    input wire [`LFE_ITLB_ENTRIES-1:0] entry_valid_reg,
+    input wire [`LFE_ITLB_ENTRIES-1:0] victim_rr_reg,
+    input wire [ `LFE_SATP_MODE_W-1:0] ctx_mode_reg,
+    input wire                         walk_stale_reg,
+    input wire                         fault_valid_reg
+);
+
+  logic walk_outstanding;  // accepted by the walker, no response yet
+
+  wire  walk_accept = m_ptw_req_valid && m_ptw_req_ready;
+  wire  walk_busy = walk_outstanding || m_ptw_req_valid;
+  wire  sfence_accept = s_sfence_valid && s_sfence_ready;
+  wire  sfence_all = sfence_accept && !s_sfence_addr_valid && !s_sfence_asid_valid;
+  wire  lk_miss = lk_valid && !lk_hit && !lk_fault;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_outstanding <= 1'b0;
+    end else if (walk_accept) begin
+      walk_outstanding <= 1'b1;
+    end else if (s_ptw_resp_valid) begin
+      walk_outstanding <= 1'b0;
+    end
+  end
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !m_ptw_req_valid && !s_sfence_ready && !miss_event);
+
+  // WALKER HANDSHAKE
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ptw_req_valid && !m_ptw_req_ready |=> m_ptw_req_valid
+      && $stable(
+      m_ptw_req_vpn
+  ) && $stable(
+      m_ptw_req_mode
+  ) && $stable(
+      m_ptw_req_root_ppn
+  ) && $stable(
+      m_ptw_req_asid
+  ));
+
+  a_one_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_outstanding |-> !m_ptw_req_valid);
+
+  a_resp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ptw_resp_valid |-> walk_outstanding);
+
+  a_resp_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_ptw_resp_valid |-> s_ptw_resp_status != 2'd3);
+
+  a_miss_event :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_event == walk_accept);
+
+  a_req_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ptw_req_valid |-> m_ptw_req_mode == `LFE_SATP_SV39 || m_ptw_req_mode == `LFE_SATP_SV48);
+
+  // SFENCE.VMA HANDSHAKE
+  a_sfence_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_sfence_valid && !s_sfence_ready |=> s_sfence_valid
+      && $stable(
+      s_sfence_addr_valid
+  ) && $stable(
+      s_sfence_addr
+  ) && $stable(
+      s_sfence_asid_valid
+  ) && $stable(
+      s_sfence_asid
+  ));
+
+  a_sfence_ready :
+  assert property (@(posedge clk) rst_n |-> s_sfence_ready);
+
+  a_sfence_all_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfence_all |=> entry_valid_reg == '0 && !fault_valid_reg);
+
+  a_sfence_all_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfence_all && walk_busy && !s_ptw_resp_valid |=> walk_stale_reg);
+
+  a_stale_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_stale_reg |-> walk_busy);
+
+  // LOOKUP OUTCOME
+  a_lk_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lk_hit && lk_fault));
+
+  a_lk_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !lk_valid |-> !lk_hit && !lk_fault);
+
+  a_lk_exc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_fault ? (lk_exc == `LFE_EXC_ACCESS || lk_exc == `LFE_EXC_PAGE) :
+                 (lk_exc == `LFE_EXC_NONE));
+
+  a_lk_miss_walks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_miss && !walk_busy && !s_redirect_valid && !sfence_accept |=> m_ptw_req_valid);
+
+  // CONTEXT AND REPLACEMENT
+  a_mode_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_redirect_valid && (s_ctx_satp[`LFE_SATP_MODE_LSB+:`LFE_SATP_MODE_W] != ctx_mode_reg)
+      |=> entry_valid_reg == '0);
+
+  a_redirect_clears_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) s_redirect_valid |=> !fault_valid_reg);
+
+  a_victim_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(victim_rr_reg));
+
+endmodule

@@ -1,0 +1,23 @@
+#ifndef LFE_REGS_H
+#define LFE_REGS_H
+
+/* Register offsets, 64-bit registers */
+#define LFE_REG_CTRL        0x00u
+#define LFE_REG_HART_ID     0x08u
+#define LFE_REG_CYCLES      0x40u
+#define LFE_REG_UOPS        0x48u
+#define LFE_REG_BLOCKS      0x50u
+#define LFE_REG_REDIRECTS   0x58u
+#define LFE_REG_DREDIRECTS  0x60u
+#define LFE_REG_IC_MISSES   0x68u
+#define LFE_REG_ITLB_MISSES 0x70u
+#define LFE_REG_TC_HITS     0x78u
+
+/* CTRL fields */
+#define LFE_CTRL_TC_DISABLE_BIT 0u
+#define LFE_CTRL_TC_DISABLE     (1ull << LFE_CTRL_TC_DISABLE_BIT)
+
+/* HART_ID fields */
+#define LFE_HART_ID_MASK 0xffffull
+
+#endif
