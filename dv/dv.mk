@@ -108,9 +108,9 @@ dv-golden: $(DV_GOLDEN)
 dv-sim: $(DV_SIM)
 
 test-top: $(DV_TEST_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known $(DV_DIR)/known_issues.txt \
+	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
 	  $(DV_TEST_RESULTS)
 
 measure: $(DV_MEASURE_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known $(DV_DIR)/known_issues.txt \
+	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
 	  --measure $(DV_OUT)/runs $(DV_MEASURE_RESULTS)

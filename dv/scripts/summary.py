@@ -14,14 +14,18 @@ MEASURE = re.compile(r"^MEASURE (\S+) tc_disable=(\d) uops=(\d+) cycles=(\d+) up
 
 
 def read_known(path):
+    """Known issues: the README's list, one line "- `name`: reason" each."""
     known = {}
-    for line in pathlib.Path(path).read_text().splitlines():
-        line = line.strip()
-        if line and not line.startswith("#"):
-            name, _, reason = line.partition(" ")
-            if not reason.strip():
-                sys.exit(f"summary: {path}: '{name}' has no reason")
-            known[name] = reason.strip()
+    text = pathlib.Path(path).read_text()
+    section = text.partition("\n## Known issues\n")[2].partition("\n## ")[0]
+    if not section:
+        sys.exit(f"summary: {path}: no 'Known issues' section")
+    for line in section.splitlines():
+        match = re.match(r"^- `([^`]+)`: (.*)$", line.strip())
+        if match:
+            known[match.group(1)] = match.group(2).strip()
+        elif line.strip().startswith("- "):
+            sys.exit(f"summary: {path}: unreadable known-issues line: {line!r}")
     return known
 
 

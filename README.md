@@ -1,0 +1,94 @@
+# Larawag-IFU
+
+Larawag-IFU is the instruction fetch unit of a 64-bit RISC-V (RV64GC) out-of-order server core.
+It predicts fetch blocks, fetches and decodes them, and hands up to eight micro-ops per cycle to
+rename through one valid/ready interface. It is written in Verilog-2005 for ASAP7 at 400 MHz and
+is instantiated once per core, with only the hart ID differing.
+
+```
+ redirect, commit, context, fence.i, sfence.vma              register port
+        |                                                        |
+   +----v------------------------+      +-----------+        +---v----+
+   | P0  next-PC select, uBTB    |----->|  FTQ (48) |        |  regs  |
+   | P1  block formation         |      +-----+-----+        +--------+
+   +-----------------------------+            |
+                                        F0    v                     page walker
+                                  +-----------------------+    +--------------+
+                                  | fetch sequencer, ITLB |<-->| req / resp   |
+                                  +-----------+-----------+    +--------------+
+                                        F1    v                     L2
+                                  +-----------------------+    +--------------+
+                                  | I-cache 64 KB, 4 fill |<-->| AXI4 256-bit |
+                                  | buffers, invalidation |<---| invalidate   |
+                                  +-----------+-----------+    +--------------+
+                                        F2    v
+                                  +-----------------------+
+                                  | predecode, RVC, check |--- decode redirect to FTQ
+                                  +-----------+-----------+
+                                        F3    v
+                                  +-----------------------+
+                                  | 8 decoders, uop queue |---> rename, 8 lanes
+                                  +-----------------------+
+```
+
+## Features
+
+These work and are tested:
+
+- Decoupled prediction and fetch through a 48-entry fetch target queue, with Branch, After and
+  At redirects, decode redirects, ordered commit and a training read-out.
+- Next-PC select with a 64-entry fully associative micro-BTB (a taken branch costs no bubble)
+  and a taken-path global history ring that is repaired on every redirect.
+- A 48-entry fully associative ITLB for Sv39 and Sv48 with 4 KB, 2 MB, 1 GB and 512 GB pages,
+  ASIDs and global pages, permission checks, one walk in flight, and sfence.vma by address and
+  ASID.
+- A 64 KB 4-way non-blocking I-cache on ASAP7 fakeram macros, with four fill buffers on an AXI4
+  256-bit read master, critical-half forwarding, error fills turned into access faults, L2
+  invalidation and fence.i.
+- Predecode with RVC expansion, instructions straddling windows, lines and pages (with the
+  upper-half fault flag), and a check of every predicted block.
+- Eight RV64GC decoders with illegal-instruction tagging, a 32-entry micro-op queue, and the
+  control register, hart ID and performance counters.
+
+The trace cache and its fill unit, the main BTB, TAGE, the return-address stack, and I-cache
+prefetch are not built yet (see the known issues).
+
+The port-level specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`,
+and the review of the plan `doc/design_review.rst`. Software sees the registers through
+`sw/lfe_regs.h`. The tools that run each step are listed in `tools/README.rst`.
+
+## Building and testing
+
+The test command, which `.ci/run` calls after installing the cross compiler and Spike, is:
+
+```
+make ci
+```
+
+It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (unit testbenches, the
+top-level golden-stream tests in Verilator and in the second simulator), `elab` (the whole design
+read by synthesis, refusing latches, loops, undriven and multiply driven nets) and `mutants` (the
+planted-fault table of the units whose tests pass). `make measure` runs the measurements and
+`make model` the protocol models, neither of them in CI.
+
+The golden stream comes from Spike, installed from PyPI as `spike==0.0.5.dev20`, run with
+`--log-commits` on programs in `dv/tests/cases/` built with Debian's `gcc-riscv64-unknown-elf`.
+Spike also needs Debian's `device-tree-compiler`.
+
+## Measured results
+
+Measured by `make measure` under the specification's measurement conditions (rename always
+ready, branch resolution 10 cycles and commit 20 cycles after delivery, L2 and walk latency 20).
+
+RESULTS
+
+## Known issues
+
+Each line names the test, run or target that shows the issue, then the reason.
+
+- `target-bandwidth`: the 4.5 micro-ops per cycle target is missed on every kernel, because the trace cache, main BTB, TAGE and return stack are not built and the micro-BTB alone predicts.
+- `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is missed, because the chicken bit changes nothing until the trace cache is built.
+- `target-trace-hit`: the 5-cycle redirect limit on a trace-cache hit is not measurable until the trace cache is built.
+- `ras-check`: the return stack and its observation point are not built, so the testbench's return-stack comparison is compiled out (define `LFE_TB_RAS_OBS` to enable it).
+- `sfence_walk`: after an ASID sfence.vma accepted during a walk, an After redirect naming slot 0 of a delivered entry trips the FTQ checker, and the named instruction is delivered again instead of the target.
+- `p_sfence_walk`: the same case in the second simulator.
