@@ -37,4 +37,4 @@ POPPY_RESULTS := $(foreach r,$(POPPY_RUNS),$(POPPY_OUT)/$(r).result)
 
 .PHONY: test-poppy
 test-poppy: $(POPPY_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known $(DV_DIR)/known_issues.txt $(POPPY_RESULTS)
+	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(POPPY_RESULTS)
