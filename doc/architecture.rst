@@ -155,6 +155,11 @@ The rules of F2 in detail:
   straddling instruction with the fault and ``exc_upper = 1``.
 * A reserved or illegal compressed encoding is passed to decode with the raw 16 bits
   zero-extended and ``rvc = 1``, and decode tags it illegal.
+* The trace-source sideband of a group that completes a straddling instruction names the
+  continuation's location. It is valid only when both halves came from installed lines, and the
+  group is unfit when the halves come from different locations, because a group records one
+  source. A kill in the current cycle that matches the group held for F3 also makes it unfit,
+  because the queue writes that group at the end of the cycle.
 
 Flush and repair signals
 ------------------------

@@ -271,8 +271,10 @@ A micro-op with a fetch fault (``ACCESS`` or ``PAGE``) has ``instr``, ``rvc``, `
 ``rs3``, ``reg_valid``, ``reg_fp``, ``imm`` and ``xfer`` all zero and ``fu = NONE``. It is the
 last micro-op of its block. A fault on the first byte of an instruction gives ``exc_upper =
 0``. An ``ILLEGAL`` micro-op has ``fu = NONE`` and every decoded field zero, and keeps ``instr``
-and ``rvc``. ``pred_taken`` and ``pred_target`` are valid on every micro-op, including faulting
-ones (a faulting micro-op has ``pred_taken = 0``).
+and ``rvc``. ``pred_taken`` and ``pred_target`` are valid on every micro-op. A faulting micro-op
+has ``pred_taken = 0``, and ``pred_target`` is ``pc`` for a fault on the first byte and
+``pc + 4`` for a fault with ``exc_upper`` set. The front end fetches nothing more after a fault
+until the next redirect.
 
 Every correct-path micro-op's ``pred_target`` is the PC of the next micro-op the front end
 delivers, unless a redirect intervenes. The back end uses that to detect mispredictions.
