@@ -1,0 +1,12 @@
++incdir+..
+lfe_npc_chk.sv
+lfe_ftq_chk.sv
+lfe_fseq_chk.sv
+lfe_uopq_chk.sv
+lfe_itlb_chk.sv
+lfe_regs_chk.sv
+lfe_icache_chk.sv
+lfe_predecode_chk.sv
+lfe_decode_chk.sv
+lfe_obs.sv
+lfe_binds.sv

@@ -1,0 +1,508 @@
+// Larawag-IFU instruction fetch unit, one hart.
+`include "lfe_defs.vh"
+
+module lfe_top (
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire [                 `LFE_HART_ID_W-1:0] hart_id,
+
+    // redirect
+    input  wire                                      s_redirect_valid,
+    input  wire [                `LFE_RDR_KIND_W-1:0] s_redirect_kind,
+    input  wire                                      s_redirect_ftq_valid,
+    input  wire [                 `LFE_FTQ_IDX_W-1:0] s_redirect_ftq_idx,
+    input  wire [                    `LFE_SLOT_W-1:0] s_redirect_slot,
+    input  wire [                      `LFE_VA_W-1:0] s_redirect_pc,
+    input  wire                                      s_redirect_rvc,
+    input  wire [                    `LFE_XFER_W-1:0] s_redirect_xfer,
+    input  wire                                      s_redirect_taken,
+    input  wire [                      `LFE_VA_W-1:0] s_redirect_target,
+
+    // commit
+    input  wire                                      s_commit_valid,
+    input  wire [                 `LFE_FTQ_IDX_W-1:0] s_commit_ftq_idx,
+
+    // context
+    input  wire [                    `LFE_PRIV_W-1:0] s_ctx_priv,
+    input  wire [                    `LFE_XLEN-1:0]   s_ctx_satp,
+
+    // fence.i
+    input  wire                                      s_fencei_valid,
+    output wire                                      s_fencei_ready,
+
+    // sfence.vma
+    input  wire                                      s_sfence_valid,
+    output wire                                      s_sfence_ready,
+    input  wire                                      s_sfence_addr_valid,
+    input  wire [                      `LFE_VA_W-1:0] s_sfence_addr,
+    input  wire                                      s_sfence_asid_valid,
+    input  wire [                    `LFE_ASID_W-1:0] s_sfence_asid,
+
+    // AXI4 read master
+    output wire                                      m_axi_arvalid,
+    input  wire                                      m_axi_arready,
+    output wire [                  `LFE_AXI_ID_W-1:0] m_axi_arid,
+    output wire [                      `LFE_PA_W-1:0] m_axi_araddr,
+    output wire [                 `LFE_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [                                2:0] m_axi_arsize,
+    output wire [                                1:0] m_axi_arburst,
+    output wire [                                3:0] m_axi_arcache,
+    output wire [                                2:0] m_axi_arprot,
+    input  wire                                      m_axi_rvalid,
+    output wire                                      m_axi_rready,
+    input  wire [                  `LFE_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [                `LFE_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                                1:0] m_axi_rresp,
+    input  wire                                      m_axi_rlast,
+
+    // L2 invalidate
+    input  wire                                      s_inval_valid,
+    output wire                                      s_inval_ready,
+    input  wire [                      `LFE_PA_W-1:0] s_inval_addr,
+
+    // page walker
+    output wire                                      m_ptw_req_valid,
+    input  wire                                      m_ptw_req_ready,
+    output wire [                     `LFE_VPN_W-1:0] m_ptw_req_vpn,
+    output wire [                `LFE_SATP_MODE_W-1:0] m_ptw_req_mode,
+    output wire [                     `LFE_PPN_W-1:0] m_ptw_req_root_ppn,
+    output wire [                    `LFE_ASID_W-1:0] m_ptw_req_asid,
+    input  wire                                      s_ptw_resp_valid,
+    input  wire [                      `LFE_XLEN-1:0] s_ptw_resp_pte,
+    input  wire [                     `LFE_LVL_W-1:0] s_ptw_resp_level,
+    input  wire [                  `LFE_PTW_ST_W-1:0] s_ptw_resp_status,
+
+    // micro-ops to rename
+    output wire [                      `LFE_LANES-1:0] m_uop_valid,
+    input  wire                                      m_uop_ready,
+    output wire [         `LFE_LANES*`LFE_VA_W-1:0]   m_uop_pc,
+    output wire [     `LFE_LANES*`LFE_FTQ_IDX_W-1:0]  m_uop_ftq_idx,
+    output wire [        `LFE_LANES*`LFE_SLOT_W-1:0]  m_uop_slot,
+    output wire [       `LFE_LANES*`LFE_INSTR_W-1:0]  m_uop_instr,
+    output wire [                      `LFE_LANES-1:0] m_uop_rvc,
+    output wire [                      `LFE_LANES-1:0] m_uop_pred_taken,
+    output wire [         `LFE_LANES*`LFE_VA_W-1:0]   m_uop_pred_target,
+    output wire [         `LFE_LANES*`LFE_EXC_W-1:0]  m_uop_exc,
+    output wire [                      `LFE_LANES-1:0] m_uop_exc_upper,
+    output wire [          `LFE_LANES*`LFE_FU_W-1:0]  m_uop_fu,
+    output wire [        `LFE_LANES*`LFE_REGN_W-1:0]  m_uop_rd,
+    output wire [        `LFE_LANES*`LFE_REGN_W-1:0]  m_uop_rs1,
+    output wire [        `LFE_LANES*`LFE_REGN_W-1:0]  m_uop_rs2,
+    output wire [        `LFE_LANES*`LFE_REGN_W-1:0]  m_uop_rs3,
+    output wire [                    `LFE_LANES*4-1:0] m_uop_reg_valid,
+    output wire [                    `LFE_LANES*4-1:0] m_uop_reg_fp,
+    output wire [         `LFE_LANES*`LFE_IMM_W-1:0]  m_uop_imm,
+    output wire [        `LFE_LANES*`LFE_XFER_W-1:0]  m_uop_xfer,
+
+    // registers
+    input  wire                                      s_reg_valid,
+    output wire                                      s_reg_ready,
+    input  wire                                      s_reg_write,
+    input  wire [                 `LFE_REG_ADDR_W-1:0] s_reg_addr,
+    input  wire [                      `LFE_XLEN-1:0] s_reg_wdata,
+    output wire                                      m_reg_rvalid,
+    output wire [                      `LFE_XLEN-1:0] m_reg_rdata
+);
+
+  // INTERNAL NETS
+  wire                                  be_flush;
+
+  wire                                  ftq_wr_valid;
+  wire                                  ftq_wr_ready;
+  wire [                `LFE_BLK_W-1:0] ftq_wr_blk;
+
+  wire                                  fetch_valid;
+  wire                                  fetch_ready;
+  wire [            `LFE_FTQ_IDX_W-1:0] fetch_idx;
+  wire [                `LFE_BLK_W-1:0] fetch_blk;
+
+  wire                                  pf_valid;
+  wire [            `LFE_FTQ_IDX_W-1:0] pf_idx;
+  wire [                `LFE_BLK_W-1:0] pf_blk;
+
+  wire                                  rep_valid;
+  wire                                  rep_none;
+  wire [                 `LFE_VA_W-1:0] rep_target;
+  wire                                  rep_train;
+  wire [                `LFE_BLK_W-1:0] rep_blk;
+  wire [           `LFE_GHIST_PTR_W-1:0] rep_hist_ptr;
+  wire                                  rep_hist_push;
+  wire [            `LFE_GHIST_BITS-1:0] rep_hist_bits;
+
+  wire                                  trn_valid;
+  wire [            `LFE_FTQ_IDX_W-1:0] trn_idx;
+  wire [                `LFE_BLK_W-1:0] trn_blk;
+
+  wire                                  dec_rdr_valid;
+  wire [            `LFE_FTQ_IDX_W-1:0] dec_rdr_idx;
+  wire [               `LFE_SLOT_W-1:0] dec_rdr_slot;
+  wire                                  dec_rdr_at;
+  wire [                 `LFE_VA_W-1:0] dec_rdr_pc;
+  wire [                 `LFE_VA_W-1:0] dec_rdr_target;
+  wire [               `LFE_HOFF_W-1:0] dec_rdr_end_hoff;
+  wire                                  dec_rdr_taken;
+  wire [               `LFE_XFER_W-1:0] dec_rdr_kind;
+
+  wire                                  tlb_lk_valid;
+  wire [                 `LFE_VA_W-1:0] tlb_lk_va;
+  wire                                  tlb_lk_hit;
+  wire                                  tlb_lk_fault;
+  wire [                `LFE_EXC_W-1:0] tlb_lk_exc;
+  wire [                 `LFE_PA_W-1:0] tlb_lk_pa;
+  wire [               `LFE_PRIV_W-1:0] ctx_priv;
+
+  wire                                  ic_req_valid;
+  wire                                  ic_req_ready;
+  wire [     `LFE_PA_W-1:`LFE_WIN_OFF_W] ic_req_pa;
+  wire                                  ic_resp_valid;
+  wire                                  ic_resp_hit;
+  wire                                  ic_resp_err;
+  wire                                  ic_resp_fwd;
+  wire [           `LFE_IC_HALF_W-1:0] ic_resp_data;
+  wire [            `LFE_IC_SET_W-1:0] ic_resp_set;
+  wire [            `LFE_IC_WAY_W-1:0] ic_resp_way;
+  wire                                  kill_valid;
+  wire [            `LFE_IC_SET_W-1:0] kill_set;
+  wire [            `LFE_IC_WAY_W-1:0] kill_way;
+
+  wire                                  fb_valid;
+  wire                                  fb_pop;
+  wire [            `LFE_FTQ_IDX_W-1:0] fb_ftq_idx;
+  wire [                 `LFE_VA_W-1:0] fb_start_pc;
+  wire [               `LFE_HOFF_W-1:0] fb_end_hoff;
+  wire                                  fb_taken;
+  wire [               `LFE_XFER_W-1:0] fb_kind;
+  wire [                 `LFE_VA_W-1:0] fb_next_pc;
+  wire [                 `LFE_VA_W-1:0] fb_win_va;
+  wire                                  fb_cont;
+  wire                                  fb_last;
+  wire [                `LFE_EXC_W-1:0] fb_exc;
+  wire [           `LFE_IC_HALF_W-1:0] fb_data;
+  wire                                  fb_src_valid;
+  wire [            `LFE_IC_SET_W-1:0] fb_src_set;
+  wire [            `LFE_IC_WAY_W-1:0] fb_src_way;
+  wire                                  fb_unfit;
+
+  wire [               `LFE_LANES-1:0] pd_valid;
+  wire [    `LFE_LANES*`LFE_PDI_W-1:0] pd_lane;
+  wire                                  pd_src_valid;
+  wire [            `LFE_IC_SET_W-1:0] pd_src_set;
+  wire [            `LFE_IC_WAY_W-1:0] pd_src_way;
+  wire                                  pd_unfit;
+
+  wire [               `LFE_LANES-1:0] uop_valid;
+  wire [    `LFE_LANES*`LFE_UOP_W-1:0] uop_lane;
+  wire [           `LFE_UOPQ_CNT_W-1:0] uopq_free;
+  wire [    `LFE_LANES*`LFE_UOP_W-1:0] m_uop_lane;
+
+  wire                                  tc_disable;
+  wire                                  block_event;
+  wire [                           3:0] uop_count;
+  wire                                  ic_miss_event;
+  wire                                  itlb_miss_event;
+
+  assign be_flush = s_redirect_valid;
+
+  // PREDICTION
+  lfe_npc u_npc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rep_valid    (rep_valid),
+      .rep_none     (rep_none),
+      .rep_target   (rep_target),
+      .rep_train    (rep_train),
+      .rep_blk      (rep_blk),
+      .rep_hist_ptr (rep_hist_ptr),
+      .rep_hist_push(rep_hist_push),
+      .rep_hist_bits(rep_hist_bits),
+      .ftq_wr_valid (ftq_wr_valid),
+      .ftq_wr_ready (ftq_wr_ready),
+      .ftq_wr_blk   (ftq_wr_blk),
+      .trn_valid    (trn_valid),
+      .trn_blk      (trn_blk)
+  );
+
+  lfe_ftq u_ftq (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_redirect_valid    (s_redirect_valid),
+      .s_redirect_kind     (s_redirect_kind),
+      .s_redirect_ftq_valid(s_redirect_ftq_valid),
+      .s_redirect_ftq_idx  (s_redirect_ftq_idx),
+      .s_redirect_slot     (s_redirect_slot),
+      .s_redirect_pc       (s_redirect_pc),
+      .s_redirect_rvc      (s_redirect_rvc),
+      .s_redirect_xfer     (s_redirect_xfer),
+      .s_redirect_taken    (s_redirect_taken),
+      .s_redirect_target   (s_redirect_target),
+      .s_commit_valid      (s_commit_valid),
+      .s_commit_ftq_idx    (s_commit_ftq_idx),
+      .bpu_wr_valid        (ftq_wr_valid),
+      .bpu_wr_ready        (ftq_wr_ready),
+      .bpu_wr_blk          (ftq_wr_blk),
+      .fetch_valid         (fetch_valid),
+      .fetch_ready         (fetch_ready),
+      .fetch_idx           (fetch_idx),
+      .fetch_blk           (fetch_blk),
+      .pf_valid            (pf_valid),
+      .pf_ready            (1'b0),
+      .pf_idx              (pf_idx),
+      .pf_blk              (pf_blk),
+      .dec_rdr_valid       (dec_rdr_valid),
+      .dec_rdr_idx         (dec_rdr_idx),
+      .dec_rdr_slot        (dec_rdr_slot),
+      .dec_rdr_at          (dec_rdr_at),
+      .dec_rdr_pc          (dec_rdr_pc),
+      .dec_rdr_target      (dec_rdr_target),
+      .dec_rdr_end_hoff    (dec_rdr_end_hoff),
+      .dec_rdr_taken       (dec_rdr_taken),
+      .dec_rdr_kind        (dec_rdr_kind),
+      .rep_valid           (rep_valid),
+      .rep_none            (rep_none),
+      .rep_target          (rep_target),
+      .rep_train           (rep_train),
+      .rep_blk             (rep_blk),
+      .rep_hist_ptr        (rep_hist_ptr),
+      .rep_hist_push       (rep_hist_push),
+      .rep_hist_bits       (rep_hist_bits),
+      .trn_valid           (trn_valid),
+      .trn_idx             (trn_idx),
+      .trn_blk             (trn_blk)
+  );
+
+  // FETCH
+  lfe_fseq u_fseq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .be_flush     (be_flush),
+      .rep_valid    (rep_valid),
+      .fetch_valid  (fetch_valid),
+      .fetch_ready  (fetch_ready),
+      .fetch_idx    (fetch_idx),
+      .fetch_blk    (fetch_blk),
+      .tlb_lk_valid (tlb_lk_valid),
+      .tlb_lk_va    (tlb_lk_va),
+      .tlb_lk_hit   (tlb_lk_hit),
+      .tlb_lk_fault (tlb_lk_fault),
+      .tlb_lk_exc   (tlb_lk_exc),
+      .tlb_lk_pa    (tlb_lk_pa),
+      .ic_req_valid (ic_req_valid),
+      .ic_req_ready (ic_req_ready),
+      .ic_req_pa    (ic_req_pa),
+      .ic_resp_valid(ic_resp_valid),
+      .ic_resp_hit  (ic_resp_hit),
+      .ic_resp_err  (ic_resp_err),
+      .ic_resp_fwd  (ic_resp_fwd),
+      .ic_resp_data (ic_resp_data),
+      .ic_resp_set  (ic_resp_set),
+      .ic_resp_way  (ic_resp_way),
+      .kill_valid   (kill_valid),
+      .kill_set     (kill_set),
+      .kill_way     (kill_way),
+      .fb_valid     (fb_valid),
+      .fb_pop       (fb_pop),
+      .fb_ftq_idx   (fb_ftq_idx),
+      .fb_start_pc  (fb_start_pc),
+      .fb_end_hoff  (fb_end_hoff),
+      .fb_taken     (fb_taken),
+      .fb_kind      (fb_kind),
+      .fb_next_pc   (fb_next_pc),
+      .fb_win_va    (fb_win_va),
+      .fb_cont      (fb_cont),
+      .fb_last      (fb_last),
+      .fb_exc       (fb_exc),
+      .fb_data      (fb_data),
+      .fb_src_valid (fb_src_valid),
+      .fb_src_set   (fb_src_set),
+      .fb_src_way   (fb_src_way),
+      .fb_unfit     (fb_unfit),
+      .block_event  (block_event)
+  );
+
+  lfe_itlb u_itlb (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lk_valid           (tlb_lk_valid),
+      .lk_va              (tlb_lk_va),
+      .lk_hit             (tlb_lk_hit),
+      .lk_fault           (tlb_lk_fault),
+      .lk_exc             (tlb_lk_exc),
+      .lk_pa              (tlb_lk_pa),
+      .s_redirect_valid   (s_redirect_valid),
+      .s_ctx_priv         (s_ctx_priv),
+      .s_ctx_satp         (s_ctx_satp),
+      .ctx_priv           (ctx_priv),
+      .s_sfence_valid     (s_sfence_valid),
+      .s_sfence_ready     (s_sfence_ready),
+      .s_sfence_addr_valid(s_sfence_addr_valid),
+      .s_sfence_addr      (s_sfence_addr),
+      .s_sfence_asid_valid(s_sfence_asid_valid),
+      .s_sfence_asid      (s_sfence_asid),
+      .m_ptw_req_valid    (m_ptw_req_valid),
+      .m_ptw_req_ready    (m_ptw_req_ready),
+      .m_ptw_req_vpn      (m_ptw_req_vpn),
+      .m_ptw_req_mode     (m_ptw_req_mode),
+      .m_ptw_req_root_ppn (m_ptw_req_root_ppn),
+      .m_ptw_req_asid     (m_ptw_req_asid),
+      .s_ptw_resp_valid   (s_ptw_resp_valid),
+      .s_ptw_resp_pte     (s_ptw_resp_pte),
+      .s_ptw_resp_level   (s_ptw_resp_level),
+      .s_ptw_resp_status  (s_ptw_resp_status),
+      .miss_event         (itlb_miss_event)
+  );
+
+  lfe_icache u_icache (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .be_flush      (be_flush),
+      .req_valid     (ic_req_valid),
+      .req_ready     (ic_req_ready),
+      .req_pa        (ic_req_pa),
+      .resp_valid    (ic_resp_valid),
+      .resp_hit      (ic_resp_hit),
+      .resp_err      (ic_resp_err),
+      .resp_fwd      (ic_resp_fwd),
+      .resp_data     (ic_resp_data),
+      .resp_set      (ic_resp_set),
+      .resp_way      (ic_resp_way),
+      .kill_valid    (kill_valid),
+      .kill_set      (kill_set),
+      .kill_way      (kill_way),
+      .priv          (ctx_priv),
+      .s_fencei_valid(s_fencei_valid),
+      .s_fencei_ready(s_fencei_ready),
+      .s_inval_valid (s_inval_valid),
+      .s_inval_ready (s_inval_ready),
+      .s_inval_addr  (s_inval_addr),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .miss_event    (ic_miss_event)
+  );
+
+  // PREDECODE AND DECODE
+  lfe_predecode u_predecode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .be_flush        (be_flush),
+      .rep_valid       (rep_valid),
+      .fb_valid        (fb_valid),
+      .fb_pop          (fb_pop),
+      .fb_ftq_idx      (fb_ftq_idx),
+      .fb_start_pc     (fb_start_pc),
+      .fb_end_hoff     (fb_end_hoff),
+      .fb_taken        (fb_taken),
+      .fb_kind         (fb_kind),
+      .fb_next_pc      (fb_next_pc),
+      .fb_win_va       (fb_win_va),
+      .fb_cont         (fb_cont),
+      .fb_last         (fb_last),
+      .fb_exc          (fb_exc),
+      .fb_data         (fb_data),
+      .fb_src_valid    (fb_src_valid),
+      .fb_src_set      (fb_src_set),
+      .fb_src_way      (fb_src_way),
+      .fb_unfit        (fb_unfit),
+      .kill_valid      (kill_valid),
+      .kill_set        (kill_set),
+      .kill_way        (kill_way),
+      .uopq_free       (uopq_free),
+      .pd_valid        (pd_valid),
+      .pd_lane         (pd_lane),
+      .pd_src_valid    (pd_src_valid),
+      .pd_src_set      (pd_src_set),
+      .pd_src_way      (pd_src_way),
+      .pd_unfit        (pd_unfit),
+      .dec_rdr_valid   (dec_rdr_valid),
+      .dec_rdr_idx     (dec_rdr_idx),
+      .dec_rdr_slot    (dec_rdr_slot),
+      .dec_rdr_at      (dec_rdr_at),
+      .dec_rdr_pc      (dec_rdr_pc),
+      .dec_rdr_target  (dec_rdr_target),
+      .dec_rdr_end_hoff(dec_rdr_end_hoff),
+      .dec_rdr_taken   (dec_rdr_taken),
+      .dec_rdr_kind    (dec_rdr_kind)
+  );
+
+  lfe_decode u_decode (
+      .pd_valid (pd_valid),
+      .pd_lane  (pd_lane),
+      .uop_valid(uop_valid),
+      .uop_lane (uop_lane)
+  );
+
+  // MICRO-OP QUEUE
+  lfe_uopq u_uopq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .be_flush   (be_flush),
+      .in_valid   (uop_valid),
+      .in_uop     (uop_lane),
+      .free_count (uopq_free),
+      .m_uop_valid(m_uop_valid),
+      .m_uop_ready(m_uop_ready),
+      .m_uop_lane (m_uop_lane),
+      .uop_count  (uop_count)
+  );
+
+  // REGISTERS
+  lfe_regs u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .hart_id           (hart_id),
+      .s_reg_valid       (s_reg_valid),
+      .s_reg_ready       (s_reg_ready),
+      .s_reg_write       (s_reg_write),
+      .s_reg_addr        (s_reg_addr),
+      .s_reg_wdata       (s_reg_wdata),
+      .m_reg_rvalid      (m_reg_rvalid),
+      .m_reg_rdata       (m_reg_rdata),
+      .tc_disable        (tc_disable),
+      .uop_count         (uop_count),
+      .block_event       (block_event),
+      .redirect_event    (s_redirect_valid),
+      .dredirect_event   (dec_rdr_valid),
+      .ic_miss_event     (ic_miss_event),
+      .itlb_miss_event   (itlb_miss_event),
+      .tc_hit_event      (1'b0)
+  );
+
+  // OUTPUT LANES
+  genvar lane;
+  generate
+    for (lane = 0; lane < `LFE_LANES; lane = lane + 1) begin : g_lane
+      wire [`LFE_UOP_W-1:0] uop = m_uop_lane[lane*`LFE_UOP_W+:`LFE_UOP_W];
+      assign m_uop_pc[lane*`LFE_VA_W+:`LFE_VA_W] = uop[`LFE_PDI_PC_LSB+:`LFE_VA_W];
+      assign m_uop_ftq_idx[lane*`LFE_FTQ_IDX_W+:`LFE_FTQ_IDX_W] = uop[`LFE_PDI_FTQ_LSB+:`LFE_FTQ_IDX_W];
+      assign m_uop_slot[lane*`LFE_SLOT_W+:`LFE_SLOT_W] = uop[`LFE_PDI_SLOT_LSB+:`LFE_SLOT_W];
+      assign m_uop_instr[lane*`LFE_INSTR_W+:`LFE_INSTR_W] = uop[`LFE_PDI_INSTR_LSB+:`LFE_INSTR_W];
+      assign m_uop_rvc[lane] = uop[`LFE_PDI_RVC_BIT];
+      assign m_uop_pred_taken[lane] = uop[`LFE_PDI_PTAKEN_BIT];
+      assign m_uop_pred_target[lane*`LFE_VA_W+:`LFE_VA_W] = uop[`LFE_PDI_PTARGET_LSB+:`LFE_VA_W];
+      assign m_uop_exc[lane*`LFE_EXC_W+:`LFE_EXC_W] = uop[`LFE_PDI_EXC_LSB+:`LFE_EXC_W];
+      assign m_uop_exc_upper[lane] = uop[`LFE_PDI_EXCUP_BIT];
+      assign m_uop_fu[lane*`LFE_FU_W+:`LFE_FU_W] = uop[`LFE_UOP_FU_LSB+:`LFE_FU_W];
+      assign m_uop_rd[lane*`LFE_REGN_W+:`LFE_REGN_W] = uop[`LFE_UOP_RD_LSB+:`LFE_REGN_W];
+      assign m_uop_rs1[lane*`LFE_REGN_W+:`LFE_REGN_W] = uop[`LFE_UOP_RS1_LSB+:`LFE_REGN_W];
+      assign m_uop_rs2[lane*`LFE_REGN_W+:`LFE_REGN_W] = uop[`LFE_UOP_RS2_LSB+:`LFE_REGN_W];
+      assign m_uop_rs3[lane*`LFE_REGN_W+:`LFE_REGN_W] = uop[`LFE_UOP_RS3_LSB+:`LFE_REGN_W];
+      assign m_uop_reg_valid[lane*4+:4] = uop[`LFE_UOP_RVALID_LSB+:4];
+      assign m_uop_reg_fp[lane*4+:4] = uop[`LFE_UOP_RFP_LSB+:4];
+      assign m_uop_imm[lane*`LFE_IMM_W+:`LFE_IMM_W] = uop[`LFE_UOP_IMM_LSB+:`LFE_IMM_W];
+      assign m_uop_xfer[lane*`LFE_XFER_W+:`LFE_XFER_W] = uop[`LFE_UOP_XFER_LSB+:`LFE_XFER_W];
+    end
+  endgenerate
+
+endmodule
