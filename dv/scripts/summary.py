@@ -112,7 +112,16 @@ def main():
         path = pathlib.Path(result)
         name = path.stem
         text = path.read_text().split() if path.exists() else []
-        judge(name, text == [name, "PASS"], known, counts)
+        passed = text == [name, "PASS"]
+        judge(name, passed, known, counts)
+        if not passed and name not in known:
+            log = path.with_suffix(".log")
+            log_text = log.read_text(errors="replace") if log.exists() else ""
+            # a planted fault counts as caught only when a check or the cycle watchdog fired
+            if re.search(r"TEST FAILED|Assertion failed|watchdog|cycle budget", log_text):
+                print(f"      TEST FAILED {name}: a check fired")
+            else:
+                print(f"      {name}: no check fired (build error, crash or time-out)")
     if args.measure:
         measurements(args.measure, known, counts)
 
