@@ -171,7 +171,11 @@ def run_one(index, row, build):
         lines = source.readlines()
     line_no = int(number)
     if line_no > len(lines) or lines[line_no - 1].rstrip("\n") != old:
-        return "LINE-GONE"
+        # the line may have moved since the draw: take its nearest copy
+        places = [i + 1 for i, text in enumerate(lines) if text.rstrip("\n") == old]
+        if not places:
+            return "LINE-GONE"
+        line_no = min(places, key=lambda place: abs(place - line_no))
     lines[line_no - 1] = new + "\n"
     with open(target, "w") as source:
         source.writelines(lines)
