@@ -207,6 +207,21 @@ Port                   Dir    Meaning
 ``trn_blk``            in     the committed entry
 =====================  =====  ===================================================================
 
+The micro-BTB has 64 entries in flops, fully associative and tagged with the block start
+``VA[63:1]``. An entry holds the block's ``end_hoff``, its exit kind, a taken bit, the taken
+target and a 2-bit counter, and only valid bits and the replacement pointer are reset. On a hit
+P0 predicts taken when the kind is conditional and the counter is 2 or 3, or when the kind is
+not conditional and the taken bit is set. The next PC is then the stored target, or else
+``W + 2 * end_hoff``. Without a hit the block is sequential to the window end.
+
+Training takes the corrected block of a repair that trains (``rep_train``). A block whose end
+does not lie after its start is never written. When an entry for the start exists with the same
+end and kind, a conditional exit moves the counter up on taken and down on not taken, saturating
+at 3 and 0, and a not-taken update keeps the stored target. Every other update rewrites the
+entry whole: the counter becomes 2 for a taken conditional exit, 1 for a not-taken one, and 3 or
+0 (taken or not) for other kinds. A start without an entry takes the slot named by a round-robin
+pointer, which is 0 after reset and advances on every new allocation.
+
 The history ring is ``ghist_ring_reg`` (``LFE_GHIST_LEN`` bits) with write pointer
 ``ghist_ptr_reg``. A taken transfer writes its two bits at the pointer and advances it by two.
 The observation checker reads the newest ``LFE_GHIST_OBS_W`` bits below the pointer.

@@ -65,7 +65,7 @@ module lfe_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) uop_count <= `LFE_LANES);
 
   a_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> cycles_reg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> cycles_reg == $past(
       cycles_reg
   ) + 1);
 
