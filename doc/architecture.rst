@@ -300,7 +300,10 @@ continuation request), ``last`` (no continuation follows), ``exc`` (fault on thi
 ``data`` (32 bytes), and the trace-source sideband ``src_valid`` (bytes came from an installed
 line, not forwarded from a fill), ``src_set``, ``src_way``, ``unfit``.
 
-An ITLB miss holds F0 and retries every cycle. An I-cache miss in F1 cancels the request in F0
+F0 takes the FTQ entry with its first window. The continuation of a straddling block, and
+every retry after a miss, take the block fields from the copy held for F1, so that the FTQ counts
+the entry as fetched as soon as any of its micro-ops can be delivered. An ITLB miss holds F0 and
+retries every cycle. An I-cache miss in F1 cancels the request in F0
 and re-issues the missed request from F0 until it hits or reports an error. The I-cache therefore
 sees repeated and cancelled lookups. A cancelled lookup can start a fill early, as a prefetch
 would, or take the one error answer of a failed fill, and then the real request misses, fetches

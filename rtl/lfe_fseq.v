@@ -135,18 +135,21 @@ module lfe_fseq (
   wire flush = be_flush | rep_valid;
 
   // F0 REQUEST SELECT
-  // A missed request is re-issued from the F1 copy, otherwise the FTQ head is used.
+  // The FTQ entry is taken with its first window, because that window's micro-ops can be
+  // delivered and named by a redirect while the continuation still waits for a walk. A
+  // continuation and a missed request therefore take the block fields from the F1 copy.
+  wire f0_held = retry_reg | cont_reg;
   wire [WIN_W-1:0] f0_win = retry_reg ? f1_win_reg : cont_reg ? cont_win_reg : blk_win;
   wire f0_cont = retry_reg ? f1_cont_reg : cont_reg;
   wire f0_last = retry_reg ? f1_last_reg : cont_reg | ~blk_straddle;
-  wire [`LFE_FTQ_IDX_W-1:0] f0_idx = retry_reg ? f1_idx_reg : fetch_idx;
-  wire [`LFE_VA_W-1:0] f0_start = retry_reg ? f1_start_reg : blk_start;
-  wire [`LFE_HOFF_W-1:0] f0_end = retry_reg ? f1_end_reg : blk_end;
-  wire f0_taken = retry_reg ? f1_taken_reg : blk_taken;
-  wire [`LFE_XFER_W-1:0] f0_kind = retry_reg ? f1_kind_reg : blk_kind;
-  wire [`LFE_VA_W-1:0] f0_next = retry_reg ? f1_next_reg : blk_next;
+  wire [`LFE_FTQ_IDX_W-1:0] f0_idx = f0_held ? f1_idx_reg : fetch_idx;
+  wire [`LFE_VA_W-1:0] f0_start = f0_held ? f1_start_reg : blk_start;
+  wire [`LFE_HOFF_W-1:0] f0_end = f0_held ? f1_end_reg : blk_end;
+  wire f0_taken = f0_held ? f1_taken_reg : blk_taken;
+  wire [`LFE_XFER_W-1:0] f0_kind = f0_held ? f1_kind_reg : blk_kind;
+  wire [`LFE_VA_W-1:0] f0_next = f0_held ? f1_next_reg : blk_next;
 
-  wire f0_want = ~flush & ~stop_reg & (retry_reg | fetch_valid);
+  wire f0_want = ~flush & ~stop_reg & (f0_held | fetch_valid);
 
   // buffer credit
   wire fb_do_pop = fb_pop & fb_valid;
@@ -176,7 +179,7 @@ module lfe_fseq (
   // same request every cycle, and the copy in F0 is dropped once F1 resolves.
   wire f0_cancel = retry_reg ? f1_done : f1_miss | f1_err;
   wire f0_take = f0_issue & ~f0_cancel;
-  wire ftq_take = f0_take & ~retry_reg & (f0_last | f0_fault);
+  wire ftq_take = f0_take & ~f0_held;
 
   assign fetch_ready = ftq_take;
   assign block_event = ftq_take;

@@ -82,6 +82,7 @@ module lfe_ftq #(
   localparam integer WIN_OFF_W = `LFE_WIN_OFF_W;
   localparam integer WIN_W = VA_W - WIN_OFF_W;
 
+  localparam integer IDX_SPAN = 1 << IDX_W;  // every index value
   localparam integer LAST_INT = DEPTH - 1;
   localparam [IDX_W-1:0] LAST_IDX = LAST_INT[IDX_W-1:0];
   localparam [IDX_W-1:0] IDX_ONE = {{(IDX_W - 1) {1'b0}}, 1'b1};
@@ -166,11 +167,27 @@ module lfe_ftq #(
 
   wire [PTR_W-1:0] commit_ptr_next = commit_fire ? ptr_inc(commit_ptr_reg) : commit_ptr_reg;
 
+  // READ VIEW
+  // Index values past the last entry read zero, so that every read of the entries stays in
+  // range whatever index it is given.
+  wire [BLK_W-1:0] entry_view[0:IDX_SPAN-1];
+
+  genvar view;
+  generate
+    for (view = 0; view < IDX_SPAN; view = view + 1) begin : gen_view
+      if (view < DEPTH) begin : gen_entry
+        assign entry_view[view] = entry_reg[view];
+      end else begin : gen_pad
+        assign entry_view[view] = {BLK_W{1'b0}};
+      end
+    end
+  endgenerate
+
   // READ PORTS
   assign fetch_idx = fetch_ptr_reg[IDX_W-1:0];
-  assign fetch_blk = entry_reg[fetch_idx];
+  assign fetch_blk = entry_view[fetch_idx];
   assign pf_idx = pf_ptr_reg[IDX_W-1:0];
-  assign pf_blk = entry_reg[pf_idx];
+  assign pf_blk = entry_view[pf_idx];
 
   // REDIRECT SAMPLE
   always @(posedge clk) begin
@@ -215,7 +232,7 @@ module lfe_ftq #(
 
   wire [PTR_W-1:0] rep_ptr = be_rep ? rdr_ptr_reg : idx_ptr(dec_rdr_idx, commit_ptr_reg);
   wire [IDX_W-1:0] rep_idx = rep_ptr[IDX_W-1:0];
-  wire [BLK_W-1:0] rep_entry = entry_reg[rep_idx];
+  wire [BLK_W-1:0] rep_entry = entry_view[rep_idx];
   wire [WIN_W-1:0] rep_win = rep_entry[`LFE_BLK_START_LSB+WIN_OFF_W+:WIN_W];
 
   wire rep_at = be_rep ? (rdr_kind_reg == `LFE_RDR_AT) : dec_rdr_at;
@@ -351,6 +368,6 @@ module lfe_ftq #(
 
   assign trn_valid = trn_valid_reg;
   assign trn_idx   = trn_idx_reg;
-  assign trn_blk   = trn_fixed ? fix_blk : entry_reg[trn_idx_reg];
+  assign trn_blk   = trn_fixed ? fix_blk : entry_view[trn_idx_reg];
 
 endmodule

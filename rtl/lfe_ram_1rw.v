@@ -51,24 +51,33 @@ module lfe_ram_1rw #(
     end else begin : g_macro
 
       // ROW SELECT
-      wire [ROWS*WIDTH-1:0] row_rdata;
-      wire [     ROW_W-1:0] row_addr;
-      reg  [     ROW_W-1:0] row_read_reg;
+      // Row select values past the last row read zero, so the output select stays in range.
+      localparam ROW_SPAN = (ROWS > 1) ? (1 << ROW_W) : 1;
+
+      wire [ROW_SPAN*WIDTH-1:0] row_rdata;
+      wire [         ROW_W-1:0] row_addr;
 
       if (ROWS > 1) begin : g_rows
+        reg [ROW_W-1:0] row_read_reg;
+
         assign row_addr = addr[ADDR_W-1:MACRO_ADDR_W];
+
+        // The read row is kept so that rdata holds until the next read, as a macro does.
+        always @(posedge clk) begin
+          if (ce && !we) begin
+            row_read_reg <= row_addr;
+          end
+        end
+
+        assign rdata = row_rdata[row_read_reg*WIDTH+:WIDTH];
       end else begin : g_one_row
         assign row_addr = {ROW_W{1'b0}};
+        assign rdata = row_rdata;
       end
 
-      // The read row is kept so that rdata holds until the next read, as a macro does.
-      always @(posedge clk) begin
-        if (ce && !we) begin
-          row_read_reg <= row_addr;
-        end
+      if (ROW_SPAN > ROWS) begin : g_row_pad
+        assign row_rdata[ROW_SPAN*WIDTH-1:ROWS*WIDTH] = {((ROW_SPAN - ROWS) * WIDTH) {1'b0}};
       end
-
-      assign rdata = row_rdata[row_read_reg*WIDTH+:WIDTH];
 
       // TILES
       genvar row;

@@ -90,5 +90,3 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is missed, because the chicken bit changes nothing until the trace cache is built.
 - `target-trace-hit`: the 5-cycle redirect limit on a trace-cache hit is not measurable until the trace cache is built.
 - `ras-check`: the return stack and its observation point are not built, so the testbench's return-stack comparison is compiled out (define `LFE_TB_RAS_OBS` to enable it).
-- `sfence_walk`: after an ASID sfence.vma accepted during a walk, an After redirect naming slot 0 of a delivered entry trips the FTQ checker, and the named instruction is delivered again instead of the target.
-- `p_sfence_walk`: the same case in the second simulator.
