@@ -35,9 +35,9 @@
 m_trap:
   csrr t5, mcause
   li t6, 9
-  bne t5, t6, 1f
+  bne t5, t6, m_fail
   TEST_EXIT 0
-1:
+m_fail:
   TEST_EXIT 2
 
 // S-MODE
