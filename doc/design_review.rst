@@ -31,7 +31,8 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - high
      - The redirect port carries the instruction's PC, length and transfer kind. Each FTQ entry
        keeps the history bits of its predicted taken exit.
-     - TBD
+     - ``test-top``: history check after every named redirect, on branches the micro-BTB never
+       saw; the return-stack part waits for the return stack
    * - 3
      - A call commits and frees its speculative RAS entry while the top still names it. After
        32 more pushes the entry is reused and linked to itself, and a later return predicts the
@@ -55,7 +56,8 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - high
      - The kill is also compared with the source locations of bundles in F1 to F3, which marks
        them unfit for filling. Forwarded fill data is never a trace source.
-     - TBD
+     - ``test-icache`` (kill broadcasts), ``test-predecode`` (unfit marking); the trace fill
+       side waits for the fill unit
    * - 6
      - A completed trace line waits in the write queue; the program stores new code and
        executes fence.i; the queued line is then written and hits with the old code. The same
@@ -70,7 +72,8 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - high
      - The history ring holds at least the longest history plus 52 x 6 bits (1,024 bits are
        built).
-     - TBD
+     - ``test-npc`` (ring writes and repair); the FTQ-full case with three taken transfers per
+       block waits for blocks that can hold them (test plan)
    * - 8
      - Fill buffer 0 has a read in flight and the block alone is reset. After reset buffer 0
        reuses ID 0 and takes the old line's beats as the new line. The walker port has the same
@@ -78,7 +81,7 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - medium
      - The L2 read port, the walker and the back end share the block's reset, and the reset
        tests reset the models with the block.
-     - TBD
+     - ``reset_traffic`` (``test-top``, ``test-poppy``), ``test-icache`` reset in mid-traffic
    * - 9
      - Trace-hit redirect: P1 picks the way at edge 3, F0 reads the new FTQ entry in cycle 4,
        and the micro-op transfers at edge 6, over the 5-cycle limit.
@@ -86,7 +89,8 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - P1 drives the trace data-array address directly when the fetch path holds no older
        block. The I-cache-hit count is redone as transfer at edge 8 (no early ITLB start is
        built), which meets its limit of 8.
-     - TBD
+     - ``make measure`` (I-cache hit, 8 cycles at most); the trace-hit count waits for the
+       trace cache
    * - 10
      - Deep recursion with commit delayed fills a 32-entry speculative RAS, and after a
        mispredict the first call stalls on commit while the FTQ has room, so the redirect bound
@@ -118,20 +122,20 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - Blocks record their end in halfwords (17 for a straddle). Predecode compares every
        block's real end with the predicted next PC and raises a decode redirect, and a straddle
        without its continuation restarts at the instruction.
-     - TBD
+     - ``rvc`` program (``test-top``), ``test-predecode``
    * - R4
      - A 32-bit instruction straddles a page whose second page faults. The micro-op looks the
        same as a fault on the first page, so the trap value is wrong and the fault repeats.
      - high
      - Each micro-op lane has ``exc_upper``, set when the fault belongs to ``pc + 2``.
-     - TBD
+     - ``straddle_fault`` and ``sv39`` (``test-top``), ``test-predecode``
    * - R5
      - A Sv48 512 GB leaf is cached as two 1 GB entries. An sfence.vma by address removes only
        the one that matches, and the other keeps the old mapping.
      - medium
      - The ITLB stores a 512 GB leaf as one entry of its own level, matched and flushed on
        ``VA[47:39]`` only, and applies the same rule to a walk in flight.
-     - TBD
+     - ``sfence_giant`` (``test-top``, ``test-poppy``)
    * - R6
      - A trace-tag read-modify-write or a full training queue stalls the first prediction read
        after a redirect, and the trace-hit redirect takes 6 or 7 cycles.

@@ -80,7 +80,24 @@ Spike also needs Debian's `device-tree-compiler`.
 Measured by `make measure` under the specification's measurement conditions (rename always
 ready, branch resolution 10 cycles and commit 20 cycles after delivery, L2 and walk latency 20).
 
-RESULTS
+| Kernel | Micro-ops per cycle | With `TC_DISABLE` | Ratio | I-cache-hit redirects | Cycles to first micro-op (mean, max) |
+| --- | --- | --- | --- | --- | --- |
+| callloop | 0.390 | 0.390 | 1.00 | 355 | 8.00, 8 |
+| loops | 0.716 | 0.716 | 1.00 | 138 | 8.00, 8 |
+| recursion | 1.579 | 1.579 | 1.00 | 41 | 8.00, 8 |
+| rvc | 1.624 | 1.624 | 1.00 | 10 | 8.00, 8 |
+| switch | 0.462 | 0.462 | 1.00 | 279 | 8.00, 8 |
+
+| Target (specification) | Figure | Result |
+| --- | --- | --- |
+| Redirect to first micro-op, I-cache hit | at most 8 cycles | met, 8 at most |
+| Redirect to first micro-op, trace hit | at most 5 cycles | not measurable, no trace cache |
+| Correct-path micro-ops per cycle | at least 4.5 | missed, 1.624 at best |
+| Bandwidth over `TC_DISABLE` | at least 1.4 times | missed, 1.00 |
+
+The kernels are short (500 to 3,100 instructions), so cold misses and micro-BTB training weigh
+heavily in these figures. Stage timing at the slow corner has not been measured, because
+synthesis and layout (`make synth`, `make pnr`) are not built yet.
 
 ## Known issues
 
