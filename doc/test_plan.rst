@@ -61,6 +61,8 @@ Program or run      Case
 ``fencei_fill``     fence.i with a fill outstanding
 ``sfence_walk``     an ASID-specific sfence.vma during a walk
 ``sfence_giant``    sfence.vma by address after two 1 GB regions of one 512 GB leaf were used
+``sfence_remap``    sfence.vma by address, alone or with the ASID, with a walk for that page in
+                    flight, while the page is remapped between two code pages (Sv39)
 ``axi_error``       an AXI error response on a demand fill
 ``inval_race``      invalidations racing fills of the same line
 ``reset_traffic``   reset of the block and the models with a fill and a walk outstanding, then

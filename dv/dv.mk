@@ -10,7 +10,7 @@ SPIKE ?= spike
 PYTHON ?= python3
 VERILATOR ?= verilator
 
-DV_PROGRAMS := loops switch recursion callloop rvc isa smc sv39 sv48 sv48giant
+DV_PROGRAMS := loops switch recursion callloop rvc isa smc sv39 sv48 sv48giant sv39remap
 DV_SEEDS := 1 2 3
 DV_KERNELS := loops switch recursion callloop rvc
 
@@ -60,7 +60,7 @@ $(DV_SIM): $(DV_TB_FILES) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/c
 # Each run leaves NAME.log and NAME.result. The knobs of a run follow its program.
 DV_RANDOM_RUNS := $(foreach p,$(DV_PROGRAMS),$(foreach s,$(DV_SEEDS),$(p)_s$(s)))
 DV_DIRECTED_RUNS := straddle_fault fencei_fill sfence_walk axi_error inval_race reset_traffic \
-  sfence_giant
+  sfence_giant sfence_remap
 DV_MEASURE_RUNS := $(foreach k,$(DV_KERNELS),measure_$(k) measure_$(k)_tcoff)
 
 dv_program = $(firstword $(subst _, ,$(1)))
@@ -76,6 +76,9 @@ DV_ARGS_reset_traffic := +reset_at=1500 +reset_busy
 # translation that the program's own sfence.vma is meant to catch.
 DV_ARGS_sfence_giant := +ready_pct=70 +interrupt_per_mille=0 +fence_per_mille=0 +ptw_min=5 \
   +ptw_max=30
+# They stay off in sfence_remap as well, so that only the program's own sfence.vma by address
+# makes a walk stale.
+DV_ARGS_sfence_remap := +fence_per_mille=0 +ptw_min=30 +ptw_max=80
 DV_PROG_straddle_fault := sv39
 DV_PROG_fencei_fill := smc
 DV_PROG_sfence_walk := sv39
@@ -83,6 +86,7 @@ DV_PROG_axi_error := loops
 DV_PROG_inval_race := callloop
 DV_PROG_reset_traffic := sv39
 DV_PROG_sfence_giant := sv48giant
+DV_PROG_sfence_remap := sv39remap
 
 DV_MEASURE_ARGS := +measure +ready_pct=100 +resolve_min=10 +resolve_max=10 +commit_min=20 \
   +commit_max=20 +l2_min=20 +l2_max=20 +ar_ready_pct=100 +beat_gap_pct=0 +ptw_min=20 \
