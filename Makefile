@@ -31,7 +31,7 @@ lint-slang:
 # TESTS
 test: test-units test-top test-poppy
 
-test-units: test-ftq
+test-units: test-ftq test-npc
 
 # PLANTED FAULTS (deliberate test bugs, each run on a copy of rtl/)
 MUTANT_UNITS ?= ftq
@@ -44,5 +44,6 @@ clean:
 
 include dv/dv.mk
 include dv/ftq/ftq.mk
+include dv/npc/npc.mk
 -include model/model.mk
 include tools/tools.mk

@@ -222,9 +222,16 @@ entry whole: the counter becomes 2 for a taken conditional exit, 1 for a not-tak
 0 (taken or not) for other kinds. A start without an entry takes the slot named by a round-robin
 pointer, which is 0 after reset and advances on every new allocation.
 
+P0 hands a block to an empty P1 even while ``ftq_wr_ready`` is low, and ``ftq_wr_ready`` is low
+in every repair cycle. Training written in a repair cycle is seen by P0 in the next cycle. A
+repair that names no entry neither trains nor pushes history bits.
+
 The history ring is ``ghist_ring_reg`` (``LFE_GHIST_LEN`` bits) with write pointer
 ``ghist_ptr_reg``. A taken transfer writes its two bits at the pointer and advances it by two.
-The observation checker reads the newest ``LFE_GHIST_OBS_W`` bits below the pointer.
+The observation checker reads the newest ``LFE_GHIST_OBS_W`` bits below the pointer. A
+block's ``hist_ptr`` is the pointer before its own bits, and the ring is written when P0 passes
+the block to P1. The committed pointer is the committed entry's ``hist_ptr``, plus 2 when its
+exit is taken, and a commit in the same cycle as a repair that names no entry applies first.
 
 lfe_ftq
 ~~~~~~~

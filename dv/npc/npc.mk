@@ -1,0 +1,42 @@
+# Next-PC unit testbench
+
+BUILD ?= build
+RTL_DIR ?= rtl
+VERILATOR ?= verilator
+
+NPC_DIR := dv/npc
+NPC_BUILD := $(BUILD)/npc
+NPC_SIM := $(NPC_BUILD)/Vlfe_npc_tb
+NPC_CYCLES ?= 100000
+NPC_DIRECTED := reset_start sequential taken_stream counter rewrite straddle replacement \
+  bad_end tag stall stall_repair history
+NPC_RUNS := $(addsuffix :1,$(NPC_DIRECTED)) reset_traffic:1 reset_traffic:2 \
+  random:1 random:2 random:3 random:4 random:5 random:6
+NPC_RTL := $(RTL_DIR)/lfe_npc.v $(RTL_DIR)/chk/lfe_npc_chk.sv
+NPC_TB := $(NPC_DIR)/lfe_npc_model.sv $(NPC_DIR)/lfe_npc_tb.sv
+
+.PHONY: test-npc
+
+$(NPC_SIM): $(NPC_RTL) $(NPC_TB) $(RTL_DIR)/lfe_defs.vh
+	mkdir -p $(NPC_BUILD)
+	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 0 --x-assign unique \
+	  --x-initial unique -I$(RTL_DIR) --top-module lfe_npc_tb --Mdir $(NPC_BUILD) -o Vlfe_npc_tb \
+	  $(NPC_RTL) $(NPC_TB) > $(NPC_BUILD)/build.log 2>&1 || (tail -40 $(NPC_BUILD)/build.log; \
+	  echo "TEST FAILED npc: build"; exit 1)
+
+# Every run goes ahead after a failure, and the target fails if any run failed.
+test-npc: $(NPC_SIM)
+	@passed=0; failed=0; \
+	for run in $(NPC_RUNS); do \
+	  test=$${run%%:*}; seed=$${run##*:}; log=$(NPC_BUILD)/$$test.$$seed.log; \
+	  if timeout 120 $(NPC_SIM) +test=$$test +seed=$$seed +cycles=$(NPC_CYCLES) \
+	       +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	     && grep -q "PASSED" $$log && ! grep -q "TEST FAILED" $$log; then \
+	    passed=$$((passed + 1)); echo "npc $$test seed $$seed: pass"; \
+	  else \
+	    failed=$$((failed + 1)); echo "TEST FAILED npc $$test seed $$seed ($$log)"; \
+	    grep -m 8 "ERROR\|Error\|Assertion\|TEST FAILED" $$log | sed 's/^/  /'; \
+	  fi; \
+	done; \
+	echo "npc: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
