@@ -34,7 +34,7 @@ test: test-units test-top test-poppy
 test-units: test-ftq test-npc
 
 # PLANTED FAULTS (deliberate test bugs, each run on a copy of rtl/)
-MUTANT_UNITS ?= ftq
+MUTANT_UNITS ?=
 
 mutants:
 	python3 dv/mutants/mutants.py run --build $(abspath $(BUILD))/mutants $(MUTANT_UNITS)
