@@ -31,7 +31,7 @@ lint-slang:
 # TESTS
 test: test-units test-top test-poppy
 
-test-units: test-ftq test-npc
+test-units: test-ftq test-npc test-icache test-predecode
 
 # PLANTED FAULTS (deliberate test bugs, each run on a copy of rtl/)
 MUTANT_UNITS ?=
@@ -45,5 +45,7 @@ clean:
 include dv/dv.mk
 include dv/ftq/ftq.mk
 include dv/npc/npc.mk
+include dv/icache/icache.mk
+include dv/predecode/predecode.mk
 -include model/model.mk
 include tools/tools.mk

@@ -152,7 +152,7 @@ The rules of F2 in detail:
   the continuation is dropped.
 * A bundle with a fault on the block's first window emits one lane (``pc = start_pc``, slot 0,
   the fault, ``pred_target = pc``) and raises no redirect. A continuation with a fault emits the
-  straddling instruction with the fault and ``exc_upper = 1``.
+  straddling instruction with the fault, ``exc_upper = 1`` and ``pred_target = pc + 4``.
 * A reserved or illegal compressed encoding is passed to decode with the raw 16 bits
   zero-extended and ``rvc = 1``, and decode tags it illegal.
 * The trace-source sideband of a group that completes a straddling instruction names the
@@ -351,7 +351,8 @@ Port                       Dir    Meaning
 ``s_fencei_*``,            in/out fence.i, L2 invalidate, AXI4 read master
 ``s_inval_*``, ``m_axi_*``
 ``priv``                   in     for ARPROT
-``miss_event``             out    a fill buffer was allocated for a demand miss
+``miss_event``             out    a fill buffer was allocated for a demand miss, in the cycle of
+                                  the miss response
 =========================  =====  ===============================================================
 
 A miss allocates a fill buffer if none holds the line and one is free, and reports a miss. The

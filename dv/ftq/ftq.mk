@@ -30,8 +30,8 @@ test-ftq: $(FTQ_BUILD)/Vlfe_ftq_tb
 	     && grep -q "PASSED" $(FTQ_BUILD)/seed$$seed.log; then \
 	    passed=$$((passed + 1)); echo "ftq seed $$seed: pass"; \
 	  else \
-	    failed=$$((failed + 1)); echo "ftq seed $$seed: TEST FAILED ($(FTQ_BUILD)/seed$$seed.log)"; \
-	    grep -m 4 "ERROR\|Error\|Assertion" $(FTQ_BUILD)/seed$$seed.log | sed 's/^/  /'; \
+	    failed=$$((failed + 1)); echo "ftq seed $$seed: FAIL ($(FTQ_BUILD)/seed$$seed.log)"; \
+	    grep -m 4 "ERROR\|Error\|Assertion\|TEST FAILED" $(FTQ_BUILD)/seed$$seed.log | sed 's/^/  /'; \
 	  fi; \
 	done; \
 	echo "ftq: $$passed passed, $$failed failed"; \

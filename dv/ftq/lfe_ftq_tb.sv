@@ -943,7 +943,7 @@ module lfe_ftq_tb;
         failed = 1;
       end
     end
-    if (failed) $fatal(1, "lfe_ftq_tb seed %0d FAILED", seed);
+    if (failed) $fatal(1, "TEST FAILED lfe_ftq_tb seed %0d", seed);
     $display("lfe_ftq_tb seed %0d PASSED", seed);
     $finish;
   endfunction

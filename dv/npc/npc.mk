@@ -22,7 +22,7 @@ $(NPC_SIM): $(NPC_RTL) $(NPC_TB) $(RTL_DIR)/lfe_defs.vh
 	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 0 --x-assign unique \
 	  --x-initial unique -I$(RTL_DIR) --top-module lfe_npc_tb --Mdir $(NPC_BUILD) -o Vlfe_npc_tb \
 	  $(NPC_RTL) $(NPC_TB) > $(NPC_BUILD)/build.log 2>&1 || (tail -40 $(NPC_BUILD)/build.log; \
-	  echo "TEST FAILED npc: build"; exit 1)
+	  echo "npc: build failed"; exit 1)
 
 # Every run goes ahead after a failure, and the target fails if any run failed.
 test-npc: $(NPC_SIM)
@@ -34,7 +34,7 @@ test-npc: $(NPC_SIM)
 	     && grep -q "PASSED" $$log && ! grep -q "TEST FAILED" $$log; then \
 	    passed=$$((passed + 1)); echo "npc $$test seed $$seed: pass"; \
 	  else \
-	    failed=$$((failed + 1)); echo "TEST FAILED npc $$test seed $$seed ($$log)"; \
+	    failed=$$((failed + 1)); echo "FAIL npc $$test seed $$seed ($$log)"; \
 	    grep -m 8 "ERROR\|Error\|Assertion\|TEST FAILED" $$log | sed 's/^/  /'; \
 	  fi; \
 	done; \
