@@ -57,6 +57,8 @@ CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|valid|ready|_ptr|state|flush|count|stall|busy|full|empty|hit|kill|stale"
 )
 
+CHECK_FIRED = re.compile(r"TEST FAILED|Assertion failed")
+
 HEADER = ("# Deliberate test bugs: each row is applied to a copy of rtl/ and run against its test.\n"
           "# unit\tfile\tline\tclass\toperator\told\tnew\ttest\n")
 
@@ -183,12 +185,17 @@ def run_one(index, row, build):
            f"BUILD={copy}/build"]
     with open(os.path.join(copy, "test.log"), "w") as log:
         proc = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT)
-    with open(os.path.join(copy, "test.log")) as log:
-        text = log.read()
     if proc.returncode == 0:
         return "SURVIVED"
-    # a build error or a wall-clock time-out is no kill; a testbench check or watchdog is
-    return "killed" if "TEST FAILED" in text else "NO-KILL"
+    # a build error or a wall-clock time-out is no kill; a testbench check, a bound assertion
+    # or the cycle watchdog is
+    for folder, _dirs, files in os.walk(copy):
+        for name in files:
+            if name.endswith(".log") and name != "build.log":
+                with open(os.path.join(folder, name), errors="replace") as log:
+                    if CHECK_FIRED.search(log.read()):
+                        return "killed"
+    return "NO-KILL"
 
 
 def run(units, build, jobs):
