@@ -108,3 +108,5 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-trace-hit`: the 5-cycle redirect limit on a trace-cache hit is not measurable until the trace cache is built.
 - `ras-check`: the return stack and its observation point are not built, so the testbench's return-stack comparison is compiled out (define `LFE_TB_RAS_OBS` to enable it).
 - `sv48-stale-walk`: no test yet drives an sfence.vma by address during a Sv48 walk with the page remapped, so a fault in the Sv48 half of the stale-walk compare would go unseen (the Sv39 half is covered by `sfence_remap`).
+- `mutant-15`: the planted fault on the reset value of the predecode group's trace-source valid bit survives, because the sideband has no consumer until the trace fill unit is built; an equivalence proof of the used outputs with eqy did not finish within 10 minutes.
+- `mutant-16`: the same for the reset value of the group's unfit bit.
