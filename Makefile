@@ -47,5 +47,5 @@ include dv/ftq/ftq.mk
 include dv/npc/npc.mk
 include dv/icache/icache.mk
 include dv/predecode/predecode.mk
--include model/model.mk
+include model/model.mk
 include tools/tools.mk

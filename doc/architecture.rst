@@ -393,6 +393,41 @@ lfe_regs
 
 The register port, ``hart_id``, ``tc_disable`` out, and one event input per counter.
 
+Rules for the units not built yet
+---------------------------------
+
+The trace cache, its fill unit, the main BTB, TAGE and the return stack are not built. Their
+rules below are fixed now, because the review of the plan and the protocol models depend on
+them. Each has a planned test in *Larawag-IFU test plan*.
+
+* A trace line ends at eight micro-ops, after its third transfer, after any ``jalr``, after a
+  direct call, before a faulting or illegal instruction, and before a fourth source I-cache
+  line. Every block therefore has at most one return-stack action, at its exit.
+* The fill unit closes the open line before any micro-op that does not follow its
+  predecessor's recorded next PC, and drops the line when a redirect of any kind names a point
+  at or before its last micro-op, including a redirect in the cycle in which the line
+  completes. Micro-ops from a forwarded fill half, and groups marked unfit, are never trace
+  sources.
+* An I-cache kill (set, way) kills every trace line that records it, the open line, every
+  queued line, and the write in progress (tag read-modify-write and data write); a data write
+  in a kill cycle sets no valid bit. fence.i, every sfence.vma and setting ``TC_DISABLE`` clear
+  every trace valid bit, empty the write queue, cancel the write in progress, drop the open line
+  and mark F0 to F3 unfit. F0 is included because a block in F0 can hold the old translation
+  when sfence.vma is accepted.
+* When a trace way is rewritten or killed, every unfetched FTQ entry that names it is marked,
+  and a marked entry takes the name-mismatch redirect whatever name it finds.
+* The first prediction read after a redirect has priority over trace-tag writes and
+  training. An interrupted tag read-modify-write restarts, and a training update waits or is
+  dropped, so the trace-hit redirect limit of 5 cycles holds.
+* The return stack is a 32-entry commit stack and a 64-entry linked speculative buffer whose
+  entries carry their depth and a generation bit in every link. A top or link that names a
+  freed entry resolves to the commit stack at that depth.
+* A bound checker will assert that every I-cache location recorded by a valid trace line, the
+  open line, the write queue or the write in progress is valid in the I-cache.
+
+The fill, invalidation, fence.i and kill protocol, with these trace-side rules, is model-checked
+as described in *Model checking of the fill and kill protocol* (``doc/model_results.rst``).
+
 RAMs
 ----
 

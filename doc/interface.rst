@@ -732,6 +732,18 @@ Requests that meet
      - the trace cache is not built yet; the fill line is dropped, and the queued line is
        killed
 
+Model checking
+--------------
+
+The fill, invalidation, fence.i and kill rules above were checked with two Murphi models,
+described with their sizes, results, counterexamples and the rules they settled in *Model
+checking of the fill and kill protocol* (``doc/model_results.rst``). The rules visible at the
+ports are the ones stated in this note: an error fill is answered only after its last beat;
+an invalidation is not accepted while an install is ready, and an install is not started in
+the cycle after an invalidation is accepted; fence.i is not accepted in an install cycle; and a
+lookup that starts in the cycle after an invalidation or fence.i is accepted misses the old
+bytes.
+
 Measurement conditions
 ----------------------
 
