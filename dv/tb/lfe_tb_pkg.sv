@@ -43,7 +43,6 @@ package lfe_tb_pkg;
       int    line_number;
       int    fields;
       string text;
-      string rest;
       addr_t addr;
       word_t data;
 
@@ -55,8 +54,7 @@ package lfe_tb_pkg;
       ) != 0) begin
         line_number++;
         if (is_blank(text)) continue;
-        rest   = "";
-        fields = $sscanf(text, "%h %h %s", addr, data, rest);
+        fields = $sscanf(text, "%h %h", addr, data);
         if (fields != 2)
           $fatal(1, "lfe_tb_mem: %s:%0d: not ADDR DATA: %s", file, line_number, text);
         if (addr[2:0] != 3'd0)

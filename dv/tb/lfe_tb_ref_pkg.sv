@@ -588,30 +588,6 @@ package lfe_tb_ref_pkg;
     return result;
   endfunction
 
-  // MEMORY IMAGE
-  // Same format as lfe_tb_mem::load_image, whose trailing %s makes Verilator's $sscanf
-  // return -1 on every line, so the testbench reads the image here.
-  function automatic void load_image(lfe_tb_mem mem, string file);
-    int fd;
-    int line_number = 0;
-    string text;
-    bit [63:0] addr;
-    bit [63:0] data;
-
-    fd = $fopen(file, "r");
-    if (fd == 0) $fatal(1, "image: cannot open %s", file);
-    while ($fgets(
-        text, fd
-    ) != 0) begin
-      line_number++;
-      if ($sscanf(text, "%h %h", addr, data) != 2 || addr[2:0] != 0) begin
-        $fatal(1, "image: %s:%0d: cannot parse: %s", file, line_number, text);
-      end
-      mem.write64(addr, data);
-    end
-    $fclose(fd);
-  endfunction
-
   // GOLDEN STREAM
   class lfe_tb_golden;
     golden_t records[$];

@@ -543,7 +543,7 @@ module lfe_tb_top;
     if (!$value$plusargs("image=%s", image_file)) $fatal(1, "no +image= file");
 
     mem = new();
-    load_image(mem, image_file);
+    mem.load_image(image_file);
     gold = new();
     gold.load(stream_file);
     board = new(gold, mem);
