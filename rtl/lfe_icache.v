@@ -261,6 +261,7 @@ module lfe_icache (
   integer victim_index;
 
   always @* begin
+    victim_index = 0;
     alloc_way = plru_way;
     if (!way_open[plru_way]) begin
       for (victim_index = WAYS - 1; victim_index >= 0; victim_index = victim_index - 1) begin
