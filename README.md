@@ -103,6 +103,8 @@ synthesis and layout (`make synth`, `make pnr`) are not built yet.
 
 Each line names the test, run or target that shows the issue, then the reason.
 
+- `features`: the trace cache and its fill unit, the main BTB with its indirect target table, TAGE, the return-address stack and I-cache prefetch are not built yet; their rules are fixed in `doc/architecture.rst` and their cases are planned in `doc/test_plan.rst`.
+- `flow`: the formal proofs, the coverage target, `make synth` and `make pnr` are not built yet, so no stage timing has been measured against the 2.5 ns figure.
 - `target-bandwidth`: the 4.5 micro-ops per cycle target is missed on every kernel, because the trace cache, main BTB, TAGE and return stack are not built and the micro-BTB alone predicts.
 - `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is missed, because the chicken bit changes nothing until the trace cache is built.
 - `target-trace-hit`: the 5-cycle redirect limit on a trace-cache hit is not measurable until the trace cache is built.
