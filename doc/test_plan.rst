@@ -25,7 +25,8 @@ Target             Unit                What it drives
 ``test-icache``    ``lfe_icache``      random hit and miss streams with retries, AXI latency,
                                        backpressure, interleaved beats and error responses,
                                        invalidations and fence.i racing fills, kills, flushes,
-                                       reset in mid-traffic
+                                       reset in mid-traffic, and one directed test for each
+                                       I-cache counterexample of the protocol models
 ``test-predecode`` ``lfe_predecode``   random mixed RVC and 32-bit code against an independent
                                        expansion table, right and wrong predictions, straddles
                                        with and without a faulting continuation, first-window

@@ -114,6 +114,21 @@ module lfe_icache_tb;
     return below(1000) < per_mille;
   endfunction
 
+  // DIRECTED RUN STATE
+  typedef struct {
+    int     id;
+    line_t  line;
+    int     half;
+    int     beats;
+    longint cycle;
+  } read_t;
+
+  string test_name;
+  bit    directed;
+  obs_t  last;  // sample of the latest edge
+  read_t reads   [$];  // AR handshakes not yet answered
+  bit    slave_auto;
+
   // KNOBS
   int seed;
   int traffic_cycles;
@@ -261,7 +276,8 @@ module lfe_icache_tb;
     longint now;
     now = model.cycle + 1;
 
-    if (done) begin
+    if (directed) begin
+    end else if (done) begin
       rst_n <= 1'b1;
     end else if (reset_left > 0 || (traffic_on && now >= reset_due)) begin
       if (reset_left == 0) begin
@@ -434,6 +450,10 @@ module lfe_icache_tb;
       o.beat_version = beat_version;
       model.step(o);
       update(o);
+      last = o;
+      if (directed && o.arvalid === 1'b1 && o.arready === 1'b1)
+        reads.push_back('{int'(o.arid), line_t'(o.araddr[47:6]), int'(o.araddr[5]), 0, model.cycle
+                        });
     end
   end
 
@@ -570,8 +590,536 @@ module lfe_icache_tb;
     model.check(interleaved > 0, "scenario never reached: interleaved R beats");
   endfunction
 
+
+  // DIRECTED TESTS
+  // Directed code sets inputs at the falling edge and reads the sample of the rising edge that
+  // follows, with the model checking every cycle as in the random runs.
+  localparam int WaitLimit = 200;
+
+  function automatic void verify(bit ok, string what);
+    model.check(ok, {test_name, ": ", what});
+  endfunction
+
+  function automatic line_t line_in(int set, int tag);
+    return (line_t'(tag) << `LFE_IC_SET_W) | line_t'(set);
+  endfunction
+
+  function automatic logic [47:5] window_of(line_t line, int half);
+    return {line[41:0], 1'(half)};
+  endfunction
+
+  function automatic void give_beat(inout read_t rd, input logic [1:0] resp);
+    int half = (rd.beats == 0) ? rd.half : 1 - rd.half;
+    beat_version = model.version_now(rd.line);
+    m_axi_rvalid = 1'b1;
+    m_axi_rid = 2'(rd.id);
+    m_axi_rdata = half_data(rd.line, half, beat_version, salt);
+    m_axi_rresp = resp;
+    m_axi_rlast = rd.beats == 1;
+    rd.beats++;
+  endfunction
+
+  task automatic tick();
+    @(negedge clk);
+    m_axi_rvalid = 1'b0;
+    m_axi_rlast  = 1'b0;
+    m_axi_rresp  = `LFE_AXI_RESP_OKAY;
+    if (slave_auto && reads.size() > 0) begin
+      read_t rd = reads[0];
+      give_beat(rd, `LFE_AXI_RESP_OKAY);
+      if (rd.beats == 2) void'(reads.pop_front());
+      else reads[0] = rd;
+    end
+  endtask
+
+  // Returns the oldest unanswered read, and takes it from the automatic slave when pop is set.
+  task automatic wait_read(output read_t rd, input bit pop);
+    for (int i = 0; i < WaitLimit && reads.size() == 0; i++) tick();
+    if (reads.size() == 0) begin
+      verify(0, $sformatf("no AR within %0d cycles", WaitLimit));
+      rd = '{-1, 0, 0, 2, Never};
+    end else begin
+      rd = reads[0];
+      if (pop) void'(reads.pop_front());
+    end
+  endtask
+
+  task automatic lookup(line_t line, int half, output obs_t resp, output longint accepted);
+    req_valid = 1'b1;
+    req_pa = window_of(line, half);
+    accepted = Never;
+    for (int i = 0; i < 20 && accepted == Never; i++) begin
+      tick();
+      if (last.req_ready === 1'b1) accepted = model.cycle;
+    end
+    req_valid = 1'b0;
+    tick();
+    resp = last;
+    verify(accepted != Never, $sformatf("lookup of line 0x%011h never accepted", line));
+  endtask
+
+  function automatic bit is_miss(obs_t resp);
+    return resp.resp_valid === 1'b1 && resp.resp_hit !== 1'b1 && resp.resp_err !== 1'b1;
+  endfunction
+
+  function automatic bit is_array_hit(obs_t resp);
+    return resp.resp_valid === 1'b1 && resp.resp_hit === 1'b1 && resp.resp_fwd !== 1'b1;
+  endfunction
+
+  task automatic quiesce();
+    slave_auto = 1;
+    for (int i = 0; i < WaitLimit && !(reads.size() == 0 && model_idle()); i++) tick();
+    repeat (4) tick();
+    slave_auto = 0;
+  endtask
+
+  task automatic cache_line(line_t line, output int way);
+    obs_t   resp;
+    longint at;
+    way = -1;
+    for (int attempt = 0; attempt < 3 && way < 0; attempt++) begin
+      lookup(line, 0, resp, at);
+      if (is_array_hit(resp)) way = int'(resp.resp_way);
+      else quiesce();
+    end
+    verify(way >= 0, $sformatf("line 0x%011h is not cached after its fill", line));
+  endtask
+
+  task automatic expect_hit(line_t line, string what);
+    obs_t   resp;
+    longint at;
+    lookup(line, 0, resp, at);
+    verify(is_array_hit(resp), $sformatf(
+           "%s: lookup of line 0x%011h in cycle %0d did not hit", what, line, at));
+  endtask
+
+  // The miss is refilled, so that no fill is left in flight.
+  task automatic expect_miss(line_t line, string what);
+    obs_t   resp;
+    longint at;
+    lookup(line, 0, resp, at);
+    verify(is_miss(resp), $sformatf(
+           "%s: lookup of line 0x%011h in cycle %0d did not miss", what, line, at));
+    quiesce();
+  endtask
+
+  task automatic start_fill(line_t line, output read_t rd);
+    obs_t   resp;
+    longint at;
+    lookup(line, 0, resp, at);
+    verify(is_miss(resp) && resp.miss_event === 1'b1, $sformatf(
+           "first lookup of line 0x%011h in cycle %0d did not miss with an allocation", line, at));
+    wait_read(rd, 1);
+    verify(rd.line == line, $sformatf("AR for line 0x%011h, expected line 0x%011h", rd.line, line));
+  endtask
+
+  // ERROR ANSWERED AT THE FIRST FAULTING BEAT
+  task automatic test_error_first_beat();
+    line_t  line = line_in(10, 'h2a1);
+    read_t  rd;
+    read_t  again;
+    longint last_beat;
+    longint error_at = Never;
+    longint realloc_at = Never;
+    int     errors = 0;
+
+    start_fill(line, rd);
+    give_beat(rd, `LFE_AXI_RESP_SLVERR);
+    req_valid = 1'b1;
+    req_pa = window_of(line, rd.half);
+
+    // fetch retries while the last beat is held back for 20 cycles
+    for (int i = 0; i < 21; i++) begin
+      if (i == 20) give_beat(rd, `LFE_AXI_RESP_OKAY);
+      tick();
+      if (last.resp_valid === 1'b1) begin
+        verify(last.resp_err !== 1'b1, $sformatf(
+               "resp_err in cycle %0d, before the last beat of the failed fill", model.cycle));
+        verify(last.resp_hit !== 1'b1, $sformatf(
+               "hit in cycle %0d on a line whose first beat failed", model.cycle));
+      end
+      verify(last.miss_event !== 1'b1, $sformatf(
+             "allocation in cycle %0d while the failed fill still owes its last beat", model.cycle
+             ));
+    end
+    last_beat = model.cycle;
+    verify(reads.size() == 0, "AR issued before the last beat of the failed fill");
+
+    // one error answer, then a new fill on the following retry
+    for (int i = 0; i < 8 && realloc_at == Never; i++) begin
+      tick();
+      if (last.resp_valid === 1'b1 && last.resp_err === 1'b1) begin
+        errors++;
+        error_at = model.cycle;
+      end
+      if (last.miss_event === 1'b1 && error_at != Never) begin
+        realloc_at = model.cycle;
+        req_valid  = 1'b0;
+      end
+    end
+    req_valid = 1'b0;
+    verify(errors == 1, $sformatf(
+           "%0d error answers after the last beat in cycle %0d, expected one", errors, last_beat));
+    verify(realloc_at != Never && realloc_at - error_at <= 2, $sformatf(
+           "no allocation on the retry that followed the error answer in cycle %0d", error_at));
+    wait_read(again, 0);
+    verify(again.line == line && again.cycle > error_at, $sformatf(
+           "no new AR for line 0x%011h after the error answer", line));
+    quiesce();
+    expect_hit(line, "refetch after the error");
+  endtask
+
+  // INSTALL ALLOWED IN THE CYCLE AFTER AN INVALIDATION IS ACCEPTED
+  task automatic test_install_after_inval();
+    line_t  own                        [4];
+    int     own_way                    [4];
+    line_t  other = line_in(21, 'h310);
+    line_t  fresh = line_in(20, 'h320);
+    int     other_way;
+    read_t  rd;
+    longint t;
+    longint install = Never;
+    longint other_kill = Never;
+    longint victim_kill = Never;
+    int     victim = -1;
+    int     kills = 0;
+
+    // every way of set 20 valid, the other line in set 21
+    for (int k = 0; k < 4; k++) begin
+      own[k] = line_in(20, 'h300 + k);
+      cache_line(own[k], own_way[k]);
+    end
+    cache_line(other, other_way);
+    quiesce();
+
+    // last beat of the fresh line in the cycle the invalidation is accepted
+    start_fill(fresh, rd);
+    give_beat(rd, `LFE_AXI_RESP_OKAY);
+    tick();
+    give_beat(rd, `LFE_AXI_RESP_OKAY);
+    s_inval_valid = 1'b1;
+    s_inval_addr  = line_address(other);
+    tick();
+    t = model.cycle;
+    verify(last.inval_valid === 1'b1 && last.inval_ready === 1'b1, $sformatf(
+           "case not reached: invalidation not accepted in cycle %0d, the cycle of the last beat", t
+           ));
+    s_inval_valid = 1'b0;
+
+    for (int i = 0; i < 8; i++) begin
+      if (i > 0) tick();
+      if (last.fencei_ready === 1'b0 && install == Never) install = model.cycle;
+      if (last.kill_valid === 1'b1) begin
+        kills++;
+        if (int'(last.kill_set) == 21 && int'(last.kill_way) == other_way) other_kill = model.cycle;
+        if (int'(last.kill_set) == 20) begin
+          victim_kill = model.cycle;
+          for (int k = 0; k < 4; k++) if (own_way[k] == int'(last.kill_way)) victim = k;
+        end
+      end
+    end
+    verify(install != Never && install != t + 1, $sformatf(
+           "install in cycle %0d, expected after cycle %0d (invalidation accepted in %0d)",
+           install,
+           t + 1,
+           t
+           ));
+    verify(other_kill != Never, $sformatf(
+           "no kill of set 21 way %0d after the invalidation accepted in cycle %0d", other_way, t));
+    verify(victim >= 0, $sformatf("no kill in set 20 for the install in cycle %0d", install));
+    verify(kills == 2 && other_kill != victim_kill, $sformatf(
+           "%0d kills, invalidation kill in cycle %0d and install kill in cycle %0d",
+           kills,
+           other_kill,
+           victim_kill
+           ));
+    quiesce();
+
+    for (int k = 0; k < 4; k++) if (k != victim) expect_hit(own[k], "line kept in set 20");
+    expect_hit(fresh, "installed line");
+    if (victim >= 0) expect_miss(own[victim], "replaced line");
+    expect_miss(other, "invalidated line");
+  endtask
+
+  // INVALIDATION ACCEPTED WHENEVER NO INSTALL HAPPENS IN THAT CYCLE
+  task automatic test_inval_without_install();
+    line_t  cached = line_in(31, 'h400);
+    line_t  line = line_in(30, 'h401);
+    line_t  targets                     [$];
+    int     way;
+    int     next = 0;
+    read_t  rd;
+    longint presented;
+    longint last_beat = Never;
+    longint install = Never;
+
+    cache_line(cached, way);
+    targets.push_back(cached);
+    for (int k = 1; k < 24; k++) targets.push_back(line_in(32 + k % 8, 'h410 + k));
+
+    start_fill(line, rd);
+    give_beat(rd, `LFE_AXI_RESP_OKAY);
+
+    // invalidations held high for 20 cycles from two cycles before the last beat
+    s_inval_valid = 1'b1;
+    s_inval_addr  = line_address(targets[0]);
+    presented     = model.cycle + 1;
+    for (int i = 0; i < 20; i++) begin
+      if (i == 2) give_beat(rd, `LFE_AXI_RESP_OKAY);
+      tick();
+      if (i == 2) last_beat = model.cycle;
+      if (last.fencei_ready === 1'b0 && install == Never) install = model.cycle;
+      if (last.inval_ready === 1'b1) begin
+        verify(model.cycle - presented < 5, $sformatf(
+               "invalidation of line 0x%011h presented in cycle %0d accepted in cycle %0d",
+               targets[next],
+               presented,
+               model.cycle
+               ));
+        next++;
+        s_inval_addr = line_address(targets[next]);
+        presented = model.cycle + 1;
+      end
+    end
+    s_inval_valid = 1'b0;
+    verify(model.cycle - presented < 4, $sformatf(
+           "invalidation of line 0x%011h presented in cycle %0d still waits in cycle %0d",
+           targets[next],
+           presented,
+           model.cycle
+           ));
+    verify(install != Never && install > last_beat && install - last_beat <= 2, $sformatf(
+           "install in cycle %0d, last beat in cycle %0d", install, last_beat));
+    verify(next >= 15, $sformatf("only %0d invalidations accepted in 20 cycles", next));
+    quiesce();
+
+    expect_hit(line, "filled line");
+    expect_miss(cached, "invalidated line");
+  endtask
+
+  // FENCE.I ACCEPTED IN AN INSTALL CYCLE
+  task automatic test_fencei_install_cycle();
+    line_t  probe = line_in(40, 'h500);
+    line_t  line = line_in(41, 'h501);
+    read_t  rd;
+    read_t  again;
+    longint last_beat;
+    longint raised;
+    longint accepted = Never;
+    int     delay = -1;
+    obs_t   resp;
+    longint at;
+
+    // install delay of an undisturbed fill
+    start_fill(probe, rd);
+    give_beat(rd, `LFE_AXI_RESP_OKAY);
+    tick();
+    give_beat(rd, `LFE_AXI_RESP_OKAY);
+    tick();
+    last_beat = model.cycle;
+    for (int i = 1; i < 10 && delay < 0; i++) begin
+      tick();
+      if (last.fencei_ready === 1'b0) delay = i;
+    end
+    verify(delay > 0, "no install after the last beat of an undisturbed fill");
+    quiesce();
+    if (delay <= 0) return;
+
+    // store to the line after its AR, fence.i raised in the install cycle
+    start_fill(line, rd);
+    give_beat(rd, `LFE_AXI_RESP_OKAY);
+    tick();
+    give_beat(rd, `LFE_AXI_RESP_OKAY);
+    tick();
+    last_beat = model.cycle;
+    repeat (delay - 1) tick();
+    model.store(line, model.cycle + 1);
+    s_fencei_valid = 1'b1;
+    tick();
+    raised = model.cycle;
+    verify(last.fencei_ready === 1'b0, $sformatf(
+           "case not reached: cycle %0d, %0d after the last beat, is not an install cycle",
+           raised,
+           delay
+           ));
+    for (int i = 0; i < 8 && accepted == Never; i++) begin
+      if (last.fencei_ready === 1'b1) accepted = model.cycle;
+      else tick();
+    end
+    s_fencei_valid = 1'b0;
+    verify(accepted != Never && accepted - raised < 5, $sformatf(
+           "fence.i raised in cycle %0d accepted in cycle %0d", raised, accepted));
+
+    lookup(line, 0, resp, at);
+    verify(at == accepted + 1 && is_miss(resp) && resp.miss_event === 1'b1, $sformatf(
+           "first lookup after fence.i (cycle %0d, accepted %0d) did not miss with an allocation",
+           at,
+           accepted
+           ));
+    wait_read(again, 0);
+    verify(again.line == line && again.cycle > at, $sformatf(
+           "no new AR for line 0x%011h after fence.i", line));
+    quiesce();
+    expect_hit(line, "refetch after fence.i");
+  endtask
+
+  // KILL NOT APPLIED TO THE F1 RESULT OF ITS OWN CYCLE
+  // The victim way is not specified, so each attempt guesses it from the ways of the earlier
+  // installs and the attempt counts only when the guess was right.
+  task automatic test_kill_f1_result();
+    line_t held        [4];
+    int    way;
+    int    installs    [$];
+    int    delay = 1;
+    bit    reached = 0;
+
+    for (int k = 0; k < 4; k++) begin
+      line_t line = line_in(50, 'h600 + k);
+      cache_line(line, way);
+      if (way >= 0) held[way] = line;
+    end
+    quiesce();
+
+    for (int attempt = 0; attempt < 12 && !reached; attempt++) begin
+      line_t  line = line_in(50, 'h620 + attempt);
+      int     guess = 0;
+      read_t  rd;
+      longint last_beat;
+      longint looked = Never;
+      longint install = Never;
+      longint kill_at = Never;
+      obs_t   answer;
+      int     installed;
+
+      if (installs.size() >= 2) guess = (2 * installs[$] - installs[$-1] + 8) % 4;
+      else if (installs.size() == 1) guess = (installs[$] + 1) % 4;
+
+      // last beat in t - delay, lookup of the guessed victim in t - 1
+      start_fill(line, rd);
+      give_beat(rd, `LFE_AXI_RESP_OKAY);
+      tick();
+      give_beat(rd, `LFE_AXI_RESP_OKAY);
+      for (int i = 0; i < 8; i++) begin
+        if (i == delay - 1) begin
+          req_valid = 1'b1;
+          req_pa = window_of(held[guess], 0);
+        end
+        tick();
+        if (i == 0) last_beat = model.cycle;
+        if (req_valid && last.req_ready === 1'b1) looked = model.cycle;
+        req_valid = 1'b0;
+        if (last.fencei_ready === 1'b0 && install == Never) begin
+          install = model.cycle;
+          answer  = last;
+        end
+        if (last.kill_valid === 1'b1 && int'(last.kill_set) == 50 && kill_at == Never)
+          kill_at = model.cycle;
+      end
+      quiesce();
+      cache_line(line, installed);
+      if (install == Never || installed < 0) break;
+      delay = int'(install - last_beat);
+
+      if (looked == install - 1 && is_array_hit(answer) && int'(answer.resp_way) == installed) begin
+        reached = 1;
+        verify(int'(answer.resp_set) == 50, $sformatf("resp_set %0d, expected 50", answer.resp_set
+               ));
+        verify(kill_at >= install && kill_at <= install + 3, $sformatf(
+               "hit on set 50 way %0d answered in install cycle %0d, kill of that way in cycle %0d",
+               installed,
+               install,
+               kill_at
+               ));
+        $display("%s: attempt %0d, install in cycle %0d, kill %0d cycles later", test_name,
+                 attempt, install, kill_at - install);
+      end
+      installs.push_back(installed);
+      held[installed] = line;
+    end
+    verify(reached,
+           "case not reached: no lookup hit the victim way in the cycle before its install");
+  endtask
+
+  // VALID BITS REGISTERED IN F0
+  task automatic test_valid_bits_f0();
+    line_t  line = line_in(60, 'h700);
+    int     way;
+    longint t;
+    obs_t   answer                    [3];
+    read_t  again;
+    bit     allocated;
+
+    cache_line(line, way);
+    quiesce();
+
+    // invalidation accepted in t with lookups in t, t + 1 and t + 2
+    model.store(line, model.cycle + 1);
+    s_inval_valid = 1'b1;
+    s_inval_addr = line_address(line);
+    req_valid = 1'b1;
+    req_pa = window_of(line, 0);
+    for (int i = 0; i < 4; i++) begin
+      tick();
+      if (i == 0) begin
+        t = model.cycle;
+        verify(last.inval_ready === 1'b1, $sformatf(
+               "case not reached: invalidation not accepted in cycle %0d", t));
+        s_inval_valid = 1'b0;
+      end
+      if (i < 3)
+        verify(last.req_ready === 1'b1, $sformatf("lookup in cycle %0d not accepted", model.cycle));
+      if (i == 2) req_valid = 1'b0;
+      if (i > 0) answer[i-1] = last;
+    end
+    allocated = answer[0].miss_event === 1'b1 || answer[1].miss_event === 1'b1;
+    verify(answer[0].resp_valid === 1'b1, "no answer to the lookup in the acceptance cycle");
+    verify(is_miss(answer[1]), $sformatf(
+           "lookup in cycle %0d, after the invalidation accepted in %0d, did not miss", t + 1, t));
+    verify(is_miss(answer[2]), $sformatf(
+           "lookup in cycle %0d, after the invalidation accepted in %0d, did not miss", t + 2, t));
+    verify(allocated, "no allocation for the lookups after the invalidation");
+    wait_read(again, 0);
+    verify(again.line == line && again.cycle > t, $sformatf(
+           "no new AR for line 0x%011h after the invalidation", line));
+    quiesce();
+    expect_hit(line, "refetch after the invalidation");
+  endtask
+
+  task automatic run_directed();
+    m_axi_arready = 1'b1;
+    rst_n = 1'b0;
+    repeat (3) tick();
+    rst_n = 1'b1;
+    repeat (2) tick();
+    $display("icache test %s", test_name);
+
+    case (test_name)
+      "error_first_beat": test_error_first_beat();
+      "install_after_inval": test_install_after_inval();
+      "inval_without_install": test_inval_without_install();
+      "fencei_install_cycle": test_fencei_install_cycle();
+      "kill_f1_result": test_kill_f1_result();
+      "valid_bits_f0": test_valid_bits_f0();
+      default: verify(0, "unknown test");
+    endcase
+
+    quiesce();
+    repeat (20) tick();
+    done = 1;
+    model.finish_checks();
+    if (model.failures == 0) begin
+      $display("icache test %s: %0d passed, 0 failed", test_name, model.checks);
+      $finish;
+    end else begin
+      $display("TEST FAILED icache test %s: %0d passed, %0d failed", test_name, model.checks,
+               model.failures);
+      $fatal(1);
+    end
+  endtask
+
   // SEQUENCE
   initial begin
+    if ($value$plusargs("test=%s", test_name)) directed = 1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", traffic_cycles)) traffic_cycles = 30000;
     rng_state = 64'h2545_f491_4f6c_dd1d ^ (longint'(seed) * 64'h9e37_79b9_7f4a_7c15);
@@ -580,6 +1128,11 @@ module lfe_icache_tb;
     model = new(salt);
     void'($value$plusargs("trace_from=%d", model.trace_from));
     void'($value$plusargs("trace_to=%d", model.trace_to));
+    if (directed) run_directed();
+    else run_random();
+  end
+
+  task automatic run_random();
     calm = below(2) == 0;
     pick_knobs();
     pick_lines(hot_lines, between(3, HotSetsMax), 5, HotTagsMax);
@@ -621,7 +1174,7 @@ module lfe_icache_tb;
                model.failures);
       $fatal(1);
     end
-  end
+  endtask
 
   // WATCHDOG
   initial begin
