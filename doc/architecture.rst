@@ -356,8 +356,8 @@ Port                       Dir    Meaning
 =========================  =====  ===============================================================
 
 Replacement uses a 3-bit tree per set. The victim, chosen when the buffer is allocated, is an
-invalid way first, else the tree's choice, else any way that no live fill of the same set has
-already claimed. A miss allocates a fill buffer if none holds the line and one is free, and
+invalid way, else the tree's choice, else any way, where a way that a live fill of the same set
+has already claimed is never taken and the lowest index wins among equals. A miss allocates a fill buffer if none holds the line and one is free, and
 reports a miss. The
 requester retries. A retry of a line whose critical half has arrived is a forwarded hit. A fill
 that ended in error answers the next lookup of its line with ``resp_err`` and is then freed (a
