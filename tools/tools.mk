@@ -35,6 +35,6 @@ $(eval $(call poppy_run,loops_random_start,loops,3,--two-state=random:3 --two-st
 
 POPPY_RESULTS := $(foreach r,$(POPPY_RUNS),$(POPPY_OUT)/$(r).result)
 
-.PHONY: test-poppy
-test-poppy: $(POPPY_RESULTS)
+.PHONY: test-sim2
+test-sim2: $(POPPY_RESULTS)
 	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(POPPY_RESULTS)
