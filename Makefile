@@ -29,7 +29,7 @@ lint-slang:
 	$(SLANG) -q --top $(TOP) -I$(RTL_DIR) -F $(RTL_F) -F $(SIM_F) -F $(CHK_F)
 
 # TESTS
-test: test-units test-top test-poppy
+test: test-units test-top test-sim2
 
 test-units: test-ftq test-npc test-icache test-predecode
 

@@ -81,7 +81,7 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - medium
      - The L2 read port, the walker and the back end share the block's reset, and the reset
        tests reset the models with the block.
-     - ``reset_traffic`` (``test-top``, ``test-poppy``), ``test-icache`` reset in mid-traffic
+     - ``reset_traffic`` (``test-top``, ``test-sim2``), ``test-icache`` reset in mid-traffic
    * - 9
      - Trace-hit redirect: P1 picks the way at edge 3, F0 reads the new FTQ entry in cycle 4,
        and the micro-op transfers at edge 6, over the 5-cycle limit.
@@ -135,7 +135,7 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - medium
      - The ITLB stores a 512 GB leaf as one entry of its own level, matched and flushed on
        ``VA[47:39]`` only, and applies the same rule to a walk in flight.
-     - ``sfence_giant`` (``test-top``, ``test-poppy``)
+     - ``sfence_giant`` (``test-top``, ``test-sim2``)
    * - R6
      - A trace-tag read-modify-write or a full training queue stalls the first prediction read
        after a redirect, and the trace-hit redirect takes 6 or 7 cycles.

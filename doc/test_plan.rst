@@ -37,7 +37,7 @@ Top level
 ---------
 
 ``test-top`` runs every program in ``dv/tests/cases/`` on three seeds with random rename stalls,
-random L2 and walk latency and random back-end delays, in Verilator. ``test-poppy`` runs each
+random L2 and walk latency and random back-end delays, in Verilator. ``test-sim2`` runs each
 program once, the directed runs, and one run from a random two-state start in the second
 simulator. The reference model checks the four invariants of the specification: the delivered
 correct-path stream equals Spike's committed stream, no hit returns stale bytes, the history
