@@ -115,13 +115,7 @@ module lfe_ftq #(
     end
   endfunction
 
-  function [HBITS_W-1:0] hist_hash;
-    input [3:0] end_half;
-    input [3:0] target_half;
-    begin
-      hist_hash = end_half[1:0] ^ end_half[3:2] ^ target_half[1:0] ^ target_half[3:2];
-    end
-  endfunction
+  `include "lfe_hist_hash.vh"
 
   // POINTERS
   reg [PTR_W-1:0] bpu_ptr_reg;

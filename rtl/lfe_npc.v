@@ -55,14 +55,7 @@ module lfe_npc (
   localparam [CTR_W-1:0] CTR_MIN = 2'd0;
   localparam [UIDX_W-1:0] UIDX_ONE = {{(UIDX_W - 1) {1'b0}}, 1'b1};
 
-  // Two history bits of a taken transfer, from E[4:1] and T[4:1].
-  function [HBITS_W-1:0] hist_hash;
-    input [3:0] end_half;
-    input [3:0] target_half;
-    begin
-      hist_hash = end_half[1:0] ^ end_half[3:2] ^ target_half[1:0] ^ target_half[3:2];
-    end
-  endfunction
+  `include "lfe_hist_hash.vh"
 
   function [HPTR_W-1:0] hist_advance;
     input [HPTR_W-1:0] ptr;
