@@ -210,32 +210,28 @@ def run_one(index, row, build):
 
 
 def run(units, build, jobs):
-    rows = [row for row in read_table() if not units or row[0] in units]
+    rows = [(index, row) for index, row in enumerate(read_table()) if not units or row[0] in units]
     if not rows:
         sys.exit("no mutant rows to run")
-    all_rows = read_table()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_one, all_rows.index(row), row, build): row for row in rows}
-        results = [(all_rows.index(futures[f]), futures[f], f.result()) for f in futures]
-    results.sort(key=lambda item: item[0])
+        verdicts = list(pool.map(lambda item: run_one(item[0], item[1], build), rows))
     waived = read_waived()
     if len(waived) > MAX_WAIVED:
         sys.exit(f"waived.tsv: {len(waived)} waivers, at most {MAX_WAIVED} are allowed")
     known = read_known()
     failed = 0
     listed = 0
-    for index, row, verdict in results:
+    for (index, row), verdict in zip(rows, verdicts):
         key = (row[1], row[2], row[5])
         if verdict == "SURVIVED" and key in waived:
             verdict = f"survived, waived: {waived[key]}"
         elif verdict != "killed" and index in known:
             verdict = f"{verdict}, on the known-issues list"
             listed += 1
-        print(f"mutant {index:02d} {row[0]:10s} {row[1]}:{row[2]} {row[7]} {verdict}")
-        if verdict != "killed" and not verdict.startswith("survived, waived") and \
-                index not in known:
+        elif verdict != "killed":
             failed += 1
-    print(f"mutants: {len(results) - failed - listed} passed, {failed} failed")
+        print(f"mutant {index:02d} {row[0]:10s} {row[1]}:{row[2]} {row[7]} {verdict}")
+    print(f"mutants: {len(rows) - failed - listed} passed, {failed} failed")
     if listed:
         print(f"({listed} surviving on the known-issues list)")
     return 1 if failed else 0
