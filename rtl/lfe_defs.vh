@@ -153,10 +153,44 @@
 `define LFE_GHIST_PTR_W     10
 `define LFE_GHIST_BITS      2       // bits shifted per taken transfer
 `define LFE_GHIST_OBS_W     64      // newest bits compared by the testbench
+`define LFE_BLK_HBITS_W     6       // history bits of one block, up to three taken transfers
+`define LFE_BLK_HCNT_W      2       // taken transfers of one block, 0..3
 `define LFE_FOLD_W          162     // six tables: 10-bit index, 9-bit and 8-bit tag folds
-`define LFE_RAS_CKPT_W      21      // top depth 6, top index 6, top generation 1, alloc index 6, alloc gen 1, valid 1
+`define LFE_FOLD_TABLE_W    27      // per table: index fold, tag fold A, tag fold B
+`define LFE_FOLD_IDX_W      10
+`define LFE_FOLD_TAGA_W     9
+`define LFE_FOLD_TAGB_W     8
+`define LFE_RAS_CKPT_W      21
+`define LFE_RAS_DEPTH_W     6       // speculative depth, saturating at 0 and 63
 `define LFE_UBTB_ENTRIES    64
 `define LFE_UBTB_IDX_W      6
+
+// PREDICTOR METADATA (P1 to FTQ, read back at commit for training)
+`define LFE_TAGE_SLOTS      3       // conditional predictions per block
+`define LFE_TAGE_TABLES     6
+`define LFE_TAGE_HLEN_0     8       // history lengths in bits, geometric
+`define LFE_TAGE_HLEN_1     16
+`define LFE_TAGE_HLEN_2     32
+`define LFE_TAGE_HLEN_3     64
+`define LFE_TAGE_HLEN_4     128
+`define LFE_TAGE_HLEN_5     256
+`define LFE_TAGE_META_W     48
+`define LFE_BTB_META_W      8
+`define LFE_ITT_META_W      4
+`define LFE_META_TAGE_LSB   0
+`define LFE_META_BTB_LSB    (`LFE_META_TAGE_LSB + `LFE_TAGE_META_W)
+`define LFE_META_ITT_LSB    (`LFE_META_BTB_LSB + `LFE_BTB_META_W)
+`define LFE_META_W          (`LFE_META_ITT_LSB + `LFE_ITT_META_W)
+
+// TRANSFER RECORD, one predicted transfer of a block, in program order
+`define LFE_XREC_VALID_BIT  0
+`define LFE_XREC_POS_LSB    1       // window block: end in halfwords (1..17); trace block: slot
+`define LFE_XREC_POS_W      5
+`define LFE_XREC_KIND_LSB   6
+`define LFE_XREC_TAKEN_BIT  9
+`define LFE_XREC_HBITS_LSB  10      // history bits when taken
+`define LFE_XREC_W          12
+`define LFE_XRECS           3
 
 // FETCH BLOCK (P1 to FTQ, FTQ to fetch)
 `define LFE_BLK_START_LSB       0
@@ -166,11 +200,64 @@
 `define LFE_BLK_KIND_LSB        (`LFE_BLK_TAKEN_BIT + 1)
 `define LFE_BLK_HPTR_LSB        (`LFE_BLK_KIND_LSB + `LFE_XFER_W)
 `define LFE_BLK_HBITS_LSB       (`LFE_BLK_HPTR_LSB + `LFE_GHIST_PTR_W)
-`define LFE_BLK_FOLD_LSB        (`LFE_BLK_HBITS_LSB + `LFE_GHIST_BITS)
+`define LFE_BLK_HCNT_LSB        (`LFE_BLK_HBITS_LSB + `LFE_BLK_HBITS_W)
+`define LFE_BLK_FOLD_LSB        (`LFE_BLK_HCNT_LSB + `LFE_BLK_HCNT_W)
 `define LFE_BLK_RAS_LSB         (`LFE_BLK_FOLD_LSB + `LFE_FOLD_W)
 `define LFE_BLK_UHIT_BIT        (`LFE_BLK_RAS_LSB + `LFE_RAS_CKPT_W)
 `define LFE_BLK_UIDX_LSB        (`LFE_BLK_UHIT_BIT + 1)
-`define LFE_BLK_W               (`LFE_BLK_UIDX_LSB + `LFE_UBTB_IDX_W)
+`define LFE_BLK_XREC_LSB        (`LFE_BLK_UIDX_LSB + `LFE_UBTB_IDX_W)
+`define LFE_BLK_META_LSB        (`LFE_BLK_XREC_LSB + `LFE_XRECS * `LFE_XREC_W)
+`define LFE_BLK_TRACE_BIT       (`LFE_BLK_META_LSB + `LFE_META_W)
+`define LFE_BLK_TSET_LSB        (`LFE_BLK_TRACE_BIT + 1)
+`define LFE_BLK_TWAY_LSB        (`LFE_BLK_TSET_LSB + `LFE_TC_SET_W)
+`define LFE_BLK_TLEN_LSB        (`LFE_BLK_TWAY_LSB + `LFE_TC_WAY_W)
+`define LFE_BLK_TPATH_LSB       (`LFE_BLK_TLEN_LSB + `LFE_TC_LEN_W)
+`define LFE_BLK_TPARTIAL_BIT    (`LFE_BLK_TPATH_LSB + `LFE_TC_PATH_W)
+`define LFE_BLK_TMARK_BIT       (`LFE_BLK_TPARTIAL_BIT + 1)
+`define LFE_BLK_W               (`LFE_BLK_TMARK_BIT + 1)
+
+// TRACE CACHE
+`define LFE_TC_SETS         64
+`define LFE_TC_SET_W        6
+`define LFE_TC_WAYS         8
+`define LFE_TC_WAY_W        3
+`define LFE_TC_LINES        512
+`define LFE_TC_LINE_W       9       // {set, way}
+`define LFE_TC_UOPS         8
+`define LFE_TC_LEN_W        4       // micro-ops in a line or prefix, 1..8
+`define LFE_TC_SLOT_W       3       // position inside a line, 0..7
+`define LFE_TC_PATH_W       4       // {embedded conditionals 0..2, outcomes with the first in bit 0}
+`define LFE_TC_NAME_W       (`LFE_VA_W - 1 + `LFE_TC_PATH_W)  // {path, start VA[63:1]}
+`define LFE_TC_SRCS         3       // source I-cache locations per line
+`define LFE_TC_SRC_W        (1 + `LFE_IC_SET_W + `LFE_IC_WAY_W)  // valid, set, way from bit 0 up
+`define LFE_CTX_W           (`LFE_ASID_W + `LFE_PRIV_W + `LFE_SATP_MODE_W)  // asid, priv, mode from bit 0 up
+
+// stored micro-op of the trace data array
+`define LFE_TCU_PC_LSB      0       // VA[63:1]
+`define LFE_TCU_INSTR_LSB   (`LFE_TCU_PC_LSB + `LFE_VA_W - 1)
+`define LFE_TCU_RVC_BIT     (`LFE_TCU_INSTR_LSB + `LFE_INSTR_W)
+`define LFE_TCU_W           (`LFE_TCU_RVC_BIT + 1)
+
+// line transfer record of a fill line
+`define LFE_TXR_VALID_BIT   0
+`define LFE_TXR_SLOT_LSB    1
+`define LFE_TXR_KIND_LSB    (`LFE_TXR_SLOT_LSB + `LFE_TC_SLOT_W)
+`define LFE_TXR_TAKEN_BIT   (`LFE_TXR_KIND_LSB + `LFE_XFER_W)       // stored direction
+`define LFE_TXR_HBITS_LSB   (`LFE_TXR_TAKEN_BIT + 1)                // bits of the taken direction
+`define LFE_TXR_END_LSB     (`LFE_TXR_HBITS_LSB + `LFE_GHIST_BITS)  // end address bits [4:1]
+`define LFE_TXR_TARGET_LSB  (`LFE_TXR_END_LSB + 4)                  // taken target VA[63:1]
+`define LFE_TXR_FALL_LSB    (`LFE_TXR_TARGET_LSB + `LFE_VA_W - 1)   // fall-through VA[63:1]
+`define LFE_TXR_W           (`LFE_TXR_FALL_LSB + `LFE_VA_W - 1)
+
+// fill line (fill unit to trace cache)
+`define LFE_TFL_NAME_LSB    0
+`define LFE_TFL_CTX_LSB     (`LFE_TFL_NAME_LSB + `LFE_TC_NAME_W)
+`define LFE_TFL_LEN_LSB     (`LFE_TFL_CTX_LSB + `LFE_CTX_W)
+`define LFE_TFL_NEXT_LSB    (`LFE_TFL_LEN_LSB + `LFE_TC_LEN_W)      // VA[63:1] after the last micro-op
+`define LFE_TFL_XR_LSB      (`LFE_TFL_NEXT_LSB + `LFE_VA_W - 1)
+`define LFE_TFL_SRC_LSB     (`LFE_TFL_XR_LSB + `LFE_XRECS * `LFE_TXR_W)
+`define LFE_TFL_UOP_LSB     (`LFE_TFL_SRC_LSB + `LFE_TC_SRCS * `LFE_TC_SRC_W)
+`define LFE_TFL_W           (`LFE_TFL_UOP_LSB + `LFE_TC_UOPS * `LFE_TCU_W)
 
 // I-CACHE
 `define LFE_IC_SETS         256
@@ -209,6 +296,17 @@
 `define LFE_REG_IC_MISSES   8'h68
 `define LFE_REG_ITLB_MISSES 8'h70
 `define LFE_REG_TC_HITS     8'h78
+`define LFE_REG_P1_OVERRIDES 8'h80
+`define LFE_REG_IC_ACCESSES 8'h88
+`define LFE_REG_PF_ISSUED   8'h90
+`define LFE_REG_PF_USEFUL   8'h98
+`define LFE_REG_ITLB_LK_MISSES 8'ha0
+`define LFE_REG_TC_PARTIAL  8'ha8
+`define LFE_REG_TC_FILLS    8'hb0
+`define LFE_REG_TC_DROPS    8'hb8
+`define LFE_REG_TC_KILLS    8'hc0
+`define LFE_REG_UOPQ_EMPTY  8'hc8
+`define LFE_REG_RENAME_STALLS 8'hd0
 `define LFE_CTRL_TC_DISABLE 0
 
 `endif
