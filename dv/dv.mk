@@ -10,7 +10,8 @@ SPIKE ?= spike
 PYTHON ?= python3
 VERILATOR ?= verilator
 
-DV_PROGRAMS := loops switch recursion callloop rvc isa smc sv39 sv48 sv48giant sv39remap
+DV_PROGRAMS := loops switch recursion callloop rvc isa smc sv39 sv48 sv48giant sv39remap \
+  sv48remap
 DV_SEEDS := 1 2 3
 DV_KERNELS := loops switch recursion callloop rvc
 
@@ -24,10 +25,21 @@ DV_TB_FILES := \
   $(DV_DIR)/tb/lfe_tb_check.sv \
   $(DV_DIR)/tb/lfe_tb_watchdog.sv \
   $(DV_DIR)/tb/lfe_tb_measure.sv \
+  $(DV_DIR)/tb/lfe_tb_counters.sv \
   $(DV_DIR)/tb/lfe_tb_top.sv
+
+# CHECKS THAT WAIT FOR A UNIT
+# Each is set to 1 when its unit lands: the return stack's observation point (ras_top and
+# ras_depth in u_obs), and the full counter set from CYCLES to RENAME_STALLS. The defines
+# ride on DV_CHK, which both simulators read.
+DV_RAS_CHECK ?= 0
+DV_COUNTER_CHECK ?= 0
+DV_DEFINES := $(if $(filter 1,$(DV_RAS_CHECK)),+define+LFE_TB_RAS_OBS) \
+  $(if $(filter 1,$(DV_COUNTER_CHECK)),+define+LFE_TB_COUNTERS)
 
 DV_SIM := $(DV_OUT)/obj/Vlfe_tb_top
 DV_CHK ?= -F $(CHK_F)
+DV_CHK += $(strip $(DV_DEFINES))
 DV_VFLAGS ?=
 
 # PROGRAMS AND GOLDEN STREAMS
@@ -49,7 +61,18 @@ $(DV_OUT)/prog/%.gold: $(DV_OUT)/prog/%.elf $(DV_DIR)/scripts/golden.py
 DV_GOLDEN := $(foreach p,$(DV_PROGRAMS),$(DV_OUT)/prog/$(p).gold)
 
 # TESTBENCH
-$(DV_SIM): $(DV_TB_FILES) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/chk/*.sv $(RTL_DIR)/sim/*.v)
+# The defines are kept in a file that changes only with them, so that flipping a check
+# rebuilds the simulation.
+DV_DEFINES_STAMP := $(DV_OUT)/obj/defines
+
+$(DV_DEFINES_STAMP): dv-force
+	@mkdir -p $(@D)
+	@echo '$(strip $(DV_DEFINES))' | cmp -s - $@ || echo '$(strip $(DV_DEFINES))' > $@
+
+.PHONY: dv-force
+dv-force:
+
+$(DV_SIM): $(DV_TB_FILES) $(DV_DEFINES_STAMP) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/chk/*.sv $(RTL_DIR)/sim/*.v)
 	@mkdir -p $(DV_OUT)/obj
 	$(VERILATOR) --binary --assert --timing -j 0 -O2 --top-module lfe_tb_top --timescale 1ns/1ps $(DV_VFLAGS) \
 	  -I$(RTL_DIR) -F $(RTL_F) -F $(SIM_F) $(DV_CHK) $(DV_TB_FILES) \
@@ -60,7 +83,7 @@ $(DV_SIM): $(DV_TB_FILES) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/c
 # Each run leaves NAME.log and NAME.result. The knobs of a run follow its program.
 DV_RANDOM_RUNS := $(foreach p,$(DV_PROGRAMS),$(foreach s,$(DV_SEEDS),$(p)_s$(s)))
 DV_DIRECTED_RUNS := straddle_fault fencei_fill sfence_walk axi_error inval_race reset_traffic \
-  sfence_giant sfence_remap
+  sfence_giant sfence_remap sfence_remap48
 DV_MEASURE_RUNS := $(foreach k,$(DV_KERNELS),measure_$(k) measure_$(k)_tcoff)
 
 dv_program = $(firstword $(subst _, ,$(1)))
@@ -78,7 +101,8 @@ DV_ARGS_sfence_giant := +ready_pct=70 +interrupt_per_mille=0 +fence_per_mille=0 
   +ptw_max=30
 # They stay off in sfence_remap as well, so that only the program's own sfence.vma by address
 # makes a walk stale.
-DV_ARGS_sfence_remap := +fence_per_mille=0 +ptw_min=30 +ptw_max=80
+DV_ARGS_sfence_remap := +fence_per_mille=0 +ptw_min=30 +ptw_max=80 +expect_stale_walk
+DV_ARGS_sfence_remap48 := +fence_per_mille=0 +ptw_min=30 +ptw_max=80 +expect_stale_walk
 DV_PROG_straddle_fault := sv39
 DV_PROG_fencei_fill := smc
 DV_PROG_sfence_walk := sv39
@@ -87,6 +111,45 @@ DV_PROG_inval_race := callloop
 DV_PROG_reset_traffic := sv39
 DV_PROG_sfence_giant := sv48giant
 DV_PROG_sfence_remap := sv39remap
+DV_PROG_sfence_remap48 := sv48remap
+
+# TRACE-CACHE RUNS
+# They drive the trace cache's hard cases and join test-top when DV_TRACE_IN_TOP is set to 1
+# as the trace cache lands. Each requires the cover that shows, from the ports, that its
+# situation was reached. Every directed run also has a variant that toggles TC_DISABLE at
+# random points.
+DV_TRACE_IN_TOP ?= 0
+DV_TRACE_DIRECTED := tc_partial tc_redirect_fill tc_fencei_fill tc_inval_smc tc_inval_remote \
+  tc_sfence_f0 tc_way_rewrite tc_tag_first tc_name_mismatch
+DV_TCTOGGLE_ARGS := +tc_toggle_per_mille=5
+DV_TRACE_RUNS := $(DV_TRACE_DIRECTED) \
+  $(addsuffix _tctoggle,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED))
+
+DV_ARGS_tc_partial := +interrupt_per_mille=0 +require_cover=second_branch_redirect
+DV_ARGS_tc_redirect_fill := +redirect_meet_pct=100 +require_cover=redirect_meets_line_end
+DV_ARGS_tc_fencei_fill := +fencei_on_fill +fence_per_mille=20 +fence_kind=1 \
+  +inval_per_mille=30 +inval_cold_pct=0 +require_cover=fencei_fill_hot_lines
+DV_ARGS_tc_inval_smc := +inval_per_mille=40 +inval_cold_pct=0 \
+  +require_cover=inval_of_delivering_line
+DV_ARGS_tc_inval_remote := +remote_patch +inval_per_mille=20 +inval_cold_pct=0 \
+  +require_cover=remote_patch,inval_of_delivering_line
+DV_ARGS_tc_sfence_f0 := +fence_per_mille=60 +fence_kind=2 +inval_per_mille=20 +inval_cold_pct=0 \
+  +require_cover=sfence_then_fill
+DV_ARGS_tc_way_rewrite := +ready_pct=100 +stall_every=200 +stall_length=80 \
+  +require_cover=alias_start
+DV_ARGS_tc_tag_first := +interrupt_per_mille=40 +require_cover=redirect_after_line_end
+DV_ARGS_tc_name_mismatch := +ready_pct=100 +stall_every=150 +stall_length=100 \
+  +inval_per_mille=40 +inval_cold_pct=0 \
+  +require_cover=alias_start,inval_of_delivering_line
+DV_PROG_tc_partial := tcbranch
+DV_PROG_tc_redirect_fill := tcbranch
+DV_PROG_tc_fencei_fill := tcbranch
+DV_PROG_tc_inval_smc := tcsmc
+DV_PROG_tc_inval_remote := tcremote
+DV_PROG_tc_sfence_f0 := sv39
+DV_PROG_tc_way_rewrite := tcalias
+DV_PROG_tc_tag_first := tcbranch
+DV_PROG_tc_name_mismatch := tcalias
 
 DV_MEASURE_ARGS := +measure +ready_pct=100 +resolve_min=10 +resolve_max=10 +commit_min=20 \
   +commit_max=20 +l2_min=20 +l2_max=20 +ar_ready_pct=100 +beat_gap_pct=0 +ptw_min=20 \
@@ -105,13 +168,17 @@ endef
 
 $(foreach r,$(DV_RANDOM_RUNS),$(eval $(call dv_run,$(r),$(call dv_program,$(r)),$(call dv_seed,$(r)),)))
 $(foreach r,$(DV_DIRECTED_RUNS),$(eval $(call dv_run,$(r),$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)))))
+$(foreach r,$(DV_TRACE_DIRECTED),$(eval $(call dv_run,$(r),$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)))))
+$(foreach r,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED),$(eval $(call dv_run,$(r)_tctoggle,$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)) $(DV_TCTOGGLE_ARGS))))
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k),$(k),1,$(DV_MEASURE_ARGS))))
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_tcoff,$(k),1,$(DV_MEASURE_ARGS) +tc_disable)))
 
-DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS),$(DV_OUT)/runs/$(r).result)
+DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS) \
+  $(if $(filter 1,$(DV_TRACE_IN_TOP)),$(DV_TRACE_RUNS)),$(DV_OUT)/runs/$(r).result)
 DV_MEASURE_RESULTS := $(foreach r,$(DV_MEASURE_RUNS),$(DV_OUT)/runs/$(r).result)
+DV_TRACE_RESULTS := $(foreach r,$(DV_TRACE_RUNS),$(DV_OUT)/runs/$(r).result)
 
-.PHONY: test-top measure dv-golden dv-sim
+.PHONY: test-top test-trace test-tb measure dv-golden dv-sim
 
 dv-golden: $(DV_GOLDEN)
 
@@ -120,6 +187,23 @@ dv-sim: $(DV_SIM)
 test-top: $(DV_TEST_RESULTS)
 	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
 	  $(DV_TEST_RESULTS)
+
+test-trace: $(DV_TRACE_RESULTS)
+	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
+	  $(DV_TRACE_RESULTS)
+
+# SELF-TEST OF THE TESTBENCH'S RETURN-STACK MODEL
+DV_SELFTEST := $(DV_OUT)/selftest/Vlfe_tb_selftest
+
+$(DV_SELFTEST): $(DV_DIR)/tb/lfe_tb_pkg.sv $(DV_DIR)/tb/lfe_tb_ref_pkg.sv \
+  $(DV_DIR)/tb/lfe_tb_selftest.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --assert -O1 --top-module lfe_tb_selftest -I$(RTL_DIR) $^ \
+	  --Mdir $(@D) -o Vlfe_tb_selftest > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+test-tb: $(DV_SELFTEST)
+	$(DV_SELFTEST) | tee $(DV_OUT)/selftest/selftest.log
+	grep -q "^TEST PASSED lfe_tb_selftest$$" $(DV_OUT)/selftest/selftest.log
 
 measure: $(DV_MEASURE_RESULTS)
 	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \

@@ -66,7 +66,8 @@ module lfe_tb_backend (
   typedef enum int {
     PORT_NONE,
     PORT_FENCEI,
-    PORT_SFENCE
+    PORT_SFENCE,
+    PORT_PATCH    // the L2 model writes the store into the image and invalidates the line
   } port_t;
 
   typedef struct {
@@ -76,6 +77,7 @@ module lfe_tb_backend (
     longint unsigned deliver;
     longint unsigned resolve;
     bit              causes;   // names the pending redirect
+    bit              patched;  // its stores were written by the L2 model
   } rob_t;
 
   typedef struct {
@@ -87,6 +89,7 @@ module lfe_tb_backend (
     int              last_slot;
     longint unsigned last_deliver;
     int              delay;
+    int              conds;         // conditional branches delivered
   } entry_t;
 
   typedef struct {
@@ -102,6 +105,7 @@ module lfe_tb_backend (
     bit [2:0]  xfer;
     bit        error_replay;
     int        rob_serial;
+    bit        meet;               // fire with a held micro-op group, transferred in the same cycle
   } pending_t;
 
   lfe_tb_board board;
@@ -116,6 +120,12 @@ module lfe_tb_backend (
   int unsigned fence_per_mille = 3;
   bit fencei_on_fill = 0;  // hold a random fence.i until a fill is in flight
   bit sfence_on_walk = 0;  // hold a random ASID sfence.vma until a walk is in flight
+  bit sfence_on_fill = 0;  // hold a random sfence.vma until a fill is in flight
+  int unsigned fence_kind = 0;  // random fences: 0 either, 1 fence.i only, 2 sfence.vma only
+  int unsigned redirect_meet_pct = 0;  // redirects that wait to meet a line-ending transfer
+  bit remote_patch = 0;  // stores into fetched lines are another core's patch
+  int unsigned stall_every = 0;  // rename holds ready low for stall_length cycles in each period
+  int unsigned stall_length = 0;
   bit first_cycle_access = 1;
   bit trace = 0;  // print every redirect and port request
   bit direction_check = 1;
@@ -137,6 +147,14 @@ module lfe_tb_backend (
   int last_redirect_gap = 0;
   bit past_end = 0;
   bit first_access = 0;
+  bit force_ready = 0;
+  longint unsigned meet_since = 0;
+
+  // stores that the top hands to the L2 model as patches of the image
+  store_t patch_requests[$];
+
+  // recent block starts, for the cover of starts that share their 4 KB page offset
+  bit [63:0] recent_starts[$];
 
   assign finished = board != null && g_done >= board.gold.size() && entries.size() == 0;
 
@@ -178,6 +196,16 @@ module lfe_tb_backend (
     return -1;
   endfunction
 
+  // A store into a line that has been fetched patches code.
+  function automatic bit patches_fetched_line(int g, golden_t r);
+    xlate_t where;
+    for (int s = r.store_first; s < r.store_first + r.store_count; s++) begin
+      where = translate(board.mem, board.gold.stores[s].addr, r.satp, r.priv);
+      if (where.ok && board.ar_edge.exists({where.pa[63:6], 6'b0})) return 1;
+    end
+    return 0;
+  endfunction
+
   // WHAT A CORRECT-PATH MICRO-OP NEEDS
   function automatic pending_t classify(int g, uop_t u);
     pending_t p;
@@ -215,6 +243,12 @@ module lfe_tb_backend (
       return p;
     end
     if (g + 1 >= board.gold.size()) return p;
+
+    if (remote_patch && patches_fetched_line(g, r)) begin
+      p.need = NEED_AFTER;
+      p.port = PORT_PATCH;
+      return p;
+    end
 
     if (board.gold.is_fencei(g)) begin
       p.need = NEED_AFTER;
@@ -264,7 +298,11 @@ module lfe_tb_backend (
     end
     if (p.xfer == `LFE_XFER_NONE && chance_per_mille(fence_per_mille)) begin
       p.need = NEED_AFTER;
-      p.port = $urandom_range(1, 0) != 0 ? PORT_FENCEI : PORT_SFENCE;
+      case (fence_kind)
+        1: p.port = PORT_FENCEI;
+        2: p.port = PORT_SFENCE;
+        default: p.port = $urandom_range(1, 0) != 0 ? PORT_FENCEI : PORT_SFENCE;
+      endcase
       if (p.port == PORT_SFENCE && sfence_on_walk) begin
         p.sfence_asid_valid = 1;
         p.sfence_asid = r.satp[`LFE_SATP_ASID_LSB+:`LFE_ASID_W];
@@ -294,6 +332,7 @@ module lfe_tb_backend (
     rob_t slot_entry;
     entry_t e;
     int pos;
+    bit [63:0] lines[$];
 
     // past the last record, only close the open entry
     if (past_end && !pending) begin
@@ -319,7 +358,8 @@ module lfe_tb_backend (
           retired: 0,
           last_slot: int'(u.slot),
           last_deliver: cycle,
-          delay: pick(commit_min, commit_max)
+          delay: pick(commit_min, commit_max),
+          conds: 0
       };
       entries.push_back(e);
       pos = entries.size() - 1;
@@ -337,12 +377,16 @@ module lfe_tb_backend (
     end
     entries[pos].survivors++;
     entries[pos].last_deliver = cycle;
+    if (u.xfer == `LFE_XFER_COND) entries[pos].conds++;
 
     p = classify(g_next, u);
     if (!p.error_replay) begin
       board.check_uop(g_next, u);
       board.check_fresh(g_next, longint'(cycle));
       board.check_tlb_fresh(g_next, longint'(cycle));
+      board.lines_of(g_next, lines);
+      board.note_delivery(lines, longint'(cycle));
+      if (u.slot == 0) note_start(u.pc);
     end
 
     slot_entry = '{
@@ -351,10 +395,12 @@ module lfe_tb_backend (
         uop: u,
         deliver: cycle,
         resolve: cycle + longint'(pick(resolve_min, resolve_max)),
-        causes: 0
+        causes: 0,
+        patched: p.port == PORT_PATCH
     };
     if (p.need != NEED_NONE) begin
       slot_entry.causes = 1;
+      p.meet = $urandom_range(99, 0) < redirect_meet_pct;
       p.rob_serial = rob_serial;
       pend = p;
       pending = 1;
@@ -394,7 +440,12 @@ module lfe_tb_backend (
       expect_history = board.history_before[cause.g+1];
     end
     board.hist_expect.push_back('{at: cycle, value: expect_history, g: cause.g,
-                                after: m_redirect_kind == `LFE_RDR_BRANCH && m_redirect_taken});
+                                after: m_redirect_kind == `LFE_RDR_BRANCH && m_redirect_taken,
+                                ras_after: m_redirect_kind != `LFE_RDR_AT});
+    if (m_redirect_kind == `LFE_RDR_BRANCH && cause.uop.xfer == `LFE_XFER_COND && pos >= 0 &&
+        entries[pos].conds >= 2) begin
+      board.reach("second_branch_redirect");
+    end
 
     if (m_redirect_kind == `LFE_RDR_AT) begin
       void'(rob.pop_back());
@@ -429,7 +480,7 @@ module lfe_tb_backend (
       if (head.causes || head.resolve > cycle) return;
       r = board.gold.records[head.g];
       board.check_retire(head.g);
-      for (int s = r.store_first; s < r.store_first + r.store_count; s++) begin
+      for (int s = r.store_first; s < r.store_first + r.store_count && !head.patched; s++) begin
         where = translate(board.mem, board.gold.stores[s].addr, r.satp, r.priv);
         if (!where.ok) begin
           board.fail($sformatf(
@@ -492,7 +543,15 @@ module lfe_tb_backend (
             cycle < fire_at + 200) begin
           return;
         end
+        if (pend.port == PORT_SFENCE && sfence_on_fill && !fill_in_flight &&
+            cycle < fire_at + 200) begin
+          return;
+        end
         port_busy = 1;
+        if (pend.port == PORT_PATCH) begin
+          hand_patch(cause.g);
+          return;
+        end
         if (pend.port == PORT_FENCEI && fill_in_flight) board.fencei_during_fill++;
         if (pend.port == PORT_SFENCE && walk_in_flight && pend.sfence_asid_valid) begin
           board.sfence_during_walk++;
@@ -503,7 +562,7 @@ module lfe_tb_backend (
                    pend.sfence_asid);
         end
         if (pend.port == PORT_FENCEI) m_fencei_valid <= 1'b1;
-        else begin
+        else if (pend.port == PORT_SFENCE) begin
           m_sfence_valid      <= 1'b1;
           m_sfence_addr_valid <= pend.sfence_addr_valid;
           m_sfence_addr       <= pend.sfence_addr;
@@ -511,7 +570,20 @@ module lfe_tb_backend (
           m_sfence_asid       <= pend.sfence_asid;
         end
       end
+      if (pend.port == PORT_PATCH && board.patches_done >= board.patches_handed) port_done = 1;
       return;
+    end
+
+    // A meeting redirect goes out with the group held at this edge, which is then transferred
+    // and voided in the redirect's own cycle. After 16 cycles any held group will do.
+    if (pend.meet) begin
+      if (meet_since == 0) meet_since = cycle;
+      if (cycle < meet_since + 64 && !(s_uop_valid[0] && !s_uop_ready &&
+          (held_line_end() || cycle >= meet_since + 16))) begin
+        return;
+      end
+      force_ready = s_uop_valid[0] && !s_uop_ready;
+      meet_since  = 0;
     end
 
     target_record = board.gold.records[pend.target_g<board.gold.size()?pend.target_g : cause.g];
@@ -543,6 +615,49 @@ module lfe_tb_backend (
           cause.g), pend.taken, pend.target, target_record.priv, target_record.satp);
     end
     fire_at = ~64'd0;
+  endtask
+
+  function automatic void note_start(bit [63:0] pc);
+    foreach (recent_starts[i]) begin
+      if (recent_starts[i] != pc && recent_starts[i][11:0] == pc[11:0]) begin
+        board.reach("alias_start");
+        break;
+      end
+    end
+    recent_starts.push_back(pc);
+    if (recent_starts.size() > 16) void'(recent_starts.pop_front());
+  endfunction
+
+  function automatic bit stalled();
+    return stall_every != 0 && cycle % 64'(stall_every) < 64'(stall_length);
+  endfunction
+
+  function automatic bit held_line_end();
+    uop_t u;
+    for (int i = 0; i < `LFE_LANES; i++) begin
+      u = lane(i);
+      if (s_uop_valid[i] && (u.xfer == `LFE_XFER_CALL || u.xfer >= `LFE_XFER_JALR)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // the stores of record g go to the L2 model by physical address
+  task automatic hand_patch(int g);
+    golden_t r = board.gold.records[g];
+    xlate_t  where;
+    store_t  patch;
+    for (int s = r.store_first; s < r.store_first + r.store_count; s++) begin
+      patch = board.gold.stores[s];
+      where = translate(board.mem, patch.addr, r.satp, r.priv);
+      if (!where.ok) begin
+        board.fail($sformatf("patch at %h from pc %h has no translation", patch.addr, r.pc));
+        continue;
+      end
+      patch.addr = where.pa;
+      patch_requests.push_back(patch);
+      board.patches_handed++;
+    end
+    board.reach("remote_patch");
   endtask
 
   // first redirect after reset, naming no entry
@@ -579,6 +694,8 @@ module lfe_tb_backend (
     port_busy = 0;
     on_path   = 0;
     past_end  = 0;
+    meet_since = 0;
+    force_ready = 0;
     g_next    = g_done;
     if (board != null) begin
       board.set_history_origin(g_done);
@@ -651,8 +768,9 @@ module lfe_tb_backend (
 
       retire();
       try_commit();
+      force_ready = 0;
       drive_redirect();
-      s_uop_ready <= !hold && $urandom_range(99, 0) < ready_pct;
+      s_uop_ready <= force_ready || (!hold && !stalled() && $urandom_range(99, 0) < ready_pct);
     end
   end
 

@@ -3,49 +3,51 @@
 module lfe_tb_check #(
     parameter int UopBits = 1
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic [                63:0] cycle,
-    input  logic                        axi_arvalid,
-    input  logic                        axi_arready,
-    input  logic [   `LFE_AXI_ID_W-1:0] axi_arid,
-    input  logic [       `LFE_PA_W-1:0] axi_araddr,
-    input  logic                        axi_rvalid,
-    input  logic                        axi_rready,
-    input  logic [   `LFE_AXI_ID_W-1:0] axi_rid,
-    input  logic [                 1:0] axi_rresp,
-    input  logic                        axi_rlast,
-    input  logic                        inval_valid,
-    input  logic                        inval_ready,
-    input  logic [       `LFE_PA_W-1:0] inval_addr,
-    input  logic                        fencei_valid,
-    input  logic                        fencei_ready,
-    input  logic                        sfence_valid,
-    input  logic                        sfence_ready,
-    input  logic                        sfence_addr_valid,
-    input  logic [       `LFE_VA_W-1:0] sfence_addr,
-    input  logic                        sfence_asid_valid,
-    input  logic [     `LFE_ASID_W-1:0] sfence_asid,
-    input  logic                        ptw_req_valid,
-    input  logic                        ptw_req_ready,
-    input  logic [      `LFE_VPN_W-1:0] ptw_req_vpn,
-    input  logic [`LFE_SATP_MODE_W-1:0] ptw_req_mode,
-    input  logic [     `LFE_ASID_W-1:0] ptw_req_asid,
-    input  logic                        ptw_resp_valid,
-    input  logic                        redirect_valid,
-    input  logic                        redirect_ftq_valid,
-    input  logic [       `LFE_VA_W-1:0] redirect_target,
-    input  logic [      `LFE_LANES-1:0] uop_valid,
-    input  logic                        uop_ready,
-    input  logic [       `LFE_VA_W-1:0] uop_pc0,
-    input  logic [         UopBits-1:0] uop_group,
-    input  logic [`LFE_GHIST_OBS_W-1:0] hist_newest,
-    input  logic                        hist_check,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic [                      63:0] cycle,
+    input  logic                              axi_arvalid,
+    input  logic                              axi_arready,
+    input  logic [         `LFE_AXI_ID_W-1:0] axi_arid,
+    input  logic [             `LFE_PA_W-1:0] axi_araddr,
+    input  logic                              axi_rvalid,
+    input  logic                              axi_rready,
+    input  logic [         `LFE_AXI_ID_W-1:0] axi_rid,
+    input  logic [                       1:0] axi_rresp,
+    input  logic                              axi_rlast,
+    input  logic                              inval_valid,
+    input  logic                              inval_ready,
+    input  logic [             `LFE_PA_W-1:0] inval_addr,
+    input  logic                              fencei_valid,
+    input  logic                              fencei_ready,
+    input  logic                              sfence_valid,
+    input  logic                              sfence_ready,
+    input  logic                              sfence_addr_valid,
+    input  logic [             `LFE_VA_W-1:0] sfence_addr,
+    input  logic                              sfence_asid_valid,
+    input  logic [           `LFE_ASID_W-1:0] sfence_asid,
+    input  logic                              ptw_req_valid,
+    input  logic                              ptw_req_ready,
+    input  logic [            `LFE_VPN_W-1:0] ptw_req_vpn,
+    input  logic [      `LFE_SATP_MODE_W-1:0] ptw_req_mode,
+    input  logic [           `LFE_ASID_W-1:0] ptw_req_asid,
+    input  logic                              ptw_resp_valid,
+    input  logic                              redirect_valid,
+    input  logic                              redirect_ftq_valid,
+    input  logic [             `LFE_VA_W-1:0] redirect_target,
+    input  logic [            `LFE_LANES-1:0] uop_valid,
+    input  logic                              uop_ready,
+    input  logic [             `LFE_VA_W-1:0] uop_pc0,
+    input  logic [               UopBits-1:0] uop_group,
+    input  logic [`LFE_LANES*`LFE_XFER_W-1:0] uop_xfer,
+    input  logic [      `LFE_GHIST_OBS_W-1:0] hist_newest,
+    input  logic                              hist_check,
 `ifdef LFE_TB_RAS_OBS
-    input  logic [       `LFE_VA_W-1:0] ras_top,
+    input  logic [             `LFE_VA_W-1:0] ras_top,
+    input  logic [                       5:0] ras_depth,
 `endif
-    output logic                        fill_in_flight,
-    output logic                        walk_in_flight
+    output logic                              fill_in_flight,
+    output logic                              walk_in_flight
 );
   import lfe_tb_pkg::*;
   import lfe_tb_ref_pkg::*;
@@ -80,6 +82,11 @@ module lfe_tb_check #(
   logic [`LFE_LANES-1:0] held_valid;
   logic [UopBits-1:0] held_group;
 
+  // COVER STATE
+  longint last_sfence_edge = -100;
+  longint last_line_end_edge = -100;
+  bit ar_valid_seen = 0;
+
   // COUNTS SINCE RESET
   longint unsigned lanes_transferred = 0;
   longint unsigned redirects = 0;
@@ -94,6 +101,24 @@ module lfe_tb_check #(
 
   function automatic bit [63:0] line_of(bit [63:0] addr);
     return {addr[63:`LFE_IC_LINE_OFF_W], {`LFE_IC_LINE_OFF_W{1'b0}}};
+  endfunction
+
+  // A jalr or a direct call ends a trace line.
+  function automatic bit line_end_in_group();
+    bit [`LFE_XFER_W-1:0] kind;
+    for (int i = 0; i < `LFE_LANES; i++) begin
+      kind = uop_xfer[i*`LFE_XFER_W+:`LFE_XFER_W];
+      if (uop_valid[i] && (kind == `LFE_XFER_CALL || kind >= `LFE_XFER_JALR)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // An sfence.vma by address covers a walk in flight when they agree on the largest page of
+  // the walk's mode, and on the ASID when it names one.
+  function automatic bit sfence_covers_walk(walk_t w);
+    if (sfence_asid_valid && sfence_asid != w.asid) return 0;
+    if (w.mode == `LFE_SATP_SV48) return sfence_addr[47:39] == w.vpn[35:27];
+    return sfence_addr[38:30] == w.vpn[26:18];
   endfunction
 
   task automatic finish_bound(longint unsigned now);
@@ -136,6 +161,7 @@ module lfe_tb_check #(
   endtask
 
   always @(posedge clk) begin
+    bit [63:0] line;
     if (board != null) board.cycle = cycle;
     if (!rst_n || board == null) begin
       ar_waiting = 0;
@@ -155,9 +181,14 @@ module lfe_tb_check #(
         ar_waiting = 1;
         ar_wait_start = cycle;
       end
+      if (axi_arvalid && !ar_valid_seen && longint'(cycle) - last_sfence_edge <= 4) begin
+        board.reach("sfence_then_fill");
+      end
+      ar_valid_seen = axi_arvalid && !axi_arready;
       if (axi_arvalid && axi_arready) begin
         ar_waiting = 0;
         reads++;
+        board.ar_unused[line_of(64'(axi_araddr))] = 1;
         fill_open[axi_arid] = 1;
         fill_start[axi_arid] = ar_wait_start;
         fill_line[axi_arid] = line_of(64'(axi_araddr));
@@ -177,6 +208,13 @@ module lfe_tb_check #(
         walk_wait_start = cycle;
       end
       if (ptw_req_valid && ptw_req_ready) begin
+        for (int i = board.stale_walks.size() - 1; i >= 0; i--) begin
+          if (board.stale_walks[i].vpn == ptw_req_vpn && board.stale_walks[i].mode == ptw_req_mode &&
+              board.stale_walks[i].asid == ptw_req_asid) begin
+            board.reach("stale_walk_reissued");
+            board.stale_walks.delete(i);
+          end
+        end
         board.walks.push_back('{at: longint'(cycle), vpn: ptw_req_vpn, mode: ptw_req_mode,
                               asid: ptw_req_asid});
         walks++;
@@ -190,9 +228,33 @@ module lfe_tb_check #(
       end
 
       // invalidations
-      if (inval_valid && inval_ready) board.inval_edge[line_of(64'(inval_addr))] = longint'(cycle);
-      if (fencei_valid && fencei_ready) board.fencei_edge = longint'(cycle);
+      if (inval_valid && inval_ready) begin
+        line = line_of(64'(inval_addr));
+        board.inval_edge[line] = longint'(cycle);
+        if (board.delivered_count.exists(
+                line
+            ) && board.delivered_count[line] >= 2 &&
+                longint'(cycle) - board.delivered_edge[line] <= 16) begin
+          board.reach("inval_of_delivering_line");
+        end
+      end
+      if (fencei_valid && fencei_ready) begin
+        board.fencei_edge = longint'(cycle);
+        if (fill_in_flight && board.hot_lines_since_fencei != 0) begin
+          board.reach("fencei_fill_hot_lines");
+        end
+        board.hot_lines_since_fencei = 0;
+        board.delivered_count.delete();
+      end
       if (sfence_valid && sfence_ready) begin
+        last_sfence_edge = longint'(cycle);
+        if (fill_in_flight) board.reach("sfence_during_fill");
+        if (sfence_addr_valid && walk_open && board.walks.size() != 0 && sfence_covers_walk(
+                board.walks[$]
+            )) begin
+          board.reach("stale_walk");
+          board.stale_walks.push_back(board.walks[$]);
+        end
         board.sfences.push_back('{at: longint'(cycle), addr_valid: sfence_addr_valid,
                                 addr: sfence_addr, asid_valid: sfence_asid_valid,
                                 asid: sfence_asid});
@@ -217,6 +279,13 @@ module lfe_tb_check #(
       if (waiting && uop_valid[0] && uop_ready && !redirect_valid) begin
         finish_bound(cycle);
         waiting = 0;
+      end
+      if (uop_valid[0] && uop_ready && line_end_in_group()) begin
+        if (redirect_valid) board.reach("redirect_meets_line_end");
+        last_line_end_edge = longint'(cycle);
+      end
+      if (redirect_valid && longint'(cycle) - last_line_end_edge inside {[1 : 4]}) begin
+        board.reach("redirect_after_line_end");
       end
       if (redirect_valid) begin
         redirects++;
@@ -258,13 +327,18 @@ module lfe_tb_check #(
             end
 `ifdef LFE_TB_RAS_OBS
             begin
-              automatic int g = board.hist_expect[0].g + int'(board.hist_expect[0].after);
-              if (ras_top != board.ras_top_before[g]) begin
+              automatic int g = board.hist_expect[0].g + int'(board.hist_expect[0].ras_after);
+              board.ras_checked++;
+              if (ras_top != board.ras_top_before[g] || int'(ras_depth) != board.ras_depth_before[g])
+              begin
                 board.fail($sformatf(
-                           "return stack top after the redirect at %0d: %h, expected %h",
+                           "return stack after the redirect at %0d (golden %0d): top %h depth %0d, expected %h depth %0d",
                            board.hist_expect[0].at,
+                           board.hist_expect[0].g,
                            ras_top,
-                           board.ras_top_before[g]
+                           ras_depth,
+                           board.ras_top_before[g],
+                           board.ras_depth_before[g]
                            ));
               end
             end

@@ -27,6 +27,10 @@ module lfe_tb_l2 (
   localparam int BeatBytes = `LFE_AXI_DATA_W / 8;
   localparam int LineBytes = `LFE_IC_LINE_BYTES;
   localparam int RecentLines = 64;
+  // A fill buffer can be allocated some cycles before its AR is issued, and one allocated in
+  // the cycle of a fence.i or an invalidation of its line starts stale. A read is taken as
+  // stale when such an event was accepted up to this many cycles before its AR handshake.
+  localparam longint StaleWindow = 32;
 
   typedef logic [`LFE_PA_W-1:0] pa_t;
 
@@ -43,6 +47,7 @@ module lfe_tb_l2 (
     logic [1:0]               error_resp;   // OKAY for a clean burst
     int                       error_beat;   // -1: every beat
     longint unsigned          inval_cycle;  // 0: no invalidation while in flight
+    bit                       stale;        // a fence.i or an invalidation of its line met it
   } burst_t;
 
   lfe_tb_mem mem;
@@ -58,6 +63,7 @@ module lfe_tb_l2 (
   int unsigned inval_per_mille = 0;  // random invalidations per 1000 cycles
   int unsigned inval_inflight_pct = 0;  // accepted reads that get their line invalidated early
   int unsigned inval_cold_pct = 25;  // random invalidations of a line not read recently
+  bit dup_read_check = 1;  // no line is read twice at once unless the earlier read is stale
 
   // STATISTICS
   int unsigned reads;
@@ -66,10 +72,16 @@ module lfe_tb_l2 (
   int unsigned invals_sent;
   int unsigned invals_inflight;
   int unsigned interleaved_beats;
+  int unsigned dup_reads;
+  int unsigned stale_dup_reads;  // allowed: the earlier read of the line was stale
+  int unsigned patches_done;
 
   // STATE
   burst_t bursts[$];
   pa_t inval_queue[$];
+  bit inval_is_patch[$];
+  longint last_fencei_cycle = -1000;
+  longint inval_cycle_of[pa_t];
   pa_t recent[$];
   logic [1:0] forced_error[pa_t];
   int forced_beat[pa_t];
@@ -87,8 +99,25 @@ module lfe_tb_l2 (
 
   // TASKS FOR THE TESTBENCH
   task automatic invalidate(input pa_t addr);
-    inval_queue.push_back(line_of(addr));
+    queue_inval(line_of(addr), 0);
   endtask
+
+  // Another core writes the image, then the L2 invalidates the line.
+  task automatic patch(input pa_t addr, input logic [63:0] data, input int bytes);
+    mem.write_bytes(addr_t'(addr), data, bytes);
+    queue_inval(line_of(addr), 1);
+  endtask
+
+  // port events that make a read in flight stale
+  function automatic void fencei_accepted();
+    last_fencei_cycle = longint'(cycle);
+    foreach (bursts[i]) bursts[i].stale = 1;
+  endfunction
+
+  function automatic void line_invalidated(input pa_t addr);
+    inval_cycle_of[line_of(addr)] = longint'(cycle);
+    foreach (bursts[i]) if (bursts[i].line == line_of(addr)) bursts[i].stale = 1;
+  endfunction
 
   // The next read of the line gets resp on beat (-1 for every beat).
   task automatic force_error(input pa_t addr, input logic [1:0] resp = `LFE_AXI_RESP_SLVERR,
@@ -103,11 +132,17 @@ module lfe_tb_l2 (
 
   function automatic void report(string name = "l2");
     $display(
-        "%s: %0d reads, %0d beats (%0d interleaved), %0d error bursts, %0d invalidations (%0d while filling)",
-        name, reads, beats, interleaved_beats, error_bursts, invals_sent, invals_inflight);
+        "%s: %0d reads, %0d beats (%0d interleaved), %0d error bursts, %0d invalidations (%0d while filling), %0d lines read twice at once (%0d after a stale read)",
+        name, reads, beats, interleaved_beats, error_bursts, invals_sent, invals_inflight,
+        dup_reads + stale_dup_reads, stale_dup_reads);
   endfunction
 
   // HELPERS
+  function automatic void queue_inval(pa_t line, bit is_patch);
+    inval_queue.push_back(line);
+    inval_is_patch.push_back(is_patch);
+  endfunction
+
   function automatic pa_t line_of(pa_t addr);
     return {addr[`LFE_PA_W-1:`LFE_IC_LINE_OFF_W], {`LFE_IC_LINE_OFF_W{1'b0}}};
   endfunction
@@ -155,21 +190,37 @@ module lfe_tb_l2 (
     foreach (bursts[i]) begin
       assert (bursts[i].id != s_axi_arid)
       else $error("lfe_tb_l2: ARID %0d reused before its last beat", s_axi_arid);
+      if (bursts[i].line == line_of(s_axi_araddr) && bursts[i].stale) stale_dup_reads++;
+      if (bursts[i].line == line_of(s_axi_araddr) && !bursts[i].stale) begin
+        dup_reads++;
+        assert (!dup_read_check)
+        else
+          $error(
+              "lfe_tb_l2: line %h read on ARID %0d while ARID %0d still reads it",
+              line_of(
+                  s_axi_araddr
+              ),
+              s_axi_arid,
+              bursts[i].id
+          );
+      end
     end
 
-    latency       = pick(min_latency < 1 ? 1 : min_latency, max_latency);
-    b.serial      = next_serial++;
-    b.id          = s_axi_arid;
-    b.addr        = s_axi_araddr;
-    b.line        = line_of(s_axi_araddr);
-    b.burst       = s_axi_arburst;
-    b.size_bytes  = 1 << s_axi_arsize;
-    b.beats_left  = int'(s_axi_arlen) + 1;
-    b.beat        = 0;
+    latency = pick(min_latency < 1 ? 1 : min_latency, max_latency);
+    b.serial = next_serial++;
+    b.id = s_axi_arid;
+    b.addr = s_axi_araddr;
+    b.line = line_of(s_axi_araddr);
+    b.burst = s_axi_arburst;
+    b.size_bytes = 1 << s_axi_arsize;
+    b.beats_left = int'(s_axi_arlen) + 1;
+    b.beat = 0;
     b.ready_cycle = cycle + 64'(latency) - 1;
-    b.error_resp  = `LFE_AXI_RESP_OKAY;
-    b.error_beat  = -1;
+    b.error_resp = `LFE_AXI_RESP_OKAY;
+    b.error_beat = -1;
     b.inval_cycle = 0;
+    b.stale = longint'(cycle) - last_fencei_cycle <= StaleWindow ||
+        (inval_cycle_of.exists(b.line) && longint'(cycle) - inval_cycle_of[b.line] <= StaleWindow);
 
     if (decerr_outside && !mem.contains(addr_t'(b.line))) begin
       b.error_resp = `LFE_AXI_RESP_DECERR;
@@ -256,7 +307,7 @@ module lfe_tb_l2 (
   function automatic void schedule_invalidations();
     foreach (bursts[i]) begin
       if (bursts[i].inval_cycle != 0 && bursts[i].inval_cycle <= cycle) begin
-        inval_queue.push_back(bursts[i].line);
+        queue_inval(bursts[i].line, 0);
         bursts[i].inval_cycle = 0;
         invals_inflight++;
       end
@@ -264,9 +315,9 @@ module lfe_tb_l2 (
 
     if ($urandom_range(999, 0) < inval_per_mille) begin
       if (recent.size() != 0 && !chance(inval_cold_pct)) begin
-        inval_queue.push_back(recent[$urandom_range(recent.size()-1, 0)]);
+        queue_inval(recent[$urandom_range(recent.size()-1, 0)], 0);
       end else if (recent.size() != 0) begin
-        inval_queue.push_back(line_of(recent[$] + pa_t'($urandom_range(63, 1) * LineBytes)));
+        queue_inval(line_of(recent[$] + pa_t'($urandom_range(63, 1) * LineBytes)), 0);
       end
     end
   endfunction
@@ -276,7 +327,9 @@ module lfe_tb_l2 (
     cycle <= cycle + 1;
     if (!rst_n) begin
       bursts.delete();
+      foreach (inval_is_patch[i]) patches_done += inval_is_patch[i];
       inval_queue.delete();
+      inval_is_patch.delete();
       arready_reg     <= 1'b0;
       rvalid_reg      <= 1'b0;
       inval_valid_reg <= 1'b0;
@@ -290,6 +343,7 @@ module lfe_tb_l2 (
       if (s_axi_arvalid && s_axi_arready) accept_read();
       if (m_inval_valid && m_inval_ready) begin
         void'(inval_queue.pop_front());
+        if (inval_is_patch.pop_front()) patches_done++;
         invals_sent++;
       end
 

@@ -695,6 +695,43 @@ package lfe_tb_ref_pkg;
     endfunction
   endclass
 
+  // RETURN STACK OF THE CORRECT PATH
+  // A circular stack of 32 return addresses under a depth count that saturates at 0 and 63.
+  // Once the depth passes 32, the slots wrap and the oldest addresses are overwritten.
+  class lfe_tb_ras;
+    localparam int Slots = 32;
+    localparam int MaxDepth = 63;
+
+    bit [63:0] slots[Slots];
+    int        depth         = 0;
+
+    function void clear();
+      foreach (slots[i]) slots[i] = '0;
+      depth = 0;
+    endfunction
+
+    function void push(bit [63:0] return_pc);
+      slots[depth%Slots] = return_pc;
+      if (depth < MaxDepth) depth++;
+    endfunction
+
+    function void pop();
+      if (depth > 0) depth--;
+    endfunction
+
+    function bit [63:0] top();
+      return depth > 0 ? slots[(depth-1)%Slots] : 64'd0;
+    endfunction
+
+    // the link-register hints of one retired transfer; the pop of CORET comes first
+    function void apply(bit [`LFE_XFER_W-1:0] kind, bit [63:0] end_pc);
+      if (kind == `LFE_XFER_RET || kind == `LFE_XFER_CORET) pop();
+      if (kind == `LFE_XFER_CALL || kind == `LFE_XFER_ICALL || kind == `LFE_XFER_CORET) begin
+        push(end_pc);
+      end
+    endfunction
+  endclass
+
   // SCOREBOARD
   // State shared by the back-end model, the port checks and the measurement.
   typedef struct {
@@ -707,7 +744,8 @@ package lfe_tb_ref_pkg;
     longint unsigned at;
     bit [63:0]       value;
     int              g;
-    bit              after;  // the named instruction's own transfer is included
+    bit              after;      // the named instruction's own transfer is in the history
+    bit              ras_after;  // and in the return stack (Branch and After)
   } hist_expect_t;
 
   typedef struct {
@@ -738,9 +776,10 @@ package lfe_tb_ref_pkg;
     int                     history_origin                       = 0;
     hist_expect_t           hist_expect           [$ ];
 
-    // correct-path return-stack top before each golden record
+    // correct-path return-stack top and depth before each golden record
     bit              [63:0] ras_top_before        [];
     int                     ras_depth_before      [];
+    int                     ras_checked                          = 0;
 
     // port events, by edge
     longint                 ar_edge[bit                 [63:0]];
@@ -771,6 +810,20 @@ package lfe_tb_ref_pkg;
     int                     sfence_during_walk                   = 0;
     int                     replays                              = 0;
 
+    // situations a run is meant to reach, counted from the ports and printed at the end
+    int                     covers[string];
+    walk_t                  stale_walks           [$ ];
+
+    // physical lines on the correct path: AR reads not yet delivered from, deliveries
+    bit                     ar_unused[bit               [63:0]];
+    longint                 delivered_edge[bit          [63:0]];
+    int                     delivered_count[bit         [63:0]];
+    int                     hot_lines_since_fencei               = 0;
+
+    // code patches handed to the L2 model, and those whose invalidation was accepted
+    int                     patches_handed                       = 0;
+    int                     patches_done                         = 0;
+
     function new(lfe_tb_golden gold, lfe_tb_mem mem);
       this.gold = gold;
       this.mem = mem;
@@ -780,6 +833,29 @@ package lfe_tb_ref_pkg;
       set_history_origin(0);
     endfunction
 
+    function void reach(string what, int count = 1);
+      if (!covers.exists(what)) covers[what] = 0;
+      covers[what] += count;
+    endfunction
+
+    function int reached(string what);
+      return covers.exists(what) ? covers[what] : 0;
+    endfunction
+
+    // A correct-path micro-op was delivered from these physical lines.
+    function void note_delivery(ref bit [63:0] lines[$], input longint now);
+      foreach (lines[i]) begin
+        if (ar_unused.exists(lines[i])) begin
+          ar_unused.delete(lines[i]);
+          reach("ar_read_later_delivered");
+        end
+        if (!delivered_count.exists(lines[i])) delivered_count[lines[i]] = 0;
+        delivered_count[lines[i]]++;
+        if (delivered_count[lines[i]] == 2) hot_lines_since_fencei++;
+        delivered_edge[lines[i]] = now;
+      end
+    endfunction
+
     function void fail(string message);
       errors++;
       $display("ERROR %0d @%0d: %s", errors, cycle, message);
@@ -787,33 +863,24 @@ package lfe_tb_ref_pkg;
     endfunction
 
     // HISTORY
+    // Reset empties the history and the return stack, so both restart at the origin.
     function void set_history_origin(int origin);
-      bit [63:0] returns[$];
+      lfe_tb_ras ras = new();
       bit [63:0] end_pc;
-      bit [`LFE_XFER_W-1:0] kind;
 
       history_origin = origin;
       history_before[origin] = 0;
       for (int g = origin; g < gold.size(); g++) begin
-        ras_top_before[g]   = returns.size() != 0 ? returns[$] : 64'd0;
-        ras_depth_before[g] = returns.size();
+        ras_top_before[g]   = ras.top();
+        ras_depth_before[g] = ras.depth;
         history_before[g+1] = history_before[g];
         if (!gold.taken(g)) continue;
         end_pc = gold.records[g].pc + 64'(gold.records[g].len);
         history_before[g+1] = history_push(history_before[g], end_pc, gold.records[g+1].pc);
-
-        // return stack of 32 entries, the oldest lost on overflow
-        kind = gold.xfer(g);
-        if ((kind == `LFE_XFER_RET || kind == `LFE_XFER_CORET) && returns.size() != 0) begin
-          void'(returns.pop_back());
-        end
-        if (kind == `LFE_XFER_CALL || kind == `LFE_XFER_ICALL || kind == `LFE_XFER_CORET) begin
-          returns.push_back(end_pc);
-          if (returns.size() > 32) void'(returns.pop_front());
-        end
+        ras.apply(gold.xfer(g), end_pc);
       end
-      ras_top_before[gold.size()]   = returns.size() != 0 ? returns[$] : 64'd0;
-      ras_depth_before[gold.size()] = returns.size();
+      ras_top_before[gold.size()]   = ras.top();
+      ras_depth_before[gold.size()] = ras.depth;
     endfunction
 
     // MICRO-OP COMPARE

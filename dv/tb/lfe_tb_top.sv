@@ -119,6 +119,7 @@ module lfe_tb_top;
   lfe_tb_golden gold;
   lfe_tb_board board;
   string name;
+  string text;
   string stream_file;
   string image_file;
   bit tc_disable = 0;
@@ -129,6 +130,10 @@ module lfe_tb_top;
   bit first_reg = 0;
   logic fill_in_flight;
   logic walk_in_flight;
+  int tc_toggle_per_mille = 0;
+  bit tc_toggled = 0;
+  bit expect_stale_walk = 0;
+  string required_covers[$];
 
   // DEVICE UNDER TEST
   lfe_top dut (
@@ -353,6 +358,7 @@ module lfe_tb_top;
       .uop_valid(m_uop_valid),
       .uop_ready(m_uop_ready),
       .uop_pc0(m_uop_pc[`LFE_VA_W-1:0]),
+      .uop_xfer(m_uop_xfer),
       .uop_group({
         m_uop_pc,
         m_uop_ftq_idx,
@@ -382,6 +388,7 @@ module lfe_tb_top;
 `endif
 `ifdef LFE_TB_RAS_OBS
       .ras_top(dut.u_obs.ras_top),
+      .ras_depth(dut.u_obs.ras_depth),
 `endif
       .fill_in_flight(fill_in_flight),
       .walk_in_flight(walk_in_flight)
@@ -396,6 +403,22 @@ module lfe_tb_top;
 
   lfe_tb_measure measure ();
 
+  lfe_tb_counters counters (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .uop_valid     (m_uop_valid),
+      .uop_ready     (m_uop_ready),
+      .uop_slot      (m_uop_slot),
+      .redirect_valid(s_redirect_valid),
+      .commit_valid  (s_commit_valid),
+      .axi_arvalid   (m_axi_arvalid),
+      .axi_arready   (m_axi_arready),
+      .ptw_req_valid (m_ptw_req_valid),
+      .ptw_req_ready (m_ptw_req_ready),
+      .reg_valid     (s_reg_valid),
+      .reg_ready     (s_reg_ready)
+  );
+
   // REGISTER PORT
   typedef enum int {
     EXPECT_NONE,
@@ -404,7 +427,8 @@ module lfe_tb_top;
     EXPECT_REDIRECTS,
     EXPECT_READS,
     EXPECT_WALKS,
-    EXPECT_CYCLES
+    EXPECT_CYCLES,
+    EXPECT_COUNTER  // checked by the counter model
   } expect_t;
 
   typedef struct {
@@ -431,8 +455,9 @@ module lfe_tb_top;
 
   function automatic void reg_check(reg_req_t r, bit [63:0] data);
     bit [63:0] want;
+    counters.answer(r.addr, data);
     case (r.kind)
-      EXPECT_NONE: return;
+      EXPECT_NONE, EXPECT_COUNTER: return;
       EXPECT_VALUE: want = r.value;
       EXPECT_UOPS: want = check.lanes_transferred;
       EXPECT_REDIRECTS: want = check.redirects;
@@ -495,6 +520,21 @@ module lfe_tb_top;
     end
   end
 
+  // TC_DISABLE TOGGLES
+  // Random CTRL writes in mid-run. The register changes at once and the read at the end
+  // expects the last value written.
+  always @(posedge clk) begin
+    if (rst_n && !hold && !finished && tc_toggle_per_mille != 0 && reg_queue.size() == 0 &&
+        $urandom_range(
+            999, 0
+        ) < tc_toggle_per_mille) begin
+      tc_disable = !tc_disable;
+      tc_toggled = 1;
+      board.reach(tc_disable ? "tc_disable_set" : "tc_disable_cleared");
+      reg_push(1, `LFE_REG_CTRL, 64'(tc_disable), EXPECT_VALUE, 0, "CTRL toggle");
+    end
+  end
+
   // FIRST-CYCLE INVALIDATION
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -508,10 +548,22 @@ module lfe_tb_top;
     end
   end
 
-  // L2 INVALIDATIONS FOR STORES INTO FETCHED LINES
+  // L2 INVALIDATIONS FOR STORES INTO FETCHED LINES, AND PATCHES BY ANOTHER CORE
   always @(posedge clk) begin
+    store_t patch;
     while (backend.inval_requests.size() != 0)
     l2.invalidate(backend.inval_requests.pop_front() [`LFE_PA_W-1:0]);
+    while (backend.patch_requests.size() != 0) begin
+      patch = backend.patch_requests.pop_front();
+      l2.patch(patch.addr[`LFE_PA_W-1:0], patch.data, patch.bytes);
+    end
+    if (board != null) board.patches_done = int'(l2.patches_done);
+  end
+
+  // port events that make a fill in flight stale, for the L2 model's duplicate-read check
+  always @(posedge clk) begin
+    if (rst_n && s_fencei_valid && s_fencei_ready) l2.fencei_accepted();
+    if (rst_n && s_inval_valid && s_inval_ready) l2.line_invalidated(s_inval_addr);
   end
 
   // MID-TRAFFIC RESET
@@ -552,6 +604,7 @@ module lfe_tb_top;
     ptw.mem = mem;
     backend.board = board;
     check.board = board;
+    counters.board = board;
     watchdog.board = board;
     measure.board = board;
 
@@ -565,6 +618,24 @@ module lfe_tb_top;
     if ($value$plusargs("fence_per_mille=%d", value)) backend.fence_per_mille = value;
     if ($test$plusargs("fencei_on_fill")) backend.fencei_on_fill = 1;
     if ($test$plusargs("sfence_on_walk")) backend.sfence_on_walk = 1;
+    if ($test$plusargs("sfence_on_fill")) backend.sfence_on_fill = 1;
+    if ($value$plusargs("fence_kind=%d", value)) backend.fence_kind = value;
+    if ($value$plusargs("redirect_meet_pct=%d", value)) backend.redirect_meet_pct = value;
+    if ($test$plusargs("remote_patch")) backend.remote_patch = 1;
+    if ($value$plusargs("stall_every=%d", value)) backend.stall_every = value;
+    if ($value$plusargs("stall_length=%d", value)) backend.stall_length = value;
+    if ($value$plusargs("tc_toggle_per_mille=%d", value)) tc_toggle_per_mille = value;
+    if ($test$plusargs("expect_stale_walk")) expect_stale_walk = 1;
+    if ($test$plusargs("no_dup_read_check")) l2.dup_read_check = 0;
+    if ($value$plusargs("require_cover=%s", text)) begin
+      foreach (text[i]) if (text[i] == ",") text[i] = " ";
+      while (text.len() != 0) begin
+        value = 0;
+        while (value < text.len() && text[value] != " ") value++;
+        required_covers.push_back(text.substr(0, value - 1));
+        text = value < text.len() ? text.substr(value + 1, text.len() - 1) : "";
+      end
+    end
     if ($value$plusargs("l2_min=%d", value)) l2.min_latency = value;
     if ($value$plusargs("l2_max=%d", value)) l2.max_latency = value;
     if ($value$plusargs("ar_ready_pct=%d", value)) l2.ar_ready_pct = value;
@@ -591,6 +662,9 @@ module lfe_tb_top;
 `ifdef LFE_TB_NO_OBS
     check.check_history = 0;
 `endif
+`ifdef LFE_TB_COUNTERS
+    counters.enabled = 1;
+`endif
 
     // directed AXI error on the first demand fills of the program
     for (int i = 0; i < force_error_first; i++) begin
@@ -604,14 +678,34 @@ module lfe_tb_top;
     repeat (400) @(posedge clk);
 
     // COUNTERS
+    wait (reg_queue.size() == 0 && !reg_busy && !reg_wait);
+`ifdef LFE_TB_COUNTERS
+    // The exact counts need ports that have gone quiet, so that no fill or walk is half done.
+    for (
+        int i = 0;
+        i < 2000 && (m_axi_arvalid || fill_in_flight || m_ptw_req_valid || walk_in_flight);
+        i++
+    ) begin
+      @(posedge clk);
+    end
+    if (m_axi_arvalid || fill_in_flight || m_ptw_req_valid || walk_in_flight)
+      board.fail("the fill and walk ports never went quiet for the counter check");
+    for (int i = 0; i < 19; i++) begin
+      reg_push(0, `LFE_REG_CYCLES + 8'(8 * i), 0, EXPECT_COUNTER, 0, "counter");
+    end
+    wait (reg_queue.size() == 0 && !reg_busy && !reg_wait);
+    counters.relate(tc_disable && !tc_toggled);
+`endif
     reg_push(0, `LFE_REG_HART_ID, 0, EXPECT_VALUE, 64'(hart_id), "HART_ID");
     reg_push(0, `LFE_REG_CTRL, 0, EXPECT_VALUE, 64'(tc_disable), "CTRL");
+`ifndef LFE_TB_COUNTERS
     reg_push(0, `LFE_REG_UOPS, 0, EXPECT_UOPS, 0, "UOPS");
     reg_push(0, `LFE_REG_REDIRECTS, 0, EXPECT_REDIRECTS, 0, "REDIRECTS");
     reg_push(0, `LFE_REG_IC_MISSES, 0, EXPECT_READS, 0, "IC_MISSES");
     reg_push(0, `LFE_REG_ITLB_MISSES, 0, EXPECT_WALKS, 0, "ITLB_MISSES");
     reg_push(0, `LFE_REG_CYCLES, 0, EXPECT_CYCLES, 0, "CYCLES");
-    reg_push(0, `LFE_REG_TC_HITS, 0, EXPECT_VALUE, 0, "TC_HITS");
+    if (!tc_toggled) reg_push(0, `LFE_REG_TC_HITS, 0, EXPECT_VALUE, 0, "TC_HITS");
+`endif
     reg_push(1, `LFE_REG_HART_ID, 64'hffff, EXPECT_VALUE, 0, "HART_ID write");
     reg_push(0, `LFE_REG_HART_ID, 0, EXPECT_VALUE, 64'(hart_id), "HART_ID after a write");
     reg_push(0, 8'h30, 0, EXPECT_VALUE, 0, "undefined offset");
@@ -630,6 +724,16 @@ module lfe_tb_top;
     if (l2.inval_inflight_pct != 0 && l2.invals_inflight == 0)
       board.fail("no invalidation met a fill");
     if (reset_at != 0 && !reset_done) board.fail("the mid-traffic reset never happened");
+    if (expect_stale_walk && board.reached("stale_walk") == 0)
+      board.fail("no sfence.vma by address met a walk that it covers");
+    if (expect_stale_walk && board.reached("stale_walk_reissued") == 0)
+      board.fail("no walk made stale by an sfence.vma was issued again");
+    if (tc_toggle_per_mille != 0 && board.reached("tc_disable_set") == 0)
+      board.fail("TC_DISABLE was never set in mid-run");
+    foreach (required_covers[i]) begin
+      if (board.reached(required_covers[i]) == 0)
+        board.fail($sformatf("cover %s was never reached", required_covers[i]));
+    end
     if (board.bound_checked == 0) board.fail("no redirect bound was checked");
     if (check.check_history && board.redirect_count[`LFE_RDR_BRANCH] + board.redirect_count[`LFE_RDR_AFTER] +
         board.redirect_count[`LFE_RDR_AT] != 0 && board.hist_checked == 0) begin
@@ -646,6 +750,15 @@ module lfe_tb_top;
         name, board.bound_checked, board.hist_checked, board.fresh_checked, board.tlb_checked);
     $display("%s: %0d fence.i during a fill, %0d ASID sfence.vma during a walk", name,
              board.fencei_during_fill, board.sfence_during_walk);
+    $display("%s: %0d AR reads, %0d of their lines later delivered on the correct path", name,
+             l2.reads, board.reached("ar_read_later_delivered"));
+`ifdef LFE_TB_RAS_OBS
+    $display("%s: %0d return-stack checks", name, board.ras_checked);
+`endif
+    foreach (board.covers[what]) $display("%s: COVER %s %0d", name, what, board.covers[what]);
+`ifdef LFE_TB_COUNTERS
+    counters.report(name);
+`endif
     if (measure_run) measure.report(tc_disable);
     if (board.errors != 0) $fatal(1, "TEST FAILED %s: %0d errors", name, board.errors);
     $display("TEST PASSED %s", name);
