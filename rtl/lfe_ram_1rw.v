@@ -17,8 +17,17 @@ module lfe_ram_1rw #(
   localparam FLOP_MAX_BITS = 4096;
   localparam IS_256X256 = (MACRO == "fakeram7_256x256");
   localparam IS_256X34 = (MACRO == "fakeram7_256x34");
-  localparam MACRO_DEPTH = IS_256X256 ? 256 : IS_256X34 ? 256 : 1;
-  localparam MACRO_WIDTH = IS_256X256 ? 256 : IS_256X34 ? 34 : 1;
+  localparam IS_512X8 = (MACRO == "fakeram_512x8");
+  localparam IS_64X256 = (MACRO == "fakeram7_64x256");
+  localparam IS_MACRO = IS_256X256 || IS_256X34 || IS_512X8 || IS_64X256;
+  localparam MACRO_DEPTH = IS_256X256 ? 256 :
+                           IS_256X34  ? 256 :
+                           IS_512X8   ? 512 :
+                           IS_64X256  ? 64  : 1;
+  localparam MACRO_WIDTH = IS_256X256 ? 256 :
+                           IS_256X34  ? 34  :
+                           IS_512X8   ? 8   :
+                           IS_64X256  ? 256 : 1;
   localparam MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam ROWS = DEPTH / MACRO_DEPTH;
   localparam COLS = WIDTH / MACRO_WIDTH;
@@ -43,7 +52,7 @@ module lfe_ram_1rw #(
 
       assign rdata = rdata_reg;
 
-    end else if (!(IS_256X256 || IS_256X34) || (DEPTH % MACRO_DEPTH != 0) ||
+    end else if (!IS_MACRO || (DEPTH % MACRO_DEPTH != 0) ||
                  (WIDTH % MACRO_WIDTH != 0)) begin : g_no_tiling
 
       $error("lfe_ram_1rw: %0d x %0d bits do not tile onto macro '%0s'", DEPTH, WIDTH, MACRO);
@@ -98,8 +107,26 @@ module lfe_ram_1rw #(
                 .wd_in  (tile_wdata),
                 .rd_out (tile_rdata)
             );
-          end else begin : g_256x34
+          end else if (IS_256X34) begin : g_256x34
             fakeram7_256x34 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (we),
+                .addr_in(addr[MACRO_ADDR_W-1:0]),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end else if (IS_64X256) begin : g_64x256
+            fakeram7_64x256 u_macro (
+                .clk    (clk),
+                .ce_in  (tile_ce),
+                .we_in  (we),
+                .addr_in(addr[MACRO_ADDR_W-1:0]),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end else begin : g_512x8
+            fakeram_512x8 u_macro (
                 .clk    (clk),
                 .ce_in  (tile_ce),
                 .we_in  (we),
