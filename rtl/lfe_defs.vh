@@ -160,7 +160,7 @@
 `define LFE_FOLD_IDX_W      10
 `define LFE_FOLD_TAGA_W     9
 `define LFE_FOLD_TAGB_W     8
-`define LFE_RAS_CKPT_W      21
+`define LFE_RAS_CKPT_W      13      // {alloc pointer with generation (7), depth (6)}
 `define LFE_RAS_DEPTH_W     6       // speculative depth, saturating at 0 and 63
 `define LFE_UBTB_ENTRIES    64
 `define LFE_UBTB_IDX_W      6
@@ -174,9 +174,9 @@
 `define LFE_TAGE_HLEN_3     64
 `define LFE_TAGE_HLEN_4     128
 `define LFE_TAGE_HLEN_5     256
-`define LFE_TAGE_META_W     48
-`define LFE_BTB_META_W      8
-`define LFE_ITT_META_W      4
+`define LFE_TAGE_META_W     22
+`define LFE_BTB_META_W      1
+`define LFE_ITT_META_W      1
 `define LFE_META_TAGE_LSB   0
 `define LFE_META_BTB_LSB    (`LFE_META_TAGE_LSB + `LFE_TAGE_META_W)
 `define LFE_META_ITT_LSB    (`LFE_META_BTB_LSB + `LFE_BTB_META_W)
