@@ -1,0 +1,495 @@
+// Main BTB: 1,024 sets of four ways over 32-byte windows, four transfers per entry.
+`include "lfe_defs.vh"
+
+module lfe_btb #(
+    parameter integer XFERS = 4  // transfers per entry, fixed by the row layout
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // lookup, presented in cycle N
+    input  wire                 lk_valid,
+    input  wire                 lk_prio,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // bit 0 of a block start is always zero
+    input  wire [`LFE_VA_W-1:0] lk_pc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                 lk_ready,
+    input  wire                 adv,
+    input  wire                 flush,
+    input  wire                 p1_kill,
+
+    // P1 entry: transfers at or after the block start, in order, packed from slot 0
+    output wire                         p1_hit,
+    output wire [            XFERS-1:0] p1_xfer_valid,
+    output wire [XFERS*`LFE_HOFF_W-1:0] p1_xfer_end,
+    output wire [XFERS*`LFE_XFER_W-1:0] p1_xfer_kind,
+    output wire [            XFERS-1:0] p1_xfer_target_ok,
+    output wire [  XFERS*`LFE_VA_W-1:0] p1_xfer_target,
+    output wire [  XFERS*`LFE_VA_W-1:0] p1_xfer_fall,       // address after the transfer
+    output wire [        `LFE_VA_W-1:0] p1_seq,             // window base plus 32
+    output wire [  `LFE_BTB_META_W-1:0] p1_meta,
+
+    // training from the committed FTQ block
+    input  wire                  trn_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the start, the exit fields, the trace bit and this table's metadata are used
+    input  wire [`LFE_BLK_W-1:0] trn_blk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                  trn_drop_event
+);
+
+  // GEOMETRY
+  localparam integer VA_W = `LFE_VA_W;
+  localparam integer HOFF_W = `LFE_HOFF_W;
+  localparam integer KIND_W = `LFE_XFER_W;
+  localparam integer WAYS = 4;
+  localparam integer SETS = 1024;
+  localparam integer BANK_ROWS = SETS / 2;
+  localparam integer ROW_W = 9;  // VA[14:6]; VA[5] is the bank
+  localparam integer SET_W = ROW_W + 1;  // {row, bank} = VA[14:5]
+  localparam integer TAG_W = 15;  // VA[29:15] ^ VA[44:30]
+  localparam integer LOW_W = 18;  // target VA[18:1]
+  localparam integer REGION_LSB = LOW_W + 1;
+  localparam integer REGION_W = VA_W - REGION_LSB;  // VA[63:19]
+  localparam integer WLOW_W = REGION_LSB - `LFE_WIN_OFF_W;  // VA[18:5]
+  localparam integer SEL_W = 2;
+  localparam integer OFF_W = `LFE_WIN_OFF_W - 1;  // VA[4:1]
+
+  // transfer fields
+  localparam integer X_KIND_LSB = 0;
+  localparam integer X_END_LSB = X_KIND_LSB + KIND_W;
+  localparam integer X_SEL_LSB = X_END_LSB + HOFF_W;
+  localparam integer X_LOW_LSB = X_SEL_LSB + SEL_W;
+  localparam integer XFER_BITS = X_LOW_LSB + LOW_W;
+
+  // way fields
+  localparam integer W_XFERS_LSB = 0;
+  localparam integer W_TAG_LSB = W_XFERS_LSB + XFERS * XFER_BITS;
+  localparam integer W_RECENT_BIT = W_TAG_LSB + TAG_W;
+  localparam integer WAY_BITS = W_RECENT_BIT + 1;
+  localparam integer ROW_BITS = WAYS * WAY_BITS;
+
+  // target region select: the stored low bits lie in this region of the window, the next or
+  // the previous one, or the target is out of reach
+  localparam [SEL_W-1:0] SEL_SAME = 2'd0;
+  localparam [SEL_W-1:0] SEL_NEXT = 2'd1;
+  localparam [SEL_W-1:0] SEL_PREV = 2'd2;
+  localparam [SEL_W-1:0] SEL_FAR = 2'd3;
+
+  localparam [KIND_W-1:0] KIND_NONE = `LFE_XFER_NONE;
+  localparam [REGION_W-1:0] REGION_ONE = {{(REGION_W - 1) {1'b0}}, 1'b1};
+  localparam [WLOW_W-1:0] WLOW_ONE = {{(WLOW_W - 1) {1'b0}}, 1'b1};
+
+  // training queue
+  localparam integer QUEUE = 4;
+  localparam integer QPTR_W = 2;
+  localparam integer QCNT_W = 3;
+  localparam [QCNT_W-1:0] QUEUE_FULL = QUEUE[QCNT_W-1:0];
+  localparam [QCNT_W-1:0] QCNT_ONE = {{(QCNT_W - 1) {1'b0}}, 1'b1};
+  localparam [QPTR_W-1:0] QPTR_ONE = {{(QPTR_W - 1) {1'b0}}, 1'b1};
+  localparam integer WBUF = 2;  // rows waiting for a write
+
+  function [TAG_W-1:0] tag_hash;
+    input [44:15] pc_bits;
+    begin
+      tag_hash = pc_bits[29:15] ^ pc_bits[44:30];
+    end
+  endfunction
+
+  // LOOKUP IN CYCLE N
+  wire                lk_bank = lk_pc[`LFE_WIN_OFF_W];
+  wire [   ROW_W-1:0] lk_row = lk_pc[`LFE_WIN_OFF_W+1+:ROW_W];
+  wire [   TAG_W-1:0] lk_tag = tag_hash(lk_pc[44:15]);
+
+  // TRAINING REQUEST
+  wire [    VA_W-1:1] trn_start = trn_blk[`LFE_BLK_START_LSB+1+:VA_W-1];
+  wire [    VA_W-1:1] trn_next = trn_blk[`LFE_BLK_NEXT_LSB+1+:VA_W-1];
+  wire [  HOFF_W-1:0] trn_end = trn_blk[`LFE_BLK_END_LSB+:HOFF_W];
+  wire [  KIND_W-1:0] trn_kind = trn_blk[`LFE_BLK_KIND_LSB+:KIND_W];
+  wire                trn_taken = trn_blk[`LFE_BLK_TAKEN_BIT];
+  wire                trn_trace = trn_blk[`LFE_BLK_TRACE_BIT];
+  wire                trn_hit = trn_blk[`LFE_META_BTB_LSB+`LFE_BLK_META_LSB];
+  wire [   OFF_W-1:0] trn_off = trn_start[OFF_W:1];
+
+  wire [REGION_W-1:0] trn_region_diff = trn_next[VA_W-1:REGION_LSB] - trn_start[VA_W-1:REGION_LSB];
+  reg  [   SEL_W-1:0] trn_sel;
+  always @* begin
+    if (trn_region_diff == {REGION_W{1'b0}}) trn_sel = SEL_SAME;
+    else if (trn_region_diff == REGION_ONE) trn_sel = SEL_NEXT;
+    else if (trn_region_diff == {REGION_W{1'b1}}) trn_sel = SEL_PREV;
+    else trn_sel = SEL_FAR;
+  end
+
+  // Trace blocks carry slots, not window positions, so they train nothing here. A window
+  // block without an exit transfer and without a P1 hit has nothing to teach.
+  wire trn_sane = (trn_end > {1'b0, trn_off}) && (trn_end <= `LFE_HOFF_STRADDLE);
+  wire trn_useful = trn_valid && !trn_trace && trn_sane && (trn_kind != KIND_NONE || trn_hit);
+
+  // TRAINING QUEUE
+  reg [QCNT_W-1:0] q_count_reg;
+  reg [QPTR_W-1:0] q_head_reg;
+  reg [QPTR_W-1:0] q_tail_reg;
+  reg [SET_W-1:0] q_set_reg[0:QUEUE-1];
+  reg [TAG_W-1:0] q_tag_reg[0:QUEUE-1];
+  reg [OFF_W-1:0] q_off_reg[0:QUEUE-1];
+  reg [HOFF_W-1:0] q_end_reg[0:QUEUE-1];
+  reg [KIND_W-1:0] q_kind_reg[0:QUEUE-1];
+  reg q_taken_reg[0:QUEUE-1];
+  reg [SEL_W-1:0] q_sel_reg[0:QUEUE-1];
+  reg [LOW_W-1:0] q_low_reg[0:QUEUE-1];
+
+  wire q_full = q_count_reg == QUEUE_FULL;
+  wire q_push = trn_useful && !q_full;
+  wire q_pop;
+
+  assign trn_drop_event = trn_useful && q_full;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q_count_reg <= {QCNT_W{1'b0}};
+      q_head_reg  <= {QPTR_W{1'b0}};
+      q_tail_reg  <= {QPTR_W{1'b0}};
+    end else begin
+      if (q_push) q_tail_reg <= q_tail_reg + QPTR_ONE;
+      if (q_pop) q_head_reg <= q_head_reg + QPTR_ONE;
+      if (q_push && !q_pop) q_count_reg <= q_count_reg + QCNT_ONE;
+      else if (q_pop && !q_push) q_count_reg <= q_count_reg - QCNT_ONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (q_push) begin
+      q_set_reg[q_tail_reg]   <= trn_start[`LFE_WIN_OFF_W+:SET_W];
+      q_tag_reg[q_tail_reg]   <= tag_hash(trn_start[44:15]);
+      q_off_reg[q_tail_reg]   <= trn_off;
+      q_end_reg[q_tail_reg]   <= trn_end;
+      q_kind_reg[q_tail_reg]  <= trn_kind;
+      q_taken_reg[q_tail_reg] <= trn_taken;
+      q_sel_reg[q_tail_reg]   <= trn_sel;
+      q_low_reg[q_tail_reg]   <= trn_next[LOW_W:1];
+    end
+  end
+
+  wire [SET_W-1:0] head_set = q_set_reg[q_head_reg];
+  wire head_bank = head_set[0];
+
+  // TRAINING PIPELINE
+  // read: the queue head reads its set; mod: the new row is computed from the read data;
+  // write: a changed row waits in a two-row buffer until its bank is free. A read waits while
+  // an update of the same set is in mod or in the buffer, and while the buffer could not take
+  // its row.
+  reg mod_valid_reg;
+  reg [SET_W-1:0] mod_set_reg;
+  reg [TAG_W-1:0] mod_tag_reg;
+  reg [OFF_W-1:0] mod_off_reg;
+  reg [HOFF_W-1:0] mod_end_reg;
+  reg [KIND_W-1:0] mod_kind_reg;
+  reg mod_taken_reg;
+  reg [SEL_W-1:0] mod_sel_reg;
+  reg [LOW_W-1:0] mod_low_reg;
+
+  reg [WBUF-1:0] wbuf_valid_reg;
+  reg wbuf_head_reg;
+  reg wbuf_tail_reg;
+  reg [SET_W-1:0] wbuf_set_reg[0:WBUF-1];
+  reg [ROW_BITS-1:0] wbuf_row_reg[0:WBUF-1];
+
+  wire [SET_W-1:0] wr_set = wbuf_set_reg[wbuf_head_reg];
+  wire wr_bank = wr_set[0];
+  wire wr_want = wbuf_valid_reg[wbuf_head_reg];
+  wire [ROW_BITS-1:0] wr_row = wbuf_row_reg[wbuf_head_reg];
+
+  wire rd_hazard = (mod_valid_reg && mod_set_reg == head_set) ||
+      (wbuf_valid_reg[0] && wbuf_set_reg[0] == head_set) ||
+      (wbuf_valid_reg[1] && wbuf_set_reg[1] == head_set);
+  wire rd_room = !(&wbuf_valid_reg) && !(mod_valid_reg && (|wbuf_valid_reg));
+  wire rd_want = (q_count_reg != {QCNT_W{1'b0}}) && !rd_hazard && rd_room;
+  wire rd_bank = head_bank;
+
+  // BANK ARBITRATION
+  // A stalled P0 keeps its bank, because the macro holds the read data only until the next
+  // access. An access that waited last cycle takes its bank from a lookup without priority,
+  // but never in two cycles running.
+  reg p0_valid_reg;
+  reg p0_bank_reg;
+  reg wr_wait_reg;
+  reg rd_wait_reg;
+  reg forced_reg;  // lk_ready was held low for a bank last cycle
+
+  wire p0_holds = p0_valid_reg && !adv && !flush && !p1_kill;
+  wire wr_lk = lk_valid && (lk_bank == wr_bank);
+  wire rd_lk = lk_valid && (lk_bank == rd_bank);
+  wire wr_grant = wr_want && !wr_lk && !(p0_holds && p0_bank_reg == wr_bank);
+  wire rd_grant = rd_want && !rd_lk && !(p0_holds && p0_bank_reg == rd_bank) &&
+      !(wr_grant && wr_bank == rd_bank);
+
+  wire force_valid = !forced_reg && ((wr_want && wr_wait_reg) || (rd_want && rd_wait_reg));
+  wire force_bank = (wr_want && wr_wait_reg) ? wr_bank : rd_bank;
+
+  assign lk_ready = lk_prio || !(force_valid && lk_bank == force_bank);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_wait_reg <= 1'b0;
+      rd_wait_reg <= 1'b0;
+      forced_reg  <= 1'b0;
+    end else begin
+      wr_wait_reg <= wr_want && !wr_grant;
+      rd_wait_reg <= rd_want && !rd_grant;
+      forced_reg  <= force_valid;
+    end
+  end
+
+  // ARRAYS
+  wire [ROW_BITS-1:0] bank_rdata[0:1];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      localparam [0:0] BANK_ID = bank;
+      wire lk_access = lk_valid && (lk_bank == BANK_ID);
+      wire wr_access = wr_grant && (wr_bank == BANK_ID);
+      wire rd_access = rd_grant && (rd_bank == BANK_ID);
+
+      lfe_ram_1rw #(
+          .DEPTH(BANK_ROWS),
+          .WIDTH(ROW_BITS),
+          .MACRO("fakeram7_256x256")
+      ) u_ram (
+          .clk  (clk),
+          .ce   (lk_access || wr_access || rd_access),
+          .we   (wr_access),
+          .addr (lk_access ? lk_row : wr_access ? wr_set[ROW_W:1] : head_set[ROW_W:1]),
+          .wdata(wr_row),
+          .rdata(bank_rdata[bank])
+      );
+    end
+  endgenerate
+
+  // SET INITIALISED SINCE RESET
+  // The rows are never cleared, so a set reads as empty until training first writes it.
+  reg [SETS-1:0] set_init_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) set_init_reg <= {SETS{1'b0}};
+    else if (wr_grant) set_init_reg[wr_set] <= 1'b1;
+  end
+
+  // P0 REGISTERS
+  reg [ROW_W-1:0] p0_row_reg;
+  reg [TAG_W-1:0] p0_tag_reg;
+  reg [ VA_W-1:1] p0_pc_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p0_valid_reg <= 1'b0;
+    end else if (lk_valid) begin
+      p0_valid_reg <= 1'b1;
+    end else if (adv || flush || p1_kill) begin
+      p0_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lk_valid) begin
+      p0_bank_reg <= lk_bank;
+      p0_row_reg  <= lk_row;
+      p0_tag_reg  <= lk_tag;
+      p0_pc_reg   <= lk_pc[VA_W-1:1];
+    end
+  end
+
+  // P0 COMPARE
+  wire [ROW_BITS-1:0] p0_rdata = bank_rdata[p0_bank_reg];
+  wire p0_init = set_init_reg[{p0_row_reg, p0_bank_reg}];
+  reg [WAYS-1:0] p0_match;
+  reg [WAYS-1:0] p0_pick;
+  reg [XFERS*XFER_BITS-1:0] p0_xfers;
+  reg p0_lower;
+  integer w;
+  integer t;
+
+  always @* begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      p0_match[w] = 1'b0;
+      for (t = 0; t < XFERS; t = t + 1) begin
+        p0_match[w] = p0_match[w] ||
+            (p0_rdata[w*WAY_BITS+W_XFERS_LSB+t*XFER_BITS+X_KIND_LSB+:KIND_W] != KIND_NONE);
+      end
+      p0_match[w] = p0_init && p0_match[w] && (p0_rdata[w*WAY_BITS+W_TAG_LSB+:TAG_W] == p0_tag_reg);
+    end
+    p0_lower = 1'b0;
+    p0_xfers = {(XFERS * XFER_BITS) {1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      p0_pick[w] = p0_match[w] && !p0_lower;
+      p0_lower = p0_lower || p0_match[w];
+      p0_xfers = p0_xfers |
+          ({(XFERS * XFER_BITS) {p0_pick[w]}} & p0_rdata[w*WAY_BITS+W_XFERS_LSB+:XFERS*XFER_BITS]);
+    end
+  end
+
+  wire p0_hit = |p0_match;
+
+  // TRANSFERS AT OR AFTER THE START
+  // Stored transfers are in end order, so dropping those that end at or before the start
+  // and packing the rest keeps the order.
+  wire [OFF_W-1:0] p0_off = p0_pc_reg[OFF_W:1];
+  reg [XFERS-1:0] p0_keep;
+  reg [XFERS*XFER_BITS-1:0] p0_packed;
+  reg [XFERS-1:0] p0_packed_valid;
+  reg [2:0] p0_rank;
+  integer s;
+
+  always @* begin
+    for (t = 0; t < XFERS; t = t + 1) begin
+      p0_keep[t] = (p0_xfers[t*XFER_BITS+X_KIND_LSB+:KIND_W] != KIND_NONE) &&
+          (p0_xfers[t*XFER_BITS+X_END_LSB+:HOFF_W] > {1'b0, p0_off});
+    end
+    p0_packed = {(XFERS * XFER_BITS) {1'b0}};
+    p0_packed_valid = {XFERS{1'b0}};
+    p0_rank = 3'd0;
+    for (t = 0; t < XFERS; t = t + 1) begin
+      for (s = 0; s < XFERS; s = s + 1) begin
+        if (p0_keep[t] && p0_rank == s[2:0]) begin
+          p0_packed[s*XFER_BITS+:XFER_BITS] = p0_xfers[t*XFER_BITS+:XFER_BITS];
+          p0_packed_valid[s] = 1'b1;
+        end
+      end
+      p0_rank = p0_rank + {2'd0, p0_keep[t]};
+    end
+  end
+
+  // REGIONS AND WINDOW
+  wire [REGION_W-1:0] p0_region = p0_pc_reg[VA_W-1:REGION_LSB];
+  wire [WLOW_W-1:0] p0_wlow = p0_pc_reg[REGION_LSB-1:`LFE_WIN_OFF_W];
+
+  // P1 REGISTERS
+  reg p1_hit_reg;
+  reg [XFERS-1:0] p1_xfer_valid_reg;
+  reg [XFERS*XFER_BITS-1:0] p1_xfers_reg;
+  reg [REGION_W-1:0] p1_region_reg;
+  reg [REGION_W-1:0] p1_region_next_reg;
+  reg [REGION_W-1:0] p1_region_prev_reg;
+  reg [WLOW_W-1:0] p1_wlow_reg;
+  reg [WLOW_W-1:0] p1_wlow_next_reg;
+  reg p1_wcarry_reg;  // the next window lies in the next region
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p1_hit_reg <= 1'b0;
+      p1_xfer_valid_reg <= {XFERS{1'b0}};
+    end else if (adv) begin
+      p1_hit_reg <= p0_hit;
+      p1_xfer_valid_reg <= p0_packed_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv) begin
+      p1_xfers_reg       <= p0_packed;
+      p1_region_reg      <= p0_region;
+      p1_region_next_reg <= p0_region + REGION_ONE;
+      p1_region_prev_reg <= p0_region - REGION_ONE;
+      p1_wlow_reg        <= p0_wlow;
+      p1_wlow_next_reg   <= p0_wlow + WLOW_ONE;
+      p1_wcarry_reg      <= &p0_wlow;
+    end
+  end
+
+  // P1 ADDRESSES
+  // Targets and fall-through addresses are selected, never added, in P1.
+  wire [VA_W-1:`LFE_WIN_OFF_W] p1_win = {p1_region_reg, p1_wlow_reg};
+  wire [VA_W-1:`LFE_WIN_OFF_W] p1_win_next = {
+    p1_wcarry_reg ? p1_region_next_reg : p1_region_reg, p1_wlow_next_reg
+  };
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < XFERS; slot = slot + 1) begin : g_out
+      wire [XFER_BITS-1:0] xfer = p1_xfers_reg[slot*XFER_BITS+:XFER_BITS];
+      wire [SEL_W-1:0] sel = xfer[X_SEL_LSB+:SEL_W];
+      wire [HOFF_W-1:0] xend = xfer[X_END_LSB+:HOFF_W];
+      wire [REGION_W-1:0] region = (sel == SEL_NEXT) ? p1_region_next_reg :
+                                   (sel == SEL_PREV) ? p1_region_prev_reg : p1_region_reg;
+
+      assign p1_xfer_end[slot*HOFF_W+:HOFF_W] = xend;
+      assign p1_xfer_kind[slot*KIND_W+:KIND_W] = xfer[X_KIND_LSB+:KIND_W];
+      assign p1_xfer_target_ok[slot] = p1_xfer_valid_reg[slot] && (sel != SEL_FAR);
+      assign p1_xfer_target[slot*VA_W+:VA_W] = {region, xfer[X_LOW_LSB+:LOW_W], 1'b0};
+      assign p1_xfer_fall[slot*VA_W+:VA_W] = {
+        xend[HOFF_W-1] ? p1_win_next : p1_win, xend[HOFF_W-2:0], 1'b0
+      };
+    end
+  endgenerate
+
+  assign p1_hit = p1_hit_reg;
+  assign p1_xfer_valid = p1_xfer_valid_reg;
+  assign p1_seq = {p1_win_next, {`LFE_WIN_OFF_W{1'b0}}};
+  assign p1_meta = p1_hit_reg;
+
+  // ROW UPDATE
+  wire [ROW_BITS-1:0] row_new;
+  wire row_write;
+
+  lfe_btb_update #(
+      .XFERS   (XFERS),
+      .TAG_W   (TAG_W),
+      .LOW_W   (LOW_W),
+      .SEL_W   (SEL_W),
+      .ROW_BITS(ROW_BITS)
+  ) u_update (
+      .old_row  (bank_rdata[mod_set_reg[0]]),
+      .old_init (set_init_reg[mod_set_reg]),
+      .req_tag  (mod_tag_reg),
+      .req_off  (mod_off_reg),
+      .req_end  (mod_end_reg),
+      .req_kind (mod_kind_reg),
+      .req_taken(mod_taken_reg),
+      .req_sel  (mod_sel_reg),
+      .req_low  (mod_low_reg),
+      .new_row  (row_new),
+      .write    (row_write)
+  );
+
+  // PIPELINE STATE
+  assign q_pop = rd_grant;
+  wire wbuf_push = mod_valid_reg && row_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mod_valid_reg  <= 1'b0;
+      wbuf_valid_reg <= {WBUF{1'b0}};
+      wbuf_head_reg  <= 1'b0;
+      wbuf_tail_reg  <= 1'b0;
+    end else begin
+      mod_valid_reg <= rd_grant;
+      if (wr_grant) begin
+        wbuf_valid_reg[wbuf_head_reg] <= 1'b0;
+        wbuf_head_reg <= !wbuf_head_reg;
+      end
+      if (wbuf_push) begin
+        wbuf_valid_reg[wbuf_tail_reg] <= 1'b1;
+        wbuf_tail_reg <= !wbuf_tail_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_grant) begin
+      mod_set_reg   <= head_set;
+      mod_tag_reg   <= q_tag_reg[q_head_reg];
+      mod_off_reg   <= q_off_reg[q_head_reg];
+      mod_end_reg   <= q_end_reg[q_head_reg];
+      mod_kind_reg  <= q_kind_reg[q_head_reg];
+      mod_taken_reg <= q_taken_reg[q_head_reg];
+      mod_sel_reg   <= q_sel_reg[q_head_reg];
+      mod_low_reg   <= q_low_reg[q_head_reg];
+    end
+    if (wbuf_push) begin
+      wbuf_set_reg[wbuf_tail_reg] <= mod_set_reg;
+      wbuf_row_reg[wbuf_tail_reg] <= row_new;
+    end
+  end
+
+endmodule

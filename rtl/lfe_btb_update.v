@@ -1,0 +1,200 @@
+// New BTB set row for one committed window block.
+`include "lfe_defs.vh"
+
+module lfe_btb_update #(
+    parameter integer XFERS = 4,
+    parameter integer TAG_W = 15,
+    parameter integer LOW_W = 18,
+    parameter integer SEL_W = 2,
+    parameter integer ROW_BITS = 4 * (XFERS * (`LFE_XFER_W + `LFE_HOFF_W + SEL_W + LOW_W) + TAG_W + 1)
+) (
+    input wire [   ROW_BITS-1:0] old_row,
+    input wire                   old_init,   // the row was written since reset
+    input wire [      TAG_W-1:0] req_tag,
+    input wire [            3:0] req_off,    // block start VA[4:1]
+    input wire [`LFE_HOFF_W-1:0] req_end,
+    input wire [`LFE_XFER_W-1:0] req_kind,
+    input wire                   req_taken,
+    input wire [      SEL_W-1:0] req_sel,
+    input wire [      LOW_W-1:0] req_low,
+
+    output reg  [ROW_BITS-1:0] new_row,
+    output wire                write
+);
+
+  // LAYOUT
+  localparam integer HOFF_W = `LFE_HOFF_W;
+  localparam integer KIND_W = `LFE_XFER_W;
+  localparam integer WAYS = 4;
+  localparam integer X_KIND_LSB = 0;
+  localparam integer X_END_LSB = X_KIND_LSB + KIND_W;
+  localparam integer X_SEL_LSB = X_END_LSB + HOFF_W;
+  localparam integer X_LOW_LSB = X_SEL_LSB + SEL_W;
+  localparam integer XFER_BITS = X_LOW_LSB + LOW_W;
+  localparam integer XFERS_BITS = XFERS * XFER_BITS;
+  localparam integer W_XFERS_LSB = 0;
+  localparam integer W_TAG_LSB = W_XFERS_LSB + XFERS_BITS;
+  localparam integer W_RECENT_BIT = W_TAG_LSB + TAG_W;
+  localparam integer WAY_BITS = W_RECENT_BIT + 1;
+  localparam integer RANK_W = 3;
+
+  localparam [KIND_W-1:0] KIND_NONE = `LFE_XFER_NONE;
+  localparam [KIND_W-1:0] KIND_COND = `LFE_XFER_COND;
+
+  integer w;
+  integer t;
+  integer j;
+
+  // WAYS
+  reg [WAYS-1:0] way_valid;
+  reg [WAYS-1:0] way_match;
+  reg [WAYS-1:0] way_recent;
+
+  always @* begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      way_valid[w] = 1'b0;
+      for (t = 0; t < XFERS; t = t + 1) begin
+        way_valid[w] = way_valid[w] ||
+            (old_row[w*WAY_BITS+W_XFERS_LSB+t*XFER_BITS+X_KIND_LSB+:KIND_W] != KIND_NONE);
+      end
+      way_valid[w]  = old_init && way_valid[w];
+      way_match[w]  = way_valid[w] && (old_row[w*WAY_BITS+W_TAG_LSB+:TAG_W] == req_tag);
+      way_recent[w] = way_valid[w] && old_row[w*WAY_BITS+W_RECENT_BIT];
+    end
+  end
+
+  // HIT AND VICTIM
+  // The victim is the lowest empty way, else the lowest way not recently used.
+  reg [WAYS-1:0] hit_pick;
+  reg [WAYS-1:0] victim_pick;
+  reg [WAYS-1:0] stale_pick;
+  reg            hit_lower;
+  reg            empty_lower;
+  reg            stale_lower;
+
+  always @* begin
+    hit_lower   = 1'b0;
+    empty_lower = 1'b0;
+    stale_lower = 1'b0;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      hit_pick[w]    = way_match[w] && !hit_lower;
+      hit_lower      = hit_lower || way_match[w];
+      victim_pick[w] = !way_valid[w] && !empty_lower;
+      empty_lower    = empty_lower || !way_valid[w];
+      stale_pick[w]  = !way_recent[w] && !stale_lower;
+      stale_lower    = stale_lower || !way_recent[w];
+    end
+    if (!empty_lower) victim_pick = stale_pick;
+  end
+
+  wire hit = |way_match;
+
+  reg [XFERS_BITS-1:0] old_xfers;
+  always @* begin
+    old_xfers = {XFERS_BITS{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      old_xfers = old_xfers |
+          ({XFERS_BITS{hit_pick[w]}} & old_row[w*WAY_BITS+W_XFERS_LSB+:XFERS_BITS]);
+    end
+  end
+
+  // TRANSFERS OF THE BLOCK SPAN
+  // A committed block holds no transfer before its end other than not-taken conditionals, so
+  // any other stored transfer in its span is stale. The transfer at the end is replaced by
+  // the exit.
+  reg [XFERS-1:0] keep;
+  reg             cond_at_end;
+  reg [SEL_W-1:0] end_sel;
+  reg [LOW_W-1:0] end_low;
+
+  always @* begin
+    cond_at_end = 1'b0;
+    end_sel     = {SEL_W{1'b0}};
+    end_low     = {LOW_W{1'b0}};
+    for (t = 0; t < XFERS; t = t + 1) begin : span
+      reg [KIND_W-1:0] kind;
+      reg [HOFF_W-1:0] xend;
+      reg              in_span;
+      reg              at_end;
+      kind    = old_xfers[t*XFER_BITS+X_KIND_LSB+:KIND_W];
+      xend    = old_xfers[t*XFER_BITS+X_END_LSB+:HOFF_W];
+      in_span = (xend > {1'b0, req_off}) && (xend <= req_end);
+      at_end  = xend == req_end;
+      keep[t] = (kind != KIND_NONE) && !(in_span && (at_end || kind != KIND_COND));
+      if (kind == KIND_COND && at_end) begin
+        cond_at_end = 1'b1;
+        end_sel     = old_xfers[t*XFER_BITS+X_SEL_LSB+:SEL_W];
+        end_low     = old_xfers[t*XFER_BITS+X_LOW_LSB+:LOW_W];
+      end
+    end
+  end
+
+  // EXIT TRANSFER
+  // A not-taken exit has no target, so it is only kept when the conditional is stored.
+  wire exit_valid = (req_kind != KIND_NONE) && (req_taken || (req_kind == KIND_COND && cond_at_end));
+  wire [XFER_BITS-1:0] exit_xfer = {
+    req_taken ? req_low : end_low, req_taken ? req_sel : end_sel, req_end, req_kind
+  };
+
+  // Only a taken exit allocates a way.
+  wire allocate = !hit && exit_valid;
+  wire update = hit || allocate;
+
+  // MERGE IN END ORDER
+  // With four transfers kept and an exit to add, the stored transfer that ends last leaves.
+  wire [XFERS-1:0] kept = (exit_valid && (&keep)) ? {1'b0, keep[XFERS-2:0]} : keep;
+  reg [XFERS-1:0] after_exit;
+  reg [RANK_W-1:0] rank;
+  reg [RANK_W-1:0] exit_rank;
+  reg [XFERS_BITS-1:0] merged;
+
+  always @* begin
+    for (t = 0; t < XFERS; t = t + 1) begin
+      after_exit[t] = req_end < old_xfers[t*XFER_BITS+X_END_LSB+:HOFF_W];
+    end
+    merged    = {XFERS_BITS{1'b0}};
+    exit_rank = {RANK_W{1'b0}};
+    rank      = {RANK_W{1'b0}};
+    for (t = 0; t < XFERS; t = t + 1) begin
+      if (kept[t] && old_xfers[t*XFER_BITS+X_END_LSB+:HOFF_W] < req_end) begin
+        exit_rank = exit_rank + {{(RANK_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+    for (t = 0; t < XFERS; t = t + 1) begin
+      for (j = 0; j < XFERS; j = j + 1) begin
+        if (kept[t] && (rank + {{(RANK_W - 1) {1'b0}}, exit_valid && after_exit[t]}) == j[RANK_W-1:0]) begin
+          merged[j*XFER_BITS+:XFER_BITS] = old_xfers[t*XFER_BITS+:XFER_BITS];
+        end
+      end
+      rank = rank + {{(RANK_W - 1) {1'b0}}, kept[t]};
+    end
+    for (j = 0; j < XFERS; j = j + 1) begin
+      if (exit_valid && exit_rank == j[RANK_W-1:0]) merged[j*XFER_BITS+:XFER_BITS] = exit_xfer;
+    end
+  end
+
+  // RECENTLY USED BITS
+  // The touched way is marked, and when every way would be marked only it stays marked.
+  wire [WAYS-1:0] touched = hit ? hit_pick : victim_pick;
+  wire [WAYS-1:0] marked = way_recent | touched;
+  wire [WAYS-1:0] recent_new = (&marked) ? touched : marked;
+
+  // NEW ROW
+  // Ways of a row never written since reset are written empty.
+  always @* begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      if (touched[w]) begin
+        new_row[w*WAY_BITS+:WAY_BITS] = {recent_new[w], req_tag, merged};
+      end else if (old_init) begin
+        new_row[w*WAY_BITS+:WAY_BITS] = {
+          recent_new[w], old_row[w*WAY_BITS+W_TAG_LSB+:TAG_W], old_row[w*WAY_BITS+:XFERS_BITS]
+        };
+      end else begin
+        new_row[w*WAY_BITS+:WAY_BITS] = {WAY_BITS{1'b0}};
+      end
+    end
+  end
+
+  assign write = update && (!old_init || (new_row != old_row));
+
+endmodule
