@@ -1,0 +1,351 @@
+// Assertions for the trace cache, bound into lfe_tcache.
+`include "lfe_defs.vh"
+`include "lfe_tcache_desc.vh"
+
+module lfe_tcache_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [`LFE_CTX_W-1:0] ctx,
+    input logic                  tc_disable,
+    input logic                  fence_clear,
+
+    // lookup
+    input logic                              lk_valid,
+    input logic                              lk_prio,
+    input logic                              adv,
+    input logic [             `LFE_VA_W-1:0] lk_pc,
+    input logic                              lk_ready,
+    input logic [       `LFE_TAGE_SLOTS-1:0] p1_pred,
+    input logic                              p1_hit,
+    input logic                              p1_partial,
+    input logic [         `LFE_TC_WAY_W-1:0] p1_way,
+    input logic [         `LFE_TC_SET_W-1:0] p1_set,
+    input logic [         `LFE_TC_LEN_W-1:0] p1_len,
+    input logic [        `LFE_TC_PATH_W-1:0] p1_path,
+    input logic [`LFE_XRECS*`LFE_XREC_W-1:0] p1_xrec,
+    input logic [           `LFE_XFER_W-1:0] p1_exit_kind,
+    input logic                              p1_exit_taken,
+    input logic [             `LFE_VA_W-1:0] p1_exit_next,
+
+    // fetch read
+    input logic                     rd_valid,
+    input logic [`LFE_TC_SET_W-1:0] rd_set,
+    input logic [`LFE_TC_WAY_W-1:0] rd_way,
+    input logic                     rd_ok,
+
+    // fill lines
+    input logic                  wr_valid,
+    input logic                  wr_ready,
+    input logic [`LFE_TFL_W-1:0] wr_line,
+    input logic                  wr_abort,
+
+    // kills and changes
+    input logic                     kill_valid,
+    input logic [`LFE_TC_LINES-1:0] chg_vec,
+    input logic                     fill_event,
+    input logic                     kill_event,
+
+    // internal state
+    input logic [                           `LFE_TC_LINES-1:0] valid_reg,
+    input logic [`LFE_TC_LINES*`LFE_TC_SRCS*`LFE_TC_SRC_W-1:0] src_reg,
+    input logic                                                clear_now,
+    input logic                                                tag_busy,
+    input logic                                                tag_we,
+    input logic                                                data_we,
+    input logic                                                data_commit,
+    input logic [                          `LFE_TC_LINE_W-1:0] data_line,
+    input logic [                           `LFE_TC_LINES-1:0] killed,
+
+    // inside the writer and the lookup, connected by name in the bind
+    input logic [             1:0] write_state,
+    input logic [  `LFE_TFL_W-1:0] write_line,
+    input logic                    p0_fresh,
+    input logic [`LFE_TC_WAYS-1:0] p0_match,
+
+    // I-cache valid bits, {set, way}
+    input logic [`LFE_IC_SETS*`LFE_IC_WAYS-1:0] ic_valid
+);
+
+  localparam int LINES = `LFE_TC_LINES;
+  localparam int WAYS = `LFE_TC_WAYS;
+  localparam int SRCS = `LFE_TC_SRCS;
+  localparam int SRC_W = `LFE_TC_SRC_W;
+  localparam int SRCS_W = SRCS * SRC_W;
+  localparam int RECS = `LFE_XRECS;
+  localparam int TXR_W = `LFE_TXR_W;
+  localparam int PC_W = `LFE_VA_W - 1;
+  localparam int SET_W = `LFE_TC_SET_W;
+  localparam int IC_SET_W = `LFE_IC_SET_W;
+  localparam int IC_WAY_W = `LFE_IC_WAY_W;
+
+  // HANDSHAKES
+  a_prio_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_prio |-> lk_ready);
+
+  a_lookup_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> lk_ready);
+
+  a_ready_only_for_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) !lk_ready |-> tag_busy && !lk_prio);
+
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !lk_ready && !wr_ready);
+
+  a_disable_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_disable |-> wr_ready && !fill_event);
+
+  a_abort_in_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_abort |-> write_state != 2'd0);
+
+  a_fetch_wins_data :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && data_we));
+
+  // FILL LINE SHAPE
+  // The fill unit's lines must have the shape the descriptor builder relies on: one to eight
+  // micro-ops, records in slot order inside the line, at most two embedded branches, and the
+  // path naming exactly the embedded branches with their stored directions.
+  logic line_ok;
+
+  always_comb begin
+    logic [`LFE_TC_LEN_W-1:0] len;
+    logic [`LFE_TC_PATH_W-1:0] path;
+    logic [1:0] branches;
+    logic [3:0] last_slot;
+    logic seen_gap;
+    logic any_src;
+    len       = wr_line[`LFE_TFL_LEN_LSB+:`LFE_TC_LEN_W];
+    path      = wr_line[`LFE_TFL_NAME_LSB+PC_W+:`LFE_TC_PATH_W];
+    branches  = '0;
+    last_slot = 4'hf;
+    seen_gap  = 1'b0;
+    any_src   = 1'b0;
+    line_ok   = (len >= 1) && (len <= `LFE_TC_UOPS);
+    for (int rec = 0; rec < RECS; rec++) begin
+      logic [TXR_W-1:0] txr;
+      logic [`LFE_TC_SLOT_W-1:0] slot;
+      logic [`LFE_XFER_W-1:0] kind;
+      txr  = wr_line[`LFE_TFL_XR_LSB+rec*TXR_W+:TXR_W];
+      slot = txr[`LFE_TXR_SLOT_LSB+:`LFE_TC_SLOT_W];
+      kind = txr[`LFE_TXR_KIND_LSB+:`LFE_XFER_W];
+      if (!txr[`LFE_TXR_VALID_BIT]) begin
+        seen_gap = 1'b1;
+      end else begin
+        line_ok &= !seen_gap && ({1'b0, slot} < len);
+        line_ok &= (last_slot == 4'hf) || ({1'b0, slot} > last_slot);
+        if ({1'b0, slot} + 4'd1 != len) begin
+          line_ok &= (kind == `LFE_XFER_COND) || (kind == `LFE_XFER_JAL);
+          if (kind == `LFE_XFER_COND) begin
+            line_ok &= (branches < 2'd2) && (txr[`LFE_TXR_TAKEN_BIT] == path[branches]);
+            branches = branches + 2'd1;
+          end
+        end
+        last_slot = {1'b0, slot};
+      end
+    end
+    line_ok &= (path[3:2] == branches);
+    for (int src = 0; src < SRCS; src++) begin
+      any_src |= wr_line[`LFE_TFL_SRC_LSB+src*SRC_W];
+    end
+    line_ok &= any_src;
+  end
+
+  a_fill_line_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_ready |-> line_ok);
+
+  // VALID BITS AND CHANGES
+  a_fall_is_changed :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> ($past(
+      valid_reg
+  ) & ~valid_reg & ~$past(
+      chg_vec
+  )) == '0);
+
+  a_rise_is_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> ($past(
+      ~valid_reg
+  ) & valid_reg) == ($past(
+      data_commit
+  ) ? (LINES'(1) << $past(
+      data_line
+  )) : '0));
+
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_now |=> valid_reg == '0);
+
+  a_kill_event :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_event == (|killed));
+
+  a_no_fill_in_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) data_commit |-> !kill_valid && !clear_now);
+
+  // LOOKUP
+  a_two_paths :
+  assert property (@(posedge clk) disable iff (!rst_n) p0_fresh |-> $countones(p0_match) <= 2);
+
+  a_hit_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_hit |-> (p1_len >= 1) && (p1_len <= `LFE_TC_UOPS));
+
+  a_partial_is_branch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_partial |-> p1_hit && (p1_exit_kind == `LFE_XFER_COND));
+
+  // Results stay put while the block is in P1, once the first block has entered it.
+  logic entered_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) entered_reg <= 1'b0;
+    else if (adv) entered_reg <= 1'b1;
+  end
+
+  a_p1_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) entered_reg && $past(
+      entered_reg
+  ) && !$past(
+      adv
+  ) && $stable(
+      p1_pred
+  ) |-> $stable(
+      p1_hit
+  ) && (!p1_hit || ($stable(
+      p1_partial
+  ) && $stable(
+      p1_way
+  ) && $stable(
+      p1_set
+  ) && $stable(
+      p1_len
+  ) && $stable(
+      p1_path
+  ) && $stable(
+      p1_xrec
+  ) && $stable(
+      p1_exit_kind
+  ) && $stable(
+      p1_exit_taken
+  ) && $stable(
+      p1_exit_next
+  ))));
+
+  // SHADOW NAMES
+  // Each line's name and context as last written, to check that a hit names the looked-up
+  // start and that no two valid lines of a set share a name or three share a start.
+  logic [PC_W-1:0] shadow_start[LINES];
+  logic [`LFE_TC_PATH_W-1:0] shadow_path[LINES];
+  logic [`LFE_CTX_W-1:0] shadow_ctx[LINES];
+  logic [PC_W-1:0] p0_start_reg;
+  logic [PC_W-1:0] p1_start_reg;
+  logic [`LFE_CTX_W-1:0] p0_ctx_reg;
+  logic [`LFE_CTX_W-1:0] p1_ctx_reg;
+  logic p1_first_reg;
+
+  always_ff @(posedge clk) begin
+    if (data_commit) begin
+      shadow_start[data_line] <= write_line[`LFE_TFL_NAME_LSB+:PC_W];
+      shadow_path[data_line]  <= write_line[`LFE_TFL_NAME_LSB+PC_W+:`LFE_TC_PATH_W];
+      shadow_ctx[data_line]   <= write_line[`LFE_TFL_CTX_LSB+:`LFE_CTX_W];
+    end
+    if (lk_valid) begin
+      p0_start_reg <= lk_pc[`LFE_VA_W-1:1];
+      p0_ctx_reg   <= ctx;
+    end
+    if (adv) begin
+      p1_start_reg <= p0_start_reg;
+      p1_ctx_reg   <= p0_ctx_reg;
+    end
+    p1_first_reg <= rst_n && adv;
+  end
+
+  logic [`LFE_TC_LINE_W-1:0] p1_line;
+  assign p1_line = {p1_set, p1_way};
+
+  a_hit_names_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_first_reg && p1_hit && valid_reg[p1_line] && !chg_vec[p1_line] |->
+      (shadow_start[p1_line] == p1_start_reg) && (shadow_ctx[p1_line] == p1_ctx_reg) &&
+      (shadow_path[p1_line] == p1_path));
+
+  logic names_ok;
+
+  always_comb begin
+    logic [SET_W-1:0] set;
+    int same_start;
+    set        = data_line[`LFE_TC_LINE_W-1:`LFE_TC_WAY_W];
+    names_ok   = 1'b1;
+    same_start = 0;
+    for (int way = 0; way < WAYS; way++) begin
+      logic [`LFE_TC_LINE_W-1:0] line;
+      line = {set, way[`LFE_TC_WAY_W-1:0]};
+      if (valid_reg[line] && (line != data_line) &&
+          (shadow_start[line] == write_line[`LFE_TFL_NAME_LSB+:PC_W]) &&
+          (shadow_ctx[line] == write_line[`LFE_TFL_CTX_LSB+:`LFE_CTX_W])) begin
+        same_start++;
+        names_ok &= shadow_path[line] != write_line[`LFE_TFL_NAME_LSB+PC_W+:`LFE_TC_PATH_W];
+      end
+    end
+    names_ok &= same_start <= 1;
+  end
+
+  a_names_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) data_commit |-> names_ok);
+
+  // FETCH READ
+  logic [`LFE_TC_LINE_W-1:0] rd_line_reg;
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) rd_line_reg <= {rd_set, rd_way};
+  end
+
+  a_read_ok_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ok |-> $past(
+      rd_valid
+  ) && valid_reg[rd_line_reg]);
+
+  // SOURCES VALID IN THE I-CACHE
+  // Every location recorded by a valid line, or by the write in progress, holds a valid
+  // I-cache line.
+  logic sources_ok;
+
+  always_comb begin
+    sources_ok = 1'b1;
+    for (int line = 0; line < LINES; line++) begin
+      for (int src = 0; src < SRCS; src++) begin
+        logic [SRC_W-1:0] rec;
+        rec = src_reg[line*SRCS_W+src*SRC_W+:SRC_W];
+        if (valid_reg[line] && rec[0])
+          sources_ok &= ic_valid[{rec[1+:IC_SET_W], rec[1+IC_SET_W+:IC_WAY_W]}];
+      end
+    end
+    for (int src = 0; src < SRCS; src++) begin
+      logic [SRC_W-1:0] rec;
+      rec = write_line[`LFE_TFL_SRC_LSB+src*SRC_W+:SRC_W];
+      if ((write_state != 2'd0) && rec[0]) begin
+        sources_ok &= ic_valid[{rec[1+:IC_SET_W], rec[1+IC_SET_W+:IC_WAY_W]}];
+      end
+    end
+  end
+
+  a_sources_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sources_ok);
+
+  // COVER
+  c_partial :
+  cover property (@(posedge clk) disable iff (!rst_n) p1_first_reg && p1_partial);
+  c_two_paths :
+  cover property (@(posedge clk) disable iff (!rst_n) p0_fresh && ($countones(p0_match) == 2));
+  c_prio_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) lk_prio && lk_valid && tag_busy);
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_abort);
+  c_stale_in_p1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p1_hit && !p1_first_reg && chg_vec[p1_line] && !$past(
+      adv
+  ));
+
+endmodule

@@ -1,0 +1,392 @@
+// Trace cache: 512 lines of eight micro-ops, looked up by the BPU and read by fetch.
+`include "lfe_defs.vh"
+`include "lfe_tcache_desc.vh"
+
+module lfe_tcache (
+    input wire clk,
+    input wire rst_n,
+
+    // context, chicken bit and fences
+    input wire [`LFE_CTX_W-1:0] ctx,
+    input wire                  tc_disable,
+    input wire                  fence_clear,
+
+    // lookup from the BPU
+    input  wire                              lk_valid,
+    input  wire                              lk_prio,
+    input  wire                              adv,
+    input  wire [             `LFE_VA_W-1:0] lk_pc,
+    output wire                              lk_ready,
+    input  wire [       `LFE_TAGE_SLOTS-1:0] p1_pred,
+    output wire                              p1_hit,
+    output wire                              p1_partial,
+    output wire [         `LFE_TC_WAY_W-1:0] p1_way,
+    output wire [         `LFE_TC_SET_W-1:0] p1_set,
+    output wire [         `LFE_TC_LEN_W-1:0] p1_len,
+    output wire [        `LFE_TC_PATH_W-1:0] p1_path,
+    output wire [`LFE_XRECS*`LFE_XREC_W-1:0] p1_xrec,
+    output wire [           `LFE_XFER_W-1:0] p1_exit_kind,
+    output wire                              p1_exit_taken,
+    output wire [             `LFE_VA_W-1:0] p1_exit_next,
+    output wire [             `LFE_VA_W-1:0] p1_exit_fall,
+    output wire [                       3:0] p1_exit_end,
+
+    // data read from fetch, result in the next cycle
+    input  wire                               rd_valid,
+    input  wire [          `LFE_TC_SET_W-1:0] rd_set,
+    input  wire [          `LFE_TC_WAY_W-1:0] rd_way,
+    input  wire [         `LFE_TC_NAME_W-1:0] rd_name,
+    input  wire                               rd_mark,
+    output wire                               rd_ok,
+    output wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] rd_uops,
+
+    // fill lines
+    input  wire                  wr_valid,
+    output wire                  wr_ready,
+    input  wire [`LFE_TFL_W-1:0] wr_line,
+
+    // kills
+    input  wire                     kill_valid,
+    input  wire [`LFE_IC_SET_W-1:0] kill_set,
+    input  wire [`LFE_IC_WAY_W-1:0] kill_way,
+    output wire [`LFE_TC_LINES-1:0] chg_vec,
+    output wire                     wr_abort,
+
+    // events
+    output wire hit_event,
+    output wire partial_event,
+    output wire fill_event,
+    output wire kill_event
+);
+
+  // WIDTHS
+  localparam integer SETS = `LFE_TC_SETS;
+  localparam integer WAYS = `LFE_TC_WAYS;
+  localparam integer LINES = `LFE_TC_LINES;
+  localparam integer SET_W = `LFE_TC_SET_W;
+  localparam integer WAY_W = `LFE_TC_WAY_W;
+  localparam integer LINE_W = `LFE_TC_LINE_W;
+  localparam integer SRCS = `LFE_TC_SRCS;
+  localparam integer SRC_W = `LFE_TC_SRC_W;
+  localparam integer SRCS_W = SRCS * SRC_W;
+  localparam integer IC_SET_W = `LFE_IC_SET_W;
+  localparam integer IC_WAY_W = `LFE_IC_WAY_W;
+  localparam integer PLRU_W = `LFE_TC_PLRU_W;
+  localparam integer ROW_W = `LFE_TCD_ROW_W;
+  localparam integer DATA_W = `LFE_TCW_W;
+  localparam integer NAME_W = `LFE_TC_NAME_W;
+  localparam integer UOPS_W = `LFE_TC_UOPS * `LFE_TCU_W;
+
+  localparam [LINE_W-1:0] LINE_NONE = {LINE_W{1'b0}};
+  localparam [LINES-1:0] LINE_ONE = {{(LINES - 1) {1'b0}}, 1'b1};
+
+  // LINE STATE
+  reg  [       LINES-1:0] valid_reg;
+  reg  [       LINES-1:0] valid_next;
+  reg  [       LINES-1:0] young_reg;  // newer of two lines with one start and context
+  reg  [LINES*SRCS_W-1:0] src_reg;
+  reg  [ SETS*PLRU_W-1:0] plru_reg;
+  reg  [ SETS*PLRU_W-1:0] plru_next;
+  reg                     disable_reg;
+
+  wire                    clear_now = fence_clear || (tc_disable && !disable_reg);
+
+  // TAG/DESCRIPTOR ARRAY
+  wire [       SET_W-1:0] lk_set;
+  wire [       SET_W-1:0] p0_set;
+  wire [       SET_W-1:0] tag_set;
+  wire [       WAY_W-1:0] tag_way;
+  wire [        WAYS-1:0] tag_partner;
+  wire                    tag_busy;
+  wire                    tag_ce;
+  wire                    tag_we;
+  wire [       ROW_W-1:0] tag_rdata;
+  wire [       ROW_W-1:0] tag_wdata;
+  wire [      LINE_W-1:0] tag_line = {tag_set, tag_way};
+
+  assign lk_ready = rst_n && (!tag_busy || lk_prio);
+
+  lfe_ram_1rw #(
+      .DEPTH(SETS),
+      .WIDTH(ROW_W),
+      .MACRO("fakeram7_64x256")
+  ) u_tag (
+      .clk  (clk),
+      .ce   (lk_valid || tag_ce),
+      .we   (tag_we),
+      .addr (lk_valid ? lk_set : tag_set),
+      .wdata(tag_wdata),
+      .rdata(tag_rdata)
+  );
+
+  // DATA ARRAY
+  wire              data_we;
+  wire              data_commit;
+  wire [LINE_W-1:0] data_line;
+  wire [DATA_W-1:0] data_wdata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the data word is padded above the name copy
+  wire [DATA_W-1:0] data_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SRCS_W-1:0] data_src;
+
+  lfe_ram_1rw #(
+      .DEPTH(LINES),
+      .WIDTH(DATA_W),
+      .MACRO("fakeram7_256x256")
+  ) u_data (
+      .clk  (clk),
+      .ce   (rd_valid || data_we),
+      .we   (data_we),
+      .addr (rd_valid ? {rd_set, rd_way} : data_line),
+      .wdata(data_wdata),
+      .rdata(data_rdata)
+  );
+
+  // LOOKUP
+  wire [`LFE_TCC_W-1:0] p1_cand_0;
+  wire [`LFE_TCC_W-1:0] p1_cand_1;
+  wire [           3:0] p1_better;
+  wire                  p1_first;
+  wire [           1:0] p1_stale;
+
+  lfe_tcache_lookup u_lookup (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctx       (ctx),
+      .tc_disable(tc_disable),
+      .lk_valid  (lk_valid),
+      .lk_pc     (lk_pc),
+      .adv       (adv),
+      .lk_set    (lk_set),
+      .p0_set    (p0_set),
+      .tag_rdata (tag_rdata),
+      .p0_valid  (valid_reg[p0_set*WAYS+:WAYS]),
+      .p0_src    (src_reg[p0_set*WAYS*SRCS_W+:WAYS*SRCS_W]),
+      .clear_now (clear_now),
+      .kill_valid(kill_valid),
+      .kill_set  (kill_set),
+      .kill_way  (kill_way),
+      .tag_write (tag_we),
+      .tag_line  (tag_line),
+      .p1_cand_0 (p1_cand_0),
+      .p1_cand_1 (p1_cand_1),
+      .p1_better (p1_better),
+      .p1_set    (p1_set),
+      .p1_first  (p1_first),
+      .p1_stale  (p1_stale)
+  );
+
+  lfe_tcache_select u_select (
+      .cand_0    (p1_cand_0),
+      .cand_1    (p1_cand_1),
+      .better    (p1_better),
+      .pred      (p1_pred),
+      .hit       (p1_hit),
+      .partial   (p1_partial),
+      .way       (p1_way),
+      .len       (p1_len),
+      .path      (p1_path),
+      .xrec      (p1_xrec),
+      .exit_kind (p1_exit_kind),
+      .exit_taken(p1_exit_taken),
+      .exit_next (p1_exit_next),
+      .exit_fall (p1_exit_fall),
+      .exit_end  (p1_exit_end)
+  );
+
+  // WRITES
+  lfe_tcache_write u_write (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tc_disable (tc_disable),
+      .clear_now  (clear_now),
+      .kill_valid (kill_valid),
+      .kill_set   (kill_set),
+      .kill_way   (kill_way),
+      .wr_valid   (wr_valid),
+      .wr_ready   (wr_ready),
+      .wr_line    (wr_line),
+      .wr_abort   (wr_abort),
+      .lk_valid   (lk_valid),
+      .tag_busy   (tag_busy),
+      .tag_ce     (tag_ce),
+      .tag_we     (tag_we),
+      .tag_set    (tag_set),
+      .tag_way    (tag_way),
+      .tag_partner(tag_partner),
+      .tag_rdata  (tag_rdata),
+      .tag_wdata  (tag_wdata),
+      .set_valid  (valid_reg[tag_set*WAYS+:WAYS]),
+      .set_young  (young_reg[tag_set*WAYS+:WAYS]),
+      .set_plru   (plru_reg[tag_set*PLRU_W+:PLRU_W]),
+      .rd_valid   (rd_valid),
+      .data_we    (data_we),
+      .data_commit(data_commit),
+      .data_line  (data_line),
+      .data_wdata (data_wdata),
+      .data_src   (data_src)
+  );
+
+  // KILLS
+  reg [LINES-1:0] killed;
+  integer line_index;
+  integer src_index;
+
+  always @* begin
+    killed = {LINES{1'b0}};
+    for (line_index = 0; line_index < LINES; line_index = line_index + 1) begin
+      for (src_index = 0; src_index < SRCS; src_index = src_index + 1) begin
+        if (kill_valid && valid_reg[line_index] && src_reg[line_index*SRCS_W+src_index*SRC_W] &&
+            (src_reg[line_index*SRCS_W+src_index*SRC_W+1+:IC_SET_W] == kill_set) &&
+            (src_reg[line_index*SRCS_W+src_index*SRC_W+1+IC_SET_W+:IC_WAY_W] == kill_way)) begin
+          killed[line_index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // CHANGE VECTOR
+  wire [ LINES-1:0] tag_onehot = tag_we ? (LINE_ONE << tag_line) : {LINES{1'b0}};
+  wire [ LINES-1:0] cleared = clear_now ? valid_reg : {LINES{1'b0}};
+  wire [LINE_W-1:0] stale_line_0 = {p1_set, p1_cand_0[`LFE_TCC_WAY_LSB+:WAY_W]};
+  wire [LINE_W-1:0] stale_line_1 = {p1_set, p1_cand_1[`LFE_TCC_WAY_LSB+:WAY_W]};
+  wire [ LINES-1:0] stale_0 = p1_stale[0] ? (LINE_ONE << stale_line_0) : {LINES{1'b0}};
+  wire [ LINES-1:0] stale_1 = p1_stale[1] ? (LINE_ONE << stale_line_1) : {LINES{1'b0}};
+
+  assign chg_vec = killed | cleared | tag_onehot | stale_0 | stale_1;
+
+  // VALID BITS
+  // A tag write invalidates its way until the data write sets it again. A clear wins over
+  // everything else in its cycle.
+  always @* begin
+    valid_next = valid_reg & ~killed;
+    if (tag_we) begin
+      valid_next[tag_line] = 1'b0;
+    end
+    if (data_commit) begin
+      valid_next[data_line] = 1'b1;
+    end
+    if (clear_now) begin
+      valid_next = {LINES{1'b0}};
+    end
+  end
+
+  // REPLACEMENT STATE
+  // Tree bits point at the victim: bit 0 picks the half, bits 1 and 2 the pair inside the
+  // lower and upper half, bits 3 to 6 the way inside pairs 0 to 3.
+  function [PLRU_W-1:0] plru_touch;
+    input [PLRU_W-1:0] bits;
+    input [WAY_W-1:0] used_way;
+    begin
+      plru_touch    = bits;
+      plru_touch[0] = !used_way[2];
+      if (used_way[2]) begin
+        plru_touch[2] = !used_way[1];
+      end else begin
+        plru_touch[1] = !used_way[1];
+      end
+      plru_touch[3+used_way[2:1]] = !used_way[0];
+    end
+  endfunction
+
+  // A hit touches the tree one cycle after its first P1 cycle, to keep the selection off the
+  // path into the 64 trees.
+  reg             touch_valid_reg;
+  reg [SET_W-1:0] touch_set_reg;
+  reg [WAY_W-1:0] touch_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      touch_valid_reg <= 1'b0;
+    end else begin
+      touch_valid_reg <= p1_first && p1_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    touch_set_reg <= p1_set;
+    touch_way_reg <= p1_way;
+  end
+
+  always @* begin
+    plru_next = plru_reg;
+    if (touch_valid_reg) begin
+      plru_next[touch_set_reg*PLRU_W+:PLRU_W] =
+          plru_touch(plru_reg[touch_set_reg*PLRU_W+:PLRU_W], touch_way_reg);
+    end
+    if (tag_we) begin
+      plru_next[tag_set*PLRU_W+:PLRU_W] = plru_touch(plru_next[tag_set*PLRU_W+:PLRU_W], tag_way);
+    end
+  end
+
+  integer partner_index;
+  integer reset_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg   <= {LINES{1'b0}};
+      young_reg   <= {LINES{1'b0}};
+      plru_reg    <= {(SETS * PLRU_W) {1'b0}};
+      disable_reg <= 1'b0;
+      for (reset_index = 0; reset_index < LINES; reset_index = reset_index + 1) begin
+        src_reg[reset_index*SRCS_W+:SRCS_W] <= {SRCS_W{1'b0}};
+      end
+    end else begin
+      valid_reg   <= valid_next;
+      plru_reg    <= plru_next;
+      disable_reg <= tc_disable;
+      if (tag_we) begin
+        young_reg[tag_line] <= 1'b1;
+        for (partner_index = 0; partner_index < WAYS; partner_index = partner_index + 1) begin
+          if (tag_partner[partner_index]) begin
+            young_reg[tag_set*WAYS+partner_index] <= 1'b0;
+          end
+        end
+      end
+      if (data_commit) begin
+        src_reg[data_line*SRCS_W+:SRCS_W] <= data_src;
+      end
+    end
+  end
+
+  // FETCH READ
+  // The valid bit is read in the cycle the data arrives, so a kill or clear in the read cycle
+  // already fails it. A line held stale in P1 fails it through the change vector.
+  reg              rd_pending_reg;
+  reg              rd_stop_reg;
+  reg [LINE_W-1:0] rd_line_reg;
+  reg [NAME_W-1:0] rd_name_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_pending_reg <= 1'b0;
+      rd_stop_reg    <= 1'b0;
+      rd_line_reg    <= LINE_NONE;
+    end else begin
+      rd_pending_reg <= rd_valid;
+      if (rd_valid) begin
+        rd_stop_reg <= rd_mark || chg_vec[{rd_set, rd_way}];
+        rd_line_reg <= {rd_set, rd_way};
+      end
+    end
+  end
+
+  // The name is compared only while a read is pending, so it is not reset.
+  always @(posedge clk) begin
+    if (rd_valid) begin
+      rd_name_reg <= rd_name;
+    end
+  end
+
+  assign rd_ok = rd_pending_reg && valid_reg[rd_line_reg] && !rd_stop_reg &&
+      (data_rdata[`LFE_TCW_NAME_LSB+:NAME_W] == rd_name_reg);
+  assign rd_uops = data_rdata[`LFE_TCW_UOP_LSB+:UOPS_W];
+
+  // EVENTS
+  assign hit_event = p1_first && p1_hit && !p1_partial;
+  assign partial_event = p1_first && p1_partial;
+  assign fill_event = data_commit;
+  assign kill_event = |killed;
+
+endmodule
