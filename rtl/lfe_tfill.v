@@ -1,0 +1,663 @@
+// Trace fill unit: cuts the decoded I-cache stream into trace lines for the trace cache.
+`include "lfe_defs.vh"
+
+module lfe_tfill #(
+    parameter integer QUEUE_DEPTH = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                  tc_disable,
+    input wire                  fence_clear,
+    input wire [`LFE_CTX_W-1:0] ctx,
+
+    // decoded group entering the micro-op queue
+    input wire [`LFE_LANES-1:0] fl_valid,
+    // Only the fields that a trace line records are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`LFE_LANES*`LFE_UOP_W-1:0] fl_uop,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire fl_src_valid,
+    input wire [`LFE_IC_SET_W-1:0] fl_src_set,
+    input wire [`LFE_IC_WAY_W-1:0] fl_src_way,
+    input wire fl_unfit,
+    input wire fl_gap,
+
+    // repairs
+    input wire                      rep_valid,
+    input wire                      rep_none,
+    input wire [`LFE_FTQ_IDX_W-1:0] rep_idx,
+    input wire [   `LFE_SLOT_W-1:0] rep_slot,
+    // Branch, After and At all drop a line that holds the named slot, so the kind is not needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire                      rep_at,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                      be_flush,
+
+    // I-cache kill broadcast
+    input wire                     kill_valid,
+    input wire [`LFE_IC_SET_W-1:0] kill_set,
+    input wire [`LFE_IC_WAY_W-1:0] kill_way,
+
+    // trace-cache write
+    output wire                  wr_valid,
+    input  wire                  wr_ready,
+    output wire [`LFE_TFL_W-1:0] wr_line,
+    input  wire                  wr_abort,
+
+    output wire drop_event
+);
+
+  // WIDTHS
+  localparam integer LANES = `LFE_LANES;
+  localparam integer UOP_W = `LFE_UOP_W;
+  localparam integer PC_W = `LFE_VA_W - 1;  // VA[63:1]
+  localparam integer IDX_W = `LFE_FTQ_IDX_W;
+  localparam integer SLOT_W = `LFE_SLOT_W;
+  localparam integer INSTR_W = `LFE_INSTR_W;
+  localparam integer IMM_W = `LFE_IMM_W;
+  localparam integer XFER_W = `LFE_XFER_W;
+  localparam integer CTX_W = `LFE_CTX_W;
+  localparam integer SET_W = `LFE_IC_SET_W;
+  localparam integer WAY_W = `LFE_IC_WAY_W;
+  localparam integer UOPS = `LFE_TC_UOPS;
+  localparam integer XRECS = `LFE_XRECS;
+  localparam integer SRCS = `LFE_TC_SRCS;
+  localparam integer LEN_W = `LFE_TC_LEN_W;
+  localparam integer POS_W = `LFE_TC_SLOT_W;
+  localparam integer PATH_W = `LFE_TC_PATH_W;
+  localparam integer TCU_W = `LFE_TCU_W;
+  localparam integer TXR_W = `LFE_TXR_W;
+  localparam integer SRC_W = `LFE_TC_SRC_W;
+  localparam integer TFL_W = `LFE_TFL_W;
+  localparam integer SRC_SET_LSB = 1;
+  localparam integer SRC_WAY_LSB = SRC_SET_LSB + SET_W;
+  localparam integer CNT_W = 4;  // lane and micro-op counts, 0 to 8
+  localparam integer NUM_W = 2;  // transfers, conditionals or sources of a line, 0 to 3
+  localparam integer DIRS = XRECS;  // one outcome per conditional
+  localparam integer PATH_DIRS_W = PATH_W - NUM_W;  // outcomes named by the path
+
+  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
+  localparam [CNT_W-1:0] LINE_UOPS = UOPS[CNT_W-1:0];
+  localparam [CNT_W-1:0] LINE_XFERS = XRECS[CNT_W-1:0];
+  localparam [NUM_W-1:0] NUM_ONE = {{(NUM_W - 1) {1'b0}}, 1'b1};
+  localparam [NUM_W-1:0] SRC_ROOM = SRCS[NUM_W-1:0];
+  localparam [NUM_W-1:0] PATH_TWO = 2'd2;
+
+  function src_is;
+    input [SRC_W-1:0] src;
+    input [SET_W-1:0] set;
+    input [WAY_W-1:0] way;
+    begin
+      src_is = src[0] && (src[SRC_SET_LSB+:SET_W] == set) && (src[SRC_WAY_LSB+:WAY_W] == way);
+    end
+  endfunction
+
+  wire clear = fence_clear || tc_disable;
+
+  // The group in the scan during be_flush entered the queue too late to be named by the
+  // redirect, so it is dropped. No line is queued in that cycle or the next, and the repair in
+  // the next cycle decides whether the open line is dropped.
+  reg be_rep_reg;  // rep_valid in this cycle is the back-end repair
+  wire hold = be_flush || be_rep_reg;
+
+  // GROUP REGISTER
+  // The decoded group arrives late in F3, so it is registered before the lane scan. A group
+  // in F3 during be_flush never enters the micro-op queue and is not taken.
+  reg [LANES-1:0] grp_valid_reg;
+  reg grp_fit_reg;  // installed source, not unfit, not killed
+  reg grp_gap_reg;
+  reg [SET_W-1:0] grp_set_reg;
+  reg [WAY_W-1:0] grp_way_reg;
+  reg [PC_W-1:0] grp_pc_reg[0:LANES-1];
+  reg [IDX_W-1:0] grp_idx_reg[0:LANES-1];
+  reg [SLOT_W-1:0] grp_slot_reg[0:LANES-1];
+  reg [INSTR_W-1:0] grp_instr_reg[0:LANES-1];
+  reg [PC_W-1:0] grp_next_reg[0:LANES-1];  // predicted next PC
+  reg [XFER_W-1:0] grp_kind_reg[0:LANES-1];
+  reg [IMM_W-1:0] grp_imm_reg[0:LANES-1];
+  reg [LANES-1:0] grp_rvc_reg;
+  reg [LANES-1:0] grp_taken_reg;
+  reg [LANES-1:0] grp_exc_reg;
+
+  wire fl_kill = kill_valid && (fl_src_set == kill_set) && (fl_src_way == kill_way);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grp_valid_reg <= {LANES{1'b0}};
+      grp_fit_reg   <= 1'b0;
+      grp_gap_reg   <= 1'b0;
+    end else begin
+      grp_valid_reg <= be_flush ? {LANES{1'b0}} : fl_valid;
+      grp_fit_reg   <= fl_src_valid && !fl_unfit && !fl_kill && !clear;
+      grp_gap_reg   <= fl_gap;
+    end
+  end
+
+  always @(posedge clk) begin : grp_payload
+    integer l;
+    integer base;
+    if (fl_valid[0]) begin
+      grp_set_reg <= fl_src_set;
+      grp_way_reg <= fl_src_way;
+      for (l = 0; l < LANES; l = l + 1) begin
+        base = l * UOP_W;
+        grp_pc_reg[l]    <= fl_uop[base+`LFE_PDI_PC_LSB+1+:PC_W];
+        grp_idx_reg[l]   <= fl_uop[base+`LFE_PDI_FTQ_LSB+:IDX_W];
+        grp_slot_reg[l]  <= fl_uop[base+`LFE_PDI_SLOT_LSB+:SLOT_W];
+        grp_instr_reg[l] <= fl_uop[base+`LFE_PDI_INSTR_LSB+:INSTR_W];
+        grp_rvc_reg[l]   <= fl_uop[base+`LFE_PDI_RVC_BIT];
+        grp_taken_reg[l] <= fl_uop[base+`LFE_PDI_PTAKEN_BIT];
+        grp_next_reg[l]  <= fl_uop[base+`LFE_PDI_PTARGET_LSB+1+:PC_W];
+        grp_exc_reg[l]   <= fl_uop[base+`LFE_PDI_EXC_LSB+:`LFE_EXC_W] != `LFE_EXC_NONE;
+        grp_kind_reg[l]  <= fl_uop[base+`LFE_UOP_XFER_LSB+:XFER_W];
+        grp_imm_reg[l]   <= fl_uop[base+`LFE_UOP_IMM_LSB+:IMM_W];
+      end
+    end
+  end
+
+  // LANE RECORDS
+  // Every lane forms its stored micro-op and its transfer record in parallel with the scan.
+  wire [TCU_W-1:0] lane_tcu[0:LANES-1];
+  wire [TXR_W-1:0] lane_txr[0:LANES-1];  // slot left zero
+  wire [PC_W-1:0] lane_fall[0:LANES-1];
+  wire [LANES-1:0] lane_xfer;
+  wire [LANES-1:0] lane_cond;
+  wire [LANES-1:0] lane_ends;  // call or jalr kind, the line ends after it
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : gen_lane
+      lfe_tfill_lane u_lane (
+          .pc   (grp_pc_reg[lane]),
+          .instr(grp_instr_reg[lane]),
+          .rvc  (grp_rvc_reg[lane]),
+          .taken(grp_taken_reg[lane]),
+          .next (grp_next_reg[lane]),
+          .kind (grp_kind_reg[lane]),
+          .imm  (grp_imm_reg[lane]),
+          .tcu  (lane_tcu[lane]),
+          .txr  (lane_txr[lane]),
+          .fall (lane_fall[lane]),
+          .xfer (lane_xfer[lane]),
+          .cond (lane_cond[lane]),
+          .ends (lane_ends[lane])
+      );
+    end
+  endgenerate
+
+  // OPEN LINE
+  reg line_valid_reg;
+  reg line_done_reg;  // ended by a rule, written in the next cycle
+  reg [CNT_W-1:0] line_count_reg;
+  reg [NUM_W-1:0] line_xfers_reg;
+  reg [NUM_W-1:0] line_conds_reg;
+  reg [DIRS-1:0] line_dirs_reg;  // outcome of each conditional, first in bit 0
+  reg line_last_cond_reg;  // last micro-op is a conditional
+  reg [PC_W-1:0] line_start_reg;
+  reg [PC_W-1:0] line_fall_reg;  // after the last micro-op
+  reg [CTX_W-1:0] line_ctx_reg;
+  reg [IDX_W-1:0] line_idx_reg;  // FTQ index and slot of the last micro-op
+  reg [SLOT_W-1:0] line_slot_reg;
+  reg [NUM_W-1:0] line_srcs_reg;
+  reg [SRC_W-1:0] line_src_reg[0:SRCS-1];
+  reg [TCU_W-1:0] line_uop_reg[0:UOPS-1];
+  reg [TXR_W-1:0] line_txr_reg[0:XRECS-1];
+
+  // STREAM CHAIN
+  // The last micro-op of the stream went into a line, and a micro-op at its predicted next PC
+  // may carry on from it.
+  reg chain_valid_reg;
+  reg [PC_W-1:0] chain_next_reg;
+
+  reg rep_drop_reg;  // the back-end repair named a point at or before the last micro-op
+
+  // LINE FATE
+  // The scan works from registers only. Kills, the context, clears and the repair act on its
+  // result, so a line dropped in the cycle of a group loses the lanes it would have taken.
+  wire grp_any = grp_valid_reg[0];
+  wire grp_seen = grp_any && !hold && !clear;
+  wire grp_kill = kill_valid && (grp_set_reg == kill_set) && (grp_way_reg == kill_way);
+  wire grp_use = grp_seen && grp_fit_reg && !grp_kill;
+
+  reg line_kill;
+  reg src_hit;
+
+  always @* begin : src_match
+    integer s;
+    line_kill = 1'b0;
+    src_hit   = 1'b0;
+    for (s = 0; s < SRCS; s = s + 1) begin
+      line_kill = line_kill || src_is(line_src_reg[s], kill_set, kill_way);
+      src_hit   = src_hit || src_is(line_src_reg[s], grp_set_reg, grp_way_reg);
+    end
+    line_kill = line_kill && kill_valid;
+  end
+
+  // A back-end repair names a micro-op delivered before the group in the scan. Only a later
+  // slot of the last micro-op's entry is known to lie after the line, so every other entry
+  // drops it, which also drops a good line when the repair names a trace block delivered after
+  // it. Decode and trace repairs name a micro-op in F2 or later and never drop the line,
+  // because the lanes before that micro-op already carry the corrected path.
+  wire rep_keep = !rep_none && (rep_idx == line_idx_reg) && (rep_slot > line_slot_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) rep_drop_reg <= 1'b0;
+    else rep_drop_reg <= rep_valid && be_rep_reg && !rep_keep;
+  end
+
+  wire ctx_mix = !line_done_reg && grp_seen && (ctx != line_ctx_reg);
+  wire line_drop = line_valid_reg && (clear || line_kill || rep_drop_reg || ctx_mix);
+  wire line_keep = line_valid_reg && !line_drop;
+
+  wire grp_follows = chain_valid_reg && !grp_gap_reg && (grp_pc_reg[0] == chain_next_reg);
+  wire old_ok = line_valid_reg && !line_done_reg && grp_any && grp_fit_reg && grp_follows &&
+      (src_hit || (line_srcs_reg != SRC_ROOM));
+  wire new_ok = grp_any && grp_fit_reg && ((grp_slot_reg[0] == {SLOT_W{1'b0}}) || grp_follows);
+
+  // LANE SCAN
+  // The open line takes lanes from lane 0 until a rule ends it. A new line starts at lane 0
+  // when the open line cannot take it, or right after the lane that ended the open line.
+  // When the new line also ends inside the group, the lanes after it start no line.
+  reg [CNT_W-1:0] xfer_pre[0:LANES];  // transfers in the lanes below
+  reg [CNT_W-1:0] cond_pre[0:LANES];
+  reg [LANES-1:0] lane_ok;  // valid, and no exception up to here
+  reg [LANES-1:0] scan_old;
+  reg [LANES-1:0] scan_new;
+  reg [LANES-1:0] old_end_at;
+  reg [LANES-1:0] new_first;
+  reg [CNT_W-1:0] new_base;
+  reg [CNT_W-1:0] new_base_xfer;
+  reg [CNT_W-1:0] new_base_cond;
+  reg new_ended;
+
+  always @* begin : scan
+    integer k;
+    reg run;
+    reg stop;
+    reg [CNT_W-1:0] lane_num;
+    reg [CNT_W-1:0] old_len;
+    reg [CNT_W-1:0] old_xfers;
+    reg [CNT_W-1:0] new_len;
+    reg [CNT_W-1:0] new_xfers;
+
+    // prefix counts
+    xfer_pre[0] = {CNT_W{1'b0}};
+    cond_pre[0] = {CNT_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      xfer_pre[k+1] = xfer_pre[k] + {{(CNT_W - 1) {1'b0}}, lane_xfer[k]};
+      cond_pre[k+1] = cond_pre[k] + {{(CNT_W - 1) {1'b0}}, lane_cond[k]};
+    end
+
+    run = 1'b1;
+    for (k = 0; k < LANES; k = k + 1) begin
+      run = run && grp_valid_reg[k] && !grp_exc_reg[k];
+      lane_ok[k] = run;
+    end
+
+    // open line
+    stop = !old_ok;
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_num = k[CNT_W-1:0];
+      old_len = line_count_reg + lane_num + CNT_ONE;
+      old_xfers = {{(CNT_W - NUM_W) {1'b0}}, line_xfers_reg} + xfer_pre[k+1];
+      scan_old[k] = !stop && lane_ok[k];
+      old_end_at[k] = scan_old[k] &&
+          ((old_len >= LINE_UOPS) || (old_xfers >= LINE_XFERS) || lane_ends[k]);
+      stop = stop || old_end_at[k];
+    end
+
+    // new line
+    new_first = old_ok ? {old_end_at[LANES-2:0], 1'b0} : {{(LANES - 1) {1'b0}}, new_ok};
+    new_base = {CNT_W{1'b0}};
+    new_base_xfer = {CNT_W{1'b0}};
+    new_base_cond = {CNT_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (new_first[k]) begin
+        new_base      = new_base | k[CNT_W-1:0];
+        new_base_xfer = new_base_xfer | xfer_pre[k];
+        new_base_cond = new_base_cond | cond_pre[k];
+      end
+    end
+
+    stop = 1'b1;
+    new_ended = 1'b0;
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_num = k[CNT_W-1:0];
+      if (new_first[k]) stop = 1'b0;
+      new_len = lane_num + CNT_ONE - new_base;
+      new_xfers = xfer_pre[k+1] - new_base_xfer;
+      scan_new[k] = !stop && lane_ok[k];
+      if (scan_new[k] && ((new_len >= LINE_UOPS) || (new_xfers >= LINE_XFERS) || lane_ends[k]))
+      begin
+        new_ended = 1'b1;
+        stop = 1'b1;
+      end
+    end
+  end
+
+  wire old_ended = |old_end_at;
+  wire old_cut = old_ok && !old_ended && |(grp_valid_reg & ~lane_ok);  // exception lane
+  wire old_close = line_keep && !hold && (line_done_reg || (grp_seen && (!old_ok || !grp_use ||
+      old_ended || old_cut)));
+  wire [LANES-1:0] take_old = scan_old & {LANES{grp_use && line_keep}};
+  wire [LANES-1:0] take_new = scan_new & {LANES{grp_use}};
+  wire start_new = |take_new;
+  wire [LANES-1:0] old_last_at = take_old & ~(take_old >> 1);
+  wire [LANES-1:0] new_last_at = take_new & ~(take_new >> 1);
+  wire [LANES-1:0] grp_last_at = grp_valid_reg & ~(grp_valid_reg >> 1);
+
+  // OPEN LINE WITH ITS NEW LANES
+  reg [TCU_W-1:0] old_uop[0:UOPS-1];
+  reg [TXR_W-1:0] old_txr[0:XRECS-1];
+  reg [SRC_W-1:0] old_src[0:SRCS-1];
+  reg [CNT_W-1:0] old_count;
+  reg [NUM_W-1:0] old_xfers;
+  reg [NUM_W-1:0] old_conds;
+  reg [NUM_W-1:0] old_srcs;
+  reg [DIRS-1:0] old_dirs;
+  reg old_last_cond;
+  reg [PC_W-1:0] old_fall;
+  reg [IDX_W-1:0] old_idx;
+  reg [SLOT_W-1:0] old_slot;
+
+  always @* begin : merge_old
+    integer u;
+    integer x;
+    integer k;
+    reg hit;
+    reg [TCU_W-1:0] tcu_acc;
+    reg [TXR_W-1:0] txr_acc;
+    reg [CNT_W-1:0] pos;
+    reg [CNT_W-1:0] count_add;
+    reg [CNT_W-1:0] xfer_add;
+    reg [CNT_W-1:0] cond_add;
+    reg take_any;
+    reg last_cond;
+    reg [PC_W-1:0] last_fall;
+    reg [IDX_W-1:0] last_idx;
+    reg [SLOT_W-1:0] last_slot;
+    reg add_src;
+
+    take_any = |take_old;
+
+    for (u = 0; u < UOPS; u = u + 1) begin
+      hit = 1'b0;
+      tcu_acc = {TCU_W{1'b0}};
+      for (k = 0; k < LANES; k = k + 1) begin
+        pos = line_count_reg + k[CNT_W-1:0];
+        if (take_old[k] && (pos == u[CNT_W-1:0])) begin
+          hit = 1'b1;
+          tcu_acc = tcu_acc | lane_tcu[k];
+        end
+      end
+      old_uop[u] = hit ? tcu_acc : line_uop_reg[u];
+    end
+
+    for (x = 0; x < XRECS; x = x + 1) begin
+      hit = 1'b0;
+      txr_acc = {TXR_W{1'b0}};
+      for (k = 0; k < LANES; k = k + 1) begin
+        pos = line_count_reg + k[CNT_W-1:0];
+        if (take_old[k] && lane_xfer[k] &&
+            ({{(CNT_W - NUM_W) {1'b0}}, line_xfers_reg} + xfer_pre[k] == x[CNT_W-1:0])) begin
+          hit = 1'b1;
+          txr_acc = txr_acc | lane_txr[k];
+          txr_acc[`LFE_TXR_SLOT_LSB+:POS_W] = txr_acc[`LFE_TXR_SLOT_LSB+:POS_W] | pos[POS_W-1:0];
+        end
+      end
+      old_txr[x] = hit ? txr_acc : line_txr_reg[x];
+    end
+
+    old_dirs = line_dirs_reg;
+    for (k = 0; k < LANES; k = k + 1) begin
+      for (x = 0; x < DIRS; x = x + 1) begin
+        if (take_old[k] && lane_cond[k] && grp_taken_reg[k] &&
+            ({{(CNT_W - NUM_W) {1'b0}}, line_conds_reg} + cond_pre[k] == x[CNT_W-1:0])) begin
+          old_dirs[x] = 1'b1;
+        end
+      end
+    end
+
+    // last lane taken
+    count_add = {CNT_W{1'b0}};
+    xfer_add  = {CNT_W{1'b0}};
+    cond_add  = {CNT_W{1'b0}};
+    last_cond = 1'b0;
+    last_fall = {PC_W{1'b0}};
+    last_idx  = {IDX_W{1'b0}};
+    last_slot = {SLOT_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (old_last_at[k]) begin
+        count_add = count_add | (k[CNT_W-1:0] + CNT_ONE);
+        xfer_add  = xfer_add | xfer_pre[k+1];
+        cond_add  = cond_add | cond_pre[k+1];
+        last_cond = last_cond | lane_cond[k];
+        last_fall = last_fall | lane_fall[k];
+        last_idx  = last_idx | grp_idx_reg[k];
+        last_slot = last_slot | grp_slot_reg[k];
+      end
+    end
+    old_last_cond = take_any ? last_cond : line_last_cond_reg;
+    old_fall = take_any ? last_fall : line_fall_reg;
+    old_idx = take_any ? last_idx : line_idx_reg;
+    old_slot = take_any ? last_slot : line_slot_reg;
+    old_count = line_count_reg + count_add;
+    old_xfers = line_xfers_reg + xfer_add[NUM_W-1:0];
+    old_conds = line_conds_reg + cond_add[NUM_W-1:0];
+
+    // a group from a new I-cache line adds its source
+    add_src = take_any && !src_hit;
+    old_srcs = line_srcs_reg + (add_src ? NUM_ONE : {NUM_W{1'b0}});
+    for (x = 0; x < SRCS; x = x + 1) begin
+      old_src[x] = line_src_reg[x];
+      if (add_src && (line_srcs_reg == x[NUM_W-1:0])) begin
+        old_src[x] = {grp_way_reg, grp_set_reg, 1'b1};
+      end
+    end
+  end
+
+  // NEW LINE
+  reg [TCU_W-1:0] new_uop[0:UOPS-1];
+  reg [TXR_W-1:0] new_txr[0:XRECS-1];
+  reg [CNT_W-1:0] new_count;
+  reg [NUM_W-1:0] new_xfers;
+  reg [NUM_W-1:0] new_conds;
+  reg [DIRS-1:0] new_dirs;
+  reg new_last_cond;
+  reg [PC_W-1:0] new_start;
+  reg [PC_W-1:0] new_fall;
+  reg [IDX_W-1:0] new_idx;
+  reg [SLOT_W-1:0] new_slot;
+
+  always @* begin : build_new
+    integer u;
+    integer x;
+    integer k;
+    reg [TCU_W-1:0] tcu_acc;
+    reg [TXR_W-1:0] txr_acc;
+    reg [CNT_W-1:0] pos;
+    reg [CNT_W-1:0] count_acc;
+    reg [CNT_W-1:0] xfer_acc;
+    reg [CNT_W-1:0] cond_acc;
+
+    for (u = 0; u < UOPS; u = u + 1) begin
+      tcu_acc = {TCU_W{1'b0}};
+      for (k = 0; k < LANES; k = k + 1) begin
+        pos = k[CNT_W-1:0] - new_base;
+        if (take_new[k] && (pos == u[CNT_W-1:0])) tcu_acc = tcu_acc | lane_tcu[k];
+      end
+      new_uop[u] = tcu_acc;
+    end
+
+    for (x = 0; x < XRECS; x = x + 1) begin
+      txr_acc = {TXR_W{1'b0}};
+      for (k = 0; k < LANES; k = k + 1) begin
+        pos = k[CNT_W-1:0] - new_base;
+        if (take_new[k] && lane_xfer[k] && (xfer_pre[k] - new_base_xfer == x[CNT_W-1:0])) begin
+          txr_acc = txr_acc | lane_txr[k];
+          txr_acc[`LFE_TXR_SLOT_LSB+:POS_W] = txr_acc[`LFE_TXR_SLOT_LSB+:POS_W] | pos[POS_W-1:0];
+        end
+      end
+      new_txr[x] = txr_acc;
+    end
+
+    new_dirs = {DIRS{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      for (x = 0; x < DIRS; x = x + 1) begin
+        if (take_new[k] && lane_cond[k] && grp_taken_reg[k] &&
+            (cond_pre[k] - new_base_cond == x[CNT_W-1:0])) begin
+          new_dirs[x] = 1'b1;
+        end
+      end
+    end
+
+    new_start = {PC_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (new_first[k]) new_start = new_start | grp_pc_reg[k];
+    end
+
+    count_acc = {CNT_W{1'b0}};
+    xfer_acc = {CNT_W{1'b0}};
+    cond_acc = {CNT_W{1'b0}};
+    new_last_cond = 1'b0;
+    new_fall = {PC_W{1'b0}};
+    new_idx = {IDX_W{1'b0}};
+    new_slot = {SLOT_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (new_last_at[k]) begin
+        count_acc = count_acc | (k[CNT_W-1:0] + CNT_ONE - new_base);
+        xfer_acc = xfer_acc | (xfer_pre[k+1] - new_base_xfer);
+        cond_acc = cond_acc | (cond_pre[k+1] - new_base_cond);
+        new_last_cond = new_last_cond | lane_cond[k];
+        new_fall = new_fall | lane_fall[k];
+        new_idx = new_idx | grp_idx_reg[k];
+        new_slot = new_slot | grp_slot_reg[k];
+      end
+    end
+    new_count = count_acc;
+    new_xfers = xfer_acc[NUM_W-1:0];
+    new_conds = cond_acc[NUM_W-1:0];
+  end
+
+  // CLOSED LINE
+  // A conditional that is the last micro-op stores both exits and is left out of the name.
+  wire [NUM_W-1:0] path_conds = old_conds - {{(NUM_W - 1) {1'b0}}, old_last_cond};
+  wire [PATH_DIRS_W-1:0] path_mask = (path_conds == PATH_TWO) ? 2'b11 :
+                                     (path_conds == NUM_ONE) ? 2'b01 : 2'b00;
+  wire [PATH_DIRS_W-1:0] path_dirs = old_dirs[PATH_DIRS_W-1:0] & path_mask;
+
+  reg [TFL_W-1:0] push_line;
+
+  always @* begin : pack
+    integer i;
+    push_line = {TFL_W{1'b0}};
+    push_line[`LFE_TFL_NAME_LSB+:PC_W] = line_start_reg;
+    push_line[`LFE_TFL_NAME_LSB+PC_W+:PATH_W] = {path_conds, path_dirs};
+    push_line[`LFE_TFL_CTX_LSB+:CTX_W] = line_ctx_reg;
+    push_line[`LFE_TFL_LEN_LSB+:LEN_W] = old_count;
+    push_line[`LFE_TFL_NEXT_LSB+:PC_W] = old_fall;
+    for (i = 0; i < XRECS; i = i + 1) push_line[`LFE_TFL_XR_LSB+i*TXR_W+:TXR_W] = old_txr[i];
+    for (i = 0; i < SRCS; i = i + 1) push_line[`LFE_TFL_SRC_LSB+i*SRC_W+:SRC_W] = old_src[i];
+    for (i = 0; i < UOPS; i = i + 1) push_line[`LFE_TFL_UOP_LSB+i*TCU_W+:TCU_W] = old_uop[i];
+  end
+
+  wire push_valid = old_close;
+
+  // LINE REGISTER
+  wire keep_old = line_keep && !old_close;
+  wire line_load = start_new || (|take_old);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_valid_reg <= 1'b0;
+      line_done_reg  <= 1'b0;
+    end else begin
+      line_valid_reg <= start_new || keep_old;
+      line_done_reg  <= start_new ? new_ended : line_done_reg && keep_old;
+    end
+  end
+
+  // Line payload is read only while line_valid_reg is set, and every line starts through the
+  // new-line path, which writes all of it.
+  always @(posedge clk) begin : line_payload
+    integer i;
+    if (line_load) begin
+      line_count_reg     <= start_new ? new_count : old_count;
+      line_xfers_reg     <= start_new ? new_xfers : old_xfers;
+      line_conds_reg     <= start_new ? new_conds : old_conds;
+      line_dirs_reg      <= start_new ? new_dirs : old_dirs;
+      line_last_cond_reg <= start_new ? new_last_cond : old_last_cond;
+      line_fall_reg      <= start_new ? new_fall : old_fall;
+      line_idx_reg       <= start_new ? new_idx : old_idx;
+      line_slot_reg      <= start_new ? new_slot : old_slot;
+      line_srcs_reg      <= start_new ? NUM_ONE : old_srcs;
+      for (i = 0; i < UOPS; i = i + 1) line_uop_reg[i] <= start_new ? new_uop[i] : old_uop[i];
+      for (i = 0; i < XRECS; i = i + 1) line_txr_reg[i] <= start_new ? new_txr[i] : old_txr[i];
+      for (i = 0; i < SRCS; i = i + 1) begin
+        if (!start_new) line_src_reg[i] <= old_src[i];
+        else if (i == 0) line_src_reg[i] <= {grp_way_reg, grp_set_reg, 1'b1};
+        else line_src_reg[i] <= {SRC_W{1'b0}};
+      end
+    end
+    if (start_new) begin
+      line_start_reg <= new_start;
+      line_ctx_reg   <= ctx;
+    end
+  end
+
+  // CHAIN AND REPAIR SOURCE
+  reg chain_hit;
+  reg [PC_W-1:0] chain_next;
+
+  always @* begin : chain_end
+    integer k;
+    chain_hit  = 1'b0;
+    chain_next = {PC_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (grp_last_at[k]) begin
+        chain_hit  = take_old[k] || take_new[k];
+        chain_next = grp_next_reg[k];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chain_valid_reg <= 1'b0;
+      be_rep_reg      <= 1'b0;
+    end else begin
+      if (hold || clear) chain_valid_reg <= 1'b0;
+      else if (grp_seen) chain_valid_reg <= chain_hit;
+      else if (line_drop) chain_valid_reg <= 1'b0;
+      be_rep_reg <= be_flush;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grp_seen) chain_next_reg <= chain_next;
+  end
+
+  // WRITE QUEUE
+  wire queue_drop;
+
+  lfe_tfill_queue #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .kill_valid(kill_valid),
+      .kill_set  (kill_set),
+      .kill_way  (kill_way),
+      .push_valid(push_valid),
+      .push_line (push_line),
+      .wr_valid  (wr_valid),
+      .wr_ready  (wr_ready),
+      .wr_line   (wr_line),
+      .drop      (queue_drop)
+  );
+
+  assign drop_event = line_drop || queue_drop || wr_abort;
+
+endmodule
