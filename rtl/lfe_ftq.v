@@ -31,6 +31,11 @@ module lfe_ftq #(
     input  wire                  bpu_wr_valid,
     output wire                  bpu_wr_ready,
     input  wire [`LFE_BLK_W-1:0] bpu_wr_blk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // fall-through addresses are even
+    input  wire [ `LFE_VA_W-1:0] bpu_wr_fall,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                  bpu_wr_take,
 
     // fetch read
     output wire                  fetch_valid,
@@ -55,20 +60,35 @@ module lfe_ftq #(
     input wire                   dec_rdr_taken,
     input wire [`LFE_XFER_W-1:0] dec_rdr_kind,
 
+    // trace name-mismatch redirect
+    input wire             trc_rdr_valid,
+    input wire [IDX_W-1:0] trc_rdr_idx,
+
+    // trace lines killed or rewritten
+    input wire [`LFE_TC_LINES-1:0] tc_chg_vec,
+
     // repair
     output wire                        rep_valid,
     output wire                        rep_none,
+    output wire                        rep_snap_valid,
     output wire [       `LFE_VA_W-1:0] rep_target,
     output wire                        rep_train,
     output wire [      `LFE_BLK_W-1:0] rep_blk,
     output wire [`LFE_GHIST_PTR_W-1:0] rep_hist_ptr,
-    output wire                        rep_hist_push,
-    output wire [ `LFE_GHIST_BITS-1:0] rep_hist_bits,
+    output wire [ `LFE_BLK_HCNT_W-1:0] rep_hist_cnt,
+    output wire [`LFE_BLK_HBITS_W-1:0] rep_hist_bits,
+    output wire [                 1:0] rep_ras_op,
+    output wire [       `LFE_VA_W-1:0] rep_ras_addr,
+    output wire                        rep_tc_suppress,
+    output wire [           IDX_W-1:0] rep_idx,
+    output wire [     `LFE_SLOT_W-1:0] rep_slot,
+    output wire                        rep_at,
 
     // training read-out
     output wire                  trn_valid,
     output wire [     IDX_W-1:0] trn_idx,
-    output wire [`LFE_BLK_W-1:0] trn_blk
+    output wire [`LFE_BLK_W-1:0] trn_blk,
+    output wire [ `LFE_VA_W-1:0] trn_fall
 );
 
   // WIDTHS
@@ -77,10 +97,18 @@ module lfe_ftq #(
   localparam integer VA_W = `LFE_VA_W;
   localparam integer HOFF_W = `LFE_HOFF_W;
   localparam integer XFER_W = `LFE_XFER_W;
+  localparam integer SLOT_W = `LFE_SLOT_W;
   localparam integer HPTR_W = `LFE_GHIST_PTR_W;
   localparam integer HBITS_W = `LFE_GHIST_BITS;
+  localparam integer PAIRS_W = `LFE_BLK_HBITS_W;
+  localparam integer PCNT_W = `LFE_BLK_HCNT_W;
   localparam integer WIN_OFF_W = `LFE_WIN_OFF_W;
   localparam integer WIN_W = VA_W - WIN_OFF_W;
+  localparam integer XRECS = `LFE_XRECS;
+  localparam integer XREC_W = `LFE_XREC_W;
+  localparam integer XPOS_W = `LFE_XREC_POS_W;
+  localparam integer TLEN_W = `LFE_TC_LEN_W;
+  localparam integer FALL_W = VA_W - 1;
 
   localparam integer IDX_SPAN = 1 << IDX_W;  // every index value
   localparam integer LAST_INT = DEPTH - 1;
@@ -88,6 +116,13 @@ module lfe_ftq #(
   localparam [IDX_W-1:0] IDX_ONE = {{(IDX_W - 1) {1'b0}}, 1'b1};
   localparam [WIN_W-1:0] WIN_ONE = {{(WIN_W - 1) {1'b0}}, 1'b1};
   localparam [WIN_OFF_W-1:0] STRADDLE_OFF = 5'd2;  // W + 34 is 2 bytes into the next window
+  localparam [PCNT_W-1:0] PAIRS_MAX = 2'd3;
+
+  // return-stack actions
+  localparam [1:0] RAS_NONE = 2'd0;
+  localparam [1:0] RAS_PUSH = 2'd1;
+  localparam [1:0] RAS_POP = 2'd2;
+  localparam [1:0] RAS_POP_PUSH = 2'd3;
 
   function [PTR_W-1:0] ptr_inc;
     input [PTR_W-1:0] ptr;
@@ -115,6 +150,18 @@ module lfe_ftq #(
     end
   endfunction
 
+  function [1:0] ras_action;
+    input [XFER_W-1:0] kind;
+    begin
+      case (kind)
+        `LFE_XFER_CALL, `LFE_XFER_ICALL: ras_action = RAS_PUSH;
+        `LFE_XFER_RET: ras_action = RAS_POP;
+        `LFE_XFER_CORET: ras_action = RAS_POP_PUSH;
+        default: ras_action = RAS_NONE;
+      endcase
+    end
+  endfunction
+
   `include "lfe_hist_hash.vh"
 
   // POINTERS
@@ -128,6 +175,7 @@ module lfe_ftq #(
 
   // ENTRIES
   reg [BLK_W-1:0] entry_reg[0:DEPTH-1];
+  reg [FALL_W-1:0] fall_reg[0:DEPTH-1];  // exit fall-through VA[63:1]
 
   // REDIRECT REGISTER
   reg rdr_valid_reg;
@@ -135,8 +183,9 @@ module lfe_ftq #(
   reg rdr_committed_reg;  // named entry committed in the same cycle
   reg [`LFE_RDR_KIND_W-1:0] rdr_kind_reg;
   reg [PTR_W-1:0] rdr_ptr_reg;
-  reg rdr_first_reg;  // slot 0
+  reg [SLOT_W-1:0] rdr_slot_reg;
   reg [VA_W-1:0] rdr_pc_reg;
+  reg [VA_W-1:0] rdr_end_addr_reg;  // pc + 2 or pc + 4
   reg rdr_rvc_reg;
   reg [XFER_W-1:0] rdr_xfer_reg;
   reg rdr_taken_reg;
@@ -155,6 +204,7 @@ module lfe_ftq #(
   assign pf_valid = (pf_ptr_reg != bpu_ptr_reg) && !rep_valid;
 
   wire bpu_fire = bpu_wr_valid && bpu_wr_ready;
+  wire take_fire = bpu_fire && bpu_wr_take;
   wire fetch_fire = fetch_valid && fetch_ready;
   wire pf_fire = pf_valid && pf_ready;
   wire commit_fire = s_commit_valid && (commit_ptr_reg != fetch_ptr_reg);
@@ -165,14 +215,17 @@ module lfe_ftq #(
   // Index values past the last entry read zero, so that every read of the entries stays in
   // range whatever index it is given.
   wire [BLK_W-1:0] entry_view[0:IDX_SPAN-1];
+  wire [FALL_W-1:0] fall_view[0:IDX_SPAN-1];
 
   genvar view;
   generate
     for (view = 0; view < IDX_SPAN; view = view + 1) begin : gen_view
       if (view < DEPTH) begin : gen_entry
         assign entry_view[view] = entry_reg[view];
+        assign fall_view[view]  = fall_reg[view];
       end else begin : gen_pad
         assign entry_view[view] = {BLK_W{1'b0}};
+        assign fall_view[view]  = {FALL_W{1'b0}};
       end
     end
   endgenerate
@@ -191,7 +244,7 @@ module lfe_ftq #(
       rdr_committed_reg <= 1'b0;
       rdr_kind_reg      <= `LFE_RDR_BRANCH;
       rdr_ptr_reg       <= {PTR_W{1'b0}};
-      rdr_first_reg     <= 1'b0;
+      rdr_slot_reg      <= {SLOT_W{1'b0}};
     end else begin
       rdr_valid_reg <= s_redirect_valid;
       if (s_redirect_valid) begin
@@ -199,7 +252,7 @@ module lfe_ftq #(
         rdr_committed_reg <= commit_fire && (s_redirect_ftq_idx == commit_ptr_reg[IDX_W-1:0]);
         rdr_kind_reg <= s_redirect_kind;
         rdr_ptr_reg <= idx_ptr(s_redirect_ftq_idx, commit_ptr_reg);
-        rdr_first_reg <= (s_redirect_slot == {`LFE_SLOT_W{1'b0}});
+        rdr_slot_reg <= s_redirect_slot;
       end
     end
   end
@@ -207,35 +260,50 @@ module lfe_ftq #(
   // Redirect payload is read only while rdr_valid_reg is set.
   always @(posedge clk) begin
     if (s_redirect_valid) begin
-      rdr_pc_reg     <= s_redirect_pc;
-      rdr_rvc_reg    <= s_redirect_rvc;
-      rdr_xfer_reg   <= s_redirect_xfer;
-      rdr_taken_reg  <= s_redirect_taken;
-      rdr_target_reg <= s_redirect_target;
+      rdr_pc_reg       <= s_redirect_pc;
+      rdr_end_addr_reg <= s_redirect_pc + (s_redirect_rvc ? 64'd2 : 64'd4);
+      rdr_rvc_reg      <= s_redirect_rvc;
+      rdr_xfer_reg     <= s_redirect_xfer;
+      rdr_taken_reg    <= s_redirect_taken;
+      rdr_target_reg   <= s_redirect_target;
     end
   end
 
   // REPAIR SOURCE
-  // A registered back-end redirect wins over a decode redirect in the same cycle.
+  // A registered back-end redirect wins over a decode redirect, and both win over a trace
+  // name mismatch in the same cycle.
   wire be_rep = rdr_valid_reg;
   wire dec_rep = dec_rdr_valid && !rdr_valid_reg;
-  wire rep_named = dec_rep || (be_rep && rdr_named_reg);
+  wire trc_rep = trc_rdr_valid && !rdr_valid_reg && !dec_rdr_valid;
+  wire rep_named = dec_rep || trc_rep || (be_rep && rdr_named_reg);
 
-  assign rep_valid = be_rep || dec_rep;
+  assign rep_valid = be_rep || dec_rep || trc_rep;
   assign rep_none  = be_rep && !rdr_named_reg;
 
-  wire [PTR_W-1:0] rep_ptr = be_rep ? rdr_ptr_reg : idx_ptr(dec_rdr_idx, commit_ptr_reg);
-  wire [IDX_W-1:0] rep_idx = rep_ptr[IDX_W-1:0];
-  wire [BLK_W-1:0] rep_entry = entry_view[rep_idx];
-  wire [WIN_W-1:0] rep_win = rep_entry[`LFE_BLK_START_LSB+WIN_OFF_W+:WIN_W];
+  wire [PTR_W-1:0] rep_ptr = be_rep ? rdr_ptr_reg : idx_ptr(
+      dec_rep ? dec_rdr_idx : trc_rdr_idx, commit_ptr_reg
+  );
 
-  wire rep_at = be_rep ? (rdr_kind_reg == `LFE_RDR_AT) : dec_rdr_at;
+  // A repair that names no entry reads the oldest uncommitted entry, whose snapshot is the
+  // state after every committed block.
+  wire [IDX_W-1:0] rep_read_idx = rep_none ? commit_ptr_reg[IDX_W-1:0] : rep_ptr[IDX_W-1:0];
+  wire [BLK_W-1:0] rep_entry = entry_view[rep_read_idx];
+  wire [WIN_W-1:0] rep_win = rep_entry[`LFE_BLK_START_LSB+WIN_OFF_W+:WIN_W];
+  wire rep_trace = rep_entry[`LFE_BLK_TRACE_BIT];
+
+  assign rep_idx = rep_ptr[IDX_W-1:0];
+  assign rep_slot = be_rep ? rdr_slot_reg : (dec_rep ? dec_rdr_slot : {SLOT_W{1'b0}});
+  assign rep_at = be_rep ? (rdr_kind_reg == `LFE_RDR_AT) : (dec_rep ? dec_rdr_at : 1'b1);
+  assign rep_snap_valid = rep_named || (commit_ptr_reg != bpu_ptr_reg);
+  assign rep_tc_suppress = trc_rep;
+
   wire rep_after = be_rep && (rdr_kind_reg == `LFE_RDR_AFTER);
-  wire rep_first = be_rep ? rdr_first_reg : (dec_rdr_slot == {`LFE_SLOT_W{1'b0}});
+  wire rep_first = rep_slot == {SLOT_W{1'b0}};
   wire [VA_W-1:0] rep_pc = be_rep ? rdr_pc_reg : dec_rdr_pc;
   wire straddle_fix = dec_rep && dec_rdr_at;
 
-  assign rep_target = be_rep ? rdr_target_reg : dec_rdr_target;
+  assign rep_target = be_rep ? rdr_target_reg :
+                      (dec_rep ? dec_rdr_target : rep_entry[`LFE_BLK_START_LSB+:VA_W]);
 
   // CORRECTED EXIT
   // The kept instruction ends 2 or 4 bytes after its PC, measured in halfwords from the
@@ -249,7 +317,58 @@ module lfe_ftq #(
                                (be_rep ? rdr_xfer_reg : dec_rdr_kind);
   wire [VA_W-1:0] fix_next = rep_at ? rep_pc : rep_target;
   wire [HBITS_W-1:0] fix_hash = hist_hash(fix_end[3:0], fix_next[4:1]);
-  wire [HBITS_W-1:0] fix_bits = fix_taken ? fix_hash : {HBITS_W{1'b0}};
+
+  // KEPT TRANSFER RECORDS
+  // A trace entry keeps the records before the redirect slot, and the slot itself unless it
+  // is squashed. A window entry keeps the records that end at or before the cut.
+  wire [SLOT_W-1:0] slot_plus_one = rep_slot + {{(SLOT_W - 1) {1'b0}}, 1'b1};
+  wire [SLOT_W-1:0] fix_len = rep_at ? rep_slot : slot_plus_one;
+
+  reg [XRECS*XREC_W-1:0] fix_xrec;
+  reg [XRECS-1:0] pre_taken;  // kept taken records before the redirect slot
+  integer r;
+
+  always @* begin
+    fix_xrec  = rep_entry[`LFE_BLK_XREC_LSB+:XRECS*XREC_W];
+    pre_taken = {XRECS{1'b0}};
+    for (r = 0; r < XRECS; r = r + 1) begin
+      if (rep_trace) begin
+        if ({1'b0, fix_xrec[r*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W]} >= {2'b0, fix_len}) begin
+          fix_xrec[r*XREC_W+`LFE_XREC_VALID_BIT] = 1'b0;
+        end
+        pre_taken[r] = fix_xrec[r*XREC_W+`LFE_XREC_VALID_BIT] &&
+                       fix_xrec[r*XREC_W+`LFE_XREC_TAKEN_BIT] &&
+                       (fix_xrec[r*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W] < {1'b0, rep_slot});
+      end else if (fix_xrec[r*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W] > fix_end) begin
+        fix_xrec[r*XREC_W+`LFE_XREC_VALID_BIT] = 1'b0;
+      end
+    end
+  end
+
+  // REAPPLIED HISTORY PAIRS
+  // Taken records before the redirect slot of a trace entry in program order, then the
+  // redirecting transfer itself when it is kept taken.
+  reg [PAIRS_W-1:0] fix_pairs;
+  reg [ PCNT_W-1:0] fix_count;
+
+  always @* begin
+    fix_pairs = {PAIRS_W{1'b0}};
+    fix_count = {PCNT_W{1'b0}};
+    for (r = 0; r < XRECS; r = r + 1) begin
+      if (pre_taken[r] && fix_count != PAIRS_MAX) begin
+        fix_pairs[fix_count*HBITS_W+:HBITS_W] = fix_xrec[r*XREC_W+`LFE_XREC_HBITS_LSB+:HBITS_W];
+        fix_count = fix_count + 2'd1;
+      end
+    end
+    if (fix_taken && fix_count != PAIRS_MAX) begin
+      fix_pairs[fix_count*HBITS_W+:HBITS_W] = fix_hash;
+      fix_count = fix_count + 2'd1;
+    end
+    if (!rep_named || trc_rep) begin
+      fix_pairs = {PAIRS_W{1'b0}};
+      fix_count = {PCNT_W{1'b0}};
+    end
+  end
 
   reg [BLK_W-1:0] fix_blk;
   always @* begin
@@ -258,7 +377,10 @@ module lfe_ftq #(
     fix_blk[`LFE_BLK_END_LSB+:HOFF_W] = fix_end;
     fix_blk[`LFE_BLK_TAKEN_BIT] = fix_taken;
     fix_blk[`LFE_BLK_KIND_LSB+:XFER_W] = fix_kind;
-    fix_blk[`LFE_BLK_HBITS_LSB+:HBITS_W] = fix_bits;
+    fix_blk[`LFE_BLK_HBITS_LSB+:PAIRS_W] = fix_pairs;
+    fix_blk[`LFE_BLK_HCNT_LSB+:PCNT_W] = fix_count;
+    fix_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W] = fix_xrec;
+    if (rep_trace) fix_blk[`LFE_BLK_TLEN_LSB+:TLEN_W] = fix_len;
   end
 
   // A straddler cut off by a decode redirect is learned as a block that ends 2 bytes into
@@ -275,8 +397,20 @@ module lfe_ftq #(
   assign rep_train = dec_rep || (be_rep && rdr_named_reg && !rep_at && !rep_after);
   assign rep_blk = train_blk;
   assign rep_hist_ptr = rep_entry[`LFE_BLK_HPTR_LSB+:HPTR_W];
-  assign rep_hist_push = rep_named && fix_taken;
-  assign rep_hist_bits = fix_bits;
+  assign rep_hist_cnt = fix_count;
+  assign rep_hist_bits = fix_pairs;
+
+  // RETURN-STACK ACTION
+  // A call or return named by a back-end or decode Branch is applied after the restore. A
+  // decode redirect gives its end in halfwords from the entry's window base. The end address
+  // also becomes the rewritten entry's fall-through, which the return stack pushes at commit.
+  wire [VA_W-1:0] dec_end_addr = {
+    dec_rdr_end_hoff[HOFF_W-1] ? rep_win + WIN_ONE : rep_win, dec_rdr_end_hoff[HOFF_W-2:0], 1'b0
+  };
+  wire ras_branch = (be_rep && rdr_named_reg && !rep_at && !rep_after) || (dec_rep && !dec_rdr_at);
+
+  assign rep_ras_op   = ras_branch ? ras_action(fix_kind) : RAS_NONE;
+  assign rep_ras_addr = be_rep ? rdr_end_addr_reg : dec_end_addr;
 
   // TRUNCATION
   // An At at slot 0 removes the entry, unless that entry commits in the cycle of the
@@ -288,6 +422,7 @@ module lfe_ftq #(
 
   wire [PTR_W-1:0] fetch_key = ptr_key(fetch_ptr_reg, commit_ptr_reg);
   wire [PTR_W-1:0] pf_key = ptr_key(pf_ptr_reg, commit_ptr_reg);
+  wire [PTR_W-1:0] bpu_key = ptr_key(bpu_ptr_reg, commit_ptr_reg);
   wire [PTR_W-1:0] rep_bpu_key = ptr_key(rep_bpu_ptr, commit_ptr_reg);
 
   // POINTER UPDATE
@@ -304,7 +439,7 @@ module lfe_ftq #(
       pf_ptr_next    = (pf_key < rep_bpu_key) ? pf_ptr_reg : rep_bpu_ptr;
     end else begin
       bpu_ptr_next   = bpu_fire ? ptr_inc(bpu_ptr_reg) : bpu_ptr_reg;
-      fetch_ptr_next = fetch_fire ? ptr_inc(fetch_ptr_reg) : fetch_ptr_reg;
+      fetch_ptr_next = (fetch_fire || take_fire) ? ptr_inc(fetch_ptr_reg) : fetch_ptr_reg;
       // prefetch never trails fetch
       if (ptr_key(pf_ptr_adv, commit_ptr_reg) < ptr_key(fetch_ptr_next, commit_ptr_reg)) begin
         pf_ptr_next = fetch_ptr_next;
@@ -328,26 +463,78 @@ module lfe_ftq #(
     end
   end
 
+  // TRACE MARKS
+  // An unfetched trace entry, or the one being written, that names a killed or rewritten line
+  // gets its mark, so that fetch takes the name-mismatch redirect whatever name it finds.
+  function chg_hit;
+    input trace;
+    input [`LFE_TC_SET_W-1:0] set;
+    input [`LFE_TC_WAY_W-1:0] way;
+    input [`LFE_TC_LINES-1:0] chg;
+    begin
+      chg_hit = trace && chg[{set, way}];
+    end
+  endfunction
+
+  reg [DEPTH-1:0] mark_set;
+  integer e;
+
+  always @* begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      mark_set[e] = chg_hit(
+        entry_reg[e][`LFE_BLK_TRACE_BIT],
+        entry_reg[e][`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W],
+        entry_reg[e][`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W],
+        tc_chg_vec
+      ) && (ptr_key(
+        idx_ptr(e[IDX_W-1:0], commit_ptr_reg), commit_ptr_reg
+      ) >= fetch_key) && (ptr_key(
+        idx_ptr(e[IDX_W-1:0], commit_ptr_reg), commit_ptr_reg
+      ) < bpu_key);
+    end
+  end
+
+  reg [BLK_W-1:0] wr_blk;
+  always @* begin
+    wr_blk = bpu_wr_blk;
+    if (chg_hit(
+            bpu_wr_blk[`LFE_BLK_TRACE_BIT],
+            bpu_wr_blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W],
+            bpu_wr_blk[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W],
+            tc_chg_vec
+        )) begin
+      wr_blk[`LFE_BLK_TMARK_BIT] = 1'b1;
+    end
+  end
+
   // ENTRY WRITE
   // Payload is read only between the commit and BPU pointers, so it is not reset. The BPU
-  // write and the truncation never meet, because the BPU is held off during repair.
+  // write and the truncation never meet, because the BPU is held off during repair, and a
+  // mark never lands on the entry being written or on a named one, which is fetched.
   always @(posedge clk) begin
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      if (mark_set[e]) entry_reg[e][`LFE_BLK_TMARK_BIT] <= 1'b1;
+    end
     if (bpu_fire) begin
-      entry_reg[bpu_ptr_reg[IDX_W-1:0]] <= bpu_wr_blk;
+      entry_reg[bpu_ptr_reg[IDX_W-1:0]] <= wr_blk;
+      fall_reg[bpu_ptr_reg[IDX_W-1:0]]  <= bpu_wr_fall[VA_W-1:1];
     end
     if (rep_rewrite) begin
       entry_reg[rep_idx][`LFE_BLK_NEXT_LSB+:VA_W] <= fix_next;
       entry_reg[rep_idx][`LFE_BLK_END_LSB+:HOFF_W] <= fix_end;
       entry_reg[rep_idx][`LFE_BLK_TAKEN_BIT] <= fix_taken;
       entry_reg[rep_idx][`LFE_BLK_KIND_LSB+:XFER_W] <= fix_kind;
-      entry_reg[rep_idx][`LFE_BLK_HBITS_LSB+:HBITS_W] <= fix_bits;
+      entry_reg[rep_idx][`LFE_BLK_HBITS_LSB+:PAIRS_W] <= fix_pairs;
+      entry_reg[rep_idx][`LFE_BLK_HCNT_LSB+:PCNT_W] <= fix_count;
+      entry_reg[rep_idx][`LFE_BLK_XREC_LSB+:XRECS*XREC_W] <= fix_xrec;
+      if (rep_trace) entry_reg[rep_idx][`LFE_BLK_TLEN_LSB+:TLEN_W] <= fix_len;
+      fall_reg[rep_idx] <= rep_ras_addr[VA_W-1:1];
     end
   end
 
   // TRAINING READ-OUT
   // An entry that commits at the edge where a redirect naming it is sampled is read out in
-  // the repair cycle, so it is shown with the corrected exit and the committed history
-  // pointer follows the correction.
+  // the repair cycle, so it is shown with the corrected exit.
   always @(posedge clk) begin
     if (!rst_n) begin
       trn_valid_reg <= 1'b0;
@@ -363,5 +550,6 @@ module lfe_ftq #(
   assign trn_valid = trn_valid_reg;
   assign trn_idx   = trn_idx_reg;
   assign trn_blk   = trn_fixed ? fix_blk : entry_view[trn_idx_reg];
+  assign trn_fall  = trn_fixed ? {rep_ras_addr[VA_W-1:1], 1'b0} : {fall_view[trn_idx_reg], 1'b0};
 
 endmodule

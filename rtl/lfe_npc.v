@@ -1,4 +1,4 @@
-// Prediction stages P0 and P1 with the micro-BTB and the taken-path history ring.
+// Prediction stages P0 and P1 with the micro-BTB, the history and the predictor units.
 `include "lfe_defs.vh"
 
 module lfe_npc (
@@ -8,27 +8,57 @@ module lfe_npc (
     // repair from the FTQ
     input wire                        rep_valid,
     input wire                        rep_none,
+    input wire                        rep_snap_valid,
     input wire [       `LFE_VA_W-1:0] rep_target,
     input wire                        rep_train,
     /* verilator lint_off UNUSEDSIGNAL */
-    // training reads only the start and exit fields of the corrected block
+    // training reads the start and exit fields, repair the snapshot fields
     input wire [      `LFE_BLK_W-1:0] rep_blk,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`LFE_GHIST_PTR_W-1:0] rep_hist_ptr,
-    input wire                        rep_hist_push,
-    input wire [ `LFE_GHIST_BITS-1:0] rep_hist_bits,
+    input wire [ `LFE_BLK_HCNT_W-1:0] rep_hist_cnt,
+    input wire [`LFE_BLK_HBITS_W-1:0] rep_hist_bits,
+    input wire [                 1:0] rep_ras_op,
+    input wire [       `LFE_VA_W-1:0] rep_ras_addr,
+    input wire                        rep_tc_suppress,
 
     // P1 block to the FTQ
     output wire                  ftq_wr_valid,
     input  wire                  ftq_wr_ready,
     output wire [`LFE_BLK_W-1:0] ftq_wr_blk,
+    output wire [ `LFE_VA_W-1:0] ftq_wr_fall,
 
     // committed block
     input wire                  trn_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the history pointer and the exit direction are kept here
-    input wire [`LFE_BLK_W-1:0] trn_blk
+    // the units take the fields they train on
+    input wire [`LFE_BLK_W-1:0] trn_blk,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ `LFE_VA_W-1:0] trn_fall,
+
+    // trace-cache lookup and P1 selection
+    output wire                              tc_lk_valid,
+    output wire                              tc_lk_prio,
+    output wire [             `LFE_VA_W-1:0] tc_lk_pc,
+    input  wire                              tc_lk_ready,
+    output wire                              tc_adv,
+    output wire [       `LFE_TAGE_SLOTS-1:0] tc_pred,
+    input  wire                              tc_hit,
+    input  wire                              tc_partial,
+    input  wire [         `LFE_TC_WAY_W-1:0] tc_way,
+    input  wire [         `LFE_TC_SET_W-1:0] tc_set,
+    input  wire [         `LFE_TC_LEN_W-1:0] tc_len,
+    input  wire [        `LFE_TC_PATH_W-1:0] tc_path,
+    input  wire [`LFE_XRECS*`LFE_XREC_W-1:0] tc_xrec,
+    input  wire [           `LFE_XFER_W-1:0] tc_exit_kind,
+    input  wire                              tc_exit_taken,
+    input  wire [             `LFE_VA_W-1:0] tc_exit_next,
+    input  wire [             `LFE_VA_W-1:0] tc_exit_fall,
+    input  wire [                       3:0] tc_exit_end,
+    output wire                              tc_suppress,
+
+    // events
+    output wire override_event
 );
 
   // WIDTHS
@@ -37,191 +67,484 @@ module lfe_npc (
   localparam integer XFER_W = `LFE_XFER_W;
   localparam integer HPTR_W = `LFE_GHIST_PTR_W;
   localparam integer HBITS_W = `LFE_GHIST_BITS;
+  localparam integer PAIRS_W = `LFE_BLK_HBITS_W;
+  localparam integer PCNT_W = `LFE_BLK_HCNT_W;
   localparam integer HIST_LEN = `LFE_GHIST_LEN;
+  localparam integer FOLD_W = `LFE_FOLD_W;
+  localparam integer CKPT_W = `LFE_RAS_CKPT_W;
   localparam integer ENTRIES = `LFE_UBTB_ENTRIES;
   localparam integer UIDX_W = `LFE_UBTB_IDX_W;
   localparam integer WIN_OFF_W = `LFE_WIN_OFF_W;
   localparam integer WIN_W = VA_W - WIN_OFF_W;
   localparam integer TAG_W = VA_W - 1;
   localparam integer CTR_W = 2;
+  localparam integer XFERS = 4;
+  localparam integer XRECS = `LFE_XRECS;
+  localparam integer XREC_W = `LFE_XREC_W;
+  localparam integer SLOTS = `LFE_TAGE_SLOTS;
 
   localparam [WIN_W-1:0] WIN_ONE = {{(WIN_W - 1) {1'b0}}, 1'b1};
-  localparam [HPTR_W-1:0] HIST_STEP = HBITS_W[HPTR_W-1:0];
-  localparam integer HIST_LAST_INT = HIST_LEN - HBITS_W;
-  localparam [HPTR_W-1:0] HIST_LAST = HIST_LAST_INT[HPTR_W-1:0];
   localparam [CTR_W-1:0] CTR_MAX = 2'd3;
   localparam [CTR_W-1:0] CTR_WEAK_TAKEN = 2'd2;
   localparam [CTR_W-1:0] CTR_WEAK_NOT_TAKEN = 2'd1;
   localparam [CTR_W-1:0] CTR_MIN = 2'd0;
   localparam [UIDX_W-1:0] UIDX_ONE = {{(UIDX_W - 1) {1'b0}}, 1'b1};
+  localparam [PCNT_W-1:0] PAIRS_MAX = 2'd3;
+
+  localparam [1:0] RAS_NONE = 2'd0;
+  localparam [1:0] RAS_PUSH = 2'd1;
+  localparam [1:0] RAS_POP = 2'd2;
+  localparam [1:0] RAS_POP_PUSH = 2'd3;
 
   `include "lfe_hist_hash.vh"
 
-  function [HPTR_W-1:0] hist_advance;
-    input [HPTR_W-1:0] ptr;
+  function [1:0] ras_action;
+    input [XFER_W-1:0] kind;
     begin
-      if (ptr == HIST_LAST) hist_advance = {HPTR_W{1'b0}};
-      else hist_advance = ptr + HIST_STEP;
+      case (kind)
+        `LFE_XFER_CALL, `LFE_XFER_ICALL: ras_action = RAS_PUSH;
+        `LFE_XFER_RET: ras_action = RAS_POP;
+        `LFE_XFER_CORET: ras_action = RAS_POP_PUSH;
+        default: ras_action = RAS_NONE;
+      endcase
+    end
+  endfunction
+
+  // Pairs past the count read zero.
+  function [PAIRS_W-1:0] pairs_mask;
+    input [PCNT_W-1:0] count;
+    begin
+      case (count)
+        2'd0: pairs_mask = 6'b000000;
+        2'd1: pairs_mask = 6'b000011;
+        2'd2: pairs_mask = 6'b001111;
+        default: pairs_mask = 6'b111111;
+      endcase
     end
   endfunction
 
   // P0 STATE
   reg p0_valid_reg;
+  reg p0_read_reg;  // the arrays have been read for the block in P0
   reg [VA_W-1:0] pc_reg;
+  reg p0_suppress_reg;  // trace lookup suppressed for the block in P0
 
   // P1 STATE
   reg p1_valid_reg;
+  reg p1_done_reg;  // the override of the block in P1 has been applied
   reg [VA_W-1:0] p1_start_reg;
-  reg [VA_W-1:0] p1_next_reg;
-  reg [HOFF_W-1:0] p1_end_reg;
-  reg p1_taken_reg;
-  reg [XFER_W-1:0] p1_kind_reg;
-  reg [HPTR_W-1:0] p1_hist_ptr_reg;
-  reg [HBITS_W-1:0] p1_hist_bits_reg;
+  reg [WIN_W-1:0] p1_win_next_reg;
+  reg p1_suppress_reg;
+  reg [HPTR_W-1:0] p1_hptr_reg;
+  reg [FOLD_W-1:0] p1_fold_reg;
+  reg [CKPT_W-1:0] p1_ras_ckpt_reg;
+  reg [VA_W-1:0] p1_ras_top_reg;
   reg p1_uhit_reg;
   reg [UIDX_W-1:0] p1_uidx_reg;
+  reg p1_utrace_reg;
+  reg [HOFF_W-1:0] p1_p0_end_reg;
+  reg p1_p0_taken_reg;
+  reg [XFER_W-1:0] p1_p0_kind_reg;
+  reg [VA_W-1:0] p1_p0_next_reg;
+  reg [VA_W-1:0] p1_p0_fall_reg;
+  reg [PCNT_W-1:0] p1_p0_count_reg;
+  reg [PAIRS_W-1:0] p1_p0_bits_reg;
 
   // HISTORY
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only the observation checker reads the ring until the TAGE folds are built
   reg [HIST_LEN-1:0] ghist_ring_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [HPTR_W-1:0] ghist_ptr_reg;
-  reg [HPTR_W-1:0] commit_hist_ptr_reg;  // after the last committed exit
 
   // MICRO-BTB
   reg [ENTRIES-1:0] ubtb_valid_reg;
   reg [ENTRIES-1:0] ubtb_taken_reg;
+  reg [ENTRIES-1:0] ubtb_trace_reg;
   reg [TAG_W-1:0] ubtb_tag_reg[0:ENTRIES-1];  // block start VA[63:1]
   reg [HOFF_W-1:0] ubtb_end_reg[0:ENTRIES-1];
   reg [XFER_W-1:0] ubtb_kind_reg[0:ENTRIES-1];
-  reg [VA_W-1:0] ubtb_next_reg[0:ENTRIES-1];  // taken target
+  reg [VA_W-1:0] ubtb_next_reg[0:ENTRIES-1];  // taken target, or a trace block's next start
+  reg [TAG_W-1:0] ubtb_fall_reg[0:ENTRIES-1];  // exit fall-through VA[63:1]
+  reg [3:0] ubtb_xend_reg[0:ENTRIES-1];  // exit end address bits [4:1]
+  reg [HBITS_W-1:0] ubtb_xbits_reg[0:ENTRIES-1];  // pair of the taken exit
+  reg [PCNT_W-1:0] ubtb_pre_cnt_reg[0:ENTRIES-1];  // pairs before the exit
+  reg [PAIRS_W-1:0] ubtb_pre_bits_reg[0:ENTRIES-1];
   reg [CTR_W-1:0] ubtb_ctr_reg[0:ENTRIES-1];
   reg [UIDX_W-1:0] ubtb_repl_reg;
+
+  // UNIT RESULTS
+  wire tage_lk_ready;
+  wire itt_lk_ready;
+  wire btb_lk_ready;
+  wire [SLOTS-1:0] tage_pred;
+  wire [`LFE_TAGE_META_W-1:0] tage_meta;
+  wire itt_hit;
+  wire [VA_W-1:0] itt_target;
+  wire [`LFE_ITT_META_W-1:0] itt_meta;
+  wire btb_hit;
+  wire [XFERS-1:0] btb_valid;
+  wire [XFERS*HOFF_W-1:0] btb_end;
+  wire [XFERS*XFER_W-1:0] btb_kind;
+  wire [XFERS-1:0] btb_target_ok;
+  wire [XFERS*VA_W-1:0] btb_target;
+  wire [`LFE_BTB_META_W-1:0] btb_meta;
+  wire [VA_W-1:0] ras_top;
+  wire [CKPT_W-1:0] ras_ckpt;
+  wire [CKPT_W-1:0] ras_commit_ckpt;
+  wire [FOLD_W-1:0] fold_now;
+  wire [FOLD_W-1:0] fold_next;
+  wire ras_commit_valid;
+  wire [1:0] ras_commit_op;
 
   // P0 LOOKUP
   reg [ENTRIES-1:0] ubtb_hit;
   reg [HOFF_W-1:0] hit_end;
   reg [XFER_W-1:0] hit_kind;
   reg [VA_W-1:0] hit_next;
+  reg [TAG_W-1:0] hit_fall;
+  reg [3:0] hit_xend;
+  reg [HBITS_W-1:0] hit_xbits;
+  reg [PCNT_W-1:0] hit_pre_cnt;
+  reg [PAIRS_W-1:0] hit_pre_bits;
   reg [CTR_W-1:0] hit_ctr;
   reg hit_taken;
+  reg hit_trace;
   reg [UIDX_W-1:0] hit_idx;
   integer i;
   integer j;
+  integer k;
 
   always @* begin
-    ubtb_hit  = {ENTRIES{1'b0}};
-    hit_end   = {HOFF_W{1'b0}};
-    hit_kind  = {XFER_W{1'b0}};
-    hit_next  = {VA_W{1'b0}};
-    hit_ctr   = {CTR_W{1'b0}};
-    hit_taken = 1'b0;
-    hit_idx   = {UIDX_W{1'b0}};
+    ubtb_hit     = {ENTRIES{1'b0}};
+    hit_end      = {HOFF_W{1'b0}};
+    hit_kind     = {XFER_W{1'b0}};
+    hit_next     = {VA_W{1'b0}};
+    hit_fall     = {TAG_W{1'b0}};
+    hit_xend     = 4'd0;
+    hit_xbits    = {HBITS_W{1'b0}};
+    hit_pre_cnt  = {PCNT_W{1'b0}};
+    hit_pre_bits = {PAIRS_W{1'b0}};
+    hit_ctr      = {CTR_W{1'b0}};
+    hit_taken    = 1'b0;
+    hit_trace    = 1'b0;
+    hit_idx      = {UIDX_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
       ubtb_hit[i] = ubtb_valid_reg[i] && (ubtb_tag_reg[i] == pc_reg[VA_W-1:1]);
       hit_end = hit_end | ({HOFF_W{ubtb_hit[i]}} & ubtb_end_reg[i]);
       hit_kind = hit_kind | ({XFER_W{ubtb_hit[i]}} & ubtb_kind_reg[i]);
       hit_next = hit_next | ({VA_W{ubtb_hit[i]}} & ubtb_next_reg[i]);
+      hit_fall = hit_fall | ({TAG_W{ubtb_hit[i]}} & ubtb_fall_reg[i]);
+      hit_xend = hit_xend | ({4{ubtb_hit[i]}} & ubtb_xend_reg[i]);
+      hit_xbits = hit_xbits | ({HBITS_W{ubtb_hit[i]}} & ubtb_xbits_reg[i]);
+      hit_pre_cnt = hit_pre_cnt | ({PCNT_W{ubtb_hit[i]}} & ubtb_pre_cnt_reg[i]);
+      hit_pre_bits = hit_pre_bits | ({PAIRS_W{ubtb_hit[i]}} & ubtb_pre_bits_reg[i]);
       hit_ctr = hit_ctr | ({CTR_W{ubtb_hit[i]}} & ubtb_ctr_reg[i]);
       hit_taken = hit_taken | (ubtb_hit[i] & ubtb_taken_reg[i]);
+      hit_trace = hit_trace | (ubtb_hit[i] & ubtb_trace_reg[i]);
       hit_idx = hit_idx | ({UIDX_W{ubtb_hit[i]}} & i[UIDX_W-1:0]);
     end
   end
 
   // P0 PREDICTION
+  // A return takes the return-stack top, which already holds every older block's action.
   wire p0_hit = |ubtb_hit;
   wire [HOFF_W-1:0] p0_end = p0_hit ? hit_end : `LFE_HOFF_WIN_END;
   wire [XFER_W-1:0] p0_kind = p0_hit ? hit_kind : `LFE_XFER_NONE;
   wire p0_taken = p0_hit && ((hit_kind == `LFE_XFER_COND) ? hit_ctr[1] : hit_taken);
+  wire p0_trace = p0_hit && hit_trace;
+  wire p0_return = p0_taken && ((hit_kind == `LFE_XFER_RET) || (hit_kind == `LFE_XFER_CORET));
 
-  // Fall-through W + 2 * end without a full adder, because end is at most 17.
   wire [WIN_W-1:0] p0_win = pc_reg[VA_W-1:WIN_OFF_W];
   wire [WIN_W-1:0] p0_win_next = p0_win + WIN_ONE;
-  wire [VA_W-1:0] p0_fall = {p0_end[HOFF_W-1] ? p0_win_next : p0_win, p0_end[HOFF_W-2:0], 1'b0};
+  wire [VA_W-1:0] p0_fall = p0_hit ? {hit_fall, 1'b0} : {p0_win_next, {WIN_OFF_W{1'b0}}};
 
-  // NEXT-PC SELECT
-  wire [VA_W-1:0] p0_next = p0_taken ? hit_next : p0_fall;
-  wire [HBITS_W-1:0] p0_hash = hist_hash(p0_end[3:0], hit_next[4:1]);
-  wire [HBITS_W-1:0] p0_hist_bits = p0_taken ? p0_hash : {HBITS_W{1'b0}};
-  wire p0_go = p0_valid_reg && (!p1_valid_reg || ftq_wr_ready);
+  wire [VA_W-1:0] p0_next = p0_return ? ras_top : ((p0_taken || p0_trace) ? hit_next : p0_fall);
+  wire [HBITS_W-1:0] p0_exit_pair = p0_return ? hist_hash(hit_xend, ras_top[4:1]) : hit_xbits;
+  wire [PCNT_W-1:0] p0_pre_cnt = p0_hit ? hit_pre_cnt : {PCNT_W{1'b0}};
+  wire [PCNT_W-1:0] p0_count = (p0_taken && (p0_pre_cnt != PAIRS_MAX)) ?
+                               p0_pre_cnt + 2'd1 : p0_pre_cnt;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      p0_valid_reg <= 1'b0;
-      pc_reg       <= {VA_W{1'b0}};
-      p1_valid_reg <= 1'b0;
-    end else if (rep_valid) begin
-      p0_valid_reg <= 1'b1;
-      pc_reg       <= rep_target;
-      p1_valid_reg <= 1'b0;
-    end else if (p0_go) begin
-      pc_reg       <= p0_next;
-      p1_valid_reg <= 1'b1;
-    end else if (ftq_wr_ready) begin
-      p1_valid_reg <= 1'b0;
-    end
+  reg [PAIRS_W-1:0] p0_bits;
+  always @* begin
+    p0_bits = p0_hit ? hit_pre_bits & pairs_mask(p0_pre_cnt) : {PAIRS_W{1'b0}};
+    case (p0_pre_cnt)
+      2'd0: p0_bits[1:0] = p0_bits[1:0] | ({HBITS_W{p0_taken}} & p0_exit_pair);
+      2'd1: p0_bits[3:2] = p0_bits[3:2] | ({HBITS_W{p0_taken}} & p0_exit_pair);
+      2'd2: p0_bits[5:4] = p0_bits[5:4] | ({HBITS_W{p0_taken}} & p0_exit_pair);
+      default: p0_bits = p0_bits;
+    endcase
   end
 
-  // P1 BLOCK
-  always @(posedge clk) begin
-    if (p0_go && !rep_valid) begin
-      p1_start_reg     <= pc_reg;
-      p1_next_reg      <= p0_next;
-      p1_end_reg       <= p0_end;
-      p1_taken_reg     <= p0_taken;
-      p1_kind_reg      <= p0_kind;
-      p1_hist_ptr_reg  <= ghist_ptr_reg;
-      p1_hist_bits_reg <= p0_hist_bits;
-      p1_uhit_reg      <= p0_hit;
-      p1_uidx_reg      <= hit_idx;
-    end
-  end
+  wire [1:0] p0_ras_op = p0_taken ? ras_action(p0_kind) : RAS_NONE;
+
+  // P1 FORMATION
+  wire blk_trace;
+  wire [VA_W-1:0] blk_next;
+  wire [HOFF_W-1:0] blk_end;
+  wire blk_taken;
+  wire [XFER_W-1:0] blk_kind;
+  wire [PCNT_W-1:0] blk_count;
+  wire [PAIRS_W-1:0] blk_bits;
+  wire [XRECS*XREC_W-1:0] blk_xrec;
+  wire [`LFE_META_W-1:0] blk_meta;
+  wire [VA_W-1:0] blk_fall;
+  wire [1:0] blk_ras_op;
+  wire [3:0] blk_exit_end;
+  wire [HBITS_W-1:0] blk_exit_bits;
+  wire [PCNT_W-1:0] blk_pre_count;
+  wire [PAIRS_W-1:0] blk_pre_bits;
+  wire blk_differs;
+
+  lfe_npc_p1 #(
+      .XFERS(XFERS)
+  ) u_p1 (
+      .start        (p1_start_reg),
+      .win_next     (p1_win_next_reg),
+      .suppress     (p1_suppress_reg),
+      .ras_top      (p1_ras_top_reg),
+      .p0_hit       (p1_uhit_reg),
+      .p0_trace     (p1_utrace_reg),
+      .p0_end       (p1_p0_end_reg),
+      .p0_taken     (p1_p0_taken_reg),
+      .p0_kind      (p1_p0_kind_reg),
+      .p0_next      (p1_p0_next_reg),
+      .p0_fall      (p1_p0_fall_reg),
+      .p0_count     (p1_p0_count_reg),
+      .p0_bits      (p1_p0_bits_reg),
+      .btb_hit      (btb_hit),
+      .btb_valid    (btb_valid),
+      .btb_end      (btb_end),
+      .btb_kind     (btb_kind),
+      .btb_target_ok(btb_target_ok),
+      .btb_target   (btb_target),
+      .btb_meta     (btb_meta),
+      .tage_pred    (tage_pred),
+      .tage_meta    (tage_meta),
+      .itt_hit      (itt_hit),
+      .itt_target   (itt_target),
+      .itt_meta     (itt_meta),
+      .tc_hit       (tc_hit),
+      .tc_xrec      (tc_xrec),
+      .tc_exit_kind (tc_exit_kind),
+      .tc_exit_taken(tc_exit_taken),
+      .tc_exit_next (tc_exit_next),
+      .tc_exit_fall (tc_exit_fall),
+      .tc_exit_end  (tc_exit_end),
+      .blk_trace    (blk_trace),
+      .blk_next     (blk_next),
+      .blk_end      (blk_end),
+      .blk_taken    (blk_taken),
+      .blk_kind     (blk_kind),
+      .blk_count    (blk_count),
+      .blk_bits     (blk_bits),
+      .blk_xrec     (blk_xrec),
+      .blk_meta     (blk_meta),
+      .blk_fall     (blk_fall),
+      .blk_ras_op   (blk_ras_op),
+      .exit_end     (blk_exit_end),
+      .exit_bits    (blk_exit_bits),
+      .pre_count    (blk_pre_count),
+      .pre_bits     (blk_pre_bits),
+      .differs      (blk_differs)
+  );
+
+  // PIPELINE CONTROL
+  // A block moves from P0 to P1 whether or not the units can take the next lookup, so that
+  // a training write never delays the block in P0. A lookup that a unit refuses is issued
+  // again from pc_reg, and the block behind it waits in P0 until its arrays are read. An
+  // override squashes the block in P0, and the FTQ write of the overriding block can go in
+  // the same cycle, so the override costs one bubble.
+  wire lk_ready_all = btb_lk_ready && tage_lk_ready && itt_lk_ready && tc_lk_ready;
+  wire p1_pending = p1_valid_reg && !p1_done_reg && blk_differs;
+  wire override = !rep_valid && p1_pending;
 
   assign ftq_wr_valid = p1_valid_reg;
-  assign ftq_wr_blk[`LFE_BLK_START_LSB+:VA_W] = p1_start_reg;
-  assign ftq_wr_blk[`LFE_BLK_NEXT_LSB+:VA_W] = p1_next_reg;
-  assign ftq_wr_blk[`LFE_BLK_END_LSB+:HOFF_W] = p1_end_reg;
-  assign ftq_wr_blk[`LFE_BLK_TAKEN_BIT] = p1_taken_reg;
-  assign ftq_wr_blk[`LFE_BLK_KIND_LSB+:XFER_W] = p1_kind_reg;
-  assign ftq_wr_blk[`LFE_BLK_HPTR_LSB+:HPTR_W] = p1_hist_ptr_reg;
-  assign ftq_wr_blk[`LFE_BLK_HBITS_LSB+:HBITS_W] = p1_hist_bits_reg;
-  assign ftq_wr_blk[`LFE_BLK_UHIT_BIT] = p1_uhit_reg;
-  assign ftq_wr_blk[`LFE_BLK_UIDX_LSB+:UIDX_W] = p1_uidx_reg;
+  wire ftq_fire = ftq_wr_valid && ftq_wr_ready;
+  wire adv = !rep_valid && !p1_pending && p0_valid_reg && p0_read_reg &&
+             (!p1_valid_reg || ftq_fire);
+  wire reissue = !rep_valid && !p1_pending && p0_valid_reg && !p0_read_reg;
 
-  // Zero until the TAGE tables and the return stack exist.
-  assign ftq_wr_blk[`LFE_BLK_FOLD_LSB+:`LFE_FOLD_W] = {`LFE_FOLD_W{1'b0}};
-  assign ftq_wr_blk[`LFE_BLK_RAS_LSB+:`LFE_RAS_CKPT_W] = {`LFE_RAS_CKPT_W{1'b0}};
-
-  // COMMITTED HISTORY POINTER
-  wire [ HPTR_W-1:0] trn_hist_ptr = trn_blk[`LFE_BLK_HPTR_LSB+:HPTR_W];
-  wire               trn_taken = trn_blk[`LFE_BLK_TAKEN_BIT];
-  wire [ HPTR_W-1:0] trn_hist_end = trn_taken ? hist_advance(trn_hist_ptr) : trn_hist_ptr;
-  wire [ HPTR_W-1:0] commit_hist_ptr = trn_valid ? trn_hist_end : commit_hist_ptr_reg;
-
-  // HISTORY UPDATE
-  wire [ HPTR_W-1:0] rep_hist_base = rep_none ? commit_hist_ptr : rep_hist_ptr;
-  wire [ HPTR_W-1:0] hist_at = rep_valid ? rep_hist_base : ghist_ptr_reg;
-  wire [HBITS_W-1:0] hist_bits = rep_valid ? rep_hist_bits : p0_hist_bits;
-  wire               hist_write = rep_valid ? (rep_hist_push && !rep_none) : (p0_go && p0_taken);
+  wire lk_want = override || adv || reissue;
+  wire lk_valid = rep_valid || (lk_want && lk_ready_all);
+  wire lk_prio = rep_valid;
+  wire [VA_W-1:0] lk_pc = rep_valid ? rep_target :
+                          (p1_pending ? blk_next : (p0_read_reg ? p0_next : pc_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ghist_ring_reg      <= {HIST_LEN{1'b0}};
-      ghist_ptr_reg       <= {HPTR_W{1'b0}};
-      commit_hist_ptr_reg <= {HPTR_W{1'b0}};
+      p0_valid_reg    <= 1'b0;
+      p0_read_reg     <= 1'b0;
+      pc_reg          <= {VA_W{1'b0}};
+      p0_suppress_reg <= 1'b0;
+      p1_valid_reg    <= 1'b0;
+      p1_done_reg     <= 1'b0;
+    end else if (rep_valid) begin
+      p0_valid_reg    <= 1'b1;
+      p0_read_reg     <= 1'b1;
+      pc_reg          <= rep_target;
+      p0_suppress_reg <= rep_tc_suppress;
+      p1_valid_reg    <= 1'b0;
     end else begin
-      commit_hist_ptr_reg <= commit_hist_ptr;
-      if (hist_write) begin
-        ghist_ring_reg[hist_at+:HBITS_W] <= hist_bits;
-        ghist_ptr_reg <= hist_advance(hist_at);
-      end else begin
-        ghist_ptr_reg <= hist_at;
+      if (lk_want) p0_read_reg <= lk_ready_all;
+      if (override || adv) begin
+        pc_reg          <= lk_pc;
+        p0_suppress_reg <= 1'b0;
+      end
+      if (adv) begin
+        p1_valid_reg <= 1'b1;
+        p1_done_reg  <= 1'b0;
+      end else if (ftq_fire) begin
+        p1_valid_reg <= 1'b0;
+      end else if (override) begin
+        p1_done_reg <= 1'b1;
       end
     end
   end
 
-  // TRAINING LOOKUP
+  // P1 REGISTERS
+  // The snapshot is the state at the block start, before its own pairs and action.
+  always @(posedge clk) begin
+    if (adv) begin
+      p1_start_reg    <= pc_reg;
+      p1_win_next_reg <= p0_win_next;
+      p1_suppress_reg <= p0_suppress_reg;
+      p1_hptr_reg     <= ghist_ptr_reg;
+      p1_fold_reg     <= fold_now;
+      p1_ras_ckpt_reg <= ras_ckpt;
+      p1_ras_top_reg  <= ras_top;
+      p1_uhit_reg     <= p0_hit;
+      p1_uidx_reg     <= hit_idx;
+      p1_utrace_reg   <= p0_trace;
+      p1_p0_end_reg   <= p0_end;
+      p1_p0_taken_reg <= p0_taken;
+      p1_p0_kind_reg  <= p0_kind;
+      p1_p0_next_reg  <= p0_next;
+      p1_p0_fall_reg  <= p0_fall;
+      p1_p0_count_reg <= p0_count;
+      p1_p0_bits_reg  <= p0_bits;
+    end
+  end
+
+  // FTQ ENTRY
+  assign ftq_wr_blk[`LFE_BLK_START_LSB+:VA_W] = p1_start_reg;
+  assign ftq_wr_blk[`LFE_BLK_NEXT_LSB+:VA_W] = blk_next;
+  assign ftq_wr_blk[`LFE_BLK_END_LSB+:HOFF_W] = blk_end;
+  assign ftq_wr_blk[`LFE_BLK_TAKEN_BIT] = blk_taken;
+  assign ftq_wr_blk[`LFE_BLK_KIND_LSB+:XFER_W] = blk_kind;
+  assign ftq_wr_blk[`LFE_BLK_HPTR_LSB+:HPTR_W] = p1_hptr_reg;
+  assign ftq_wr_blk[`LFE_BLK_HBITS_LSB+:PAIRS_W] = blk_bits;
+  assign ftq_wr_blk[`LFE_BLK_HCNT_LSB+:PCNT_W] = blk_count;
+  assign ftq_wr_blk[`LFE_BLK_FOLD_LSB+:FOLD_W] = p1_fold_reg;
+  assign ftq_wr_blk[`LFE_BLK_RAS_LSB+:CKPT_W] = p1_ras_ckpt_reg;
+  assign ftq_wr_blk[`LFE_BLK_UHIT_BIT] = p1_uhit_reg;
+  assign ftq_wr_blk[`LFE_BLK_UIDX_LSB+:UIDX_W] = p1_uidx_reg;
+  assign ftq_wr_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W] = blk_xrec;
+  assign ftq_wr_blk[`LFE_BLK_META_LSB+:`LFE_META_W] = blk_meta;
+  assign ftq_wr_blk[`LFE_BLK_TRACE_BIT] = blk_trace;
+  assign ftq_wr_blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W] = blk_trace ? tc_set : {`LFE_TC_SET_W{1'b0}};
+  assign ftq_wr_blk[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W] = blk_trace ? tc_way : {`LFE_TC_WAY_W{1'b0}};
+  assign ftq_wr_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W] = blk_trace ? tc_len : {`LFE_TC_LEN_W{1'b0}};
+  assign ftq_wr_blk[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W] =
+      blk_trace ? tc_path : {`LFE_TC_PATH_W{1'b0}};
+  assign ftq_wr_blk[`LFE_BLK_TPARTIAL_BIT] = blk_trace && tc_partial;
+  assign ftq_wr_blk[`LFE_BLK_TMARK_BIT] = 1'b0;
+  assign ftq_wr_fall = blk_fall;
+
+  // HISTORY UPDATE
+  // One update per cycle: a repair restores a snapshot and reapplies the pairs up to the
+  // redirect point, an override restores the P1 block's start and applies its final pairs,
+  // and an advance applies the P0 prediction to the current state. A repair that names no
+  // entry takes the oldest uncommitted block's snapshot, from the FTQ or from P1, or keeps
+  // the current state when no block is in flight.
+  reg [HPTR_W-1:0] base_ptr;
+  reg [FOLD_W-1:0] base_fold;
+  reg [PCNT_W-1:0] upd_count;
+  reg [PAIRS_W-1:0] upd_bits;
+  wire upd_valid = rep_valid || override || adv;
+
+  always @* begin
+    if (rep_valid) begin
+      if (rep_snap_valid) begin
+        base_ptr  = rep_hist_ptr;
+        base_fold = rep_blk[`LFE_BLK_FOLD_LSB+:FOLD_W];
+      end else if (p1_valid_reg) begin
+        base_ptr  = p1_hptr_reg;
+        base_fold = p1_fold_reg;
+      end else begin
+        base_ptr  = ghist_ptr_reg;
+        base_fold = fold_now;
+      end
+      upd_count = rep_hist_cnt;
+      upd_bits  = rep_hist_bits;
+    end else if (p1_pending) begin
+      base_ptr  = p1_hptr_reg;
+      base_fold = p1_fold_reg;
+      upd_count = blk_count;
+      upd_bits  = blk_bits;
+    end else begin
+      base_ptr  = ghist_ptr_reg;
+      base_fold = fold_now;
+      upd_count = p0_count;
+      upd_bits  = p0_bits;
+    end
+  end
+
+  lfe_hist u_hist (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ring     (ghist_ring_reg),
+      .upd_valid(upd_valid),
+      .base_ptr (base_ptr),
+      .base_fold(base_fold),
+      .upd_count(upd_count),
+      .upd_bits (upd_bits),
+      .fold     (fold_now),
+      .fold_next(fold_next)
+  );
+
+  // The ring length is a power of two, so the pointer wraps by itself.
+  integer b;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ghist_ring_reg <= {HIST_LEN{1'b0}};
+      ghist_ptr_reg  <= {HPTR_W{1'b0}};
+    end else if (upd_valid) begin
+      for (b = 0; b < PAIRS_W; b = b + 1) begin
+        if (b < 2 * upd_count) ghist_ring_reg[base_ptr+b[HPTR_W-1:0]] <= upd_bits[b];
+      end
+      ghist_ptr_reg <= base_ptr + {{(HPTR_W - PCNT_W - 1) {1'b0}}, upd_count, 1'b0};
+    end
+  end
+
+  // RETURN STACK
+  wire restore_valid = rep_valid || override;
+  wire [CKPT_W-1:0] restore_ckpt = !rep_valid ? p1_ras_ckpt_reg :
+                                   (rep_none ? ras_commit_ckpt : rep_blk[`LFE_BLK_RAS_LSB+:CKPT_W]);
+  wire [1:0] act_op = rep_valid ? rep_ras_op : (p1_pending ? blk_ras_op : p0_ras_op);
+  wire act_valid = upd_valid && (act_op != RAS_NONE);
+  wire [VA_W-1:0] act_addr = rep_valid ? rep_ras_addr : (p1_pending ? blk_fall : p0_fall);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the observation checker reads the depth
+  wire [`LFE_RAS_DEPTH_W-1:0] ras_depth;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lfe_ras u_ras (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .top_addr     (ras_top),
+      .top_depth    (ras_depth),
+      .ckpt         (ras_ckpt),
+      .commit_ckpt  (ras_commit_ckpt),
+      .restore_valid(restore_valid),
+      .restore_ckpt (restore_ckpt),
+      .act_valid    (act_valid),
+      .act_op       (act_op),
+      .act_addr     (act_addr),
+      .commit_valid (ras_commit_valid),
+      .commit_op    (ras_commit_op),
+      .commit_addr  (trn_fall)
+  );
+
+  // MICRO-BTB TRAINING LOOKUP
   wire [  TAG_W-1:0] train_tag = rep_blk[`LFE_BLK_START_LSB+1+:TAG_W];
   wire [   VA_W-1:0] train_next = rep_blk[`LFE_BLK_NEXT_LSB+:VA_W];
   wire [ HOFF_W-1:0] train_end = rep_blk[`LFE_BLK_END_LSB+:HOFF_W];
@@ -231,7 +554,9 @@ module lfe_npc (
   reg  [ENTRIES-1:0] train_hit;
   reg  [ HOFF_W-1:0] train_old_end;
   reg  [ XFER_W-1:0] train_old_kind;
+  reg                train_old_trace;
   reg  [  CTR_W-1:0] train_old_ctr;
+  reg  [HBITS_W-1:0] train_old_xbits;
   reg  [ UIDX_W-1:0] train_hit_idx;
 
   always @* begin
@@ -249,15 +574,26 @@ module lfe_npc (
     end
   end
 
-  // TRAINING UPDATE
-  // A block whose end does not lie past its start would predict an empty block, so it is
-  // never written.
+  always @* begin
+    train_old_trace = 1'b0;
+    train_old_xbits = {HBITS_W{1'b0}};
+    for (k = 0; k < ENTRIES; k = k + 1) begin
+      train_old_trace = train_old_trace | (train_hit[k] & ubtb_trace_reg[k]);
+      train_old_xbits = train_old_xbits | ({HBITS_W{train_hit[k]}} & ubtb_xbits_reg[k]);
+    end
+  end
+
+  // MICRO-BTB TRAINING
+  // A repair trains window blocks only, because trace blocks are learned from P1. A block
+  // whose end does not lie past its start would predict an empty block, so it is never
+  // written.
   wire train_sane = (train_end > {1'b0, train_tag[3:0]}) && (train_end <= `LFE_HOFF_STRADDLE);
-  wire train_en = rep_valid && rep_train && train_sane;
+  wire train_en = rep_valid && rep_train && !rep_blk[`LFE_BLK_TRACE_BIT] && train_sane;
   wire train_any = |train_hit;
   wire [UIDX_W-1:0] train_idx = train_any ? train_hit_idx : ubtb_repl_reg;
   wire train_cond = (train_kind == `LFE_XFER_COND);
-  wire train_same = train_any && (train_old_end == train_end) && (train_old_kind == train_kind);
+  wire train_same = train_any && !train_old_trace && (train_old_end == train_end) &&
+                    (train_old_kind == train_kind);
 
   // A not-taken conditional exit that is already stored only moves its counter and keeps
   // the taken target.
@@ -278,26 +614,174 @@ module lfe_npc (
     end
   end
 
+  wire [WIN_W-1:0] train_win = train_tag[TAG_W-1:WIN_OFF_W-1];
+  wire [TAG_W-1:0] train_fall = {
+    train_end[HOFF_W-1] ? train_win + WIN_ONE : train_win, train_end[HOFF_W-2:0]
+  };
+
+  // MICRO-BTB WRITE
+  // P1 writes the block it overrides with, into the entry that P0 hit or a new one. The
+  // counter of a written block starts as for a new entry.
+  wire p1_write = override;
+  wire ubtb_write = train_en || p1_write;
+  wire ubtb_alloc = train_en ? !train_any : (p1_write && !p1_uhit_reg);
+  wire [UIDX_W-1:0] wr_idx = train_en ? train_idx : (p1_uhit_reg ? p1_uidx_reg : ubtb_repl_reg);
+  wire p1_cond = (blk_kind == `LFE_XFER_COND);
+  wire [CTR_W-1:0] p1_ctr = p1_cond ? (blk_taken ? CTR_WEAK_TAKEN : CTR_WEAK_NOT_TAKEN) :
+                                      {CTR_W{blk_taken}};
+
+  wire [TAG_W-1:0] wr_tag = train_en ? train_tag : p1_start_reg[VA_W-1:1];
+  wire [HOFF_W-1:0] wr_end = train_en ? train_end : blk_end;
+  wire [XFER_W-1:0] wr_kind = train_en ? train_kind : blk_kind;
+  wire wr_taken = train_en ? train_taken : blk_taken;
+  wire wr_trace = !train_en && blk_trace;
+  wire [CTR_W-1:0] wr_ctr = train_en ? train_ctr : p1_ctr;
+  wire wr_keep_next = train_en && train_keep_target;
+  wire [VA_W-1:0] wr_next = train_en ? train_next : blk_next;
+  wire [TAG_W-1:0] wr_fall = train_en ? train_fall : blk_fall[VA_W-1:1];
+  wire [3:0] wr_xend = train_en ? train_end[3:0] : blk_exit_end;
+  wire [HBITS_W-1:0] train_xbits = hist_hash(train_end[3:0], train_next[4:1]);
+  wire [HBITS_W-1:0] wr_xbits = !train_en ? blk_exit_bits :
+                                (wr_keep_next ? train_old_xbits : train_xbits);
+  wire [PCNT_W-1:0] wr_pre_cnt = train_en ? {PCNT_W{1'b0}} : blk_pre_count;
+  wire [PAIRS_W-1:0] wr_pre_bits = train_en ? {PAIRS_W{1'b0}} : blk_pre_bits;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ubtb_valid_reg <= {ENTRIES{1'b0}};
       ubtb_repl_reg  <= {UIDX_W{1'b0}};
-    end else if (train_en) begin
-      ubtb_valid_reg[train_idx] <= 1'b1;
-      if (!train_any) ubtb_repl_reg <= ubtb_repl_reg + UIDX_ONE;
+    end else if (ubtb_write) begin
+      ubtb_valid_reg[wr_idx] <= 1'b1;
+      if (ubtb_alloc) ubtb_repl_reg <= ubtb_repl_reg + UIDX_ONE;
     end
   end
 
   // Entry payload is read only through a valid hit, so it is not reset.
   always @(posedge clk) begin
-    if (train_en) begin
-      ubtb_tag_reg[train_idx]   <= train_tag;
-      ubtb_end_reg[train_idx]   <= train_end;
-      ubtb_kind_reg[train_idx]  <= train_kind;
-      ubtb_taken_reg[train_idx] <= train_taken;
-      ubtb_ctr_reg[train_idx]   <= train_ctr;
-      if (!train_keep_target) ubtb_next_reg[train_idx] <= train_next;
+    if (ubtb_write) begin
+      ubtb_tag_reg[wr_idx]      <= wr_tag;
+      ubtb_end_reg[wr_idx]      <= wr_end;
+      ubtb_kind_reg[wr_idx]     <= wr_kind;
+      ubtb_taken_reg[wr_idx]    <= wr_taken;
+      ubtb_trace_reg[wr_idx]    <= wr_trace;
+      ubtb_ctr_reg[wr_idx]      <= wr_ctr;
+      ubtb_fall_reg[wr_idx]     <= wr_fall;
+      ubtb_xend_reg[wr_idx]     <= wr_xend;
+      ubtb_xbits_reg[wr_idx]    <= wr_xbits;
+      ubtb_pre_cnt_reg[wr_idx]  <= wr_pre_cnt;
+      ubtb_pre_bits_reg[wr_idx] <= wr_pre_bits;
+      if (!wr_keep_next) ubtb_next_reg[wr_idx] <= wr_next;
     end
   end
+
+  // TRAINING FAN-OUT
+  wire [SLOTS-1:0] tage_cond_valid;
+  wire [SLOTS-1:0] tage_cond_taken;
+  wire [SLOTS-1:0] tage_cond_pred;
+  wire itt_trn_valid;
+
+  lfe_npc_trn u_trn (
+      .trn_valid      (trn_valid),
+      .trn_blk        (trn_blk),
+      .tage_cond_valid(tage_cond_valid),
+      .tage_cond_taken(tage_cond_taken),
+      .tage_cond_pred (tage_cond_pred),
+      .itt_valid      (itt_trn_valid),
+      .ras_valid      (ras_commit_valid),
+      .ras_op         (ras_commit_op)
+  );
+
+  // TAGE
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a dropped update is counted by the TAGE checker
+  wire tage_drop_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lfe_tage u_tage (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lk_valid      (lk_valid),
+      .lk_prio       (lk_prio),
+      .lk_pc         (lk_pc),
+      .lk_fold       (fold_next),
+      .lk_ready      (tage_lk_ready),
+      .adv           (adv),
+      .p1_pred       (tage_pred),
+      .p1_meta       (tage_meta),
+      .trn_valid     (trn_valid),
+      .trn_pc        (trn_blk[`LFE_BLK_START_LSB+:VA_W]),
+      .trn_fold      (trn_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
+      .trn_cond_valid(tage_cond_valid),
+      .trn_cond_taken(tage_cond_taken),
+      .trn_cond_pred (tage_cond_pred),
+      .trn_meta      (trn_blk[`LFE_BLK_META_LSB+`LFE_META_TAGE_LSB+:`LFE_TAGE_META_W]),
+      .trn_drop_event(tage_drop_event)
+  );
+
+  // ITT
+  lfe_itt u_itt (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lk_valid  (lk_valid),
+      .lk_prio   (lk_prio),
+      .lk_pc     (lk_pc),
+      .lk_fold   (fold_next),
+      .lk_ready  (itt_lk_ready),
+      .adv       (adv),
+      .flush     (rep_valid),
+      .p1_kill   (override),
+      .p1_hit    (itt_hit),
+      .p1_target (itt_target),
+      .p1_meta   (itt_meta),
+      .trn_valid (itt_trn_valid),
+      .trn_pc    (trn_blk[`LFE_BLK_START_LSB+:VA_W]),
+      .trn_fold  (trn_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
+      .trn_target(trn_blk[`LFE_BLK_NEXT_LSB+:VA_W]),
+      .trn_meta  (trn_blk[`LFE_BLK_META_LSB+`LFE_META_ITT_LSB+:`LFE_ITT_META_W])
+  );
+
+  // BTB
+  /* verilator lint_off UNUSEDSIGNAL */
+  // fall-through addresses are formed in P1 from the end, and drops are counted by its checker
+  wire [XFERS*VA_W-1:0] btb_fall;
+  wire [VA_W-1:0] btb_seq;
+  wire btb_drop_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lfe_btb #(
+      .XFERS(XFERS)
+  ) u_btb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lk_valid         (lk_valid),
+      .lk_prio          (lk_prio),
+      .lk_pc            (lk_pc),
+      .lk_ready         (btb_lk_ready),
+      .adv              (adv),
+      .flush            (rep_valid),
+      .p1_kill          (override),
+      .p1_hit           (btb_hit),
+      .p1_xfer_valid    (btb_valid),
+      .p1_xfer_end      (btb_end),
+      .p1_xfer_kind     (btb_kind),
+      .p1_xfer_target_ok(btb_target_ok),
+      .p1_xfer_target   (btb_target),
+      .p1_xfer_fall     (btb_fall),
+      .p1_seq           (btb_seq),
+      .p1_meta          (btb_meta),
+      .trn_valid        (trn_valid),
+      .trn_blk          (trn_blk),
+      .trn_drop_event   (btb_drop_event)
+  );
+
+  // TRACE CACHE
+  assign tc_lk_valid = lk_valid;
+  assign tc_lk_prio = lk_prio;
+  assign tc_lk_pc = lk_pc;
+  assign tc_adv = adv;
+  assign tc_pred = tage_pred;
+  assign tc_suppress = p1_valid_reg && p1_suppress_reg;
+
+  assign override_event = override;
 
 endmodule

@@ -35,6 +35,11 @@ package lfe_ftq_model_pkg;
     logic [`LFE_HOFF_W-1:0] dec_end_hoff;
     logic dec_taken;
     logic [`LFE_XFER_W-1:0] dec_kind;
+    va_t bpu_wr_fall;
+    logic bpu_wr_take;
+    logic trc_valid;
+    logic [`LFE_FTQ_IDX_W-1:0] trc_idx;
+    logic [`LFE_TC_LINES-1:0] tc_chg;
   } inputs_t;
 
   // Expected outputs of one cycle. The rep_* fields past rep_valid and rep_none are compared
@@ -48,23 +53,40 @@ package lfe_ftq_model_pkg;
     logic rep_valid;
     logic rep_none;
     va_t rep_target;
-    logic rep_entry;  // rep_hist_ptr, rep_hist_push and rep_train are defined
-    logic [`LFE_GHIST_PTR_W-1:0] rep_hist_ptr;
-    logic rep_hist_push;
-    logic [`LFE_GHIST_BITS-1:0] rep_hist_bits;
+    logic rep_entry;  // rep_hist_cnt, rep_hist_bits, rep_train and the point are defined
+    logic rep_snap_valid;
+    logic [`LFE_GHIST_PTR_W-1:0] rep_hist_ptr;  // with the snapshot, when rep_snap_valid
+    blk_t rep_snap_blk;
+    logic [`LFE_BLK_HCNT_W-1:0] rep_hist_cnt;
+    logic [`LFE_BLK_HBITS_W-1:0] rep_hist_bits;
+    logic [1:0] rep_ras_op;
+    va_t rep_ras_addr;
+    logic rep_tc_suppress;
+    logic [`LFE_FTQ_IDX_W-1:0] rep_idx;
+    logic [`LFE_SLOT_W-1:0] rep_slot;
+    logic rep_at;
     logic rep_train;
+    logic rep_window;  // the named entry is a window block, so rep_blk is compared
     blk_t rep_blk;
     logic rep_from_decode;
+    logic rep_from_trace;
   } expect_t;
 
   typedef struct {
     longint unsigned cycle;
     logic [`LFE_FTQ_IDX_W-1:0] idx;
     blk_t blk;
+    va_t fall;
     string corrected_by;  // empty for an entry as the BPU wrote it
     string redirected;  // a redirect at the port or in repair names it in the commit cycle
     longint unsigned seq;
   } training_t;
+
+  // return-stack actions
+  localparam logic [1:0] RasNone = 2'd0;
+  localparam logic [1:0] RasPush = 2'd1;
+  localparam logic [1:0] RasPop = 2'd2;
+  localparam logic [1:0] RasPopPush = 2'd3;
 
   // Position of a block count in the queue.
   function automatic int pos(longint unsigned seq);
@@ -96,6 +118,40 @@ package lfe_ftq_model_pkg;
     return blk[`LFE_BLK_HPTR_LSB+:`LFE_GHIST_PTR_W];
   endfunction
 
+  function automatic logic blk_trace(blk_t blk);
+    return blk[`LFE_BLK_TRACE_BIT];
+  endfunction
+
+  function automatic int blk_tlen(blk_t blk);
+    return int'(blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]);
+  endfunction
+
+  function automatic logic [`LFE_XREC_W-1:0] blk_xrec(blk_t blk, int r);
+    return blk[`LFE_BLK_XREC_LSB+r*`LFE_XREC_W+:`LFE_XREC_W];
+  endfunction
+
+  function automatic int xrec_pos(logic [`LFE_XREC_W-1:0] rec);
+    return int'(rec[`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W]);
+  endfunction
+
+  function automatic logic [1:0] ras_action(logic [`LFE_XFER_W-1:0] kind);
+    case (kind)
+      `LFE_XFER_CALL, `LFE_XFER_ICALL: return RasPush;
+      `LFE_XFER_RET: return RasPop;
+      `LFE_XFER_CORET: return RasPopPush;
+      default: return RasNone;
+    endcase
+  endfunction
+
+  // Fields that a repair restores from: history pointer, folded histories and return stack.
+  function automatic blk_t snapshot_mask();
+    blk_t mask = '0;
+    mask[`LFE_BLK_HPTR_LSB+:`LFE_GHIST_PTR_W] = '1;
+    mask[`LFE_BLK_FOLD_LSB+:`LFE_FOLD_W]      = '1;
+    mask[`LFE_BLK_RAS_LSB+:`LFE_RAS_CKPT_W]   = '1;
+    return mask;
+  endfunction
+
   function automatic va_t window_of(va_t pc);
     return {pc[`LFE_VA_W-1:`LFE_WIN_OFF_W], {`LFE_WIN_OFF_W{1'b0}}};
   endfunction
@@ -110,12 +166,46 @@ package lfe_ftq_model_pkg;
     return result;
   endfunction
 
-  // Mask of the fields that the correction leaves defined. The history bits of a corrected
-  // entry are not specified, so they are left out.
-  function automatic blk_t corrected_mask();
-    blk_t mask = '1;
-    mask[`LFE_BLK_HBITS_LSB+:`LFE_GHIST_BITS] = '0;
-    return mask;
+  // A cut keeps the trace records below the new length, or the window records that end at
+  // or before the cut, and sets the pairs that the repair reapplies.
+  function automatic blk_t with_cut(blk_t blk, int cut_end, int new_len,
+                                    logic [`LFE_BLK_HCNT_W-1:0] count,
+                                    logic [`LFE_BLK_HBITS_W-1:0] pairs);
+    blk_t result = blk;
+    for (int r = 0; r < `LFE_XRECS; r++) begin
+      logic [`LFE_XREC_W-1:0] rec = blk_xrec(blk, r);
+      if (blk_trace(blk) ? xrec_pos(rec) >= new_len : xrec_pos(rec) > cut_end) begin
+        result[`LFE_BLK_XREC_LSB+r*`LFE_XREC_W+`LFE_XREC_VALID_BIT] = 1'b0;
+      end
+    end
+    if (blk_trace(blk)) result[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W] = `LFE_TC_LEN_W'(new_len);
+    result[`LFE_BLK_HCNT_LSB+:`LFE_BLK_HCNT_W]  = count;
+    result[`LFE_BLK_HBITS_LSB+:`LFE_BLK_HBITS_W] = pairs;
+    return result;
+  endfunction
+
+  // Pairs reapplied by a repair at a slot: a trace entry's kept taken records before the
+  // slot, in program order, then the kept redirecting transfer when it is taken.
+  function automatic void repair_pairs(blk_t blk, int slot, logic taken,
+                                       logic [`LFE_GHIST_BITS-1:0] resolved,
+                                       output logic [`LFE_BLK_HCNT_W-1:0] count,
+                                       output logic [`LFE_BLK_HBITS_W-1:0] pairs);
+    count = '0;
+    pairs = '0;
+    if (blk_trace(blk)) begin
+      for (int r = 0; r < `LFE_XRECS; r++) begin
+        logic [`LFE_XREC_W-1:0] rec = blk_xrec(blk, r);
+        if (rec[`LFE_XREC_VALID_BIT] && rec[`LFE_XREC_TAKEN_BIT] && xrec_pos(rec) < slot &&
+            count != 2'd3) begin
+          pairs[2*count+:2] = rec[`LFE_XREC_HBITS_LSB+:`LFE_GHIST_BITS];
+          count++;
+        end
+      end
+    end
+    if (taken && count != 2'd3) begin
+      pairs[2*count+:2] = resolved;
+      count++;
+    end
   endfunction
 
   // Fields named for micro-BTB training: start, end, taken, kind and next.
@@ -136,6 +226,7 @@ package lfe_ftq_model_pkg;
   class lfe_ftq_model;
 
     blk_t entry[Depth];
+    va_t fall[Depth];
     string corrected_by[Depth];
 
     // Pointers count blocks from reset and never wrap. Index = count mod depth.
@@ -214,31 +305,53 @@ package lfe_ftq_model_pkg;
       return in.dec_valid && !rdr_valid;
     endfunction
 
+    function logic trace_repair(inputs_t in);
+      return in.trc_valid && !rdr_valid && !in.dec_valid;
+    endfunction
+
     // CORRECTED BLOCKS
+    // A trace entry measures the end from the window of the redirecting instruction itself.
     function blk_t back_end_correction(blk_t blk);
-      va_t window = window_of(blk_start(blk));
+      va_t window = blk_trace(blk) ? window_of(rdr_pc) : window_of(blk_start(blk));
       va_t end_addr = rdr_pc + (rdr_rvc ? 64'd2 : 64'd4);
       logic [`LFE_HOFF_W-1:0] end_hoff;
+      logic [`LFE_BLK_HCNT_W-1:0] count;
+      logic [`LFE_BLK_HBITS_W-1:0] pairs;
+      int slot = int'(rdr_slot);
       if (rdr_kind == `LFE_RDR_AT) begin
         end_hoff = `LFE_HOFF_W'((rdr_pc - window) >> 1);
-        return with_exit(
-            blk, end_hoff, 1'b0, `LFE_XFER_NONE, at_next_fallthrough ? rdr_pc : rdr_target
-        );
+        repair_pairs(blk, slot, 1'b0, '0, count, pairs);
+        return with_cut(with_exit(
+                        blk, end_hoff, 1'b0, `LFE_XFER_NONE, at_next_fallthrough ? rdr_pc : rdr_target
+                        ), int'(end_hoff), slot, count, pairs);
       end
       end_hoff = `LFE_HOFF_W'((end_addr - window) >> 1);
-      if (rdr_kind == `LFE_RDR_AFTER) return with_exit(blk, end_hoff, 1'b0, rdr_xfer, rdr_target);
-      return with_exit(blk, end_hoff, rdr_taken, rdr_xfer, rdr_target);
+      if (rdr_kind == `LFE_RDR_AFTER) begin
+        repair_pairs(blk, slot, 1'b0, '0, count, pairs);
+        return with_cut(with_exit(blk, end_hoff, 1'b0, `LFE_XFER_NONE, rdr_target), int'(end_hoff),
+                        slot + 1, count, pairs);
+      end
+      repair_pairs(blk, slot, rdr_taken, history_bits(end_addr, rdr_target), count, pairs);
+      return with_cut(with_exit(blk, end_hoff, rdr_taken, rdr_xfer, rdr_target), int'(end_hoff),
+                      slot + 1, count, pairs);
     endfunction
 
     // An At decode redirect cuts the entry before the straddling instruction. Its end_hoff,
     // direction and kind describe the block to train, not the entry.
     function blk_t decode_correction(blk_t blk, inputs_t in);
       va_t window = window_of(blk_start(blk));
+      va_t end_addr = window + 64'(in.dec_end_hoff) * 2;
+      int at_end = int'((in.dec_pc - window) >> 1);
+      logic [`LFE_BLK_HCNT_W-1:0] count;
+      logic [`LFE_BLK_HBITS_W-1:0] pairs;
       if (in.dec_at) begin
-        return with_exit(blk, `LFE_HOFF_W'((in.dec_pc - window) >> 1), 1'b0, `LFE_XFER_NONE,
-                         in.dec_target);
+        return with_cut(with_exit(blk, `LFE_HOFF_W'(at_end), 1'b0, `LFE_XFER_NONE, in.dec_target),
+                        at_end, 0, '0, '0);
       end
-      return with_exit(blk, in.dec_end_hoff, in.dec_taken, in.dec_kind, in.dec_target);
+      repair_pairs(blk, int'(in.dec_slot), in.dec_taken, history_bits(end_addr, in.dec_target),
+                   count, pairs);
+      return with_cut(with_exit(blk, in.dec_end_hoff, in.dec_taken, in.dec_kind, in.dec_target),
+                      int'(in.dec_end_hoff), 0, count, pairs);
     endfunction
 
     function blk_t decode_training(blk_t blk, inputs_t in);
@@ -266,7 +379,7 @@ package lfe_ftq_model_pkg;
       e = '{default: '0};
       if (!in.rst_n) return e;
 
-      e.rep_valid    = back_end_repair() || decode_repair(in);
+      e.rep_valid    = back_end_repair() || decode_repair(in) || trace_repair(in);
       e.bpu_wr_ready = !full() && !e.rep_valid;
 
       // In a repair cycle the fetch pointer is pulled back to the BPU pointer whatever F0 does,
@@ -280,32 +393,68 @@ package lfe_ftq_model_pkg;
         e.rep_none   = !rdr_named;
         e.rep_target = rdr_target;
         if (rdr_named) begin
-          named           = entry_at(rdr_seq);
-          corrected       = back_end_correction(named);
-          end_addr        = rdr_pc + (rdr_rvc ? 64'd2 : 64'd4);
-          e.rep_entry     = 1'b1;
-          e.rep_hist_ptr  = blk_hptr(named);
-          e.rep_hist_push = rdr_kind == `LFE_RDR_BRANCH && rdr_taken;
-          e.rep_hist_bits = history_bits(end_addr, rdr_target);
-          e.rep_train     = rdr_kind == `LFE_RDR_BRANCH;
-          e.rep_blk       = training_block(corrected);
+          named            = entry_at(rdr_seq);
+          corrected        = back_end_correction(named);
+          end_addr         = rdr_pc + (rdr_rvc ? 64'd2 : 64'd4);
+          e.rep_entry      = 1'b1;
+          e.rep_snap_valid = 1'b1;
+          e.rep_hist_ptr   = blk_hptr(named);
+          e.rep_snap_blk   = named;
+          e.rep_hist_cnt   = corrected[`LFE_BLK_HCNT_LSB+:`LFE_BLK_HCNT_W];
+          e.rep_hist_bits  = corrected[`LFE_BLK_HBITS_LSB+:`LFE_BLK_HBITS_W];
+          e.rep_idx        = index_of(rdr_seq);
+          e.rep_slot       = rdr_slot;
+          e.rep_at         = rdr_kind == `LFE_RDR_AT;
+          // the undefined kind 3 is a Branch
+          e.rep_train      = rdr_kind != `LFE_RDR_AT && rdr_kind != `LFE_RDR_AFTER;
+          e.rep_window     = !blk_trace(named);
+          e.rep_blk        = training_block(corrected);
+          e.rep_ras_op     = e.rep_train ? ras_action(rdr_xfer) : RasNone;
+          e.rep_ras_addr   = end_addr;
+        end else begin
+          // the snapshot of the oldest uncommitted entry, when one is left
+          e.rep_snap_valid = count() != 0;
+          e.rep_hist_ptr   = blk_hptr(entry_at(commit_seq));
+          e.rep_snap_blk   = entry_at(commit_seq);
         end
       end else if (decode_repair(in)) begin
         named             = entry_at(seq_of(in.dec_idx));
+        corrected         = decode_correction(named, in);
         end_addr          = window_of(blk_start(named)) + 64'(in.dec_end_hoff) * 2;
         e.rep_from_decode = 1'b1;
         e.rep_target      = in.dec_target;
         e.rep_entry       = 1'b1;
+        e.rep_snap_valid  = 1'b1;
         e.rep_hist_ptr    = blk_hptr(named);
-        e.rep_hist_push   = !in.dec_at && in.dec_taken;
-        e.rep_hist_bits   = history_bits(end_addr, in.dec_target);
+        e.rep_snap_blk    = named;
+        e.rep_hist_cnt    = corrected[`LFE_BLK_HCNT_LSB+:`LFE_BLK_HCNT_W];
+        e.rep_hist_bits   = corrected[`LFE_BLK_HBITS_LSB+:`LFE_BLK_HBITS_W];
+        e.rep_idx         = in.dec_idx;
+        e.rep_slot        = in.dec_slot;
+        e.rep_at          = in.dec_at;
         e.rep_train       = 1'b1;
+        e.rep_window      = 1'b1;
         e.rep_blk         = decode_training(named, in);
+        e.rep_ras_op      = in.dec_at ? RasNone : ras_action(in.dec_kind);
+        e.rep_ras_addr    = end_addr;
+      end else if (trace_repair(in)) begin
+        named             = entry_at(seq_of(in.trc_idx));
+        e.rep_from_trace  = 1'b1;
+        e.rep_target      = blk_start(named);
+        e.rep_tc_suppress = 1'b1;
+        e.rep_entry       = 1'b1;
+        e.rep_snap_valid  = 1'b1;
+        e.rep_hist_ptr    = blk_hptr(named);
+        e.rep_snap_blk    = named;
+        e.rep_idx         = in.trc_idx;
+        e.rep_slot        = '0;
+        e.rep_at          = 1'b1;
       end
       return e;
     endfunction
 
     function string correction_name(inputs_t in);
+      if (trace_repair(in)) return "trace mismatch";
       if (!back_end_repair()) return in.dec_at ? "decode At" : "decode Branch";
       case (rdr_kind)
         `LFE_RDR_BRANCH: return "back-end Branch";
@@ -330,11 +479,17 @@ package lfe_ftq_model_pkg;
         return;
       end
 
-      repair     = back_end_repair() || decode_repair(in);
+      repair     = back_end_repair() || decode_repair(in) || trace_repair(in);
       write_open = !full() && !repair;
       take       = !repair && in.fetch_ready && fetch_seq != bpu_seq;
       if (back_end_repair()) named_seq = rdr_seq;
       else if (decode_repair(in)) named_seq = seq_of(in.dec_idx);
+      else if (trace_repair(in)) named_seq = seq_of(in.trc_idx);
+
+      // marks on unfetched trace entries, by the pointers at the start of the cycle
+      for (longint unsigned seq = fetch_seq; seq < bpu_seq; seq++) begin
+        if (names_changed(entry_at(seq), in.tc_chg)) entry[pos(seq)][`LFE_BLK_TMARK_BIT] = 1'b1;
+      end
 
       // commit first
       if (in.commit_valid) begin
@@ -345,7 +500,7 @@ package lfe_ftq_model_pkg;
             ) == commit_seq) begin
           redirected = "at the port";
         end
-        training.push_back('{cycle, index_of(commit_seq), entry_at(commit_seq),
+        training.push_back('{cycle, index_of(commit_seq), entry_at(commit_seq), fall[pos(commit_seq)],
                            corrected_by[pos(commit_seq)], redirected, commit_seq});
         commit_seq++;
       end
@@ -355,11 +510,19 @@ package lfe_ftq_model_pkg;
         truncate(commit_seq);
       end else if (repair) begin
         if (back_end_repair()) remove = rdr_kind == `LFE_RDR_AT && rdr_slot == '0;
-        else remove = in.dec_at && in.dec_slot == '0;
+        else if (decode_repair(in)) remove = in.dec_at && in.dec_slot == '0;
+        else remove = 1'b1;
         new_bpu = remove ? named_seq : named_seq + 1;
         if (!remove) begin
-          if (back_end_repair()) entry[pos(named_seq)] = back_end_correction(entry_at(named_seq));
-          else entry[pos(named_seq)] = decode_correction(entry_at(named_seq), in);
+          // the named instruction's end address becomes the fall-through
+          if (back_end_repair()) begin
+            entry[pos(named_seq)] = back_end_correction(entry_at(named_seq));
+            fall[pos(named_seq)]  = rdr_pc + (rdr_rvc ? 64'd2 : 64'd4);
+          end else begin
+            entry[pos(named_seq)] = decode_correction(entry_at(named_seq), in);
+            fall[pos(named_seq)]  = window_of(blk_start(entry_at(named_seq))) +
+                                    64'(in.dec_end_hoff) * 2;
+          end
           corrected_by[pos(named_seq)] = correction_name(in);
           if (train_corrected) refresh_training(named_seq);
         end
@@ -368,8 +531,12 @@ package lfe_ftq_model_pkg;
 
       // BPU write and fetch take, both closed in a repair cycle
       if (write_open && in.bpu_wr_valid) begin
-        entry[pos(bpu_seq)]        = in.bpu_wr_blk;
+        entry[pos(bpu_seq)] = in.bpu_wr_blk;
+        if (names_changed(in.bpu_wr_blk, in.tc_chg)) entry[pos(bpu_seq)][`LFE_BLK_TMARK_BIT] = 1'b1;
+        fall[pos(bpu_seq)]         = {in.bpu_wr_fall[`LFE_VA_W-1:1], 1'b0};
         corrected_by[pos(bpu_seq)] = "";
+        // a bypass take fetches the entry as it is written
+        if (in.bpu_wr_take && fetch_seq == bpu_seq) fetch_seq++;
         bpu_seq++;
       end
       if (take) fetch_seq++;
@@ -396,6 +563,7 @@ package lfe_ftq_model_pkg;
       foreach (training[i]) begin
         if (training[i].seq == seq && training[i].redirected != "") begin
           training[i].blk          = entry_at(seq);
+          training[i].fall         = fall[pos(seq)];
           training[i].corrected_by = corrected_by[pos(seq)];
         end
       end
@@ -404,6 +572,13 @@ package lfe_ftq_model_pkg;
     function longint unsigned seq_of_before_commit(logic [`LFE_FTQ_IDX_W-1:0] idx, logic committed);
       longint unsigned oldest = committed ? commit_seq - 1 : commit_seq;
       return forward(oldest, idx);
+    endfunction
+
+    static function logic names_changed(blk_t blk, logic [`LFE_TC_LINES-1:0] chg);
+      logic [`LFE_TC_LINE_W-1:0] line = {
+        blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W], blk[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W]
+      };
+      return blk_trace(blk) && chg[line];
     endfunction
 
     function void truncate(longint unsigned new_bpu);

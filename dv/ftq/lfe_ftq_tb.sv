@@ -34,6 +34,8 @@ module lfe_ftq_tb;
   logic                        bpu_wr_valid;
   logic                        bpu_wr_ready;
   logic [      `LFE_BLK_W-1:0] bpu_wr_blk;
+  logic [       `LFE_VA_W-1:0] bpu_wr_fall;
+  logic                        bpu_wr_take;
   logic                        fetch_valid;
   logic                        fetch_ready;
   logic [  `LFE_FTQ_IDX_W-1:0] fetch_idx;
@@ -51,17 +53,28 @@ module lfe_ftq_tb;
   logic [     `LFE_HOFF_W-1:0] dec_rdr_end_hoff;
   logic                        dec_rdr_taken;
   logic [     `LFE_XFER_W-1:0] dec_rdr_kind;
+  logic                        trc_rdr_valid;
+  logic [  `LFE_FTQ_IDX_W-1:0] trc_rdr_idx;
+  logic [  `LFE_TC_LINES-1:0] tc_chg_vec;
   logic                        rep_valid;
   logic                        rep_none;
+  logic                        rep_snap_valid;
   logic [       `LFE_VA_W-1:0] rep_target;
   logic                        rep_train;
   logic [      `LFE_BLK_W-1:0] rep_blk;
   logic [`LFE_GHIST_PTR_W-1:0] rep_hist_ptr;
-  logic                        rep_hist_push;
-  logic [ `LFE_GHIST_BITS-1:0] rep_hist_bits;
+  logic [ `LFE_BLK_HCNT_W-1:0] rep_hist_cnt;
+  logic [`LFE_BLK_HBITS_W-1:0] rep_hist_bits;
+  logic [                 1:0] rep_ras_op;
+  logic [       `LFE_VA_W-1:0] rep_ras_addr;
+  logic                        rep_tc_suppress;
+  logic [  `LFE_FTQ_IDX_W-1:0] rep_idx;
+  logic [     `LFE_SLOT_W-1:0] rep_slot;
+  logic                        rep_at;
   logic                        trn_valid;
   logic [  `LFE_FTQ_IDX_W-1:0] trn_idx;
   logic [      `LFE_BLK_W-1:0] trn_blk;
+  logic [       `LFE_VA_W-1:0] trn_fall;
 
   always #5 clk = ~clk;
 
@@ -83,6 +96,8 @@ module lfe_ftq_tb;
       .bpu_wr_valid        (bpu_wr_valid),
       .bpu_wr_ready        (bpu_wr_ready),
       .bpu_wr_blk          (bpu_wr_blk),
+      .bpu_wr_fall         (bpu_wr_fall),
+      .bpu_wr_take         (bpu_wr_take),
       .fetch_valid         (fetch_valid),
       .fetch_ready         (fetch_ready),
       .fetch_idx           (fetch_idx),
@@ -100,17 +115,28 @@ module lfe_ftq_tb;
       .dec_rdr_end_hoff    (dec_rdr_end_hoff),
       .dec_rdr_taken       (dec_rdr_taken),
       .dec_rdr_kind        (dec_rdr_kind),
+      .trc_rdr_valid       (trc_rdr_valid),
+      .trc_rdr_idx         (trc_rdr_idx),
+      .tc_chg_vec          (tc_chg_vec),
       .rep_valid           (rep_valid),
       .rep_none            (rep_none),
+      .rep_snap_valid      (rep_snap_valid),
       .rep_target          (rep_target),
       .rep_train           (rep_train),
       .rep_blk             (rep_blk),
       .rep_hist_ptr        (rep_hist_ptr),
-      .rep_hist_push       (rep_hist_push),
+      .rep_hist_cnt        (rep_hist_cnt),
       .rep_hist_bits       (rep_hist_bits),
+      .rep_ras_op          (rep_ras_op),
+      .rep_ras_addr        (rep_ras_addr),
+      .rep_tc_suppress     (rep_tc_suppress),
+      .rep_idx             (rep_idx),
+      .rep_slot            (rep_slot),
+      .rep_at              (rep_at),
       .trn_valid           (trn_valid),
       .trn_idx             (trn_idx),
-      .trn_blk             (trn_blk)
+      .trn_blk             (trn_blk),
+      .trn_fall            (trn_fall)
   );
 
   // MODEL AND BOOKKEEPING
@@ -156,6 +182,14 @@ module lfe_ftq_tb;
       "decode at",
       "decode at slot 0",
       "decode dropped under back-end repair",
+      "trace redirect",
+      "trace redirect dropped under another repair",
+      "trace entry corrected",
+      "trace entry cut at",
+      "call or return in repair",
+      "bypass take",
+      "trace mark",
+      "no-entry repair with a snapshot",
       "commit in a repair cycle",
       "access after reset",
       "reset in traffic"
@@ -221,6 +255,8 @@ module lfe_ftq_tb;
     logic [`LFE_XFER_W-1:0] kind;
 
     blk = random_bits();
+    if (chance(35)) return random_trace_block(blk);
+    blk[`LFE_BLK_TRACE_BIT] = 1'b0;
     window = {random_pc()} & ~va_t'(31);
     offset = chance(10) ? 15 : pick(0, 15);
     end_hoff = chance(15) ? 17 : pick(offset + 1, 16);
@@ -232,8 +268,28 @@ module lfe_ftq_tb;
     return blk;
   endfunction
 
+  // A trace block: one to eight micro-ops, records in slot order inside the length, and a
+  // line named by set and way.
+  function automatic blk_t random_trace_block(blk_t blk);
+    int len = pick(1, `LFE_TC_UOPS);
+    int slot = 0;
+    blk[`LFE_BLK_TRACE_BIT] = 1'b1;
+    blk[`LFE_BLK_START_LSB+:`LFE_VA_W] = random_pc();
+    blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W] = `LFE_TC_LEN_W'(len);
+    blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W] = `LFE_TC_SET_W'(pick(0, 3));
+    for (int r = 0; r < `LFE_XRECS; r++) begin
+      logic [`LFE_XREC_W-1:0] rec = `LFE_XREC_W'($urandom);
+      rec[`LFE_XREC_VALID_BIT] = slot < len && chance(70);
+      rec[`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W] = `LFE_XREC_POS_W'(slot < len ? pick(slot, len - 1) : slot);
+      if (rec[`LFE_XREC_VALID_BIT]) slot = xrec_pos(rec) + 1;
+      blk[`LFE_BLK_XREC_LSB+r*`LFE_XREC_W+:`LFE_XREC_W] = rec;
+    end
+    return with_exit(blk, `LFE_HOFF_W'($urandom), chance(50), random_transfer(), random_pc());
+  endfunction
+
   function automatic int slots_of(blk_t blk);
     int halfwords = int'(blk_end(blk)) - int'((blk_start(blk) - window_of(blk_start(blk))) >> 1);
+    if (blk_trace(blk)) return blk_tlen(blk);
     return halfwords > `LFE_MAX_BLOCK_INSNS ? `LFE_MAX_BLOCK_INSNS : halfwords;
   endfunction
 
@@ -247,6 +303,11 @@ module lfe_ftq_tb;
     va_t  last = limit - 2 > window + 30 ? window + 30 : limit - 2;
     int   choices;
 
+    if (blk_trace(blk)) begin
+      pc  = slot == 0 ? start : random_pc();
+      rvc = chance(50);
+      return;
+    end
     if (slot != 0 && last < start + 2) slot = 0;
     if (slot == 0) begin
       pc = start;
@@ -284,6 +345,11 @@ module lfe_ftq_tb;
     dec_rdr_end_hoff     = '0;
     dec_rdr_taken        = 1'b0;
     dec_rdr_kind         = '0;
+    bpu_wr_fall          = '0;
+    bpu_wr_take          = 1'b0;
+    trc_rdr_valid        = 1'b0;
+    trc_rdr_idx          = '0;
+    tc_chg_vec           = '0;
   endfunction
 
   // Every input toggles at random in reset, because all of it must be ignored.
@@ -314,6 +380,11 @@ module lfe_ftq_tb;
     dec_rdr_end_hoff     = `LFE_HOFF_W'($urandom);
     dec_rdr_taken        = chance(50);
     dec_rdr_kind         = `LFE_XFER_W'($urandom);
+    bpu_wr_fall          = random_far_pc();
+    bpu_wr_take          = bpu_wr_valid && chance(50);
+    trc_rdr_valid        = chance(50);
+    trc_rdr_idx          = `LFE_FTQ_IDX_W'($urandom);
+    for (int k = 0; k < `LFE_TC_LINES; k += 32) tc_chg_vec[k+:32] = $urandom;
   endfunction
 
   function automatic void choose_mode();
@@ -341,6 +412,8 @@ module lfe_ftq_tb;
     start  = blk_start(blk);
     window = window_of(start);
 
+    // predecode sees window blocks only
+    if (blk_trace(blk)) return;
     dec_rdr_valid = 1'b1;
     dec_rdr_idx   = lfe_ftq_model::index_of(seq);
     if (chance(25) && start <= window + 30) begin
@@ -368,6 +441,31 @@ module lfe_ftq_tb;
       dec_rdr_target   = dec_rdr_taken ? random_pc() : window + va_t'(2 * end_hoff);
     end
     dec_rdr_slot = `LFE_SLOT_W'(slot);
+  endfunction
+
+  // A trace entry that fetch has taken and not delivered finds another name in the data array.
+  function automatic void drive_trace_redirect();
+    longint unsigned low = deliver_seq > decode_floor ? deliver_seq : decode_floor;
+    longint unsigned seq;
+    if (model.fetch_seq <= low) return;
+    seq = low + longint'(pick(0, int'(model.fetch_seq - low) - 1));
+    if (!blk_trace(model.entry_at(seq))) return;
+    trc_rdr_valid = 1'b1;
+    trc_rdr_idx   = lfe_ftq_model::index_of(seq);
+  endfunction
+
+  // Lines killed or rewritten: mostly the lines of the live trace entries.
+  function automatic void drive_changes();
+    blk_t blk;
+    int roll = pick(0, 99);
+    if (roll < 2) begin
+      tc_chg_vec = '1;
+    end else if (roll < 60 && model.count() != 0) begin
+      blk = model.entry_at(model.commit_seq + longint'(pick(0, int'(model.count()) - 1)));
+      tc_chg_vec[{blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W], blk[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W]}] = 1'b1;
+    end else begin
+      tc_chg_vec[pick(0, `LFE_TC_LINES - 1)] = 1'b1;
+    end
   endfunction
 
   function automatic void drive_back_end_redirect(logic committing);
@@ -478,8 +576,11 @@ module lfe_ftq_tb;
 
     bpu_wr_valid = chance(write_pct);
     bpu_wr_blk   = random_block();
+    bpu_wr_fall  = random_far_pc();
     fetch_ready  = chance(fetch_pct);
     pf_ready     = chance(50);
+    bpu_wr_take  = bpu_wr_valid && model.fetch_seq == model.bpu_seq && chance(40);
+    if (chance(5)) drive_changes();
 
     // first cycle after reset: every input that may carry an access does
     if (first_after_reset) begin
@@ -501,12 +602,13 @@ module lfe_ftq_tb;
     end
 
     if ($urandom_range(999, 0) < decode_pmil) drive_decode_redirect();
+    if ($urandom_range(999, 0) < decode_pmil) drive_trace_redirect();
     if ($urandom_range(999, 0) < redirect_pmil || (committing && chance(3))) begin
       drive_back_end_redirect(committing);
     end
 
     // deliver fetched entries in order, outside redirect cycles
-    if (!s_redirect_valid && !model.rdr_valid && !dec_rdr_valid &&
+    if (!s_redirect_valid && !model.rdr_valid && !dec_rdr_valid && !trc_rdr_valid &&
         deliver_seq < model.fetch_seq && chance(
             deliver_pct
         )) begin
@@ -539,6 +641,21 @@ module lfe_ftq_tb;
       count_event("decode dropped under back-end repair");
     end
 
+    if (e.rep_from_trace) begin
+      seq = model.seq_of(trc_rdr_idx);
+      decode_floor = seq;
+      if (deliver_seq > seq) deliver_seq = seq;
+      count_event("trace redirect");
+    end else if (trc_rdr_valid) begin
+      count_event("trace redirect dropped under another repair");
+    end
+    if (e.rep_entry && e.rep_ras_op != RasNone) count_event("call or return in repair");
+    if (e.rep_valid && e.rep_none && e.rep_snap_valid) count_event("no-entry repair with a snapshot");
+    if (bpu_wr_take && e.bpu_wr_ready) count_event("bypass take");
+    for (longint unsigned m = model.fetch_seq; m < model.bpu_seq; m++) begin
+      if (lfe_ftq_model::names_changed(model.entry_at(m), tc_chg_vec)) count_event("trace mark");
+    end
+
     if (s_redirect_valid) begin
       if (model.rdr_valid) count_event("back-to-back redirects");
       if (!s_redirect_ftq_valid) begin
@@ -549,6 +666,9 @@ module lfe_ftq_tb;
         slot = int'(s_redirect_slot);
         if (s_commit_valid && seq == model.commit_seq)
           count_event("redirect on the committing entry");
+        if (blk_trace(model.entry_at(seq))) begin
+          count_event(s_redirect_kind == `LFE_RDR_AT ? "trace entry cut at" : "trace entry corrected");
+        end
         case (s_redirect_kind)
           `LFE_RDR_AT: begin
             point = slot == 0 ? seq : seq + 1;
@@ -663,29 +783,63 @@ module lfe_ftq_tb;
            e.rep_target
            ));
     end
-    if (e.rep_none && (rep_train || rep_hist_push)) begin
+    if (e.rep_none && (rep_train || rep_hist_cnt != 0 || rep_ras_op != RasNone)) begin
       fail("repair of a redirect naming no entry", $sformatf(
-           "redirect naming no entry: rep_train %b rep_hist_push %b, expected 0 0",
+           "redirect naming no entry: rep_train %b rep_hist_cnt %0d rep_ras_op %0d, expected 0 0 0",
            rep_train,
-           rep_hist_push
+           rep_hist_cnt,
+           rep_ras_op
            ));
+    end
+    if (rep_tc_suppress !== e.rep_tc_suppress) begin
+      fail("rep_tc_suppress", $sformatf(
+           "rep_tc_suppress %b, expected %b", rep_tc_suppress, e.rep_tc_suppress));
+    end
+    if (rep_snap_valid !== e.rep_snap_valid) begin
+      fail("rep_snap_valid", $sformatf(
+           "rep_snap_valid %b, expected %b", rep_snap_valid, e.rep_snap_valid));
+    end else if (e.rep_snap_valid) begin
+      if (rep_hist_ptr !== e.rep_hist_ptr) begin
+        fail("rep_hist_ptr", $sformatf(
+             "rep_hist_ptr %h, expected %h (snapshot)", rep_hist_ptr, e.rep_hist_ptr));
+      end
+      if ((rep_blk & snapshot_mask()) !== (e.rep_snap_blk & snapshot_mask())) begin
+        fail("rep_blk snapshot", "folded history or return-stack checkpoint differs");
+      end
     end
     if (!e.rep_entry) return;
 
-    if (rep_hist_ptr !== e.rep_hist_ptr) begin
-      fail("rep_hist_ptr", $sformatf(
-           "rep_hist_ptr %h, expected %h (named entry's snapshot)", rep_hist_ptr, e.rep_hist_ptr));
+    if (rep_idx !== e.rep_idx || rep_slot !== e.rep_slot || rep_at !== e.rep_at) begin
+      fail("rep_idx/rep_slot/rep_at", $sformatf(
+           "rep_idx %0d slot %0d at %b, expected %0d %0d %b",
+           rep_idx,
+           rep_slot,
+           rep_at,
+           e.rep_idx,
+           e.rep_slot,
+           e.rep_at
+           ));
     end
-    if (rep_hist_push !== e.rep_hist_push ||
-        (e.rep_hist_push && rep_hist_bits !== e.rep_hist_bits)) begin
-      fail("rep_hist_push/rep_hist_bits", $sformatf(
-           "rep_hist_push %b bits %b, expected %b %b",
-           rep_hist_push,
+    if (rep_hist_cnt !== e.rep_hist_cnt ||
+        (rep_hist_bits & ~({`LFE_BLK_HBITS_W{1'b1}} << (2 * e.rep_hist_cnt))) !== e.rep_hist_bits) begin
+      fail("rep_hist_cnt/rep_hist_bits", $sformatf(
+           "rep_hist_cnt %0d bits %b, expected %0d %b",
+           rep_hist_cnt,
            rep_hist_bits,
-           e.rep_hist_push,
+           e.rep_hist_cnt,
            e.rep_hist_bits
            ));
     end
+    if (rep_ras_op !== e.rep_ras_op || (e.rep_ras_op != RasNone && rep_ras_addr !== e.rep_ras_addr)) begin
+      fail("rep_ras_op/rep_ras_addr", $sformatf(
+           "rep_ras_op %0d addr %h, expected %0d %h",
+           rep_ras_op,
+           rep_ras_addr,
+           e.rep_ras_op,
+           e.rep_ras_addr
+           ));
+    end
+    if (e.rep_from_trace) return;
     if (rep_train !== e.rep_train) begin
       fail("rep_train", $sformatf(
            "rep_train %b, expected %b (%s)",
@@ -693,7 +847,8 @@ module lfe_ftq_tb;
            e.rep_train,
            e.rep_from_decode ? "decode redirect" : "back-end redirect"
            ));
-    end else if (e.rep_train && (rep_blk & training_mask()) !== (e.rep_blk & training_mask())) begin
+    end else if (e.rep_train && e.rep_window &&
+                 (rep_blk & training_mask()) !== (e.rep_blk & training_mask())) begin
       fail("rep_blk", $sformatf(
            "rep_blk start %h end %0d taken %b kind %0d next %h, expected %h %0d %b %0d %h",
            blk_start(
@@ -751,8 +906,11 @@ module lfe_ftq_tb;
       return;
     end
     t    = model.training.pop_front();
-    mask = t.corrected_by != "" ? corrected_mask() : '1;
+    mask = '1;
     training_latency[int'(cycle-t.cycle)]++;
+    if (trn_fall !== t.fall) begin
+      fail("trn_fall", $sformatf("trn_fall %h, expected %h", trn_fall, t.fall));
+    end
     if (trn_idx !== t.idx || (trn_blk & mask) !== (t.blk & mask)) begin
       fail(
           t.redirected != "" ? {"trn_blk of an entry named in its commit cycle by a redirect ", t.redirected} :
@@ -875,6 +1033,11 @@ module lfe_ftq_tb;
     sample.dec_end_hoff       = dec_rdr_end_hoff;
     sample.dec_taken          = dec_rdr_taken;
     sample.dec_kind           = dec_rdr_kind;
+    sample.bpu_wr_fall        = bpu_wr_fall;
+    sample.bpu_wr_take        = bpu_wr_take;
+    sample.trc_valid          = trc_rdr_valid;
+    sample.trc_idx            = trc_rdr_idx;
+    sample.tc_chg             = tc_chg_vec;
     return sample;
   endfunction
 

@@ -16,6 +16,14 @@ package lfe_npc_test_pkg;
   localparam va_t RegionBase = 64'h0000_0000_8000_0000;
   localparam va_t FarBase = 64'hfedc_ba98_7654_3200;
 
+  // An FTQ entry as the testbench keeps it: the block, its fall-through and the return
+  // stack that its checkpoint stands for.
+  typedef struct {
+    blk_t raw;
+    va_t  fall;
+    ras_t ras;
+  } ftq_entry_t;
+
   typedef enum int {
     StallNone,
     StallLight,
@@ -30,8 +38,21 @@ package lfe_npc_test_pkg;
     // DUT outputs of the cycle, and the history just after the rising edge
     logic obs_valid;
     blk_t obs_blk;
+    va_t obs_fall;
     hptr_t obs_ptr;
     logic [RingBits-1:0] obs_ring;
+    fold_t obs_fold;
+    va_t obs_ras_top;
+    int obs_ras_depth;
+    logic obs_lk_valid;
+    logic obs_lk_prio;
+    va_t obs_lk_pc;
+    logic obs_adv;
+    logic obs_suppress;
+    logic obs_override;
+    logic [`LFE_TAGE_SLOTS-1:0] obs_tc_pred;
+    logic [`LFE_TAGE_SLOTS-1:0] obs_tage_pred;
+    logic [`LFE_RAS_CKPT_W-1:0] dut_ras_ckpt;  // the current checkpoint, for loose repairs
     hptr_t edge_ptr;
     logic [RingBits-1:0] edge_ring;
     event cycle_done;
@@ -56,6 +77,8 @@ package lfe_npc_test_pkg;
     bit wrote;
     block_t last_write;
     blk_t last_write_raw;
+    ras_t last_ras;
+    bit use_current_ras;  // the repair's checkpoint is the current one, read at the cycle
     block_t recent[$];
 
     // Every written block follows the one before, or the target of the latest repair.
@@ -63,7 +86,10 @@ package lfe_npc_test_pkg;
     va_t chain_start;
 
     // FTQ copy for the random traffic
-    blk_t ftq[$];
+    ftq_entry_t ftq[$];
+    trace_t trace_lines[va_t];  // trace-cache selection by block start
+    trace_t p1_trace;
+    int unsigned trace_serial;
     stall_mode_e stall_mode;
     int stall_cycles;
     int burst_left;
@@ -96,15 +122,52 @@ package lfe_npc_test_pkg;
     endfunction
 
     function block_t make_block(va_t start, int end_hoff, logic taken, kind_t kind, va_t next);
-      block_t b;
+      block_t b  = '{default: '0};
       b.start    = start;
       b.end_hoff = hoff_t'(end_hoff);
       b.taken    = taken;
       b.kind     = kind;
       b.next     = next;
-      b.hptr     = '0;
-      b.hbits    = taken ? history_bits(end_address(start, hoff_t'(end_hoff)), next) : '0;
+      b.count    = taken ? 2'd1 : 2'd0;
+      b.pairs    = taken ? pairs_t'(history_bits(end_address(start, hoff_t'(end_hoff)), next)) : '0;
+      b.fall     = end_address(start, hoff_t'(end_hoff));
       return b;
+    endfunction
+
+    // A trace-cache selection: up to three transfers in slot order, the last one at the end
+    // of the line being its exit.
+    function trace_t random_trace(va_t start);
+      trace_t t = '{default: '0};
+      int len = pick(1, `LFE_TC_UOPS);
+      int transfers = pick(0, 3);
+      int slot = 0;
+      t.hit     = 1'b1;
+      t.partial = chance(20);
+      t.way     = `LFE_TC_WAY_W'($urandom);
+      t.set     = `LFE_TC_SET_W'($urandom);
+      t.len     = `LFE_TC_LEN_W'(len);
+      t.path    = `LFE_TC_PATH_W'($urandom);
+      t.exit_kind = `LFE_XFER_NONE;
+      for (int r = 0; r < transfers && slot < len; r++) begin
+        int pos = (r == transfers - 1 && chance(70)) ? len - 1 : pick(slot, len - 1);
+        logic at_end = pos == len - 1;
+        kind_t kind;
+        logic taken;
+        if (at_end) kind = random_kind();
+        else kind = chance(60) ? `LFE_XFER_COND : `LFE_XFER_JAL;
+        if (kind == `LFE_XFER_NONE) kind = `LFE_XFER_COND;
+        taken = kind == `LFE_XFER_COND ? chance(50) : 1'b1;
+        t.xrec[r*`LFE_XREC_W+:`LFE_XREC_W] = make_record(pos, kind, taken, hbits_t'($urandom));
+        if (at_end) begin
+          t.exit_kind  = kind;
+          t.exit_taken = taken;
+        end
+        slot = pos + 1;
+      end
+      t.exit_next = chance(80) ? pool_pick() : start;
+      t.exit_fall = pool_pick();
+      t.exit_end  = 4'($urandom);
+      return t;
     endfunction
 
     function void count_event(string name);
@@ -129,6 +192,14 @@ package lfe_npc_test_pkg;
             "stall"
         };
       end
+      if (test_name == "random") begin
+        required.push_back("override");
+        required.push_back("trace block written");
+        required.push_back("override while the FTQ is full");
+        required.push_back("return predicted from the stack");
+        required.push_back("BTB transfers for the block in P1");
+        required.push_back("window override");
+      end
       if (test_name == "reset_traffic") required.push_back("repair in the first cycle after reset");
       foreach (required[i]) begin
         if (!covered.exists(required[i])) fail("stimulus", {"never reached: ", required[i]});
@@ -149,6 +220,8 @@ package lfe_npc_test_pkg;
                model.allocations, model.evictions, model.rewrites, model.counter_updates);
       $display("  refused trainings %0d hits %0d misses %0d stalled cycles %0d", model.refused,
                model.hits, model.misses, model.stalls);
+      $display("  overrides %0d trace blocks %0d lookups issued again %0d", model.overrides,
+               model.trace_blocks, model.reissues);
       if (errors != 0) begin
         $display("TEST FAILED npc %s seed %0d: %0d mismatches", test_name, seed, errors);
         $fatal(1, "lfe_npc_tb failed");
@@ -178,18 +251,25 @@ package lfe_npc_test_pkg;
         line = {
           line,
           $sformatf(
-              " rep none %0d target %h train %0d ptr %0d push %0d bits %0d",
+              " rep none %0d snap %0d target %h train %0d ptr %0d pairs %0d:%b ras %0d suppress %0d",
               drive.rep_none,
+              drive.rep_snap_valid,
               drive.rep_target,
               drive.rep_train,
               drive.rep_hist_ptr,
-              drive.rep_hist_push,
-              drive.rep_hist_bits
+              drive.rep_hist_cnt,
+              drive.rep_hist_bits,
+              drive.rep_ras_op,
+              drive.rep_tc_suppress
           )
         };
         if (drive.rep_train) line = {line, " blk ", describe(unpack(drive.rep_blk))};
       end
       if (drive.trn_valid) line = {line, " trn ", describe(unpack(drive.trn_blk))};
+      if (drive.trace.hit) line = {line, $sformatf(" trace exit %0d next %h", drive.trace.exit_kind,
+                                                   drive.trace.exit_next)};
+      if (!drive.lk_ready) line = {line, " lookup refused"};
+      if (drive.btb_hit) line = {line, $sformatf(" btb %b pred %b", drive.btb_valid, drive.tage_pred)};
       if (obs_valid) line = {line, " wr ", describe(unpack(obs_blk))};
       return line;
     endfunction
@@ -209,16 +289,37 @@ package lfe_npc_test_pkg;
 
     // STIMULUS AND CHECKS
     function void idle_inputs();
-      drive.rep_valid     = 1'b0;
-      drive.rep_none      = 1'b0;
-      drive.rep_train     = 1'b0;
-      drive.rep_hist_push = 1'b0;
-      drive.trn_valid     = 1'b0;
-      drive.rep_target    = random_va();
-      drive.rep_blk       = random_bits();
-      drive.rep_hist_ptr  = hptr_t'($urandom);
-      drive.rep_hist_bits = hbits_t'($urandom);
-      drive.trn_blk       = random_bits();
+      drive.rep_valid       = 1'b0;
+      drive.rep_none        = 1'b0;
+      drive.rep_snap_valid  = 1'b0;
+      drive.rep_train       = 1'b0;
+      drive.rep_hist_cnt    = '0;
+      drive.rep_ras_op      = RasNone;
+      drive.rep_tc_suppress = 1'b0;
+      drive.trn_valid       = 1'b0;
+      drive.rep_target      = random_va();
+      drive.rep_blk         = random_bits();
+      drive.rep_hist_ptr    = hptr_t'($urandom);
+      drive.rep_hist_bits   = pairs_t'($urandom);
+      drive.rep_ras_addr    = random_va();
+      drive.trn_blk         = random_bits();
+      drive.trn_fall        = random_va();
+      use_current_ras       = 1'b0;
+      drive.rep_ras_committed = 1'b0;
+    endfunction
+
+    // A committed block, with no return-stack action when it is not a block the BPU wrote.
+    function void commit_random();
+      drive.trn_valid = 1'b1;
+      drive.trn_blk   = random_bits();
+      drive.trn_blk[`LFE_BLK_KIND_LSB+:`LFE_XFER_W] = `LFE_XFER_COND;
+    endfunction
+
+    function void commit_oldest();
+      ftq_entry_t entry = ftq.pop_front();
+      drive.trn_valid = 1'b1;
+      drive.trn_blk   = entry.raw;
+      drive.trn_fall  = entry.fall;
     endfunction
 
     // The valid output is not compared in a repair cycle, where ready is low, nor in the first
@@ -226,8 +327,37 @@ package lfe_npc_test_pkg;
     function void check_outputs();
       logic  expected_valid = model.started && model.p1_valid;
       string text;
+      block_t seen;
 
-      if (drive.rst_n ? !drive.rep_valid : in_reset) begin
+      if (drive.rst_n) begin
+        if (obs_lk_valid !== model.lookup_now || obs_lk_prio !== drive.rep_valid ||
+            (model.lookup_now && obs_lk_pc !== model.lookup_pc)) begin
+          fail("lookup", $sformatf(
+               "tc_lk_valid %b prio %b pc %h, expected %b %b %h",
+               obs_lk_valid,
+               obs_lk_prio,
+               obs_lk_pc,
+               model.lookup_now,
+               drive.rep_valid,
+               model.lookup_pc
+               ));
+        end
+        if (obs_adv !== model.advance_now) begin
+          fail("tc_adv", $sformatf("tc_adv %b, expected %b", obs_adv, model.advance_now));
+        end
+        if (obs_override !== model.override_now) begin
+          fail("override_event", $sformatf(
+               "override_event %b, expected %b", obs_override, model.override_now));
+        end
+        if (obs_suppress !== (model.p1_valid && model.p1_suppress)) begin
+          fail("tc_suppress", $sformatf("tc_suppress %b", obs_suppress));
+        end
+        if (obs_tc_pred !== obs_tage_pred) begin
+          fail("tc_pred", $sformatf("tc_pred %b, TAGE gives %b", obs_tc_pred, obs_tage_pred));
+        end
+      end
+
+      if (drive.rst_n || in_reset) begin
         if (obs_valid !== expected_valid) begin
           fail("ftq_wr_valid", $sformatf(
                "seen %b expected %b%s",
@@ -238,16 +368,18 @@ package lfe_npc_test_pkg;
                )} : ""
                ));
         end else if (expected_valid) begin
-          text = differences(unpack(obs_blk), model.p1);
+          seen = unpack(obs_blk);
+          seen.fall = obs_fall;
+          text = differences(seen, model.final_block);
           if (text != "") begin
             fail("ftq_wr_blk", $sformatf(
                  "fields%s differ: seen %s, expected %s",
                  text,
                  describe(
-                     unpack(obs_blk)
+                     seen
                  ),
                  describe(
-                     model.p1
+                     model.final_block
                  )
                  ));
           end
@@ -262,6 +394,18 @@ package lfe_npc_test_pkg;
       if (obs_ring !== model.ring) begin
         fail("history ring", ring_differences(obs_ring, model.ring));
       end
+      if (obs_fold !== model.fold()) begin
+        fail("folded history", $sformatf("seen %h expected %h", obs_fold, model.fold()));
+      end
+      if (obs_ras_depth != model.ras.depth || obs_ras_top !== model.ras_top()) begin
+        fail("return stack", $sformatf(
+             "top %h depth %0d, expected %h %0d",
+             obs_ras_top,
+             obs_ras_depth,
+             model.ras_top(),
+             model.ras.depth
+             ));
+      end
     endfunction
 
     function void note_write();
@@ -269,6 +413,11 @@ package lfe_npc_test_pkg;
       if (!wrote) return;
       last_write_raw = obs_blk;
       last_write = unpack(obs_blk);
+      last_write.fall = obs_fall;
+      last_ras = model.p1_ras;
+      if (last_write.trace) count_event("trace block written");
+      if (last_write.taken && is_return(last_write.kind) && !last_write.trace)
+        count_event("return predicted from the stack");
       recent.push_back(last_write);
       if (recent.size() > 64) void'(recent.pop_front());
       if (!chain_valid) begin
@@ -291,9 +440,20 @@ package lfe_npc_test_pkg;
     function void begin_cycle();
       if (!drive.rst_n || drive.rep_valid) drive.ready = 1'b0;
       else drive.ready = ready_level;
+      if (drive.rep_valid && use_current_ras) begin
+        drive.rep_blk[`LFE_BLK_RAS_LSB+:`LFE_RAS_CKPT_W] = dut_ras_ckpt;
+      end
+      // The trace cache's selection holds while the block stays in P1.
+      if (model.p1_valid && model.p1_serial != trace_serial) begin
+        trace_serial = model.p1_serial;
+        p1_trace = '{default: '0};
+        if (trace_lines.exists(model.p1.start)) p1_trace = trace_lines[model.p1.start];
+      end
+      drive.trace = model.p1_valid ? p1_trace : '{default: '0};
     endfunction
 
     function void end_cycle();
+      model.evaluate(drive);
       check_outputs();
       note_write();
       context_lines.push_back(input_line());
@@ -301,6 +461,17 @@ package lfe_npc_test_pkg;
       if (trace) $display("%s", context_lines[$]);
 
       if (drive.rep_valid && model.p1_valid && !ready_level) count_event("repair while stalled");
+      if (model.override_now) count_event("override");
+      if (model.override_now && !drive.ready) count_event("override while the FTQ is full");
+      if (drive.rst_n && !drive.lk_ready) count_event("lookup refused by a unit");
+      if (drive.rst_n && model.p1_valid && drive.btb_hit && (|drive.btb_valid)) begin
+        count_event("BTB transfers for the block in P1");
+      end
+      if (model.override_now && !model.final_block.trace) count_event("window override");
+      if (model.p1_valid && !model.final_block.trace && drive.btb_hit && (|drive.btb_valid) &&
+          model.final_block.end_hoff == `LFE_HOFF_STRADDLE && !model.final_block.taken) begin
+        count_event("straddle kept over BTB conditionals");
+      end
       if (drive.rep_valid && drive.rep_none && drive.trn_valid) begin
         count_event("no-entry repair with commit");
       end
@@ -337,25 +508,58 @@ package lfe_npc_test_pkg;
       recent.delete();
     endtask
 
+    // A repair naming no entry, with the oldest entry of the FTQ copy as the snapshot.
+    function void drive_none(va_t target);
+      drive.rep_valid      = 1'b1;
+      drive.rep_none       = 1'b1;
+      drive.rep_target     = target;
+      drive.rep_snap_valid = ftq.size() != 0;
+      if (ftq.size() != 0) begin
+        drive.rep_blk      = ftq[0].raw;
+        drive.rep_hist_ptr = ftq[0].raw[`LFE_BLK_HPTR_LSB+:`LFE_GHIST_PTR_W];
+      end
+      drive.rep_hist_cnt = '0;
+    endfunction
+
     task repair_none(va_t target);
-      drive.rep_valid    = 1'b1;
-      drive.rep_none     = 1'b1;
-      drive.rep_target   = target;
-      drive.rep_hist_ptr = hptr_t'($urandom);
+      drive_none(target);
       tick();
     endtask
 
-    // A repair naming an entry. The history is restored to hptr and the block's bits are pushed
-    // when it is taken.
+    // A snapshot at hptr whose return stack is the current one.
+    function blk_t current_snapshot(blk_t base, hptr_t hptr);
+      blk_t blk = base;
+      blk[`LFE_BLK_FOLD_LSB+:`LFE_FOLD_W] = fold_of(model.ring, hptr);
+      use_current_ras = 1'b1;
+      drive.rep_ras = model.ras;
+      return blk;
+    endfunction
+
+    // A repair naming an entry. The history is restored to hptr and the block's pair is
+    // pushed when it is taken.
     task repair_train(block_t b, va_t target, hptr_t hptr);
-      drive.rep_valid     = 1'b1;
-      drive.rep_none      = 1'b0;
-      drive.rep_target    = target;
-      drive.rep_train     = 1'b1;
-      drive.rep_blk       = pack(b, random_bits());
-      drive.rep_hist_ptr  = hptr;
-      drive.rep_hist_push = b.taken;
-      drive.rep_hist_bits = history_bits(end_address(b.start, b.end_hoff), b.next);
+      drive.rep_valid      = 1'b1;
+      drive.rep_none       = 1'b0;
+      drive.rep_snap_valid = 1'b1;
+      drive.rep_target     = target;
+      drive.rep_train      = 1'b1;
+      drive.rep_hist_ptr   = hptr;
+      drive.rep_blk        = current_snapshot(pack(b, random_bits()), hptr);
+      drive.rep_blk[`LFE_BLK_TRACE_BIT] = 1'b0;
+      drive.rep_hist_cnt   = b.taken ? 2'd1 : 2'd0;
+      drive.rep_hist_bits  = pairs_t'(history_bits(end_address(b.start, b.end_hoff), b.next));
+      tick();
+    endtask
+
+    // A repair with a history restore only.
+    task repair_at(va_t target, hptr_t hptr, count_t count, pairs_t pairs);
+      drive.rep_valid      = 1'b1;
+      drive.rep_snap_valid = 1'b1;
+      drive.rep_target     = target;
+      drive.rep_hist_ptr   = hptr;
+      drive.rep_blk        = current_snapshot(random_bits(), hptr);
+      drive.rep_hist_cnt   = count;
+      drive.rep_hist_bits  = pairs;
       tick();
     endtask
 
@@ -486,6 +690,7 @@ package lfe_npc_test_pkg;
     endtask
 
     // A trained loop of taken exits, written in every cycle once it has started.
+    // The loop has no call, because without commits the return stack holds only 64 pushes.
     task train_loop(output va_t loop_start);
       va_t a = RegionBase + 64'h106;
       va_t b = RegionBase + 64'h21c;
@@ -493,7 +698,7 @@ package lfe_npc_test_pkg;
       va_t d = RegionBase + 64'h47e;
       train(make_block(a, 6, 1'b1, `LFE_XFER_JAL, b));
       train(make_block(b, 15, 1'b1, `LFE_XFER_COND, c));
-      train(make_block(c, 2, 1'b1, `LFE_XFER_CALL, d));
+      train(make_block(c, 2, 1'b1, `LFE_XFER_JAL, d));
       train(make_block(d, 17, 1'b1, `LFE_XFER_JALR, a));
       loop_start = a;
     endtask
@@ -635,10 +840,13 @@ package lfe_npc_test_pkg;
       train(make_block(start, 13, 1'b1, `LFE_XFER_JALR, t6));
       train(make_block(start, 13, 1'b1, `LFE_XFER_JALR, t7));
       expect_prediction(start, 13, 1'b1, `LFE_XFER_JALR, t7, "indirect target rewritten");
+      // a return takes the return-stack top, the committed one after a repair naming no entry
       train(make_block(start, 13, 1'b1, `LFE_XFER_RET, t4));
-      expect_prediction(start, 13, 1'b1, `LFE_XFER_RET, t4, "return");
+      expect_prediction(start, 13, 1'b1, `LFE_XFER_RET, lfe_npc_model::top_of(model.committed),
+                        "return");
       train(make_block(start, 13, 1'b1, `LFE_XFER_CORET, t5));
-      expect_prediction(start, 13, 1'b1, `LFE_XFER_CORET, t5, "coroutine return");
+      expect_prediction(start, 13, 1'b1, `LFE_XFER_CORET, lfe_npc_model::top_of(model.committed),
+                        "coroutine return");
       train(make_block(start, 13, 1'b1, `LFE_XFER_ICALL, t6));
       expect_prediction(start, 13, 1'b1, `LFE_XFER_ICALL, t6, "indirect call");
 
@@ -670,7 +878,24 @@ package lfe_npc_test_pkg;
       train(make_block(w + 6, 17, 1'b1, `LFE_XFER_JAL, RegionBase + 64'h12));
       expect_prediction(w + 6, 17, 1'b1, `LFE_XFER_JAL, RegionBase + 64'h12, "straddling jump");
       train(make_block(w + 64 + 30, 17, 1'b1, `LFE_XFER_RET, w + 64 + 30));
-      expect_prediction(w + 64 + 30, 17, 1'b1, `LFE_XFER_RET, w + 64 + 30, "straddling return");
+      expect_prediction(w + 64 + 30, 17, 1'b1, `LFE_XFER_RET,
+                        lfe_npc_model::top_of(model.committed), "straddling return");
+
+      // A conditional that the BTB holds and TAGE predicts not taken leaves the straddling
+      // fall-through that P0 predicts. Commits teach both the conditional: a taken one
+      // allocates it in the BTB, and not-taken ones move TAGE.
+      for (int i = 0; i < 16; i++) begin
+        drive.trn_valid = 1'b1;
+        drive.trn_blk = pack(make_block(w + 128, 5, i < 2, `LFE_XFER_COND, i < 2 ? w : w + 138),
+                             random_bits());
+        drive.trn_blk[`LFE_BLK_TRACE_BIT] = 1'b0;
+        tick();
+        run(3);
+      end
+      train(make_block(w + 128, 17, 1'b0, `LFE_XFER_NONE, w + 162));
+      for (int i = 0; i < 8; i++) look(w + 128, b);
+      require(covered.exists("straddle kept over BTB conditionals"), "stimulus",
+              "no straddling block formed over a BTB conditional");
     endtask
 
     function va_t replacement_start(int i);
@@ -869,13 +1094,8 @@ package lfe_npc_test_pkg;
           1:
           repair_train(make_block(targets[4], 6, 1'b1, `LFE_XFER_JAL, targets[pick(0, 5)]),
                        targets[pick(0, 5)], random_even_ptr());
-          default: begin
-            drive.rep_valid     = 1'b1;
-            drive.rep_target    = targets[pick(0, 5)];
-            drive.rep_hist_ptr  = random_even_ptr();
-            drive.rep_hist_push = chance(50);
-            tick();
-          end
+          default: repair_at(targets[pick(0, 5)], random_even_ptr(), count_t'(pick(0, 1)),
+                             pairs_t'($urandom));
         endcase
         run(trail);
         ready_level = 1'b1;
@@ -886,7 +1106,7 @@ package lfe_npc_test_pkg;
     task test_history();
       va_t loop_start;
       hptr_t ptr;
-      hptr_t restore;
+      hptr_t expected;
       logic [RingBits-1:0] ring;
       block_t b;
       hptr_t previous;
@@ -908,7 +1128,7 @@ package lfe_npc_test_pkg;
         if (wrote) begin
           if (taken_writes > 0 && last_write.hptr != previous + hptr_t'(2))
             fail("history step", $sformatf("hist_ptr %0d after %0d", last_write.hptr, previous));
-          require(last_write.hbits == history_bits(
+          require(last_write.count == 2'd1 && last_write.pairs[1:0] == history_bits(
                   end_address(last_write.start, last_write.end_hoff), last_write.next),
                   "history hash", describe(last_write));
           taken_writes++;
@@ -920,8 +1140,8 @@ package lfe_npc_test_pkg;
       foreach (recent[i]) begin
         if (i + 2 < recent.size()) begin
           require(
-              ring[recent[i].hptr] == recent[i].hbits[0] &&
-                ring[recent[i].hptr+1'b1] == recent[i].hbits[1],
+              ring[recent[i].hptr] == recent[i].pairs[0] &&
+                ring[recent[i].hptr+1'b1] == recent[i].pairs[1],
               "history ring bits", $sformatf(
               "ring at %0d holds %b%b for %s",
               recent[i].hptr,
@@ -934,79 +1154,57 @@ package lfe_npc_test_pkg;
         end
       end
 
-      // a repair restores the named pointer and pushes its bits when asked
-      b                   = recent[recent.size()-10];
-      drive.rep_valid     = 1'b1;
-      drive.rep_target    = RegionBase + 64'h90;
-      drive.rep_hist_ptr  = b.hptr;
-      drive.rep_hist_push = 1'b1;
-      drive.rep_hist_bits = 2'b10;
-      tick();
+      // a repair restores the named pointer and pushes its pairs
+      b = recent[recent.size()-10];
+      repair_at(RegionBase + 64'h90, b.hptr, 2'd1, 6'b000010);
       peek_history(ptr, ring);
       require(ptr == b.hptr + 2 && ring[b.hptr] == 1'b0 && ring[b.hptr+1'b1] == 1'b1,
-              "repair with push", $sformatf("pointer %0d for %0d", ptr, b.hptr));
+              "repair with one pair", $sformatf("pointer %0d for %0d", ptr, b.hptr));
       ready_level = 1'b1;
       run(5);
 
-      drive.rep_valid     = 1'b1;
-      drive.rep_target    = loop_start;
-      drive.rep_hist_ptr  = 10'd1022;
-      drive.rep_hist_push = 1'b1;
-      drive.rep_hist_bits = 2'b01;
-      tick();
+      // three pairs in one repair, across the ring end, first pair first
+      repair_at(loop_start, 10'd1020, 2'd3, 6'b100111);
       peek_history(ptr, ring);
-      require(ptr == 0 && ring[1022] == 1'b1 && ring[1023] == 1'b0, "push at the ring end",
-              $sformatf("pointer %0d", ptr));
+      require(ptr == 2 && ring[1020] && ring[1021] && ring[1022] && !ring[1023] && !ring[0] &&
+                ring[1], "three pairs at the ring end", $sformatf("pointer %0d", ptr));
       run(20);
 
-      drive.rep_valid    = 1'b1;
-      drive.rep_target   = loop_start;
-      drive.rep_hist_ptr = 10'd300;
-      tick();
+      repair_at(loop_start, 10'd300, 2'd0, '0);
       peek_history(ptr, ring);
-      require(ptr == 300, "repair without push", $sformatf("pointer %0d", ptr));
+      require(ptr == 300, "repair without pairs", $sformatf("pointer %0d", ptr));
       run(20);
 
-      // a repair naming no entry restores the committed pointer
-      repair_none(loop_start);
-      peek_history(ptr, ring);
-      require(ptr == 0, "no-entry repair before any commit", $sformatf("pointer %0d", ptr));
-      run(30);
-      drive.trn_valid = 1'b1;
-      drive.trn_blk =
-          pack(make_block(loop_start, 6, 1'b1, `LFE_XFER_JAL, loop_start + 64), random_bits());
-      drive.trn_blk[`LFE_BLK_HPTR_LSB+:`LFE_GHIST_PTR_W] = 10'd100;
+      // a repair naming no entry takes the FTQ's snapshot when it gives one
+      drive_none(loop_start);
+      drive.rep_snap_valid = 1'b1;
+      drive.rep_hist_ptr   = 10'd400;
+      drive.rep_blk        = current_snapshot(random_bits(), 10'd400);
       tick();
-      run(7);
-      repair_none(loop_start);
       peek_history(ptr, ring);
-      require(ptr == 102, "no-entry repair after a taken commit", $sformatf("pointer %0d", ptr));
+      require(ptr == 400, "no-entry repair with a snapshot", $sformatf("pointer %0d", ptr));
       run(30);
 
-      drive.trn_valid = 1'b1;
-      drive.trn_blk =
-          pack(make_block(loop_start, 6, 1'b0, `LFE_XFER_COND, loop_start + 6), random_bits());
-      drive.trn_blk[`LFE_BLK_HPTR_LSB+:`LFE_GHIST_PTR_W] = 10'd200;
-      tick();
-      run(3);
+      // without one it takes the start of the block in P1
+      ready_level = 1'b0;
+      run(4);
+      require(model.p1_valid, "stimulus", "no block held in P1");
+      expected = model.p1.hptr;
       repair_none(loop_start);
       peek_history(ptr, ring);
-      require(ptr == 200, "no-entry repair after a not-taken commit", $sformatf("pointer %0d", ptr
-              ));
-      run(10);
+      require(ptr == expected, "no-entry repair from the block in P1", $sformatf(
+              "pointer %0d, block in P1 starts at %0d", ptr, expected));
+      ready_level = 1'b1;
 
-      // commit and no-entry repair in one cycle: the commit comes first
-      drive.trn_valid = 1'b1;
-      drive.trn_blk =
-          pack(make_block(loop_start, 6, 1'b1, `LFE_XFER_JAL, loop_start + 64), random_bits());
-      drive.trn_blk[`LFE_BLK_HPTR_LSB+:`LFE_GHIST_PTR_W] = 10'd1022;
+      // or keeps the current state when P1 is empty, as in the cycle after a repair
+      expected = model.ptr;
       repair_none(loop_start);
       peek_history(ptr, ring);
-      require(ptr == 0, "no-entry repair with a commit in the same cycle", $sformatf(
-              "pointer %0d", ptr));
+      require(ptr == expected, "no-entry repair with P1 empty", $sformatf(
+              "pointer %0d, expected %0d", ptr, expected));
       run(10);
 
-      // the committed pointer is cleared by reset
+      // reset clears the history
       do_reset(1);
       ready_level = 1'b1;
       repair_none(loop_start);
@@ -1016,20 +1214,137 @@ package lfe_npc_test_pkg;
 
       // random restores and commits, checked against the model
       for (int i = 0; i < 400; i++) begin
-        if (chance(30)) begin
-          drive.trn_valid = 1'b1;
-          drive.trn_blk = random_bits();
-          drive.trn_blk[`LFE_BLK_HPTR_LSB] = 1'b0;
-        end
+        if (chance(30)) commit_random();
         if (chance(15)) begin
-          drive.rep_valid     = 1'b1;
-          drive.rep_none      = chance(40);
-          drive.rep_target    = chance(50) ? loop_start : RegionBase + va_t'(2 * pick(0, 255));
-          drive.rep_hist_ptr  = drive.rep_none ? hptr_t'($urandom) : random_even_ptr();
-          drive.rep_hist_push = !drive.rep_none && chance(50);
+          if (chance(40)) begin
+            drive_none(chance(50) ? loop_start : RegionBase + va_t'(2 * pick(0, 255)));
+            if (chance(50)) begin
+              drive.rep_snap_valid = 1'b1;
+              drive.rep_hist_ptr   = random_even_ptr();
+              drive.rep_blk        = current_snapshot(random_bits(), drive.rep_hist_ptr);
+            end
+          end else begin
+            drive.rep_valid      = 1'b1;
+            drive.rep_snap_valid = 1'b1;
+            drive.rep_target     = chance(50) ? loop_start : RegionBase + va_t'(2 * pick(0, 255));
+            drive.rep_hist_ptr   = random_even_ptr();
+            drive.rep_blk        = current_snapshot(random_bits(), drive.rep_hist_ptr);
+            drive.rep_hist_cnt   = count_t'(pick(0, 3));
+          end
         end
         tick();
       end
+    endtask
+
+    // A call block, the callee's return and the block after the call, in a loop; then a
+    // chain of calls deeper than the stack and the returns that unwind it.
+    task test_returns();
+      va_t caller = RegionBase + 64'h3006;
+      va_t callee = RegionBase + 64'h5010;
+      va_t after = end_address(caller, 8);
+      va_t chain[48];
+
+      do_reset(2);
+      ready_level = 1'b1;
+      repair_none(RegionBase);
+      train(make_block(caller, 8, 1'b1, `LFE_XFER_CALL, callee));
+      train(make_block(callee, 12, 1'b1, `LFE_XFER_RET, RegionBase + 64'h7770));
+      train(make_block(after, 14, 1'b1, `LFE_XFER_JAL, caller));
+      repair_none(caller);
+      run(300);
+
+      // 48 nested calls and 48 returns
+      for (int i = 0; i < 48; i++) chain[i] = RegionBase + 64'h10_0000 + va_t'(i * 64);
+      for (int i = 0; i < 47; i++) begin
+        train(make_block(chain[i], 2, 1'b1, `LFE_XFER_CALL, chain[i+1]));
+      end
+      train(make_block(chain[47], 6, 1'b1, `LFE_XFER_RET, RegionBase));
+      for (int i = 0; i < 47; i++) begin
+        train(make_block(end_address(chain[i], 2), 4, 1'b1, `LFE_XFER_RET, RegionBase));
+      end
+      for (int phase = 0; phase < 6; phase++) begin
+        repair_none(chain[0]);
+        ready_level = phase % 2 == 0;
+        for (int i = 0; i < 150; i++) begin
+          if (phase % 2 != 0) ready_level = chance(60);
+          tick();
+        end
+      end
+      ready_level = 1'b1;
+      run(20);
+    endtask
+
+    // Trace selections: override of the sequential block, the micro-BTB taught the trace
+    // block with three pairs, suppression for one block, and jalr exits.
+    task test_trace();
+      va_t s = RegionBase + 64'h1006;
+      va_t r = RegionBase + 64'h1806;
+      trace_t line = '{default: '0};
+      int unsigned overrides;
+
+      do_reset(2);
+      ready_level = 1'b1;
+      build_pool();
+      trace_lines.delete();
+      line.hit = 1'b1;
+      line.len = 4'd6;
+      line.way = 3'd3;
+      line.set = 6'd17;
+      line.path = 4'b0101;
+      line.xrec = {
+        make_record(5, `LFE_XFER_JAL, 1'b1, 2'b11),
+        make_record(3, `LFE_XFER_COND, 1'b1, 2'b10),
+        make_record(1, `LFE_XFER_JAL, 1'b1, 2'b01)
+      };
+      line.exit_kind = `LFE_XFER_JAL;
+      line.exit_taken = 1'b1;
+      line.exit_next = s;
+      line.exit_fall = s + 40;
+      line.exit_end = 4'h5;
+      trace_lines[s] = line;
+      repair_none(s);
+      run(60);
+      require(model.overrides == 1, "trace override", $sformatf(
+              "%0d overrides, expected one for the first visit", model.overrides));
+
+      // suppressed for one block: the micro-BTB's trace entry gives way to a window block
+      overrides = model.overrides;
+      drive_none(s);
+      drive.rep_tc_suppress = 1'b1;
+      tick();
+      run(60);
+      repair_none(s);
+      run(20);
+      require(model.overrides == overrides + 2, "suppressed trace", $sformatf(
+              "%0d overrides after the suppressed block and the next visit, expected 2",
+              model.overrides - overrides));
+
+      // a return exit takes the top at the block start, an indirect jump the ITT or P0's guess
+      line.xrec = {make_record(7, `LFE_XFER_RET, 1'b1, 2'b00), 24'b0};
+      line.len = 4'd8;
+      line.exit_kind = `LFE_XFER_RET;
+      line.exit_end = 4'h9;
+      trace_lines[r] = line;
+      repair_none(r);
+      run(20);
+      line.exit_kind = `LFE_XFER_JALR;
+      line.xrec = {make_record(7, `LFE_XFER_JALR, 1'b1, 2'b00), 24'b0};
+      trace_lines[r] = line;
+      repair_none(r);
+      run(20);
+      line.exit_kind = `LFE_XFER_CALL;
+      line.xrec = {make_record(7, `LFE_XFER_CALL, 1'b1, 2'b00), 24'b0};
+      line.exit_next = s;
+      trace_lines[r] = line;
+      repair_none(r);
+      run(40);
+      // an override while the FTQ is full
+      trace_lines[s].exit_next = r;
+      ready_level = 1'b0;
+      repair_none(s);
+      run(6);
+      ready_level = 1'b1;
+      run(40);
     endtask
 
     // RANDOM TRAFFIC
@@ -1037,6 +1352,7 @@ package lfe_npc_test_pkg;
       pool.delete();
       profile_end.delete();
       profile_kind.delete();
+      trace_lines.delete();
       for (int i = 0; i < PoolSize; i++) begin
         va_t window = RegionBase + va_t'(32 * pick(0, RegionWindows - 1));
         int  offset;
@@ -1047,6 +1363,9 @@ package lfe_npc_test_pkg;
           default: offset = pick(0, 15);
         endcase
         pool.push_back(window + va_t'(2 * offset));
+      end
+      foreach (pool[i]) begin
+        if (chance(30)) trace_lines[pool[i]] = random_trace(pool[i]);
       end
     endfunction
 
@@ -1133,10 +1452,69 @@ package lfe_npc_test_pkg;
       endcase
     endfunction
 
+    // Keeps the FTQ copy from the named entry on, and sets the named entry's exit.
+    function void truncate_copy(int index, blk_t raw, va_t fall, logic remove);
+      while (ftq.size() > index + 1) void'(ftq.pop_back());
+      if (remove) begin
+        void'(ftq.pop_back());
+      end else begin
+        ftq[index].raw  = raw;
+        ftq[index].fall = fall;
+      end
+    endfunction
+
+    // A repair of a trace entry at a slot: the pairs of the taken records before the slot,
+    // then the redirecting transfer's when it is kept taken.
+    function void trace_repair(int index);
+      blk_t raw = ftq[index].raw;
+      block_t entry = unpack(raw);
+      int slot = pick(0, int'(entry.tlen) - 1);
+      int roll = pick(0, 99);
+      va_t pc = random_va() & ~va_t'(1);
+      va_t end_addr = pc + (chance(50) ? 2 : 4);
+      block_t fixed = entry;
+      count_t count = '0;
+      pairs_t pairs = '0;
+
+      for (int r = 0; r < Records; r++) begin
+        if (rec_valid(entry.xrec, r) && rec_taken(entry.xrec, r) &&
+            int'(entry.xrec[r*`LFE_XREC_W+`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W]) < slot &&
+            count != 2'd3) begin
+          pairs[2*count+:2] = rec_hbits(entry.xrec, r);
+          count++;
+        end
+      end
+      if (roll < 60) begin
+        fixed.kind  = random_kind();
+        fixed.taken = fixed.kind == `LFE_XFER_COND ? chance(50) : fixed.kind != `LFE_XFER_NONE;
+        fixed.next  = fixed.taken ? pool_pick() : end_addr;
+        if (fixed.taken && count != 2'd3) begin
+          pairs[2*count+:2] = history_bits(end_addr, fixed.next);
+          count++;
+        end
+        drive.rep_ras_op   = fixed.taken ? ras_action(fixed.kind) : RasNone;
+        drive.rep_ras_addr = end_addr;
+        count_event("trace branch repair");
+      end else begin
+        fixed.kind  = `LFE_XFER_NONE;
+        fixed.taken = 1'b0;
+        fixed.next  = pool_pick();
+        count_event("trace cut repair");
+      end
+      fixed.count          = count;
+      fixed.pairs          = pairs;
+      drive.rep_hist_cnt   = count;
+      drive.rep_hist_bits  = pairs;
+      drive.rep_blk        = pack(fixed, raw);
+      drive.rep_target     = fixed.next;
+      drive.rep_train      = chance(50);
+      truncate_copy(index, pack(fixed, raw), end_addr, roll >= 80 && slot == 0);
+    endfunction
+
     // A repair naming an entry of the FTQ copy, shaped like one of the FTQ's redirect kinds.
     function void named_repair();
       int index = pick(0, ftq.size() - 1);
-      blk_t raw = ftq[index];
+      blk_t raw = ftq[index].raw;
       block_t entry = unpack(raw);
       block_t fixed;
       va_t window = window_of(entry.start);
@@ -1144,22 +1522,31 @@ package lfe_npc_test_pkg;
       int offset = int'(entry.start[`LFE_WIN_OFF_W-1:1]);
       int point;
 
-      drive.rep_valid     = 1'b1;
-      drive.rep_none      = 1'b0;
-      drive.rep_hist_ptr  = entry.hptr;
-      drive.rep_hist_push = 1'b0;
+      drive.rep_valid      = 1'b1;
+      drive.rep_none       = 1'b0;
+      drive.rep_snap_valid = 1'b1;
+      drive.rep_hist_ptr   = entry.hptr;
+      drive.rep_ras        = ftq[index].ras;
+      drive.rep_hist_cnt   = '0;
+      drive.rep_tc_suppress = chance(5);
+
+      if (entry.trace) begin
+        trace_repair(index);
+        return;
+      end
 
       if (roll < 60) begin
-        // Branch or decode redirect
+        // Branch or decode redirect, with the exit's return-stack action
         fixed               = corrected_block(entry.start);
         fixed.hptr          = entry.hptr;
         drive.rep_train     = chance(92);
         drive.rep_blk       = pack(fixed, raw);
         drive.rep_target    = fixed.next;
-        drive.rep_hist_push = fixed.taken;
-        drive.rep_hist_bits = fixed.hbits;
-        while (ftq.size() > index + 1) void'(ftq.pop_back());
-        ftq[index] = pack(fixed, raw);
+        drive.rep_hist_cnt  = fixed.count;
+        drive.rep_hist_bits = fixed.pairs;
+        drive.rep_ras_op    = fixed.taken ? ras_action(fixed.kind) : RasNone;
+        drive.rep_ras_addr  = end_address(entry.start, fixed.end_hoff);
+        truncate_copy(index, pack(fixed, raw), end_address(entry.start, fixed.end_hoff), 1'b0);
         count_event("branch repair");
       end else if (roll < 75) begin
         // After
@@ -1169,8 +1556,7 @@ package lfe_npc_test_pkg;
         fixed.hptr = entry.hptr;
         drive.rep_blk = pack(fixed, raw);
         drive.rep_target = fixed.next;
-        while (ftq.size() > index + 1) void'(ftq.pop_back());
-        ftq[index] = pack(fixed, raw);
+        truncate_copy(index, pack(fixed, raw), end_address(entry.start, hoff_t'(point)), 1'b0);
         count_event("after repair");
       end else if (roll < 90) begin
         // At, at slot 0 when the point is the start
@@ -1179,9 +1565,7 @@ package lfe_npc_test_pkg;
         fixed.hptr = entry.hptr;
         drive.rep_blk = pack(fixed, raw);
         drive.rep_target = fixed.next;
-        while (ftq.size() > index + 1) void'(ftq.pop_back());
-        if (point == offset) void'(ftq.pop_back());
-        else ftq[index] = pack(fixed, raw);
+        truncate_copy(index, pack(fixed, raw), fixed.next, point == offset);
         count_event("at repair");
       end else begin
         // decode At on a straddling instruction, trained as a fall-through of end 17
@@ -1191,48 +1575,51 @@ package lfe_npc_test_pkg;
         drive.rep_train = 1'b1;
         drive.rep_blk = pack(fixed, raw);
         drive.rep_target = window + 30;
-        while (ftq.size() > index + 1) void'(ftq.pop_back());
-        if (offset == 15) void'(ftq.pop_back());
-        else ftq[index] = pack(make_block(entry.start, 15, 1'b0, `LFE_XFER_NONE, window + 30), raw);
+        fixed = make_block(entry.start, 15, 1'b0, `LFE_XFER_NONE, window + 30);
+        fixed.hptr = entry.hptr;
+        truncate_copy(index, pack(fixed, raw), window + 34, offset == 15);
         count_event("decode at repair");
       end
     endfunction
 
-    // A trained block whose start need not be in the FTQ, with junk in the other fields.
+    // A trained block whose start need not be in the FTQ. It empties the FTQ copy, so its
+    // return stack is the committed one, and the checkpoint is read once the cycle's commit
+    // is applied.
     function void loose_repair();
       block_t fixed = corrected_block(pool_pick());
-      drive.rep_valid     = 1'b1;
-      drive.rep_none      = 1'b0;
-      drive.rep_train     = 1'b1;
-      drive.rep_blk       = pack(fixed, random_bits());
-      drive.rep_hist_ptr  = random_even_ptr();
-      drive.rep_hist_push = chance(50);
-      drive.rep_target    = chance(60) ? fixed.next : pool_pick();
+      drive.rep_valid      = 1'b1;
+      drive.rep_none       = 1'b0;
+      drive.rep_snap_valid = 1'b1;
+      drive.rep_train      = 1'b1;
+      drive.rep_hist_ptr   = random_even_ptr();
+      drive.rep_blk        = current_snapshot(pack(fixed, random_bits()), drive.rep_hist_ptr);
+      use_current_ras      = 1'b0;
+      drive.rep_ras_committed = 1'b1;
+      drive.rep_hist_cnt   = count_t'(pick(0, 1));
+      drive.rep_target     = chance(60) ? fixed.next : pool_pick();
       ftq.delete();
       count_event("loose repair");
     endfunction
 
+    // The snapshot is the oldest entry, read before a commit in the same cycle pops it.
     function void none_repair();
-      if (!drive.trn_valid && ftq.size() > 0 && chance(40)) begin
-        drive.trn_valid = 1'b1;
-        drive.trn_blk   = ftq.pop_front();
-      end
-      drive.rep_valid    = 1'b1;
-      drive.rep_none     = 1'b1;
-      drive.rep_target   = pool_pick();
-      drive.rep_hist_ptr = hptr_t'($urandom);
+      drive_none(pool_pick());
+      if (!drive.trn_valid && ftq.size() > 0 && chance(40)) commit_oldest();
       ftq.delete();
       count_event("no-entry repair");
+      if (drive.trn_valid) count_event("no-entry repair with commit");
     endfunction
 
     task random_cycle(int repair_per_mille);
       choose_stall_mode();
-      if (ftq.size() > 0 && chance(stall_mode == StallFill ? 4 : 35)) begin
-        drive.trn_valid = 1'b1;
-        drive.trn_blk   = ftq.pop_front();
-      end
+      if (ftq.size() > 0 && chance(stall_mode == StallFill ? 4 : 35)) commit_oldest();
       ready_level = ftq.size() < FtqDepth && !stall_now();
       if (!ready_level) count_event("stall");
+      if (chance(1)) begin
+        va_t start = pool_pick();
+        if (chance(30)) trace_lines.delete(start);
+        else trace_lines[start] = random_trace(start);
+      end
       if ($urandom_range(999, 0) < repair_per_mille) begin
         int roll = pick(0, 99);
         if (roll < 60 && ftq.size() > 0) named_repair();
@@ -1240,7 +1627,7 @@ package lfe_npc_test_pkg;
         else loose_repair();
       end
       tick();
-      if (wrote) ftq.push_back(last_write_raw);
+      if (wrote) ftq.push_back('{last_write_raw, last_write.fall, last_ras});
     endtask
 
     task start_random();
@@ -1307,6 +1694,8 @@ package lfe_npc_test_pkg;
         "stall": test_stall();
         "stall_repair": test_stall_repair();
         "history": test_history();
+        "returns": test_returns();
+        "trace": test_trace();
         "reset_traffic": test_reset_traffic();
         "random": test_random();
         default: begin
@@ -1331,66 +1720,145 @@ module lfe_npc_tb;
   import lfe_npc_model_pkg::*;
   import lfe_npc_test_pkg::*;
 
-  lfe_npc_env                        env;
+  lfe_npc_env                                env;
 
   // DUT PORTS
-  logic                              clk = 1'b0;
-  logic                              rst_n = 1'b0;
-  logic                              rep_valid = 1'b0;
-  logic                              rep_none;
-  logic       [       `LFE_VA_W-1:0] rep_target;
-  logic                              rep_train;
-  logic       [      `LFE_BLK_W-1:0] rep_blk;
-  logic       [`LFE_GHIST_PTR_W-1:0] rep_hist_ptr;
-  logic                              rep_hist_push;
-  logic       [ `LFE_GHIST_BITS-1:0] rep_hist_bits;
-  logic                              ftq_wr_valid;
-  logic                              ftq_wr_ready = 1'b0;
-  logic       [      `LFE_BLK_W-1:0] ftq_wr_blk;
-  logic                              trn_valid = 1'b0;
-  logic       [      `LFE_BLK_W-1:0] trn_blk;
+  logic                                      clk = 1'b0;
+  logic                                      rst_n = 1'b0;
+  logic                                      rep_valid = 1'b0;
+  logic                                      rep_none;
+  logic                                      rep_snap_valid;
+  logic       [               `LFE_VA_W-1:0] rep_target;
+  logic                                      rep_train;
+  logic       [              `LFE_BLK_W-1:0] rep_blk;
+  logic       [        `LFE_GHIST_PTR_W-1:0] rep_hist_ptr;
+  logic       [         `LFE_BLK_HCNT_W-1:0] rep_hist_cnt;
+  logic       [        `LFE_BLK_HBITS_W-1:0] rep_hist_bits;
+  logic       [                         1:0] rep_ras_op;
+  logic       [               `LFE_VA_W-1:0] rep_ras_addr;
+  logic                                      rep_tc_suppress;
+  logic                                      ftq_wr_valid;
+  logic                                      ftq_wr_ready = 1'b0;
+  logic       [              `LFE_BLK_W-1:0] ftq_wr_blk;
+  logic       [               `LFE_VA_W-1:0] ftq_wr_fall;
+  logic                                      trn_valid = 1'b0;
+  logic       [              `LFE_BLK_W-1:0] trn_blk;
+  logic       [               `LFE_VA_W-1:0] trn_fall;
+  logic                                      tc_lk_valid;
+  logic                                      tc_lk_prio;
+  logic       [               `LFE_VA_W-1:0] tc_lk_pc;
+  logic                                      tc_lk_ready;
+  logic                                      tc_adv;
+  logic       [         `LFE_TAGE_SLOTS-1:0] tc_pred;
+  trace_t                                    tc;
+  logic                                      tc_suppress;
+  logic                                      override_event;
 
   always #5 clk = ~clk;
 
   lfe_npc u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rep_valid    (rep_valid),
-      .rep_none     (rep_none),
-      .rep_target   (rep_target),
-      .rep_train    (rep_train),
-      .rep_blk      (rep_blk),
-      .rep_hist_ptr (rep_hist_ptr),
-      .rep_hist_push(rep_hist_push),
-      .rep_hist_bits(rep_hist_bits),
-      .ftq_wr_valid (ftq_wr_valid),
-      .ftq_wr_ready (ftq_wr_ready),
-      .ftq_wr_blk   (ftq_wr_blk),
-      .trn_valid    (trn_valid),
-      .trn_blk      (trn_blk)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rep_valid      (rep_valid),
+      .rep_none       (rep_none),
+      .rep_snap_valid (rep_snap_valid),
+      .rep_target     (rep_target),
+      .rep_train      (rep_train),
+      .rep_blk        (rep_blk),
+      .rep_hist_ptr   (rep_hist_ptr),
+      .rep_hist_cnt   (rep_hist_cnt),
+      .rep_hist_bits  (rep_hist_bits),
+      .rep_ras_op     (rep_ras_op),
+      .rep_ras_addr   (rep_ras_addr),
+      .rep_tc_suppress(rep_tc_suppress),
+      .ftq_wr_valid   (ftq_wr_valid),
+      .ftq_wr_ready   (ftq_wr_ready),
+      .ftq_wr_blk     (ftq_wr_blk),
+      .ftq_wr_fall    (ftq_wr_fall),
+      .trn_valid      (trn_valid),
+      .trn_blk        (trn_blk),
+      .trn_fall       (trn_fall),
+      .tc_lk_valid    (tc_lk_valid),
+      .tc_lk_prio     (tc_lk_prio),
+      .tc_lk_pc       (tc_lk_pc),
+      .tc_lk_ready    (tc_lk_ready),
+      .tc_adv         (tc_adv),
+      .tc_pred        (tc_pred),
+      .tc_hit         (tc.hit),
+      .tc_partial     (tc.partial),
+      .tc_way         (tc.way),
+      .tc_set         (tc.set),
+      .tc_len         (tc.len),
+      .tc_path        (tc.path),
+      .tc_xrec        (tc.xrec),
+      .tc_exit_kind   (tc.exit_kind),
+      .tc_exit_taken  (tc.exit_taken),
+      .tc_exit_next   (tc.exit_next),
+      .tc_exit_fall   (tc.exit_fall),
+      .tc_exit_end    (tc.exit_end),
+      .tc_suppress    (tc_suppress),
+      .override_event (override_event)
   );
+
+  // The trace cache's lookup port is always ready here, so lookups wait only for the
+  // predictor units, whose readiness the model takes as it comes.
+  assign tc_lk_ready = 1'b1;
 
   // CYCLE
   always begin
     @(negedge clk);
+    env.dut_ras_ckpt = u_dut.ras_ckpt;
     env.begin_cycle();
-    rst_n         = env.drive.rst_n;
-    rep_valid     = env.drive.rep_valid;
-    rep_none      = env.drive.rep_none;
-    rep_target    = env.drive.rep_target;
-    rep_train     = env.drive.rep_train;
-    rep_blk       = env.drive.rep_blk;
-    rep_hist_ptr  = env.drive.rep_hist_ptr;
-    rep_hist_push = env.drive.rep_hist_push;
-    rep_hist_bits = env.drive.rep_hist_bits;
-    ftq_wr_ready  = env.drive.ready;
-    trn_valid     = env.drive.trn_valid;
-    trn_blk       = env.drive.trn_blk;
+    rst_n           = env.drive.rst_n;
+    rep_valid       = env.drive.rep_valid;
+    rep_none        = env.drive.rep_none;
+    rep_snap_valid  = env.drive.rep_snap_valid;
+    rep_target      = env.drive.rep_target;
+    rep_train       = env.drive.rep_train;
+    rep_blk         = env.drive.rep_blk;
+    rep_hist_ptr    = env.drive.rep_hist_ptr;
+    rep_hist_cnt    = env.drive.rep_hist_cnt;
+    rep_hist_bits   = env.drive.rep_hist_bits;
+    rep_ras_op      = env.drive.rep_ras_op;
+    rep_ras_addr    = env.drive.rep_ras_addr;
+    rep_tc_suppress = env.drive.rep_tc_suppress;
+    ftq_wr_ready    = env.drive.ready;
+    trn_valid       = env.drive.trn_valid;
+    trn_blk         = env.drive.trn_blk;
+    trn_fall        = env.drive.trn_fall;
+    tc              = env.drive.trace;
     #1;
-    env.obs_valid = ftq_wr_valid;
-    env.obs_blk   = ftq_wr_blk;
-    env.obs_ptr   = u_dut.ghist_ptr_reg;
-    env.obs_ring  = u_dut.ghist_ring_reg;
+    if (env.drive.rep_valid && env.drive.rep_ras_committed) begin
+      env.drive.rep_blk[`LFE_BLK_RAS_LSB+:`LFE_RAS_CKPT_W] = u_dut.ras_commit_ckpt;
+      rep_blk = env.drive.rep_blk;
+      #1;
+    end
+    env.drive.lk_ready   = u_dut.lk_ready_all;
+    env.drive.itt_hit    = u_dut.itt_hit;
+    env.drive.itt_target = u_dut.itt_target;
+    env.drive.btb_hit    = u_dut.btb_hit;
+    env.drive.btb_valid  = u_dut.btb_valid;
+    env.drive.btb_end    = u_dut.btb_end;
+    env.drive.btb_kind   = u_dut.btb_kind;
+    env.drive.btb_target_ok = u_dut.btb_target_ok;
+    env.drive.btb_target = u_dut.btb_target;
+    env.drive.tage_pred  = u_dut.tage_pred;
+    env.obs_valid        = ftq_wr_valid;
+    env.obs_blk          = ftq_wr_blk;
+    env.obs_fall         = ftq_wr_fall;
+    env.obs_lk_valid     = tc_lk_valid;
+    env.obs_lk_prio      = tc_lk_prio;
+    env.obs_lk_pc        = tc_lk_pc;
+    env.obs_adv          = tc_adv;
+    env.obs_suppress     = tc_suppress;
+    env.obs_override     = override_event;
+    env.obs_tc_pred      = tc_pred;
+    env.obs_tage_pred    = u_dut.tage_pred;
+    env.obs_ptr          = u_dut.ghist_ptr_reg;
+    env.obs_ring         = u_dut.ghist_ring_reg;
+    env.obs_fold         = u_dut.u_hist.fold_reg;
+    env.obs_ras_top      = u_dut.u_ras.top_addr;
+    env.obs_ras_depth    = int'(u_dut.u_ras.top_depth);
     env.end_cycle();
   end
 

@@ -9,19 +9,23 @@ NPC_BUILD := $(BUILD)/npc
 NPC_SIM := $(NPC_BUILD)/Vlfe_npc_tb
 NPC_CYCLES ?= 100000
 NPC_DIRECTED := reset_start sequential taken_stream counter rewrite straddle replacement \
-  bad_end tag stall stall_repair history
+  bad_end tag stall stall_repair history returns trace
 NPC_RUNS := $(addsuffix :1,$(NPC_DIRECTED)) reset_traffic:1 reset_traffic:2 \
   random:1 random:2 random:3 random:4 random:5 random:6
-NPC_RTL := $(RTL_DIR)/lfe_npc.v $(RTL_DIR)/chk/lfe_npc_chk.sv
+NPC_RTL := $(addprefix $(RTL_DIR)/,lfe_ram_1rw.v lfe_tage_hash.v lfe_tage_train.v lfe_tage.v \
+  lfe_itt.v lfe_btb_update.v lfe_btb.v lfe_ras_find.v lfe_ras.v lfe_hist.v lfe_npc_p1.v lfe_npc_trn.v lfe_npc.v \
+  chk/lfe_npc_chk.sv)
+NPC_MACROS := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/lfe_macros_sim.f 2>/dev/null))
 NPC_TB := $(NPC_DIR)/lfe_npc_model.sv $(NPC_DIR)/lfe_npc_tb.sv
 
 .PHONY: test-npc
 
-$(NPC_SIM): $(NPC_RTL) $(NPC_TB) $(RTL_DIR)/lfe_defs.vh
+$(NPC_SIM): $(NPC_RTL) $(NPC_TB) $(RTL_DIR)/lfe_defs.vh $(wildcard $(RTL_DIR)/*.vh)
 	mkdir -p $(NPC_BUILD)
-	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 0 --x-assign unique \
-	  --x-initial unique -I$(RTL_DIR) --top-module lfe_npc_tb --Mdir $(NPC_BUILD) -o Vlfe_npc_tb \
-	  $(NPC_RTL) $(NPC_TB) > $(NPC_BUILD)/build.log 2>&1 || (tail -40 $(NPC_BUILD)/build.log; \
+	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 4 --x-assign unique \
+	  --x-initial unique -I$(RTL_DIR) --top-module lfe_npc_tb --Mdir $(NPC_BUILD) \
+	  -o Vlfe_npc_tb $(NPC_RTL) $(NPC_MACROS) $(NPC_TB) > $(NPC_BUILD)/build.log 2>&1 \
+	  || (tail -40 $(NPC_BUILD)/build.log; \
 	  echo "npc: build failed"; exit 1)
 
 # Every run goes ahead after a failure, and the target fails if any run failed.

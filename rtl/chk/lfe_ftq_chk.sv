@@ -14,14 +14,18 @@ module lfe_ftq_chk #(
     input wire [IDX_W-1:0] s_commit_ftq_idx,
     input wire             bpu_wr_valid,
     input wire             bpu_wr_ready,
+    input wire             bpu_wr_take,
     input wire             fetch_valid,
     input wire             fetch_ready,
     input wire [IDX_W-1:0] fetch_idx,
     input wire             pf_valid,
     input wire             dec_rdr_valid,
     input wire [IDX_W-1:0] dec_rdr_idx,
+    input wire             trc_rdr_valid,
+    input wire [IDX_W-1:0] trc_rdr_idx,
     input wire             rep_valid,
     input wire             rep_none,
+    input wire             rep_tc_suppress,
     input wire             full,
     input wire [  IDX_W:0] bpu_ptr_reg,
     input wire [  IDX_W:0] fetch_ptr_reg,
@@ -67,7 +71,7 @@ module lfe_ftq_chk #(
         fetched_reg <= '0;
       end else begin
         if (fetch_valid && fetch_ready) fetched_reg[fetch_idx] <= 1'b1;
-        if (bpu_wr_valid && bpu_wr_ready) fetched_reg[bpu_ptr_reg[IDX_W-1:0]] <= 1'b0;
+        if (bpu_wr_valid && bpu_wr_ready) fetched_reg[bpu_ptr_reg[IDX_W-1:0]] <= bpu_wr_take;
       end
     end
   end
@@ -103,6 +107,16 @@ module lfe_ftq_chk #(
   a_no_ready_repair :
   assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> !bpu_wr_ready)
   else $error("ftq: BPU write accepted during repair");
+
+  // TRACE BYPASS
+  a_take_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bpu_wr_take && bpu_wr_valid && bpu_wr_ready |-> fetch_ptr_reg == bpu_ptr_reg)
+  else $error("ftq: bypass take while an unfetched entry exists");
+
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) bpu_wr_take |-> bpu_wr_valid)
+  else $error("ftq: bypass take without a write");
 
   // FETCH
   a_fetch_idle_repair :
@@ -152,6 +166,18 @@ module lfe_ftq_chk #(
   ) < fetch_dist)
   else $error("ftq: decode redirect names entry %0d, not a fetched live entry", dec_rdr_idx);
 
+  a_trc_redirect_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trc_rdr_valid |-> trc_rdr_idx <= LAST_IDX && idx_dist(
+      trc_rdr_idx
+  ) < fetch_dist)
+  else $error("ftq: trace redirect names entry %0d, not a fetched live entry", trc_rdr_idx);
+
+  a_suppress_trace_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_tc_suppress |-> rep_valid && trc_rdr_valid && !dec_rdr_valid)
+  else $error("ftq: trace lookup suppressed by a repair that is not a trace redirect");
+
   // COVERAGE
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) full && bpu_wr_valid);
@@ -163,5 +189,9 @@ module lfe_ftq_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) rep_valid && rep_none);
   c_dec_redirect :
   cover property (@(posedge clk) disable iff (!rst_n) rep_valid && dec_rdr_valid);
+  c_trc_redirect :
+  cover property (@(posedge clk) disable iff (!rst_n) rep_valid && rep_tc_suppress);
+  c_take :
+  cover property (@(posedge clk) disable iff (!rst_n) bpu_wr_take && bpu_wr_valid && bpu_wr_ready);
 
 endmodule

@@ -9,30 +9,65 @@ module lfe_npc_chk (
     input wire                         ftq_wr_ready,
     input wire [       `LFE_BLK_W-1:0] ftq_wr_blk,
     input wire                         p0_valid_reg,
+    input wire                         p0_read_reg,
+    input wire                         p1_valid_reg,
     input wire [ `LFE_GHIST_PTR_W-1:0] ghist_ptr_reg,
     input wire [`LFE_UBTB_ENTRIES-1:0] ubtb_hit,
     input wire [`LFE_UBTB_ENTRIES-1:0] train_hit,
-    input wire                         train_en
+    input wire                         train_en,
+    input wire                         override,
+    input wire                         lk_valid,
+    input wire                         lk_prio,
+    input wire                         lk_ready_all,
+    input wire                         adv
 );
 
-  localparam HPTR_W = `LFE_GHIST_PTR_W;
-  localparam integer HIST_LEN = `LFE_GHIST_LEN;
-  localparam integer HBITS = `LFE_GHIST_BITS;
+  localparam int HPTR_W = `LFE_GHIST_PTR_W;
+  localparam int XRECS = `LFE_XRECS;
+  localparam int XREC_W = `LFE_XREC_W;
 
   logic started_reg;  // a redirect has been applied since reset
+  logic chain_valid_reg;  // a block has been written since the last repair
+  logic [`LFE_VA_W-1:0] chain_next_reg;
+  logic [HPTR_W-1:0] chain_hptr_reg;
+
+  wire ftq_fire = ftq_wr_valid && ftq_wr_ready;
+  wire wr_trace = ftq_wr_blk[`LFE_BLK_TRACE_BIT];
+  wire [`LFE_HOFF_W-1:0] wr_end = ftq_wr_blk[`LFE_BLK_END_LSB+:`LFE_HOFF_W];
+  wire [3:0] wr_start_half = ftq_wr_blk[`LFE_BLK_START_LSB+1+:4];
+  wire [`LFE_VA_W-1:0] wr_start = ftq_wr_blk[`LFE_BLK_START_LSB+:`LFE_VA_W];
+  wire [`LFE_VA_W-1:0] wr_next = ftq_wr_blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
+  wire [HPTR_W-1:0] wr_hptr = ftq_wr_blk[`LFE_BLK_HPTR_LSB+:HPTR_W];
+  wire [`LFE_BLK_HCNT_W-1:0] wr_count = ftq_wr_blk[`LFE_BLK_HCNT_LSB+:`LFE_BLK_HCNT_W];
+  wire [`LFE_TC_LEN_W-1:0] wr_tlen = ftq_wr_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W];
+  wire [XRECS*XREC_W-1:0] wr_xrec = ftq_wr_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n) started_reg <= 1'b0;
     else if (rep_valid) started_reg <= 1'b1;
   end
 
-  function automatic logic [HPTR_W-1:0] hist_advance(input logic [HPTR_W-1:0] ptr);
-    return (int'(ptr) == HIST_LEN - HBITS) ? '0 : ptr + HPTR_W'(HBITS);
-  endfunction
+  always_ff @(posedge clk) begin
+    if (!rst_n || rep_valid) begin
+      chain_valid_reg <= 1'b0;
+    end else if (ftq_fire) begin
+      chain_valid_reg <= 1'b1;
+      chain_next_reg  <= wr_next;
+      chain_hptr_reg  <= wr_hptr + HPTR_W'({wr_count, 1'b0});
+    end
+  end
 
-  wire [`LFE_HOFF_W-1:0] wr_end = ftq_wr_blk[`LFE_BLK_END_LSB+:`LFE_HOFF_W];
-  wire [            3:0] wr_start_half = ftq_wr_blk[`LFE_BLK_START_LSB+1+:4];
-  wire                   wr_hist_odd = ftq_wr_blk[`LFE_BLK_HPTR_LSB];
+  // Valid records of a block are in program order.
+  function automatic logic records_ordered(input logic [XRECS*XREC_W-1:0] xrec);
+    int last = -1;
+    for (int r = 0; r < XRECS; r++) begin
+      if (xrec[r*XREC_W+`LFE_XREC_VALID_BIT]) begin
+        if (int'(xrec[r*XREC_W+`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W]) <= last) return 1'b0;
+        last = int'(xrec[r*XREC_W+`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W]);
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // IDLE UNTIL THE FIRST REDIRECT
   a_idle_no_write :
@@ -50,25 +85,65 @@ module lfe_npc_chk (
 
   a_wr_end_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ftq_wr_valid |-> wr_end <= `LFE_HOFF_STRADDLE && wr_end > {1'b0, wr_start_half})
+      ftq_wr_valid && !wr_trace |-> wr_end <= `LFE_HOFF_STRADDLE && wr_end > {1'b0, wr_start_half})
   else $error("npc: block end %0d outside its window", wr_end);
 
+  a_wr_trace_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftq_wr_valid && wr_trace |-> wr_tlen != 0 && wr_tlen <= `LFE_TC_UOPS)
+  else $error("npc: trace block of %0d micro-ops", wr_tlen);
+
+  a_wr_records_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) ftq_wr_valid |-> records_ordered(wr_xrec))
+  else $error("npc: transfer records out of program order");
+
   a_wr_hist_ptr_even :
-  assert property (@(posedge clk) disable iff (!rst_n) ftq_wr_valid |-> !wr_hist_odd)
+  assert property (@(posedge clk) disable iff (!rst_n) ftq_wr_valid |-> !wr_hptr[0])
   else $error("npc: block history pointer is odd");
+
+  // CHAIN OF WRITTEN BLOCKS
+  // Between repairs every written block starts at the previous block's next PC, with the
+  // history pointer that the previous block's pairs leave.
+  a_chain_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftq_fire && chain_valid_reg && !rep_valid |-> wr_start == chain_next_reg)
+  else $error("npc: block at %h does not follow the previous next PC %h", wr_start, chain_next_reg);
+
+  a_chain_history :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftq_fire && chain_valid_reg && !rep_valid |-> wr_hptr == chain_hptr_reg)
+  else $error("npc: block history pointer %0d, previous block leaves %0d", wr_hptr, chain_hptr_reg);
 
   // HISTORY POINTER
   a_hist_ptr_even :
   assert property (@(posedge clk) disable iff (!rst_n) !ghist_ptr_reg[0])
   else $error("npc: history pointer is odd");
 
-  a_hist_ptr_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !rep_valid |=> ghist_ptr_reg == $past(
-      ghist_ptr_reg
-  ) || ghist_ptr_reg == hist_advance(
-      $past(ghist_ptr_reg)
-  ))
-  else $error("npc: history pointer moved by other than 0 or 2 outside repair");
+  // LOOKUPS AND OVERRIDE
+  a_lookup_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid && !lk_prio |-> lk_ready_all)
+  else $error("npc: lookup issued while a unit is not ready");
+
+  a_adv_read :
+  assert property (@(posedge clk) disable iff (!rst_n) adv |-> p0_read_reg)
+  else $error("npc: block advanced before its arrays were read");
+
+  a_repair_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> lk_valid && lk_prio)
+  else $error("npc: repair without the first lookup");
+
+  a_override_one_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      override && ftq_fire |=> !ftq_wr_valid || rep_valid)
+  else $error("npc: an override was not followed by a bubble");
+
+  a_override_excludes_adv :
+  assert property (@(posedge clk) disable iff (!rst_n) !(override && adv))
+  else $error("npc: override and advance in one cycle");
+
+  a_adv_p1_free :
+  assert property (@(posedge clk) disable iff (!rst_n) adv && p1_valid_reg |-> ftq_fire)
+  else $error("npc: block advanced into an occupied P1");
 
   // MICRO-BTB
   a_ubtb_single_hit :
@@ -86,6 +161,15 @@ module lfe_npc_chk (
   cover property (@(posedge clk) disable iff (!rst_n)
       ftq_wr_valid && ftq_wr_blk[`LFE_BLK_UHIT_BIT] && ftq_wr_blk[`LFE_BLK_TAKEN_BIT]);
   c_wr_straddle :
-  cover property (@(posedge clk) disable iff (!rst_n) ftq_wr_valid && wr_end == `LFE_HOFF_STRADDLE);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ftq_wr_valid && !wr_trace && wr_end == `LFE_HOFF_STRADDLE);
+  c_override :
+  cover property (@(posedge clk) disable iff (!rst_n) override);
+  c_override_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) override && !ftq_fire);
+  c_trace_block :
+  cover property (@(posedge clk) disable iff (!rst_n) ftq_fire && wr_trace);
+  c_three_pairs :
+  cover property (@(posedge clk) disable iff (!rst_n) ftq_fire && wr_count == 2'd3);
 
 endmodule

@@ -1,0 +1,116 @@
+// Folded global histories of the six tagged TAGE tables.
+`include "lfe_defs.vh"
+
+module lfe_hist (
+    input wire clk,
+    input wire rst_n,
+
+    // history ring, read for the bits that leave each table's history
+    input wire [`LFE_GHIST_LEN-1:0] ring,
+
+    // update: the block's pairs applied to a base state
+    input wire                        upd_valid,
+    input wire [`LFE_GHIST_PTR_W-1:0] base_ptr,
+    input wire [     `LFE_FOLD_W-1:0] base_fold,
+    input wire [ `LFE_BLK_HCNT_W-1:0] upd_count,
+    input wire [`LFE_BLK_HBITS_W-1:0] upd_bits,
+
+    output wire [`LFE_FOLD_W-1:0] fold,      // current
+    output wire [`LFE_FOLD_W-1:0] fold_next  // after this cycle's update
+);
+
+  // WIDTHS
+  localparam integer HPTR_W = `LFE_GHIST_PTR_W;
+  localparam integer FOLD_W = `LFE_FOLD_W;
+  localparam integer TABLE_W = `LFE_FOLD_TABLE_W;
+  localparam integer IDX_W = `LFE_FOLD_IDX_W;
+  localparam integer TAGA_W = `LFE_FOLD_TAGA_W;
+  localparam integer TAGB_W = `LFE_FOLD_TAGB_W;
+  localparam integer BITS_W = `LFE_BLK_HBITS_W;
+  localparam integer TABLES = `LFE_TAGE_TABLES;
+  localparam [3:0] IDX_WIDTH = IDX_W[3:0];
+  localparam [3:0] TAGA_WIDTH = TAGA_W[3:0];
+  localparam [3:0] TAGB_WIDTH = TAGB_W[3:0];
+
+  // fold positions inside a table's field
+  localparam integer IDX_LSB = 0;
+  localparam integer TAGA_LSB = IDX_LSB + IDX_W;
+  localparam integer TAGB_LSB = TAGA_LSB + TAGA_W;
+
+  function integer hist_length;
+    input integer table_index;
+    begin
+      case (table_index)
+        0: hist_length = `LFE_TAGE_HLEN_0;
+        1: hist_length = `LFE_TAGE_HLEN_1;
+        2: hist_length = `LFE_TAGE_HLEN_2;
+        3: hist_length = `LFE_TAGE_HLEN_3;
+        4: hist_length = `LFE_TAGE_HLEN_4;
+        default: hist_length = `LFE_TAGE_HLEN_5;
+      endcase
+    end
+  endfunction
+
+  `include "lfe_fold.vh"
+
+  reg  [FOLD_W-1:0] fold_reg;
+  wire [FOLD_W-1:0] advanced;
+
+  // PER TABLE
+  // The bits leaving a table's history are the ones written LENGTH bits before each new bit,
+  // read from the ring behind the base pointer. The ring is long enough that repair never
+  // finds them overwritten.
+  genvar t;
+  generate
+    for (t = 0; t < TABLES; t = t + 1) begin : g_table
+      localparam integer LENGTH = hist_length(t);
+      localparam [HPTR_W-1:0] LENGTH_PTR = LENGTH[HPTR_W-1:0];
+      localparam integer IDX_OUT_INT = LENGTH % IDX_W;
+      localparam integer TAGA_OUT_INT = LENGTH % TAGA_W;
+      localparam integer TAGB_OUT_INT = LENGTH % TAGB_W;
+      localparam [3:0] IDX_OUT = IDX_OUT_INT[3:0];
+      localparam [3:0] TAGA_OUT = TAGA_OUT_INT[3:0];
+      localparam [3:0] TAGB_OUT = TAGB_OUT_INT[3:0];
+
+      wire [HPTR_W-1:0] oldest = base_ptr - LENGTH_PTR;
+      reg [BITS_W-1:0] leaving;
+      reg [IDX_W-1:0] idx_fold;
+      reg [IDX_W-1:0] taga_fold;
+      reg [IDX_W-1:0] tagb_fold;
+      integer b;
+
+      always @* begin
+        for (b = 0; b < BITS_W; b = b + 1) begin
+          leaving[b] = ring[oldest+b[HPTR_W-1:0]];
+        end
+      end
+
+      always @* begin
+        idx_fold  = base_fold[t*TABLE_W+IDX_LSB+:IDX_W];
+        taga_fold = {{(IDX_W - TAGA_W) {1'b0}}, base_fold[t*TABLE_W+TAGA_LSB+:TAGA_W]};
+        tagb_fold = {{(IDX_W - TAGB_W) {1'b0}}, base_fold[t*TABLE_W+TAGB_LSB+:TAGB_W]};
+        for (b = 0; b < BITS_W; b = b + 1) begin
+          if (b < 2 * upd_count) begin
+            idx_fold  = fold_bit(idx_fold, IDX_WIDTH, IDX_OUT, upd_bits[b], leaving[b]);
+            taga_fold = fold_bit(taga_fold, TAGA_WIDTH, TAGA_OUT, upd_bits[b], leaving[b]);
+            tagb_fold = fold_bit(tagb_fold, TAGB_WIDTH, TAGB_OUT, upd_bits[b], leaving[b]);
+          end
+        end
+      end
+
+      assign advanced[t*TABLE_W+IDX_LSB+:IDX_W]   = idx_fold;
+      assign advanced[t*TABLE_W+TAGA_LSB+:TAGA_W] = taga_fold[TAGA_W-1:0];
+      assign advanced[t*TABLE_W+TAGB_LSB+:TAGB_W] = tagb_fold[TAGB_W-1:0];
+    end
+  endgenerate
+
+  assign fold_next = upd_valid ? advanced : fold_reg;
+  assign fold = fold_reg;
+
+  // An empty history folds to zero.
+  always @(posedge clk) begin
+    if (!rst_n) fold_reg <= {FOLD_W{1'b0}};
+    else fold_reg <= fold_next;
+  end
+
+endmodule

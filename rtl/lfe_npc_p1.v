@@ -1,0 +1,373 @@
+// P1 block formation: trace selection, BTB window block or the micro-BTB's block.
+`include "lfe_defs.vh"
+
+module lfe_npc_p1 #(
+    parameter integer XFERS = 4  // BTB transfers per window
+) (
+    // block in P1
+    /* verilator lint_off UNUSEDSIGNAL */
+    // block starts are even
+    input wire [`LFE_VA_W-1:0] start,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`LFE_VA_W-1:`LFE_WIN_OFF_W] win_next,  // window after the start's
+    input wire suppress,  // trace lookup suppressed
+    input wire [`LFE_VA_W-1:0] ras_top,  // return-stack top at the block start
+
+    // P0 prediction of the block
+    input wire                        p0_hit,
+    input wire                        p0_trace,
+    input wire [     `LFE_HOFF_W-1:0] p0_end,
+    input wire                        p0_taken,
+    input wire [     `LFE_XFER_W-1:0] p0_kind,
+    input wire [       `LFE_VA_W-1:0] p0_next,
+    input wire [       `LFE_VA_W-1:0] p0_fall,
+    input wire [ `LFE_BLK_HCNT_W-1:0] p0_count,
+    input wire [`LFE_BLK_HBITS_W-1:0] p0_bits,
+
+    // BTB
+    input wire                         btb_hit,
+    input wire [            XFERS-1:0] btb_valid,
+    input wire [XFERS*`LFE_HOFF_W-1:0] btb_end,
+    input wire [XFERS*`LFE_XFER_W-1:0] btb_kind,
+    input wire [            XFERS-1:0] btb_target_ok,  // target within the stored reach
+    input wire [  XFERS*`LFE_VA_W-1:0] btb_target,
+    input wire [  `LFE_BTB_META_W-1:0] btb_meta,
+
+    // TAGE
+    input wire [ `LFE_TAGE_SLOTS-1:0] tage_pred,
+    input wire [`LFE_TAGE_META_W-1:0] tage_meta,
+
+    // ITT
+    input wire                       itt_hit,
+    input wire [      `LFE_VA_W-1:0] itt_target,
+    input wire [`LFE_ITT_META_W-1:0] itt_meta,
+
+    // trace selection
+    input wire                              tc_hit,
+    input wire [`LFE_XRECS*`LFE_XREC_W-1:0] tc_xrec,
+    input wire [           `LFE_XFER_W-1:0] tc_exit_kind,
+    input wire                              tc_exit_taken,
+    input wire [             `LFE_VA_W-1:0] tc_exit_next,
+    input wire [             `LFE_VA_W-1:0] tc_exit_fall,
+    input wire [                       3:0] tc_exit_end,
+
+    // final block
+    output reg                               blk_trace,
+    output reg  [             `LFE_VA_W-1:0] blk_next,
+    output reg  [           `LFE_HOFF_W-1:0] blk_end,
+    output reg                               blk_taken,
+    output reg  [           `LFE_XFER_W-1:0] blk_kind,
+    output reg  [       `LFE_BLK_HCNT_W-1:0] blk_count,
+    output reg  [      `LFE_BLK_HBITS_W-1:0] blk_bits,
+    output reg  [`LFE_XRECS*`LFE_XREC_W-1:0] blk_xrec,
+    output wire [           `LFE_META_W-1:0] blk_meta,
+    output reg  [             `LFE_VA_W-1:0] blk_fall,
+    output wire [                       1:0] blk_ras_op,
+
+    // micro-BTB form of the block
+    output reg  [                 3:0] exit_end,   // exit end address bits [4:1]
+    output wire [ `LFE_GHIST_BITS-1:0] exit_bits,  // pair of the exit when taken
+    output wire [ `LFE_BLK_HCNT_W-1:0] pre_count,  // pairs before the exit
+    output wire [`LFE_BLK_HBITS_W-1:0] pre_bits,
+
+    // the block differs from P0's in next PC, pairs, exit kind or push address
+    output wire differs
+);
+
+  // WIDTHS
+  localparam integer VA_W = `LFE_VA_W;
+  localparam integer HOFF_W = `LFE_HOFF_W;
+  localparam integer XFER_W = `LFE_XFER_W;
+  localparam integer WIN_OFF_W = `LFE_WIN_OFF_W;
+  localparam integer WIN_W = VA_W - WIN_OFF_W;
+  localparam integer HBITS_W = `LFE_GHIST_BITS;
+  localparam integer PAIRS_W = `LFE_BLK_HBITS_W;
+  localparam integer PCNT_W = `LFE_BLK_HCNT_W;
+  localparam integer XRECS = `LFE_XRECS;
+  localparam integer XREC_W = `LFE_XREC_W;
+  localparam integer XPOS_W = `LFE_XREC_POS_W;
+  localparam integer RANK_W = 2;
+
+  localparam [PCNT_W-1:0] PAIRS_MAX = 2'd3;
+  localparam [RANK_W-1:0] THIRD = 2'd2;
+
+  localparam [1:0] RAS_NONE = 2'd0;
+  localparam [1:0] RAS_PUSH = 2'd1;
+  localparam [1:0] RAS_POP = 2'd2;
+  localparam [1:0] RAS_POP_PUSH = 2'd3;
+
+  `include "lfe_hist_hash.vh"
+
+  function [1:0] ras_action;
+    input [XFER_W-1:0] kind;
+    begin
+      case (kind)
+        `LFE_XFER_CALL, `LFE_XFER_ICALL: ras_action = RAS_PUSH;
+        `LFE_XFER_RET: ras_action = RAS_POP;
+        `LFE_XFER_CORET: ras_action = RAS_POP_PUSH;
+        default: ras_action = RAS_NONE;
+      endcase
+    end
+  endfunction
+
+  function is_indirect;
+    input [XFER_W-1:0] kind;
+    begin
+      is_indirect = (kind == `LFE_XFER_JALR) || (kind == `LFE_XFER_ICALL) ||
+                    (kind == `LFE_XFER_RET) || (kind == `LFE_XFER_CORET);
+    end
+  endfunction
+
+  // Target of a jalr kind: the return-stack top for returns, else the ITT, else the fallback.
+  function [VA_W-1:0] indirect_target;
+    input [XFER_W-1:0] kind;
+    input [VA_W-1:0] stack_top;
+    input table_hit;
+    input [VA_W-1:0] table_target;
+    input [VA_W-1:0] fallback;
+    begin
+      if ((kind == `LFE_XFER_RET) || (kind == `LFE_XFER_CORET)) indirect_target = stack_top;
+      else if (table_hit) indirect_target = table_target;
+      else indirect_target = fallback;
+    end
+  endfunction
+
+  wire [WIN_W-1:0] win = start[VA_W-1:WIN_OFF_W];
+  wire [3:0] offset = start[4:1];
+
+  // Slots past the third conditional have no prediction.
+  wire [3:0] slot_pred = {1'b0, tage_pred};
+
+  // BTB TRANSFERS IN OFFSET ORDER
+  // A transfer belongs to the block when it ends after the start. Rank orders the block's
+  // transfers by end, and the conditional rank picks the TAGE slot.
+  reg [XFERS-1:0] in_range;
+  reg [XFERS-1:0] is_cond;
+  reg [XFERS*RANK_W-1:0] rank;
+  reg [XFERS*RANK_W-1:0] cond_rank;
+  reg [XFERS-1:0] predicted;
+  reg [XFERS-1:0] ends_block;
+  integer i;
+  integer j;
+
+  always @* begin
+    for (i = 0; i < XFERS; i = i + 1) begin
+      in_range[i] = btb_hit && btb_valid[i] && (btb_kind[i*XFER_W+:XFER_W] != `LFE_XFER_NONE) &&
+                    (btb_end[i*HOFF_W+:HOFF_W] > {1'b0, offset});
+      is_cond[i] = btb_kind[i*XFER_W+:XFER_W] == `LFE_XFER_COND;
+    end
+    for (i = 0; i < XFERS; i = i + 1) begin
+      rank[i*RANK_W+:RANK_W] = {RANK_W{1'b0}};
+      cond_rank[i*RANK_W+:RANK_W] = {RANK_W{1'b0}};
+      for (j = 0; j < XFERS; j = j + 1) begin
+        if ((j != i) && in_range[j] &&
+            ((btb_end[j*HOFF_W+:HOFF_W] < btb_end[i*HOFF_W+:HOFF_W]) ||
+             ((btb_end[j*HOFF_W+:HOFF_W] == btb_end[i*HOFF_W+:HOFF_W]) && (j < i)))) begin
+          rank[i*RANK_W+:RANK_W] = rank[i*RANK_W+:RANK_W] + 2'd1;
+          if (is_cond[j]) cond_rank[i*RANK_W+:RANK_W] = cond_rank[i*RANK_W+:RANK_W] + 2'd1;
+        end
+      end
+    end
+    // The third conditional ends the block whatever its direction.
+    for (i = 0; i < XFERS; i = i + 1) begin
+      predicted[i] = is_cond[i] ? slot_pred[cond_rank[i*RANK_W+:RANK_W]] : 1'b1;
+      ends_block[i] = in_range[i] &&
+                      (predicted[i] || (is_cond[i] && (cond_rank[i*RANK_W+:RANK_W] == THIRD)));
+    end
+  end
+
+  // WINDOW EXIT
+  reg [XFERS-1:0] exit_sel;
+  reg [XFERS-1:0] included;
+  reg [RANK_W-1:0] exit_rank;
+  reg [HOFF_W-1:0] exit_hoff;
+  reg [XFER_W-1:0] exit_kind;
+  reg [VA_W-1:0] exit_target;
+  reg exit_target_ok;
+  reg exit_taken;
+  integer k;
+
+  always @* begin
+    exit_sel = {XFERS{1'b0}};
+    for (i = 0; i < XFERS; i = i + 1) begin
+      exit_sel[i] = ends_block[i];
+      for (j = 0; j < XFERS; j = j + 1) begin
+        if (ends_block[j] && (rank[j*RANK_W+:RANK_W] < rank[i*RANK_W+:RANK_W])) begin
+          exit_sel[i] = 1'b0;
+        end
+      end
+    end
+    exit_rank = {RANK_W{1'b0}};
+    exit_hoff = {HOFF_W{1'b0}};
+    exit_kind = `LFE_XFER_NONE;
+    exit_target = {VA_W{1'b0}};
+    exit_target_ok = 1'b0;
+    exit_taken = 1'b0;
+    for (k = 0; k < XFERS; k = k + 1) begin
+      if (exit_sel[k]) begin
+        exit_rank = rank[k*RANK_W+:RANK_W];
+        exit_hoff = btb_end[k*HOFF_W+:HOFF_W];
+        exit_kind = btb_kind[k*XFER_W+:XFER_W];
+        exit_target = btb_target[k*VA_W+:VA_W];
+        exit_target_ok = btb_target_ok[k];
+        exit_taken = predicted[k];
+      end
+    end
+    for (i = 0; i < XFERS; i = i + 1) begin
+      included[i] = in_range[i] && (!(|exit_sel) || (rank[i*RANK_W+:RANK_W] <= exit_rank));
+    end
+  end
+
+  // A block without a taken exit runs to the window end, or 2 bytes into the next window
+  // when its last recorded conditional straddles, so that no record lies past the end. It
+  // also ends there when P0 predicted that, because predecode trains the micro-BTB with a
+  // straddling last instruction that the BTB does not record.
+  reg [XFERS-1:0] straddles;
+  always @* begin
+    for (i = 0; i < XFERS; i = i + 1) begin
+      straddles[i] = in_range[i] && (btb_end[i*HOFF_W+:HOFF_W] == `LFE_HOFF_STRADDLE);
+    end
+  end
+
+  wire window_exit = |exit_sel;
+  wire seq_straddle = (p0_hit && !p0_trace && !p0_taken && (p0_end == `LFE_HOFF_STRADDLE)) ||
+                      (|straddles);
+  wire [HOFF_W-1:0] w_end = window_exit ? exit_hoff :
+                            (seq_straddle ? `LFE_HOFF_STRADDLE : `LFE_HOFF_WIN_END);
+  wire [VA_W-1:0] w_fall = {w_end[HOFF_W-1] ? win_next : win, w_end[HOFF_W-2:0], 1'b0};
+  wire w_taken = window_exit && exit_taken;
+  // A direct target that the BTB cannot reach from its stored low bits is P0's guess.
+  wire [VA_W-1:0] w_direct = exit_target_ok ? exit_target : p0_next;
+  wire w_indirect = is_indirect(exit_kind);
+  wire [VA_W-1:0] w_indirect_target = indirect_target(
+      exit_kind, ras_top, itt_hit, itt_target, w_direct
+  );
+  wire [VA_W-1:0] w_target = w_indirect ? w_indirect_target : w_direct;
+  wire [VA_W-1:0] w_next = w_taken ? w_target : w_fall;
+  wire [HBITS_W-1:0] w_pair = hist_hash(w_end[3:0], w_next[4:1]);
+
+  reg [XRECS*XREC_W-1:0] w_xrec;
+  always @* begin
+    w_xrec = {XRECS * XREC_W{1'b0}};
+    for (k = 0; k < XRECS; k = k + 1) begin
+      for (i = 0; i < XFERS; i = i + 1) begin
+        if (included[i] && (rank[i*RANK_W+:RANK_W] == k[RANK_W-1:0])) begin
+          w_xrec[k*XREC_W+`LFE_XREC_VALID_BIT] = 1'b1;
+          w_xrec[k*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W] = btb_end[i*HOFF_W+:HOFF_W];
+          w_xrec[k*XREC_W+`LFE_XREC_KIND_LSB+:XFER_W] = btb_kind[i*XFER_W+:XFER_W];
+          w_xrec[k*XREC_W+`LFE_XREC_TAKEN_BIT] = exit_sel[i] && exit_taken;
+          w_xrec[k*XREC_W+`LFE_XREC_HBITS_LSB+:HBITS_W] = exit_sel[i] ? w_pair : 2'b00;
+        end
+      end
+    end
+  end
+
+  // TRACE BLOCK
+  // The pair of a jalr exit is hashed here from the line's exit end and the target that the
+  // return stack or the ITT gives, and every other pair comes with its record.
+  wire t_indirect = is_indirect(tc_exit_kind);
+  wire [VA_W-1:0] t_indirect_target = indirect_target(
+      tc_exit_kind, ras_top, itt_hit, itt_target, p0_next
+  );
+  wire [VA_W-1:0] t_next = t_indirect ? t_indirect_target : tc_exit_next;
+  wire [HBITS_W-1:0] t_exit_pair = hist_hash(tc_exit_end, t_next[4:1]);
+
+  reg [XRECS*XREC_W-1:0] t_xrec;
+  reg [PAIRS_W-1:0] t_bits;
+  reg [PCNT_W-1:0] t_count;
+
+  always @* begin
+    t_xrec  = tc_xrec;
+    t_bits  = {PAIRS_W{1'b0}};
+    t_count = {PCNT_W{1'b0}};
+    for (k = 0; k < XRECS; k = k + 1) begin
+      if (is_indirect(t_xrec[k*XREC_W+`LFE_XREC_KIND_LSB+:XFER_W])) begin
+        t_xrec[k*XREC_W+`LFE_XREC_HBITS_LSB+:HBITS_W] = t_exit_pair;
+      end
+      if (t_xrec[k*XREC_W+`LFE_XREC_VALID_BIT] && t_xrec[k*XREC_W+`LFE_XREC_TAKEN_BIT] &&
+          (t_count != PAIRS_MAX)) begin
+        t_bits[t_count*HBITS_W+:HBITS_W] = t_xrec[k*XREC_W+`LFE_XREC_HBITS_LSB+:HBITS_W];
+        t_count = t_count + 2'd1;
+      end
+    end
+  end
+
+  // P0 BLOCK KEPT
+  // Without a trace hit and without a BTB transfer for the block, the micro-BTB's window
+  // block stands, because it may hold an exit learned from a repair that the BTB has not
+  // trained yet.
+  wire use_trace = tc_hit && !suppress;
+  wire use_p0 = !use_trace && !(|in_range) && p0_hit && !p0_trace;
+
+  reg [XRECS*XREC_W-1:0] p0_xrec;
+  always @* begin
+    p0_xrec = {XRECS * XREC_W{1'b0}};
+    if (p0_kind != `LFE_XFER_NONE) begin
+      p0_xrec[`LFE_XREC_VALID_BIT] = 1'b1;
+      p0_xrec[`LFE_XREC_POS_LSB+:XPOS_W] = p0_end;
+      p0_xrec[`LFE_XREC_KIND_LSB+:XFER_W] = p0_kind;
+      p0_xrec[`LFE_XREC_TAKEN_BIT] = p0_taken;
+      p0_xrec[`LFE_XREC_HBITS_LSB+:HBITS_W] = p0_bits[HBITS_W-1:0];
+    end
+  end
+
+  // FINAL BLOCK
+  always @* begin
+    if (use_trace) begin
+      blk_trace = 1'b1;
+      blk_next  = t_next;
+      blk_end   = {1'b0, tc_exit_end};
+      blk_taken = tc_exit_taken;
+      blk_kind  = tc_exit_kind;
+      blk_count = t_count;
+      blk_bits  = t_bits;
+      blk_xrec  = t_xrec;
+      blk_fall  = tc_exit_fall;
+      exit_end  = tc_exit_end;
+    end else if (use_p0) begin
+      blk_trace = 1'b0;
+      blk_next  = p0_next;
+      blk_end   = p0_end;
+      blk_taken = p0_taken;
+      blk_kind  = p0_kind;
+      blk_count = p0_count;
+      blk_bits  = p0_bits;
+      blk_xrec  = p0_xrec;
+      blk_fall  = p0_fall;
+      exit_end  = p0_end[3:0];
+    end else begin
+      blk_trace = 1'b0;
+      blk_next  = w_next;
+      blk_end   = w_end;
+      blk_taken = w_taken;
+      blk_kind  = window_exit ? exit_kind : `LFE_XFER_NONE;
+      blk_count = w_taken ? 2'd1 : 2'd0;
+      blk_bits  = {{(PAIRS_W - HBITS_W) {1'b0}}, w_taken ? w_pair : 2'b00};
+      blk_xrec  = w_xrec;
+      blk_fall  = w_fall;
+      exit_end  = w_end[3:0];
+    end
+  end
+
+  assign blk_meta[`LFE_META_TAGE_LSB+:`LFE_TAGE_META_W] = tage_meta;
+  assign blk_meta[`LFE_META_BTB_LSB+:`LFE_BTB_META_W] = btb_meta;
+  assign blk_meta[`LFE_META_ITT_LSB+:`LFE_ITT_META_W] = itt_meta;
+  assign blk_ras_op = blk_taken ? ras_action(blk_kind) : RAS_NONE;
+
+  // MICRO-BTB FORM
+  // The exit's pair is the last one when the exit is taken, and the pairs before it are
+  // replayed by P0 as they are.
+  wire [PCNT_W-1:0] last_pair = blk_count - 2'd1;
+  wire [PAIRS_W+HBITS_W-1:0] padded_bits = {{HBITS_W{1'b0}}, blk_bits};
+  assign exit_bits = padded_bits[last_pair*HBITS_W+:HBITS_W];
+  assign pre_count = (blk_taken && (blk_count != 2'd0)) ? last_pair : blk_count;
+  assign pre_bits  = blk_bits & ~({PAIRS_W{1'b1}} << (2 * pre_count));
+
+  // OVERRIDE CHECK
+  wire [PAIRS_W-1:0] p0_pairs = p0_bits & ~({PAIRS_W{1'b1}} << (2 * p0_count));
+  wire push_exit = (blk_ras_op == RAS_PUSH) || (blk_ras_op == RAS_POP_PUSH);
+
+  assign differs = (blk_next != p0_next) || (blk_count != p0_count) || (blk_bits != p0_pairs) ||
+                   (blk_kind != p0_kind) || (push_exit && (blk_fall != p0_fall));
+
+endmodule
