@@ -1,4 +1,4 @@
-// Fetch sequencer: F0 and F1 control and the fetch buffer.
+// Fetch sequencer: F0 and F1 control, the fetch buffer and trace block delivery.
 `include "lfe_defs.vh"
 
 module lfe_fseq (
@@ -13,6 +13,14 @@ module lfe_fseq (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [    `LFE_BLK_W-1:0] fetch_blk,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // P1 write, for the trace bypass
+    input  wire                  bpu_wr_valid,
+    input  wire                  bpu_wr_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`LFE_BLK_W-1:0] bpu_wr_blk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                  bpu_wr_take,
 
     // flushes
     input wire be_flush,
@@ -41,10 +49,37 @@ module lfe_fseq (
     input  wire [         `LFE_IC_SET_W-1:0] ic_resp_set,
     input  wire [         `LFE_IC_WAY_W-1:0] ic_resp_way,
 
-    // trace kill broadcast
-    input wire                     kill_valid,
-    input wire [`LFE_IC_SET_W-1:0] kill_set,
-    input wire [`LFE_IC_WAY_W-1:0] kill_way,
+    // trace kill broadcast, fences and the chicken bit
+    input  wire                     kill_valid,
+    input  wire [`LFE_IC_SET_W-1:0] kill_set,
+    input  wire [`LFE_IC_WAY_W-1:0] kill_way,
+    input  wire                     fence_clear,
+    input  wire                     tc_disable,
+    output wire                     tc_clear,
+
+    // later stages
+    input wire                       f3_valid,
+    input wire [`LFE_UOPQ_CNT_W-1:0] uopq_free,
+
+    // trace data read
+    output wire                               tc_rd_valid,
+    output wire [          `LFE_TC_SET_W-1:0] tc_rd_set,
+    output wire [          `LFE_TC_WAY_W-1:0] tc_rd_way,
+    output wire [         `LFE_TC_NAME_W-1:0] tc_rd_name,
+    output wire                               tc_rd_mark,
+    input  wire                               tc_rd_ok,
+    input  wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] tc_rd_uops,
+
+    // trace group to its decoder
+    output wire [           `LFE_LANES-1:0] trace_pd_valid,
+    output wire [`LFE_LANES*`LFE_PDI_W-1:0] trace_pd_lane,
+
+    // trace name-mismatch redirect
+    output wire                      trc_rdr_valid,
+    output wire [`LFE_FTQ_IDX_W-1:0] trc_rdr_idx,
+
+    // a trace block went to the queue since the last decoded group
+    output wire fl_gap,
 
     // fetch buffer head
     output wire                      fb_valid,
@@ -66,10 +101,15 @@ module lfe_fseq (
     output wire                      fb_unfit,
 
     // events
-    output wire block_event
+    output wire block_event,
+    output wire tc_hit_event,
+    output wire tc_partial_event
 );
 
   localparam integer WIN_W = `LFE_VA_W - `LFE_WIN_OFF_W;  // window number
+  localparam integer LANES = `LFE_LANES;
+  localparam integer CNT_W = `LFE_UOPQ_CNT_W;
+  localparam [CNT_W:0] TRACE_CREDIT = `LFE_TC_UOPS;
   localparam integer FB_DEPTH = 4;
   localparam integer FB_PTR_W = 2;
   localparam integer FB_CNT_W = 3;
@@ -122,6 +162,19 @@ module lfe_fseq (
   reg [FB_PTR_W-1:0] fb_rd_ptr_reg;
   reg [FB_CNT_W-1:0] fb_count_reg;
   reg [FB_CNT_W-1:0] fb_count_next;
+  reg f1_unfit_reg;  // F1 lookup was in F0 during a trace clear
+
+  reg tc_disable_last_reg;
+  reg trc_pend_reg;  // trace data read last cycle
+  reg [`LFE_FTQ_IDX_W-1:0] trc_idx_reg;
+  reg [LANES-1:0] trc_valid_reg;
+  reg [LANES-2:0] trc_last_reg;  // the top lane is always an exit
+  reg [LANES-1:0] trc_taken_reg;
+  reg [`LFE_VA_W-1:0] trc_next_reg;
+  reg trc_partial_reg;
+  reg trc_rdr_valid_reg;
+  reg [`LFE_FTQ_IDX_W-1:0] trc_rdr_idx_reg;
+  reg gap_reg;
 
   // BLOCK FIELDS
   wire [`LFE_VA_W-1:0] blk_start = fetch_blk[`LFE_BLK_START_LSB+:`LFE_VA_W];
@@ -130,6 +183,7 @@ module lfe_fseq (
   wire blk_taken = fetch_blk[`LFE_BLK_TAKEN_BIT];
   wire [`LFE_XFER_W-1:0] blk_kind = fetch_blk[`LFE_BLK_KIND_LSB+:`LFE_XFER_W];
   wire blk_straddle = blk_end == `LFE_HOFF_STRADDLE;
+  wire blk_trace = fetch_blk[`LFE_BLK_TRACE_BIT];
   wire [WIN_W-1:0] blk_win = blk_start[`LFE_VA_W-1:`LFE_WIN_OFF_W];
 
   wire flush = be_flush | rep_valid;
@@ -149,7 +203,7 @@ module lfe_fseq (
   wire [`LFE_XFER_W-1:0] f0_kind = f0_held ? f1_kind_reg : blk_kind;
   wire [`LFE_VA_W-1:0] f0_next = f0_held ? f1_next_reg : blk_next;
 
-  wire f0_want = ~flush & ~stop_reg & (f0_held | fetch_valid);
+  wire f0_want = ~flush & ~stop_reg & (f0_held | fetch_valid & ~blk_trace);
 
   // buffer credit
   wire fb_do_pop = fb_pop & fb_valid;
@@ -181,15 +235,41 @@ module lfe_fseq (
   wire f0_take = f0_issue & ~f0_cancel;
   wire ftq_take = f0_take & ~f0_held;
 
-  assign fetch_ready = ftq_take;
-  assign block_event = ftq_take;
+  // TRACE CLEAR
+  // fence.i, sfence.vma and a rise of the chicken bit make every group in F0 to F3 unfit.
+  always @(posedge clk) begin
+    if (!rst_n) tc_disable_last_reg <= 1'b0;
+    else tc_disable_last_reg <= tc_disable;
+  end
+
+  assign tc_clear = fence_clear | (tc_disable & ~tc_disable_last_reg);
+
+  // TRACE ISSUE
+  // A trace block waits until F0 to F2 hold no older window block. F3 may still hold the last
+  // group, because the queue writes it one cycle before the trace micro-ops.
+  wire [CNT_W:0] trc_need = TRACE_CREDIT + (f3_valid ? TRACE_CREDIT : {(CNT_W + 1) {1'b0}}) +
+      (trc_pend_reg ? TRACE_CREDIT : {(CNT_W + 1) {1'b0}});
+  wire trc_room = {1'b0, uopq_free} >= trc_need;
+  wire trc_ready = ~flush & ~stop_reg & ~f0_held & ~f1_valid_reg &
+      (fb_count_reg == {FB_CNT_W{1'b0}}) & trc_room;
+
+  // With nothing left to fetch, the block P1 writes now is read in the same cycle.
+  wire trc_head = fetch_valid & blk_trace & trc_ready;
+  wire trc_bypass = ~fetch_valid & bpu_wr_valid & bpu_wr_ready & bpu_wr_blk[`LFE_BLK_TRACE_BIT] &
+      trc_ready;
+  wire trc_issue = trc_head | trc_bypass;
+
+  assign fetch_ready = ftq_take | trc_head;
+  assign bpu_wr_take = trc_bypass;
+  assign block_event = ftq_take | trc_issue;
 
   // FETCH BUFFER WRITE
   wire [`LFE_EXC_W-1:0] push_exc = f1_fault_reg ? f1_exc_reg :
                                    f1_err ? `LFE_EXC_ACCESS : `LFE_EXC_NONE;
   wire push_src = f1_hit & ~ic_resp_fwd;
   wire push_last = f1_last_reg | (push_exc != `LFE_EXC_NONE);
-  wire push_unfit = push_src & kill_valid & (kill_set == ic_resp_set) & (kill_way == ic_resp_way);
+  wire push_kill = kill_valid & (kill_set == ic_resp_set) & (kill_way == ic_resp_way);
+  wire push_unfit = push_src & (push_kill | tc_clear | f1_unfit_reg);
   wire [`LFE_IC_HALF_W-1:0] push_data = f1_hit ? ic_resp_data : {`LFE_IC_HALF_W{1'b0}};
   wire fb_push = ~flush & f1_done;
 
@@ -242,7 +322,7 @@ module lfe_fseq (
     stop_next = ~flush & (stop_reg | (f0_take & f0_fault) | f1_err);
 
     fb_count_next = fb_count_reg;
-    fb_unfit_next = fb_unfit_reg | fb_kill_hit;
+    fb_unfit_next = fb_unfit_reg | fb_kill_hit | {FB_DEPTH{tc_clear}};
     if (flush) begin
       fb_count_next = {FB_CNT_W{1'b0}};
       fb_unfit_next = {FB_DEPTH{1'b0}};
@@ -265,6 +345,7 @@ module lfe_fseq (
       f1_cont_reg   <= 1'b0;
       f1_last_reg   <= 1'b0;
       fb_unfit_reg  <= {FB_DEPTH{1'b0}};
+      f1_unfit_reg  <= 1'b0;
       fb_wr_ptr_reg <= {FB_PTR_W{1'b0}};
       fb_rd_ptr_reg <= {FB_PTR_W{1'b0}};
       fb_count_reg  <= {FB_CNT_W{1'b0}};
@@ -280,6 +361,7 @@ module lfe_fseq (
         f1_last_reg  <= f0_last;
       end
       fb_unfit_reg <= fb_unfit_next;
+      f1_unfit_reg <= tc_clear;
       fb_count_reg <= fb_count_next;
       if (flush) begin
         fb_wr_ptr_reg <= {FB_PTR_W{1'b0}};
@@ -332,5 +414,136 @@ module lfe_fseq (
   // A kill in this cycle also marks the head, so that a bundle popped in the same cycle is
   // not used for a trace fill.
   assign fb_unfit     = fb_unfit_reg[fb_rd_ptr_reg] | fb_kill_hit[fb_rd_ptr_reg];
+
+  // TRACE READ
+  wire [`LFE_BLK_W-1:0] trc_blk = fetch_valid ? fetch_blk : bpu_wr_blk;
+  wire [`LFE_TC_SET_W-1:0] trc_set = trc_blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W];
+  wire [`LFE_TC_WAY_W-1:0] trc_way = trc_blk[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W];
+  wire [`LFE_TC_LEN_W-1:0] trc_len = trc_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W];
+
+  assign tc_rd_valid = trc_issue;
+  assign tc_rd_set = trc_set;
+  assign tc_rd_way = trc_way;
+  assign tc_rd_name = {
+    trc_blk[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W], trc_blk[`LFE_BLK_START_LSB+1+:`LFE_VA_W-1]
+  };
+  assign tc_rd_mark = trc_blk[`LFE_BLK_TMARK_BIT];
+
+  // taken transfers inside the block, by slot
+  wire [LANES-1:0] rec_taken[0:`LFE_XRECS-1];
+
+  genvar rec;
+  generate
+    for (rec = 0; rec < `LFE_XRECS; rec = rec + 1) begin : gen_rec
+      localparam integer REC_LSB = `LFE_BLK_XREC_LSB + rec * `LFE_XREC_W;
+      wire rec_valid = trc_blk[REC_LSB+`LFE_XREC_VALID_BIT];
+      wire rec_taken_bit = trc_blk[REC_LSB+`LFE_XREC_TAKEN_BIT];
+      wire [`LFE_XREC_POS_W-1:0] rec_pos = trc_blk[REC_LSB+`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W];
+      genvar slot;
+      for (slot = 0; slot < LANES; slot = slot + 1) begin : gen_slot
+        localparam [`LFE_XREC_POS_W-1:0] SLOT_POS = slot;
+        assign rec_taken[rec][slot] = rec_valid & rec_taken_bit & (rec_pos == SLOT_POS);
+      end
+    end
+  endgenerate
+
+  // lanes of the block, its exit and the direction after each lane
+  reg [LANES-1:0] trc_lane_valid;
+  reg [LANES-1:0] trc_lane_last;
+  reg [LANES-1:0] trc_lane_taken;
+
+  always @* begin : lane_masks
+    integer lane;
+    integer index;
+    trc_lane_taken = {LANES{1'b0}};
+    for (index = 0; index < `LFE_XRECS; index = index + 1) begin
+      trc_lane_taken = trc_lane_taken | rec_taken[index];
+    end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      trc_lane_valid[lane] = lane[`LFE_TC_LEN_W-1:0] < trc_len;
+      trc_lane_last[lane]  = lane[`LFE_TC_LEN_W-1:0] + 1'b1 == trc_len;
+      if (trc_lane_last[lane]) trc_lane_taken[lane] = trc_blk[`LFE_BLK_TAKEN_BIT];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) trc_pend_reg <= 1'b0;
+    else trc_pend_reg <= trc_issue;
+  end
+
+  always @(posedge clk) begin
+    if (trc_issue) begin
+      trc_idx_reg     <= fetch_idx;
+      trc_valid_reg   <= trc_lane_valid;
+      trc_last_reg    <= trc_lane_last[LANES-2:0];
+      trc_taken_reg   <= trc_lane_taken;
+      trc_next_reg    <= trc_blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
+      trc_partial_reg <= trc_blk[`LFE_BLK_TPARTIAL_BIT];
+    end
+  end
+
+  // TRACE MICRO-OPS
+  // Every lane but the exit is followed by the next lane, so its predicted target is that
+  // lane's PC whether the transfer is taken or not.
+  wire trc_deliver = trc_pend_reg & tc_rd_ok & ~flush;
+  wire trc_raise = trc_pend_reg & ~tc_rd_ok & ~flush;
+
+  assign trace_pd_valid = trc_valid_reg & {LANES{trc_deliver}};
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : gen_trace_lane
+      localparam [`LFE_SLOT_W-1:0] SLOT_ID = lane;
+      wire [`LFE_TCU_W-1:0] stored = tc_rd_uops[lane*`LFE_TCU_W+:`LFE_TCU_W];
+      wire [ `LFE_VA_W-1:0] lane_pc = {stored[`LFE_TCU_PC_LSB+:`LFE_VA_W-1], 1'b0};
+      wire [ `LFE_VA_W-1:0] lane_target;
+
+      if (lane == LANES - 1) begin : gen_exit
+        assign lane_target = trc_next_reg;
+      end else begin : gen_inner
+        wire [`LFE_VA_W-2:0] follower_pc =
+            tc_rd_uops[(lane+1)*`LFE_TCU_W+`LFE_TCU_PC_LSB+:`LFE_VA_W-1];
+        assign lane_target = trc_last_reg[lane] ? trc_next_reg : {follower_pc, 1'b0};
+      end
+
+      assign trace_pd_lane[lane*`LFE_PDI_W+:`LFE_PDI_W] = {
+        1'b0,
+        `LFE_EXC_NONE,
+        lane_target,
+        trc_taken_reg[lane],
+        stored[`LFE_TCU_RVC_BIT],
+        stored[`LFE_TCU_INSTR_LSB+:`LFE_INSTR_W],
+        SLOT_ID,
+        trc_idx_reg,
+        lane_pc
+      };
+    end
+  endgenerate
+
+  // NAME-MISMATCH REDIRECT
+  always @(posedge clk) begin
+    if (!rst_n) trc_rdr_valid_reg <= 1'b0;
+    else trc_rdr_valid_reg <= trc_raise;
+  end
+
+  always @(posedge clk) begin
+    if (trc_raise) trc_rdr_idx_reg <= trc_idx_reg;
+  end
+
+  assign trc_rdr_valid = trc_rdr_valid_reg;
+  assign trc_rdr_idx   = trc_rdr_idx_reg;
+
+  // FILL GAP
+  always @(posedge clk) begin
+    if (!rst_n) gap_reg <= 1'b0;
+    else if (trc_deliver) gap_reg <= 1'b1;
+    else if (f3_valid) gap_reg <= 1'b0;
+  end
+
+  assign fl_gap = gap_reg;
+
+  // EVENTS
+  assign tc_hit_event = trc_deliver;
+  assign tc_partial_event = trc_deliver & trc_partial_reg;
 
 endmodule

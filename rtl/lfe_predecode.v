@@ -32,10 +32,11 @@ module lfe_predecode (
     input  wire [ `LFE_IC_WAY_W-1:0] fb_src_way,
     input  wire                      fb_unfit,
 
-    // trace kill broadcast
+    // trace kill broadcast and trace clear
     input wire                     kill_valid,
     input wire [`LFE_IC_SET_W-1:0] kill_set,
     input wire [`LFE_IC_WAY_W-1:0] kill_way,
+    input wire                     tc_clear,
 
     // queue credit
     input wire [`LFE_UOPQ_CNT_W-1:0] uopq_free,
@@ -440,7 +441,8 @@ module lfe_predecode (
   wire carry_split = carry_src_valid_reg & fb_src_valid &
       ((carry_src_set_reg != fb_src_set) | (carry_src_way_reg != fb_src_way));
   wire group_src_valid = fb_cont ? fb_src_valid & carry_src_valid_reg : fb_src_valid;
-  wire group_unfit = fb_cont ? fb_unfit | carry_unfit_reg | carry_kill | carry_split : fb_unfit;
+  wire group_unfit = tc_clear | (fb_cont ? fb_unfit | carry_unfit_reg | carry_kill | carry_split :
+      fb_unfit);
 
   // NEXT STATE
   always @* begin
@@ -494,8 +496,8 @@ module lfe_predecode (
       carry_src_valid_reg <= fb_src_valid;
       carry_src_set_reg   <= fb_src_set;
       carry_src_way_reg   <= fb_src_way;
-      carry_unfit_reg     <= fb_unfit;
-    end else if (carry_kill) begin
+      carry_unfit_reg     <= fb_unfit | tc_clear;
+    end else if (carry_kill | tc_clear) begin
       carry_unfit_reg <= 1'b1;
     end
   end
@@ -521,8 +523,8 @@ module lfe_predecode (
   end
 
   // OUTPUTS
-  // The kill is also compared with the group in F3, which the queue writes at the end of this
-  // cycle.
+  // The kill and the trace clear also reach the group in F3, which the queue writes at the end
+  // of this cycle.
   wire pd_kill = kill_valid & pd_src_valid_reg & (pd_src_set_reg == kill_set) &
       (pd_src_way_reg == kill_way);
 
@@ -530,7 +532,7 @@ module lfe_predecode (
   assign pd_src_valid = pd_src_valid_reg;
   assign pd_src_set   = pd_src_set_reg;
   assign pd_src_way   = pd_src_way_reg;
-  assign pd_unfit     = pd_unfit_reg | pd_kill;
+  assign pd_unfit     = pd_unfit_reg | pd_kill | tc_clear;
 
   genvar out_lane;
   generate

@@ -12,6 +12,10 @@ module lfe_uopq (
     input  wire [`LFE_LANES*`LFE_UOP_W-1:0] in_uop,
     output wire [      `LFE_UOPQ_CNT_W-1:0] free_count,
 
+    // trace group, never in the same cycle as a decoded group
+    input wire [           `LFE_LANES-1:0] trace_valid,
+    input wire [`LFE_LANES*`LFE_UOP_W-1:0] trace_uop,
+
     // rename
     output wire [           `LFE_LANES-1:0] m_uop_valid,
     input  wire                             m_uop_ready,
@@ -33,19 +37,25 @@ module lfe_uopq (
   localparam [PTR_W-1:0] DEPTH_NUM = DEPTH[PTR_W-1:0];
 
   // STATE
-  reg [      PTR_W-1:0] wr_ptr_reg;
-  reg [      PTR_W-1:0] rd_ptr_reg;  // first micro-op of the output register
-  reg [      LANES-1:0] out_valid_reg;
-  reg [      NUM_W-1:0] out_count_reg;
-  reg [LANES*UOP_W-1:0] out_lane_reg;
+  reg  [      PTR_W-1:0] wr_ptr_reg;
+  reg  [      PTR_W-1:0] rd_ptr_reg;  // first micro-op of the output register
+  reg  [      LANES-1:0] out_valid_reg;
+  reg  [      NUM_W-1:0] out_count_reg;
+  reg  [LANES*UOP_W-1:0] out_lane_reg;
+
+  // INPUT SELECT
+  // The two sources are never valid together. The decoded group's valid comes from a register,
+  // so it selects the source, and the late trace valid drives only the counts.
+  wire [      LANES-1:0] group_valid = in_valid | trace_valid;
+  wire [LANES*UOP_W-1:0] group_uop = in_valid[0] ? in_uop : trace_uop;
 
   // INPUT COUNT
-  reg [      NUM_W-1:0] in_count;
+  reg  [      NUM_W-1:0] in_count;
   always @* begin : count_proc
     integer lane;
     in_count = {NUM_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      in_count = in_count + {{LANE_W{1'b0}}, in_valid[lane]};
+      in_count = in_count + {{LANE_W{1'b0}}, group_valid[lane]};
     end
   end
 
@@ -88,10 +98,10 @@ module lfe_uopq (
       wire [LANE_W-1:0] src_lane = BANK_ID - wr_base;
       wire [ROW_W-1:0] bank_wr_row = wr_row + {{(ROW_W - 1) {1'b0}}, wr_wrap[bank]};
       wire [ROW_W-1:0] bank_rd_row = rd_row + {{(ROW_W - 1) {1'b0}}, rd_wrap[bank]};
-      wire write = ~be_flush & in_valid[src_lane];
+      wire write = ~be_flush & group_valid[src_lane];
 
       always @(posedge clk) begin
-        if (write) row_reg[bank_wr_row] <= in_uop[src_lane*UOP_W+:UOP_W];
+        if (write) row_reg[bank_wr_row] <= group_uop[src_lane*UOP_W+:UOP_W];
       end
 
       assign bank_q[bank*UOP_W+:UOP_W] = row_reg[bank_rd_row];
@@ -110,7 +120,7 @@ module lfe_uopq (
       bank_sel = rd_base + lane[LANE_W-1:0];
       in_sel   = lane[LANE_W-1:0] - avail[LANE_W-1:0];
       if (lane[NUM_W-1:0] < avail) next_lane[lane*UOP_W+:UOP_W] = bank_q[bank_sel*UOP_W+:UOP_W];
-      else next_lane[lane*UOP_W+:UOP_W] = in_uop[in_sel*UOP_W+:UOP_W];
+      else next_lane[lane*UOP_W+:UOP_W] = group_uop[in_sel*UOP_W+:UOP_W];
       next_valid[lane] = lane[NUM_W-1:0] < next_count;
     end
   end

@@ -80,6 +80,7 @@ module lfe_predecode_tb;
       .kill_valid      (kill_valid),
       .kill_set        (kill_set),
       .kill_way        (kill_way),
+      .tc_clear        (1'b0),
       .uopq_free       (uopq_free),
       .pd_valid        (pd_valid),
       .pd_lane         (pd_lane),

@@ -11,6 +11,10 @@ module lfe_fseq_chk (
     input logic                      be_flush,
     input logic                      rep_valid,
 
+    input logic bpu_wr_valid,
+    input logic bpu_wr_ready,
+    input logic bpu_wr_take,
+
     input logic tlb_lk_valid,
     input logic ic_req_valid,
     input logic ic_req_ready,
@@ -39,7 +43,18 @@ module lfe_fseq_chk (
     input logic [`LFE_FTQ_IDX_W-1:0] f1_idx_reg,
     input logic                      f1_cont_reg,
     input logic                      push_last,
-    input logic [    `LFE_EXC_W-1:0] push_exc
+    input logic [    `LFE_EXC_W-1:0] push_exc,
+
+    // trace delivery
+    input logic                       f3_valid,
+    input logic [`LFE_UOPQ_CNT_W-1:0] uopq_free,
+    input logic                       tc_rd_valid,
+    input logic                       tc_rd_ok,
+    input logic [     `LFE_LANES-1:0] trace_pd_valid,
+    input logic                       trc_rdr_valid,
+    input logic                       trc_pend_reg,
+    input logic                       cont_reg,
+    input logic                       retry_reg
 );
 
   localparam logic [2:0] FB_DEPTH = 3'd4;
@@ -51,7 +66,7 @@ module lfe_fseq_chk (
 
   assign flush    = be_flush | rep_valid;
   assign pop      = fb_pop & fb_valid;
-  assign ftq_take = fetch_valid & fetch_ready;
+  assign ftq_take = fetch_valid & fetch_ready | bpu_wr_take;
 
   function automatic logic [`LFE_FTQ_IDX_W-1:0] idx_inc(input logic [`LFE_FTQ_IDX_W-1:0] idx);
     return (idx == `LFE_FTQ_DEPTH - 1) ? '0 : idx + 1'b1;
@@ -109,6 +124,11 @@ module lfe_fseq_chk (
       last_push_valid_reg <= 1'b1;
       last_push_idx_reg   <= f1_idx_reg;
       last_push_last_reg  <= push_last;
+    end else if (tc_rd_valid) begin
+      // a trace block takes its place in the order of window blocks
+      last_push_valid_reg <= 1'b1;
+      last_push_idx_reg   <= fetch_idx;
+      last_push_last_reg  <= 1'b1;
     end
   end
 
@@ -207,8 +227,58 @@ module lfe_fseq_chk (
 
   a_flush_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flush |-> !fetch_ready && !ic_req_valid && !tlb_lk_valid)
+      flush |-> !fetch_ready && !ic_req_valid && !tlb_lk_valid && !tc_rd_valid)
   else $error("F0 active in a flush cycle");
+
+  // TRACE DELIVERY
+  // A trace read takes exactly one FTQ entry, from the head or from the P1 write.
+  int trace_need;
+
+  assign trace_need = `LFE_TC_UOPS * (1 + int'(f3_valid) + int'(trc_pend_reg));
+
+  a_bypass_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bpu_wr_take |-> bpu_wr_valid && bpu_wr_ready && !fetch_valid)
+  else $error("trace bypass while an unfetched entry exists or nothing is written");
+
+  a_trace_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_rd_valid |-> (fetch_valid && fetch_ready) != bpu_wr_take)
+  else $error("trace read without exactly one FTQ take");
+
+  a_trace_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_rd_valid |-> !flush && !stop_reg && !cont_reg && !retry_reg && !f1_valid_reg &&
+      fb_count_reg == 0 && !ic_req_valid)
+  else $error("trace read while an older window block is in F0 to F2");
+
+  a_trace_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_rd_valid |-> int'(uopq_free) >= trace_need)
+  else $error("trace read without queue room");
+
+  a_trace_pend :
+  assert property (@(posedge clk) disable iff (!rst_n) trc_pend_reg == $past(tc_rd_valid))
+  else $error("trace read stage lost");
+
+  a_trace_deliver :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace_pd_valid != '0 |-> trc_pend_reg && tc_rd_ok && !flush && trace_pd_valid[0])
+  else $error("trace micro-ops without a good read");
+
+  a_trace_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trc_pend_reg && !tc_rd_ok && !flush |=> trc_rdr_valid)
+  else $error("name mismatch raised no redirect");
+
+  a_trace_redirect :
+  assert property (@(posedge clk) disable iff (!rst_n) trc_rdr_valid |-> $past(
+      trc_pend_reg && !tc_rd_ok && !flush
+  ))
+  else $error("name-mismatch redirect without a failed read");
+
+  a_trace_redirect_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) trc_rdr_valid |-> rep_valid || be_flush)
+  else $error("name-mismatch redirect not applied as a repair");
 
   // I-CACHE CONTRACT
   a_ic_resp :
@@ -219,12 +289,12 @@ module lfe_fseq_chk (
   // STOP AFTER FAULT
   a_stop_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stop_reg |-> !ic_req_valid && !tlb_lk_valid && !fetch_ready)
+      stop_reg |-> !ic_req_valid && !tlb_lk_valid && !fetch_ready && !tc_rd_valid)
   else $error("F0 issued after a fault");
 
   a_fault_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fault_seen_reg |-> !ic_req_valid && !fetch_ready && !fb_push)
+      fault_seen_reg |-> !ic_req_valid && !fetch_ready && !fb_push && !tc_rd_valid)
   else $error("fetch went on after a faulting bundle");
 
 endmodule

@@ -8,6 +8,7 @@ module lfe_uopq_chk (
     input logic be_flush,
 
     input logic [           `LFE_LANES-1:0] in_valid,
+    input logic [           `LFE_LANES-1:0] trace_valid,
     input logic [      `LFE_UOPQ_CNT_W-1:0] free_count,
     input logic [           `LFE_LANES-1:0] m_uop_valid,
     input logic                             m_uop_ready,
@@ -30,7 +31,7 @@ module lfe_uopq_chk (
   logic [    LANES*UOP_W-1:0] valid_lanes;
 
   assign fire      = m_uop_valid[0] & m_uop_ready;
-  assign in_count  = NUM_W'($countones(in_valid));
+  assign in_count  = NUM_W'($countones(in_valid | trace_valid));
   assign out_count = NUM_W'($countones(m_uop_valid));
   assign occupancy = DEPTH_NUM - free_count;
 
@@ -111,6 +112,14 @@ module lfe_uopq_chk (
   a_in_packed :
   assert property (@(posedge clk) disable iff (!rst_n) (in_valid & (in_valid + 1'b1)) == '0)
   else $error("input valid mask not packed from lane 0");
+
+  a_trace_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) (trace_valid & (trace_valid + 1'b1)) == '0)
+  else $error("trace valid mask not packed from lane 0");
+
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid == '0 || trace_valid == '0)
+  else $error("decoded and trace groups in the same cycle");
 
   a_out_packed :
   assert property (@(posedge clk) disable iff (!rst_n) (m_uop_valid & (m_uop_valid + 1'b1)) == '0)
