@@ -5,6 +5,7 @@ module lfe_icache (
     input wire clk,
     input wire rst_n,
     input wire be_flush,
+    input wire rep_valid,
 
     // F0 request
     input  wire                              req_valid,
@@ -26,6 +27,20 @@ module lfe_icache (
     output wire [`LFE_IC_WAY_W-1:0] kill_way,
 
     input wire [`LFE_PRIV_W-1:0] priv,
+
+    // FTQ prefetch port and fetch takes
+    input  wire                      pf_valid,
+    output wire                      pf_ready,
+    input  wire [`LFE_FTQ_IDX_W-1:0] pf_idx,
+    input  wire [    `LFE_BLK_W-1:0] pf_blk,
+    input  wire                      fetch_take,
+    input  wire [`LFE_FTQ_IDX_W-1:0] fetch_idx,
+
+    // ITLB prefetch port
+    output wire                 pf_tlb_valid,
+    output wire [`LFE_VA_W-1:0] pf_tlb_va,
+    input  wire                 pf_tlb_hit,
+    input  wire [`LFE_PA_W-1:0] pf_tlb_pa,
 
     // fence.i and L2 invalidation
     input  wire                 s_fencei_valid,
@@ -54,7 +69,10 @@ module lfe_icache (
     input  wire [                1:0] m_axi_rresp,
     input  wire                       m_axi_rlast,
 
-    output wire miss_event
+    output wire miss_event,
+    output wire access_event,
+    output wire pf_issue_event,
+    output wire pf_useful_event
 );
 
   localparam PA_W = `LFE_PA_W;
@@ -78,14 +96,22 @@ module lfe_icache (
   wire                  lk_busy;
   wire                  lk_free;
   wire [      WAYS-1:0] lk_way_taken;
+  wire                  lk_fwd_fresh;
+  wire                  pf_held;
+  wire [      WAYS-1:0] pf_way_taken;
+  wire                  pf_room;
   wire                  alloc_valid;
-  reg  [     WAY_W-1:0] alloc_way;
+  wire [PA_W-1:SET_LSB] alloc_line;
+  wire                  alloc_half;
+  wire [     WAY_W-1:0] alloc_way;
+  wire                  alloc_prefetch;
   wire                  err_ack;
   wire                  inst_pending;
   wire                  inst_valid;
   wire [PA_W-1:SET_LSB] inst_line;
   wire [     WAY_W-1:0] inst_way;
   wire [  2*HALF_W-1:0] inst_data;
+  wire                  inst_fresh;
   wire [     SET_W-1:0] inst_set = inst_line[TAG_LSB-1:SET_LSB];
   wire [     TAG_W-1:0] inst_tag = inst_line[PA_W-1:TAG_LSB];
 
@@ -102,15 +128,51 @@ module lfe_icache (
   // it to finish and free the kill broadcast.
   assign s_inval_ready = rst_n && !inst_pending;
 
-  wire [      SET_W-1:0] req_set = req_pa[TAG_LSB-1:SET_LSB];
-  wire                   req_half = req_pa[HALF_BIT];
-  wire [      SET_W-1:0] inval_set = s_inval_addr[TAG_LSB-1:SET_LSB];
+  wire [SET_W-1:0] req_set = req_pa[TAG_LSB-1:SET_LSB];
+  wire             req_half = req_pa[HALF_BIT];
+  wire [SET_W-1:0] inval_set = s_inval_addr[TAG_LSB-1:SET_LSB];
+
+  assign access_event = req_fire;
+
+  // PREFETCHER
+  wire                  pf_probe_valid;
+  wire                  pf_probe_grant = !inst_valid && !inval_fire;
+  wire [     SET_W-1:0] pf_probe_set;
+  wire                  pf_cand_valid;
+  wire [PA_W-1:SET_LSB] pf_cand_line;
+  wire                  pf_cand_half;
+  wire                  pf_cand_done;
+  wire                  pf_probe_fire = pf_probe_valid && pf_probe_grant;
+
+  lfe_pfetch u_pfetch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .be_flush   (be_flush),
+      .rep_valid  (rep_valid),
+      .pf_valid   (pf_valid),
+      .pf_ready   (pf_ready),
+      .pf_idx     (pf_idx),
+      .pf_blk     (pf_blk),
+      .fetch_take (fetch_take),
+      .fetch_idx  (fetch_idx),
+      .tlb_valid  (pf_tlb_valid),
+      .tlb_va     (pf_tlb_va),
+      .tlb_hit    (pf_tlb_hit),
+      .tlb_pa     (pf_tlb_pa),
+      .probe_valid(pf_probe_valid),
+      .probe_grant(pf_probe_grant),
+      .probe_set  (pf_probe_set),
+      .cand_valid (pf_cand_valid),
+      .cand_line  (pf_cand_line),
+      .cand_half  (pf_cand_half),
+      .cand_done  (pf_cand_done)
+  );
 
   // PIPELINE REGISTERS
-  reg                    f1_valid_reg;
-  reg  [PA_W-1:HALF_BIT] f1_pa_reg;
-  reg                    probe_valid_reg;
-  reg  [ PA_W-1:SET_LSB] probe_line_reg;
+  reg                   f1_valid_reg;
+  reg [PA_W-1:HALF_BIT] f1_pa_reg;
+  reg                   probe_valid_reg;
+  reg [ PA_W-1:SET_LSB] probe_line_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -130,18 +192,18 @@ module lfe_icache (
     end
   end
 
-  wire                     f1_active = rst_n && f1_valid_reg;
-  wire [        SET_W-1:0] f1_set = f1_pa_reg[TAG_LSB-1:SET_LSB];
-  wire [        TAG_W-1:0] f1_tag = f1_pa_reg[PA_W-1:TAG_LSB];
-  wire                     f1_half = f1_pa_reg[HALF_BIT];
-  wire [        SET_W-1:0] probe_set = probe_line_reg[TAG_LSB-1:SET_LSB];
-  wire [        TAG_W-1:0] probe_tag = probe_line_reg[PA_W-1:TAG_LSB];
+  wire f1_active = rst_n && f1_valid_reg;
+  wire [SET_W-1:0] f1_set = f1_pa_reg[TAG_LSB-1:SET_LSB];
+  wire [TAG_W-1:0] f1_tag = f1_pa_reg[PA_W-1:TAG_LSB];
+  wire f1_half = f1_pa_reg[HALF_BIT];
+  wire [SET_W-1:0] probe_set = probe_line_reg[TAG_LSB-1:SET_LSB];
+  wire [TAG_W-1:0] probe_tag = probe_line_reg[PA_W-1:TAG_LSB];
 
   // TAG AND DATA MACROS
-  wire [        SET_W-1:0] macro_set = inst_valid ? inst_set : req_set;
-  wire [        SET_W-1:0] probe_macro_set = inst_valid ? inst_set : inval_set;
-  wire [   WAYS*TAG_W-1:0] tag_fetch_rdata;
-  wire [   WAYS*TAG_W-1:0] tag_probe_rdata;
+  wire [SET_W-1:0] macro_set = inst_valid ? inst_set : req_set;
+  wire [SET_W-1:0] probe_macro_set = inst_valid ? inst_set : inval_fire ? inval_set : pf_probe_set;
+  wire [WAYS*TAG_W-1:0] tag_fetch_rdata;
+  wire [WAYS*TAG_W-1:0] tag_probe_rdata;
   wire [2*WAYS*HALF_W-1:0] data_rdata;
 
   genvar way;
@@ -169,7 +231,7 @@ module lfe_icache (
           .MACRO(TAG_MACRO)
       ) u_tag_probe (
           .clk  (clk),
-          .ce   (inval_fire || inst_here),
+          .ce   (inval_fire || inst_here || pf_probe_fire),
           .we   (inst_here),
           .addr (probe_macro_set),
           .wdata(inst_tag),
@@ -203,6 +265,10 @@ module lfe_icache (
   wire [       WAYS-1:0] probe_valid_ways = valid_reg[probe_set*WAYS+:WAYS];
   wire [     PLRU_W-1:0] f1_plru = plru_reg[f1_set*PLRU_W+:PLRU_W];
   wire                   victim_valid = valid_reg[{inst_set, inst_way}];
+
+  // Lines installed by a prefetch and not yet hit, for the useful-prefetch count.
+  reg  [  SETS*WAYS-1:0] mark_reg;
+  reg  [  SETS*WAYS-1:0] mark_next;
 
   // Tree bits point at the victim: bit 0 picks the pair, bits 1 and 2 the way inside it.
   function [PLRU_W-1:0] plru_touch;
@@ -241,43 +307,86 @@ module lfe_icache (
   wire array_hit = |hit_ways;
 
   assign resp_valid = f1_active;
-  assign resp_hit = f1_active && (array_hit || lk_fwd);
-  assign resp_fwd = f1_active && !array_hit && lk_fwd;
-  assign resp_err = f1_active && !array_hit && !lk_fwd && lk_err;
-  assign resp_data = array_hit ? hit_data : lk_fwd_data;
-  assign resp_set = f1_set;
-  assign resp_way = hit_way;
-
-  // MISS ALLOCATION
-  assign alloc_valid = f1_active && !array_hit && !lk_busy && lk_free;
-  assign err_ack = resp_err;
-  assign miss_event = alloc_valid;
+  assign resp_hit   = f1_active && (array_hit || lk_fwd);
+  assign resp_fwd   = f1_active && !array_hit && lk_fwd;
+  assign resp_err   = f1_active && !array_hit && !lk_fwd && lk_err;
+  assign resp_data  = array_hit ? hit_data : lk_fwd_data;
+  assign resp_set   = f1_set;
+  assign resp_way   = hit_way;
 
   // Victim order: an empty way, then the tree's choice, then any way that no live fill
   // has already claimed in this set.
-  wire [WAYS-1:0] way_open = ~lk_way_taken;
-  wire [WAYS-1:0] way_empty = way_open & ~f1_valid_ways;
-  wire [WAY_W-1:0] plru_way = f1_plru[0] ? {1'b1, f1_plru[2]} : {1'b0, f1_plru[1]};
-  integer victim_index;
-
-  always @* begin
-    victim_index = 0;
-    alloc_way = plru_way;
-    if (!way_open[plru_way]) begin
-      for (victim_index = WAYS - 1; victim_index >= 0; victim_index = victim_index - 1) begin
-        if (way_open[victim_index]) begin
-          alloc_way = victim_index[WAY_W-1:0];
+  function [WAY_W-1:0] pick_victim;
+    input [WAYS-1:0] valid_ways;
+    input [PLRU_W-1:0] bits;
+    input [WAYS-1:0] taken;
+    reg [WAYS-1:0] way_open;
+    reg [WAYS-1:0] way_empty;
+    reg [WAY_W-1:0] plru_way;
+    integer victim_index;
+    begin
+      way_open = ~taken;
+      way_empty = way_open & ~valid_ways;
+      plru_way = bits[0] ? {1'b1, bits[2]} : {1'b0, bits[1]};
+      pick_victim = plru_way;
+      if (!way_open[plru_way]) begin
+        for (victim_index = WAYS - 1; victim_index >= 0; victim_index = victim_index - 1) begin
+          if (way_open[victim_index]) begin
+            pick_victim = victim_index[WAY_W-1:0];
+          end
+        end
+      end
+      if (|way_empty) begin
+        for (victim_index = WAYS - 1; victim_index >= 0; victim_index = victim_index - 1) begin
+          if (way_empty[victim_index]) begin
+            pick_victim = victim_index[WAY_W-1:0];
+          end
         end
       end
     end
-    if (|way_empty) begin
-      for (victim_index = WAYS - 1; victim_index >= 0; victim_index = victim_index - 1) begin
-        if (way_empty[victim_index]) begin
-          alloc_way = victim_index[WAY_W-1:0];
-        end
+  endfunction
+
+  // MISS ALLOCATION
+  wire demand_alloc = f1_active && !array_hit && !lk_busy && lk_free;
+  wire [WAY_W-1:0] demand_way = pick_victim(f1_valid_ways, f1_plru, lk_way_taken);
+
+  assign err_ack = resp_err;
+  assign miss_event = demand_alloc;
+
+  // PREFETCH PROBE RESULT
+  // A demand miss takes the one allocation of the cycle, and the candidate is probed again.
+  wire [SET_W-1:0] pf_cand_set = pf_cand_line[TAG_LSB-1:SET_LSB];
+  wire [TAG_W-1:0] pf_cand_tag = pf_cand_line[PA_W-1:TAG_LSB];
+  wire [WAYS-1:0] pf_valid_ways = valid_reg[pf_cand_set*WAYS+:WAYS];
+  wire [PLRU_W-1:0] pf_plru = plru_reg[pf_cand_set*PLRU_W+:PLRU_W];
+  reg [WAYS-1:0] pf_hit_ways;
+  integer pf_index;
+
+  always @* begin
+    pf_hit_ways = {WAYS{1'b0}};
+    for (pf_index = 0; pf_index < WAYS; pf_index = pf_index + 1) begin
+      if (pf_valid_ways[pf_index] && (tag_probe_rdata[pf_index*TAG_W+:TAG_W] == pf_cand_tag)) begin
+        pf_hit_ways[pf_index] = 1'b1;
       end
     end
   end
+
+  wire pf_cand_hit = |pf_hit_ways;
+  wire pf_alloc = pf_cand_valid && !pf_cand_hit && !pf_held && pf_room && !demand_alloc;
+  wire [WAY_W-1:0] pf_way = pick_victim(pf_valid_ways, pf_plru, pf_way_taken);
+
+  assign pf_cand_done = pf_cand_hit || pf_held || pf_alloc;
+
+  assign alloc_valid = demand_alloc || pf_alloc;
+  assign alloc_line = demand_alloc ? f1_pa_reg[PA_W-1:SET_LSB] : pf_cand_line;
+  assign alloc_half = demand_alloc ? f1_half : pf_cand_half;
+  assign alloc_way = demand_alloc ? demand_way : pf_way;
+  assign alloc_prefetch = !demand_alloc;
+
+  // USEFUL PREFETCH
+  wire f1_mark = mark_reg[{f1_set, hit_way}];
+
+  assign pf_useful_event = f1_active && (array_hit ? f1_mark : (lk_fwd && lk_fwd_fresh));
 
   // INVALIDATION PROBE
   integer probe_index;
@@ -310,6 +419,7 @@ module lfe_icache (
   always @* begin
     valid_next = valid_reg;
     plru_next  = plru_reg;
+    mark_next  = mark_reg;
 
     if (probe_kill) begin
       for (clear_index = 0; clear_index < WAYS; clear_index = clear_index + 1) begin
@@ -318,8 +428,12 @@ module lfe_icache (
         end
       end
     end
+    if (f1_active && array_hit) begin
+      mark_next[{f1_set, hit_way}] = 1'b0;
+    end
     if (inst_valid) begin
       valid_next[{inst_set, inst_way}] = 1'b1;
+      mark_next[{inst_set, inst_way}]  = inst_fresh;
     end
     if (fencei_fire) begin
       valid_next = {SETS * WAYS{1'b0}};
@@ -337,53 +451,66 @@ module lfe_icache (
     if (!rst_n) begin
       valid_reg <= {SETS * WAYS{1'b0}};
       plru_reg  <= {SETS * PLRU_W{1'b0}};
+      mark_reg  <= {SETS * WAYS{1'b0}};
     end else begin
       valid_reg <= valid_next;
       plru_reg  <= plru_next;
+      mark_reg  <= mark_next;
     end
   end
 
   // FILL BUFFERS
   lfe_icache_fill u_fill (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .priv         (priv),
-      .lk_line      (f1_pa_reg[PA_W-1:SET_LSB]),
-      .lk_half      (f1_half),
-      .lk_fwd       (lk_fwd),
-      .lk_fwd_data  (lk_fwd_data),
-      .lk_err       (lk_err),
-      .lk_busy      (lk_busy),
-      .lk_free      (lk_free),
-      .lk_way_taken (lk_way_taken),
-      .alloc_valid  (alloc_valid),
-      .alloc_way    (alloc_way),
-      .err_ack      (err_ack),
-      .be_flush     (be_flush),
-      .fencei_fire  (fencei_fire),
-      .inval_fire   (inval_fire),
-      .inval_line   (s_inval_addr[PA_W-1:SET_LSB]),
-      .inst_hold    (probe_valid_reg),
-      .inst_pending (inst_pending),
-      .inst_valid   (inst_valid),
-      .inst_line    (inst_line),
-      .inst_way     (inst_way),
-      .inst_data    (inst_data),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot (m_axi_arprot),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .priv          (priv),
+      .lk_line       (f1_pa_reg[PA_W-1:SET_LSB]),
+      .lk_half       (f1_half),
+      .lk_fwd        (lk_fwd),
+      .lk_fwd_data   (lk_fwd_data),
+      .lk_err        (lk_err),
+      .lk_busy       (lk_busy),
+      .lk_free       (lk_free),
+      .lk_way_taken  (lk_way_taken),
+      .lk_fwd_fresh  (lk_fwd_fresh),
+      .fwd_take      (f1_active && !array_hit),
+      .err_ack       (err_ack),
+      .be_flush      (be_flush),
+      .pf_line       (pf_cand_line),
+      .pf_held       (pf_held),
+      .pf_way_taken  (pf_way_taken),
+      .pf_room       (pf_room),
+      .alloc_valid   (alloc_valid),
+      .alloc_line    (alloc_line),
+      .alloc_half    (alloc_half),
+      .alloc_way     (alloc_way),
+      .alloc_prefetch(alloc_prefetch),
+      .fencei_fire   (fencei_fire),
+      .inval_fire    (inval_fire),
+      .inval_line    (s_inval_addr[PA_W-1:SET_LSB]),
+      .inst_hold     (probe_valid_reg),
+      .inst_pending  (inst_pending),
+      .inst_valid    (inst_valid),
+      .inst_line     (inst_line),
+      .inst_way      (inst_way),
+      .inst_data     (inst_data),
+      .inst_fresh    (inst_fresh),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .pf_issue_event(pf_issue_event)
   );
 
 endmodule

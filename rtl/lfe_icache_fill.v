@@ -15,10 +15,23 @@ module lfe_icache_fill (
     output wire                                  lk_busy,       // a live fill holds the line
     output wire                                  lk_free,       // a buffer is free
     output wire [              `LFE_IC_WAYS-1:0] lk_way_taken,  // victims in the set
-    input  wire                                  alloc_valid,
-    input  wire [             `LFE_IC_WAY_W-1:0] alloc_way,
+    output wire                                  lk_fwd_fresh,  // forwarded from an unused prefetch
+    input  wire                                  fwd_take,      // F1 used the forwarded half
     input  wire                                  err_ack,
     input  wire                                  be_flush,
+
+    // prefetch candidate
+    input  wire [`LFE_PA_W-1:`LFE_IC_LINE_OFF_W] pf_line,
+    output wire                                  pf_held,       // a busy fill holds the line
+    output wire [              `LFE_IC_WAYS-1:0] pf_way_taken,
+    output wire                                  pf_room,       // two buffers are free
+
+    // allocation
+    input wire                                  alloc_valid,
+    input wire [`LFE_PA_W-1:`LFE_IC_LINE_OFF_W] alloc_line,
+    input wire                                  alloc_half,
+    input wire [             `LFE_IC_WAY_W-1:0] alloc_way,
+    input wire                                  alloc_prefetch,
 
     // coherence
     input wire                                  fencei_fire,
@@ -32,6 +45,7 @@ module lfe_icache_fill (
     output wire [`LFE_PA_W-1:`LFE_IC_LINE_OFF_W] inst_line,
     output wire [             `LFE_IC_WAY_W-1:0] inst_way,
     output wire [          2*`LFE_IC_HALF_W-1:0] inst_data,
+    output wire                                  inst_fresh,    // unused prefetch
 
     // AXI4 read master
     output wire                       m_axi_arvalid,
@@ -50,8 +64,10 @@ module lfe_icache_fill (
     input  wire [                1:0] m_axi_rresp,
     // The beats are counted per buffer and RLAST is checked by the bound checker only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                       m_axi_rlast
+    input  wire                       m_axi_rlast,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    output wire pf_issue_event
 );
 
   localparam BUFS = `LFE_IC_FILL_BUFS;
@@ -77,6 +93,8 @@ module lfe_icache_fill (
   reg  [         BUFS-1:0] err_reg;
   reg  [         BUFS-1:0] crit_reg;  // half of the first beat
   reg  [         BUFS-1:0] privileged_reg;
+  reg  [         BUFS-1:0] prefetch_reg;  // allocated by the prefetcher
+  reg  [         BUFS-1:0] fresh_reg;  // prefetched and not yet used by a lookup
   reg  [       2*BUFS-1:0] got_reg;  // halves arrived, by PA[5]
   reg  [   BUFS*WAY_W-1:0] way_reg;
   reg  [  BUFS*LINE_W-1:0] line_reg;
@@ -88,6 +106,8 @@ module lfe_icache_fill (
   reg  [         BUFS-1:0] err_next;
   reg  [         BUFS-1:0] crit_next;
   reg  [         BUFS-1:0] privileged_next;
+  reg  [         BUFS-1:0] prefetch_next;
+  reg  [         BUFS-1:0] fresh_next;
   reg  [       2*BUFS-1:0] got_next;
   reg  [   BUFS*WAY_W-1:0] way_next;
   reg  [  BUFS*LINE_W-1:0] line_next;
@@ -98,16 +118,19 @@ module lfe_icache_fill (
   reg  [       LINE_W-1:0] ar_line_reg;
   reg                      ar_half_reg;
   reg                      ar_privileged_reg;
+  reg                      ar_prefetch_reg;
   reg                      ar_valid_next;
   reg  [         ID_W-1:0] ar_id_next;
   reg  [       LINE_W-1:0] ar_line_next;
   reg                      ar_half_next;
   reg                      ar_privileged_next;
+  reg                      ar_prefetch_next;
 
   // PER-BUFFER DECODE
   wire [         BUFS-1:0] done;
   wire [         BUFS-1:0] live;
   wire [         BUFS-1:0] lk_match;
+  wire [         BUFS-1:0] pf_match;
   wire [         BUFS-1:0] inval_match;
   wire [         BUFS-1:0] inst_cand;
   wire [         BUFS-1:0] beat_here;
@@ -123,6 +146,7 @@ module lfe_icache_fill (
       assign done[buf_index] = &got;
       assign live[buf_index] = busy_reg[buf_index] && !stale_reg[buf_index];
       assign lk_match[buf_index] = live[buf_index] && (line == lk_line);
+      assign pf_match[buf_index] = busy_reg[buf_index] && (line == pf_line);
       assign inval_match[buf_index] = busy_reg[buf_index] && (line == inval_line);
       assign inst_cand[buf_index] = live[buf_index] && done[buf_index] && !err_reg[buf_index];
       assign beat_here[buf_index] = m_axi_rvalid && (m_axi_rid == buf_index) && busy_reg[buf_index];
@@ -137,41 +161,61 @@ module lfe_icache_fill (
   integer scan_index;
   reg [HALF_W-1:0] fwd_data;
   reg [WAYS-1:0] way_taken;
+  reg [WAYS-1:0] pf_taken;
+  reg [BUFS-1:0] fwd_hit;
   reg fwd_any;
   reg err_any;
 
   always @* begin
     fwd_data  = {HALF_W{1'b0}};
     way_taken = {WAYS{1'b0}};
+    pf_taken  = {WAYS{1'b0}};
+    fwd_hit   = {BUFS{1'b0}};
     fwd_any   = 1'b0;
     err_any   = 1'b0;
     for (scan_index = 0; scan_index < BUFS; scan_index = scan_index + 1) begin
       if (lk_match[scan_index] && got_reg[2*scan_index+lk_half] && !err_reg[scan_index]) begin
-        fwd_any  = 1'b1;
+        fwd_any = 1'b1;
+        fwd_hit[scan_index] = 1'b1;
         fwd_data = fwd_data | data_reg[(2*scan_index+lk_half)*HALF_W+:HALF_W];
       end
-      if (lk_match[scan_index] && done[scan_index] && err_reg[scan_index]) begin
+      if (lk_match[scan_index] && done[scan_index] && err_reg[scan_index] &&
+          !prefetch_reg[scan_index]) begin
         err_any = 1'b1;
       end
       if (live[scan_index] && !err_reg[scan_index] &&
           (line_reg[scan_index*LINE_W+:SET_W] == lk_line[LINE_LSB+:SET_W])) begin
         way_taken[way_reg[scan_index*WAY_W+:WAY_W]] = 1'b1;
       end
+      if (live[scan_index] && !err_reg[scan_index] &&
+          (line_reg[scan_index*LINE_W+:SET_W] == pf_line[LINE_LSB+:SET_W])) begin
+        pf_taken[way_reg[scan_index*WAY_W+:WAY_W]] = 1'b1;
+      end
     end
   end
 
   assign lk_fwd = fwd_any;
   assign lk_fwd_data = fwd_data;
+  assign lk_fwd_fresh = |(fwd_hit & fresh_reg);
   assign lk_err = err_any;
   assign lk_busy = |lk_match;
   assign lk_free = !(&busy_reg) || (|reclaim);
   assign lk_way_taken = way_taken;
 
+  // PREFETCH CANDIDATE
+  // The prefetcher leaves one buffer to demand misses, and skips a line that any busy buffer
+  // holds, a stale one included.
+  wire [BUFS-1:0] idle = ~busy_reg;
+
+  assign pf_held = |pf_match;
+  assign pf_way_taken = pf_taken;
+  assign pf_room = |(idle & (idle - 1'b1));  // clearing the lowest idle bit leaves another
+
   // FREE BUFFER AND INSTALL CHOICE
   // A finished error fill is taken for a new miss when no buffer is free. Otherwise error fills
   // left behind by wrong-path fetches that are never looked up again could hold every buffer
   // until the next back-end flush.
-  assign reclaim = busy_reg & done & err_reg;
+  assign reclaim = busy_reg & done & err_reg & ~prefetch_reg;
 
   integer pick_index;
   reg [ID_W-1:0] alloc_id;
@@ -205,6 +249,8 @@ module lfe_icache_fill (
   assign inst_line = line_reg[inst_id*LINE_W+:LINE_W];
   assign inst_way = way_reg[inst_id*WAY_W+:WAY_W];
   assign inst_data = data_reg[inst_id*2*HALF_W+:2*HALF_W];
+  // A forwarded hit in the install cycle is the first use, so the line is installed as used.
+  assign inst_fresh = fresh_reg[inst_id] && !(fwd_take && fwd_hit[inst_id]);
 
   // AR REGISTER
   wire ar_open = !ar_valid_reg || m_axi_arready;
@@ -218,6 +264,7 @@ module lfe_icache_fill (
     ar_line_next       = ar_line_reg;
     ar_half_next       = ar_half_reg;
     ar_privileged_next = ar_privileged_reg;
+    ar_prefetch_next   = ar_prefetch_reg;
     if (ar_open) begin
       ar_valid_next = 1'b0;
     end
@@ -227,12 +274,14 @@ module lfe_icache_fill (
       ar_line_next       = line_reg[ar_pick_id*LINE_W+:LINE_W];
       ar_half_next       = crit_reg[ar_pick_id];
       ar_privileged_next = privileged_reg[ar_pick_id];
+      ar_prefetch_next   = prefetch_reg[ar_pick_id];
     end else if (ar_load) begin
       ar_valid_next      = 1'b1;
       ar_id_next         = alloc_id;
-      ar_line_next       = lk_line;
-      ar_half_next       = lk_half;
+      ar_line_next       = alloc_line;
+      ar_half_next       = alloc_half;
       ar_privileged_next = (priv != `LFE_PRIV_U);
+      ar_prefetch_next   = alloc_prefetch;
     end
   end
 
@@ -247,6 +296,8 @@ module lfe_icache_fill (
     err_next        = err_reg;
     crit_next       = crit_reg;
     privileged_next = privileged_reg;
+    prefetch_next   = prefetch_reg;
+    fresh_next      = fresh_reg;
     got_next        = got_reg;
     way_next        = way_reg;
     line_next       = line_reg;
@@ -265,6 +316,11 @@ module lfe_icache_fill (
         ar_wait_next[next_index] = 1'b0;
       end
 
+      // first use of a prefetched half
+      if (fwd_take && fwd_hit[next_index]) begin
+        fresh_next[next_index] = 1'b0;
+      end
+
       // fence.i and invalidation
       if (fencei_fire || (inval_fire && inval_match[next_index])) begin
         stale_next[next_index] = 1'b1;
@@ -278,17 +334,25 @@ module lfe_icache_fill (
         busy_next[next_index] = 1'b0;
       end
 
+      // A prefetch that ended in error is released after its last beat and answers no lookup.
+      if (busy_reg[next_index] && done[next_index] && err_reg[next_index] &&
+          prefetch_reg[next_index]) begin
+        busy_next[next_index] = 1'b0;
+      end
+
       // allocation
       if (alloc_valid && (alloc_id == next_index[ID_W-1:0])) begin
         busy_next[next_index] = 1'b1;
         ar_wait_next[next_index] = !ar_from_alloc || !ar_open;
-        stale_next[next_index] = fencei_fire || (inval_fire && (inval_line == lk_line));
+        stale_next[next_index] = fencei_fire || (inval_fire && (inval_line == alloc_line));
         err_next[next_index] = 1'b0;
-        crit_next[next_index] = lk_half;
+        crit_next[next_index] = alloc_half;
         privileged_next[next_index] = (priv != `LFE_PRIV_U);
+        prefetch_next[next_index] = alloc_prefetch;
+        fresh_next[next_index] = alloc_prefetch;
         got_next[2*next_index+:2] = 2'b00;
         way_next[next_index*WAY_W+:WAY_W] = alloc_way;
-        line_next[next_index*LINE_W+:LINE_W] = lk_line;
+        line_next[next_index*LINE_W+:LINE_W] = alloc_line;
       end
     end
   end
@@ -302,6 +366,8 @@ module lfe_icache_fill (
       err_reg           <= {BUFS{1'b0}};
       crit_reg          <= {BUFS{1'b0}};
       privileged_reg    <= {BUFS{1'b0}};
+      prefetch_reg      <= {BUFS{1'b0}};
+      fresh_reg         <= {BUFS{1'b0}};
       got_reg           <= {2 * BUFS{1'b0}};
       way_reg           <= {BUFS * WAY_W{1'b0}};
       line_reg          <= {BUFS * LINE_W{1'b0}};
@@ -310,6 +376,7 @@ module lfe_icache_fill (
       ar_line_reg       <= {LINE_W{1'b0}};
       ar_half_reg       <= 1'b0;
       ar_privileged_reg <= 1'b0;
+      ar_prefetch_reg   <= 1'b0;
     end else begin
       busy_reg          <= busy_next;
       ar_wait_reg       <= ar_wait_next;
@@ -317,6 +384,8 @@ module lfe_icache_fill (
       err_reg           <= err_next;
       crit_reg          <= crit_next;
       privileged_reg    <= privileged_next;
+      prefetch_reg      <= prefetch_next;
+      fresh_reg         <= fresh_next;
       got_reg           <= got_next;
       way_reg           <= way_next;
       line_reg          <= line_next;
@@ -325,6 +394,7 @@ module lfe_icache_fill (
       ar_line_reg       <= ar_line_next;
       ar_half_reg       <= ar_half_next;
       ar_privileged_reg <= ar_privileged_next;
+      ar_prefetch_reg   <= ar_prefetch_next;
     end
   end
 
@@ -349,5 +419,6 @@ module lfe_icache_fill (
   assign m_axi_arcache = AR_CACHE;
   assign m_axi_arprot = {AR_PROT_INSTR, AR_PROT_NONSECURE, ar_privileged_reg};
   assign m_axi_rready = rst_n;
+  assign pf_issue_event = m_axi_arvalid && m_axi_arready && ar_prefetch_reg;
 
 endmodule

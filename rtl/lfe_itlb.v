@@ -10,6 +10,7 @@ module lfe_itlb (
     input  wire [`LFE_PRIV_W-1:0] s_ctx_priv,
     input  wire [  `LFE_XLEN-1:0] s_ctx_satp,
     output wire [`LFE_PRIV_W-1:0] ctx_priv,
+    output wire [ `LFE_CTX_W-1:0] ctx,
 
     // LOOKUP
     input  wire                  lk_valid,
@@ -18,6 +19,13 @@ module lfe_itlb (
     output reg  [ `LFE_PA_W-1:0] lk_pa,
     output reg                   lk_fault,
     output reg  [`LFE_EXC_W-1:0] lk_exc,
+    output wire                  lk_miss_event, // fetch lookup without translation or fault
+
+    // PREFETCH LOOKUP
+    input  wire                 pf_lk_valid,
+    input  wire [`LFE_VA_W-1:0] pf_lk_va,
+    output wire                 pf_lk_hit,
+    output wire [`LFE_PA_W-1:0] pf_lk_pa,
 
     // SFENCE.VMA
     input  wire                   s_sfence_valid,
@@ -93,6 +101,7 @@ module lfe_itlb (
   end
 
   assign ctx_priv = ctx_priv_reg;
+  assign ctx = {ctx_mode_reg, ctx_priv_reg, ctx_asid_reg};
 
   wire ctx_sv39 = (ctx_mode_reg == `LFE_SATP_SV39);
   wire ctx_sv48 = (ctx_mode_reg == `LFE_SATP_SV48);
@@ -130,61 +139,96 @@ module lfe_itlb (
     end
   endfunction
 
-  // LOOKUP
+  // LOOKUP PORTS
+  // Port 0 serves fetch and port 1 the prefetcher. Both compare every entry in the same cycle.
+  localparam PORTS = 2;
+
+  wire [PORTS*VA_W-1:0] port_va = {pf_lk_va, lk_va};
+  wire [     PORTS-1:0] port_canonical;
+  wire [     PORTS-1:0] port_bare_ok;
+  wire [     PORTS-1:0] port_hit_any;
+  wire [     PORTS-1:0] port_perm_ok;
+  wire [     PORTS-1:0] port_pa_ok;
+  wire [PORTS*PA_W-1:0] port_pa;
+
+  genvar port;
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_port
+      wire [ VA_W-1:0] va = port_va[port*VA_W+:VA_W];
+      wire [VPN_W-1:0] vpn = va[PAGE_OFF_W+:VPN_W];
+
+      assign port_canonical[port] = ctx_sv48 ?
+          ((&va[VA_W-1:SV48_TOP]) || !(|va[VA_W-1:SV48_TOP])) :
+          ((&va[VA_W-1:SV39_TOP]) || !(|va[VA_W-1:SV39_TOP]));
+      assign port_bare_ok[port] = !(|va[VA_W-1:PA_W]);
+
+      reg [ENTRIES-1:0] hit_vec;
+      always @(*) begin : hit_compare
+        integer i;
+        for (i = 0; i < ENTRIES; i = i + 1) begin
+          hit_vec[i] = entry_valid_reg[i]
+              && (entry_sv48_reg[i] == ctx_sv48)
+              && (entry_global_reg[i] || (entry_asid_reg[i] == ctx_asid_reg))
+              && vpn_covers(entry_vpn_reg[i], entry_level_reg[i], vpn);
+        end
+      end
+
+      // Page tables changed without sfence.vma can leave two entries that map one address, so
+      // the lowest one is taken to keep the PA from mixing two PPNs.
+      wire [ENTRIES-1:0] hit_first = hit_vec & (~hit_vec + 1'b1);
+
+      reg [PPN_W-1:0] sel_ppn;
+      reg [LVL_W-1:0] sel_level;
+      reg sel_user;
+      reg sel_exec;
+      reg sel_accessed;
+      always @(*) begin : hit_select
+        integer i;
+        sel_ppn = {PPN_W{1'b0}};
+        sel_level = {LVL_W{1'b0}};
+        sel_user = 1'b0;
+        sel_exec = 1'b0;
+        sel_accessed = 1'b0;
+        for (i = 0; i < ENTRIES; i = i + 1) begin
+          sel_ppn = sel_ppn | ({PPN_W{hit_first[i]}} & entry_ppn_reg[i]);
+          sel_level = sel_level | ({LVL_W{hit_first[i]}} & entry_level_reg[i]);
+          sel_user = sel_user | (hit_first[i] & entry_user_reg[i]);
+          sel_exec = sel_exec | (hit_first[i] & entry_exec_reg[i]);
+          sel_accessed = sel_accessed | (hit_first[i] & entry_accessed_reg[i]);
+        end
+      end
+
+      // superpages take the low VPN parts from the VA
+      assign port_pa[port*PA_W+:PA_W] = {
+        sel_ppn[3*VPN_PART_W+:VPN_PART_W],
+        (sel_level == `LFE_LVL_512G) ? va[PAGE_OFF_W+2*VPN_PART_W+:VPN_PART_W] :
+            sel_ppn[2*VPN_PART_W+:VPN_PART_W],
+        (sel_level[1]) ? va[PAGE_OFF_W+VPN_PART_W+:VPN_PART_W] : sel_ppn[VPN_PART_W+:VPN_PART_W],
+        (sel_level != `LFE_LVL_4K) ? va[PAGE_OFF_W+:VPN_PART_W] : sel_ppn[0+:VPN_PART_W],
+        va[PAGE_OFF_W-1:0]
+      };
+      assign port_hit_any[port] = |hit_vec;
+      assign port_perm_ok[port] = sel_exec && sel_accessed && (sel_user == ctx_user);
+      assign port_pa_ok[port] = !(|sel_ppn[PPN_W-1:PPN_IN_PA_W]);
+    end
+  endgenerate
+
   wire [VPN_W-1:0] lk_vpn = lk_va[PAGE_OFF_W+:VPN_W];
-  wire lk_canonical = ctx_sv48 ?
-      ((&lk_va[VA_W-1:SV48_TOP]) || !(|lk_va[VA_W-1:SV48_TOP])) :
-      ((&lk_va[VA_W-1:SV39_TOP]) || !(|lk_va[VA_W-1:SV39_TOP]));
-  wire lk_bare_ok = !(|lk_va[VA_W-1:PA_W]);
+  wire lk_canonical = port_canonical[0];
+  wire lk_bare_ok = port_bare_ok[0];
+  wire hit_any = port_hit_any[0];
+  wire [PA_W-1:0] hit_pa = port_pa[0+:PA_W];
+  wire hit_perm_ok = port_perm_ok[0];
+  wire hit_pa_ok = port_pa_ok[0];
 
-  reg [ENTRIES-1:0] hit_vec;
-  always @(*) begin : hit_compare
-    integer i;
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      hit_vec[i] = entry_valid_reg[i]
-          && (entry_sv48_reg[i] == ctx_sv48)
-          && (entry_global_reg[i] || (entry_asid_reg[i] == ctx_asid_reg))
-          && vpn_covers(entry_vpn_reg[i], entry_level_reg[i], lk_vpn);
-    end
-  end
+  // PREFETCH LOOKUP
+  // A prefetch takes only a translation that fetch would use as it is. Misses and faults are
+  // reported as no hit, and the held walker fault is not consulted.
+  wire pf_bare_ok = port_bare_ok[1];
+  wire pf_translated = port_canonical[1] && port_hit_any[1] && port_perm_ok[1] && port_pa_ok[1];
 
-  // Page tables changed without sfence.vma can leave two entries that map one address, so the
-  // lowest one is taken to keep the PA from mixing two PPNs.
-  wire [ENTRIES-1:0] hit_first = hit_vec & (~hit_vec + 1'b1);
-  wire hit_any = |hit_vec;
-
-  reg [PPN_W-1:0] sel_ppn;
-  reg [LVL_W-1:0] sel_level;
-  reg sel_user;
-  reg sel_exec;
-  reg sel_accessed;
-  always @(*) begin : hit_select
-    integer i;
-    sel_ppn = {PPN_W{1'b0}};
-    sel_level = {LVL_W{1'b0}};
-    sel_user = 1'b0;
-    sel_exec = 1'b0;
-    sel_accessed = 1'b0;
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      sel_ppn = sel_ppn | ({PPN_W{hit_first[i]}} & entry_ppn_reg[i]);
-      sel_level = sel_level | ({LVL_W{hit_first[i]}} & entry_level_reg[i]);
-      sel_user = sel_user | (hit_first[i] & entry_user_reg[i]);
-      sel_exec = sel_exec | (hit_first[i] & entry_exec_reg[i]);
-      sel_accessed = sel_accessed | (hit_first[i] & entry_accessed_reg[i]);
-    end
-  end
-
-  // superpages take the low VPN parts from the VA
-  wire [PA_W-1:0] hit_pa = {
-    sel_ppn[3*VPN_PART_W+:VPN_PART_W],
-    (sel_level == `LFE_LVL_512G) ? lk_va[PAGE_OFF_W+2*VPN_PART_W+:VPN_PART_W] :
-        sel_ppn[2*VPN_PART_W+:VPN_PART_W],
-    (sel_level[1]) ? lk_va[PAGE_OFF_W+VPN_PART_W+:VPN_PART_W] : sel_ppn[VPN_PART_W+:VPN_PART_W],
-    (sel_level != `LFE_LVL_4K) ? lk_va[PAGE_OFF_W+:VPN_PART_W] : sel_ppn[0+:VPN_PART_W],
-    lk_va[PAGE_OFF_W-1:0]
-  };
-  wire hit_perm_ok = sel_exec && sel_accessed && (sel_user == ctx_user);
-  wire hit_pa_ok = !(|sel_ppn[PPN_W-1:PPN_IN_PA_W]);
+  assign pf_lk_hit = pf_lk_valid && (translate ? pf_translated : pf_bare_ok);
+  assign pf_lk_pa  = translate ? port_pa[PA_W+:PA_W] : pf_lk_va[PA_W-1:0];
 
   // held walker fault
   reg fault_valid_reg;
@@ -233,6 +277,8 @@ module lfe_itlb (
       end
     end
   end
+
+  assign lk_miss_event  = lk_miss;
 
   // SFENCE.VMA
   assign s_sfence_ready = rst_n;

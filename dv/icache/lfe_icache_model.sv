@@ -8,6 +8,7 @@ package lfe_icache_model_pkg;
   localparam longint KillLatency = 4;  // invalidation accepted to kill broadcast
   localparam longint InstallLimit = 16;  // last beat to install cycle
   localparam longint ArLimit = 2000;  // allocation to AR handshake
+  localparam longint HoldLimit = 4000;  // prefetch block held without a decision
   localparam longint Never = -1;
 
   typedef longint unsigned line_t;
@@ -52,6 +53,21 @@ package lfe_icache_model_pkg;
     logic [1:0]   rresp;
     logic         rlast;
     logic         miss_event;
+    logic         access_event;
+    logic         rep_valid;
+    logic         pf_valid;
+    logic         pf_ready;
+    logic [5:0]   pf_idx;
+    logic         pf_trace;
+    logic [63:0]  pf_start;
+    logic         pf_tlb_valid;
+    logic [63:0]  pf_tlb_va;
+    logic         pf_tlb_hit;
+    logic [47:0]  pf_tlb_pa;
+    logic         fetch_take;
+    logic [5:0]   fetch_idx;
+    logic         pf_issue_event;
+    logic         pf_useful_event;
     int           beat_version;  // version the slave put on rdata
   } obs_t;
 
@@ -98,6 +114,12 @@ package lfe_icache_model_pkg;
     bit          ambiguous;
     longint      alloc_max;
 
+    // A prefetch fill is seen first at its AR, so its allocation is known only to lie
+    // between the cycle after its block was taken and the cycle before the AR.
+    bit          prefetch;
+    bit          used;  // a lookup has taken a forwarded half
+    bit          use_unknown;  // a forwarded hit may have come from this fill or another
+
     function new(line_t line, int half, longint alloc);
       this.line = line;
       this.half = half;
@@ -117,6 +139,9 @@ package lfe_icache_model_pkg;
       reuse_candidate = 0;
       ambiguous = 0;
       alloc_max = alloc;
+      prefetch = 0;
+      used = 0;
+      use_unknown = 0;
     endfunction
 
     function longint alloc_hi();
@@ -141,8 +166,19 @@ package lfe_icache_model_pkg;
     function bit busy(longint now);
       return state == FillWaitAr || state == FillInFlight || state == FillError ||
           state == FillWaitInstall ||
-          (state == FillRetired && stale_at != Never && done_cycle >= now - 2);
+          (state == FillRetired && (stale_at != Never || prefetch) && done_cycle >= now - 2);
     endfunction
+  endclass
+
+  // A window block taken on the prefetch port with a translation. It may allocate a buffer from
+  // the cycle after it was taken up to the last cycle in which it was held.
+  class cand_c;
+    line_t  line;
+    int     half;
+    int     idx;
+    longint take;
+    longint last;  // last cycle it may allocate in, Never while held
+    bit     matched;
   endclass
 
   class expect_c;
@@ -191,6 +227,10 @@ package lfe_icache_model_pkg;
 
     // fill buffers as seen at the ports
     fill_c fills[$];
+
+    // prefetch blocks and prefetched lines not yet hit (1), hit or demand-filled (0), unknown (2)
+    cand_c cands[$];
+    int pf_mark[line_t];
 
     // lines known to sit in a way
     line_t way_line[Sets][Ways];
@@ -338,6 +378,8 @@ package lfe_icache_model_pkg;
     // STATE
     function void clear_state();
       fills.delete();
+      cands.delete();
+      pf_mark.delete();
       expects.delete();
       install_history.delete();
       inval_history.delete();
@@ -414,6 +456,22 @@ package lfe_icache_model_pkg;
         };
       if (o.kill_valid) line = {line, $sformatf(" KILL %0d/%0d", o.kill_set, o.kill_way)};
       if (o.miss_event) line = {line, " MISS_EVENT"};
+      if (o.rep_valid) line = {line, " REPAIR"};
+      if (o.fetch_take) line = {line, $sformatf(" take %0d", o.fetch_idx)};
+      if (o.pf_valid)
+        line = {
+          line,
+          $sformatf(
+              " pf %0d%s%s -> %h%s",
+              o.pf_idx,
+              o.pf_trace ? " trace" : "",
+              o.pf_ready ? "" : "(wait)",
+              o.pf_tlb_pa[47:6],
+              o.pf_tlb_hit ? "" : " no-tlb"
+          )
+        };
+      if (o.pf_issue_event) line = {line, " PF_ISSUE"};
+      if (o.pf_useful_event) line = {line, " PF_USEFUL"};
       line = {line, $sformatf(" [busy %0d]", busy_buffers())};
       if (o.fencei_valid) line = {line, o.fencei_ready ? " FENCEI" : " fencei(wait)"};
       if (!o.fencei_ready) line = {line, " INSTALL"};
@@ -448,14 +506,16 @@ package lfe_icache_model_pkg;
       foreach (fills[i]) begin
         if (fills[i].state != FillRetired && fills[i].state != FillInstalled)
           $display(
-              "      fill line %h set %0d alloc %0d id %0d state %s stale %0d done %0d",
+              "      fill line %h set %0d alloc %0d id %0d state %s stale %0d done %0d%s%s",
               fills[i].line,
               fills[i].line[7:0],
               fills[i].alloc,
               fills[i].id,
               fills[i].state.name(),
               fills[i].stale_at,
-              fills[i].done_cycle
+              fills[i].done_cycle,
+              fills[i].prefetch ? " prefetch" : "",
+              fills[i].used ? " used" : ""
           );
       end
     endfunction
@@ -466,6 +526,12 @@ package lfe_icache_model_pkg;
       if (o.rst_n !== 1'b1) begin
         check_reset_outputs(o);
         if (flying_buffers() > 0 && prev_rst_n) bump("reset_with_fills");
+        if (prev_rst_n) foreach (fills[i]) begin
+          if (fills[i].prefetch && fills[i].state == FillInFlight) begin
+            bump("pf_reset_in_flight");
+            break;
+          end
+        end
         clear_state();
         global_cycles.push_back(cycle);
         prev_rst_n = 0;
@@ -478,6 +544,7 @@ package lfe_icache_model_pkg;
       end
       note_priv(o.priv);
       check_ready_rules(o);
+      on_prefetch_port(o);
       on_kill(o);
       on_response(o);
       on_miss_event(o);
@@ -509,6 +576,10 @@ package lfe_icache_model_pkg;
       check(o.arvalid === 1'b0, "m_axi_arvalid high in reset");
       check(o.rready === 1'b0, "m_axi_rready high in reset");
       check(o.miss_event === 1'b0, "miss_event high in reset");
+      check(o.access_event === 1'b0, "access_event high in reset");
+      check(o.pf_ready === 1'b0, "pf_ready high in reset");
+      check(o.pf_issue_event === 1'b0, "pf_issue_event high in reset");
+      check(o.pf_useful_event === 1'b0, "pf_useful_event high in reset");
     endfunction
 
     // READY RULES
@@ -545,6 +616,83 @@ package lfe_icache_model_pkg;
             o.araddr == prev_araddr && o.arid == prev_arid &&
                   {o.arlen, o.arsize, o.arburst, o.arcache[1:0]} == prev_ar_fields,
             "AR fields changed while m_axi_arvalid waited for m_axi_arready");
+      end
+    endfunction
+
+    // PREFETCH PORT
+    // A block is held until the cycle in which pf_ready is high again, and it is dropped at a
+    // flush, a repair or a fetch take of its entry. ARVALID low in a cycle proves that every
+    // allocation of an earlier cycle has issued its read, so older blocks without a prefetch AR
+    // are known to have allocated nothing.
+    function void on_prefetch_port(obs_t o);
+      bit flush = o.be_flush === 1'b1 || o.rep_valid === 1'b1;
+      bit held = 0;
+
+      check(o.access_event === (o.req_valid === 1'b1 && o.req_ready === 1'b1),
+            "access_event differs from the accepted request");
+      check(o.pf_tlb_valid === (o.pf_valid === 1'b1 && o.pf_trace !== 1'b1), $sformatf(
+            "ITLB prefetch lookup valid %b for pf_valid %b and a %s block",
+            o.pf_tlb_valid,
+            o.pf_valid,
+            o.pf_trace ? "trace" : "window"
+            ));
+      if (o.pf_tlb_valid === 1'b1)
+        check(o.pf_tlb_va == {o.pf_start[63:5], 5'd0}, $sformatf(
+              "ITLB prefetch lookup of 0x%016h for a block starting at 0x%016h",
+              o.pf_tlb_va,
+              o.pf_start
+              ));
+      if (flush) check(o.pf_ready !== 1'b1, "pf_ready high in a flush or repair cycle");
+
+      foreach (cands[i]) begin
+        cand_c c = cands[i];
+        if (c.last != Never) continue;
+        if (flush || (o.fetch_take === 1'b1 && int'(o.fetch_idx) == c.idx)) begin
+          c.last = cycle - 1;
+        end else if (o.pf_ready === 1'b1) begin
+          c.last = cycle;
+        end else begin
+          held = 1;
+          if (c.take + HoldLimit < cycle) begin
+            fail($sformatf(
+                 "prefetch block of line 0x%011h taken in cycle %0d still held after %0d cycles",
+                 c.line,
+                 c.take,
+                 HoldLimit
+                 ));
+            c.last = cycle;
+          end
+        end
+      end
+      if (o.pf_ready !== 1'b1 && !flush)
+        check(held, "pf_ready low outside a flush with no prefetch block held");
+      if (held) bump("pf_held_cycles");
+
+      if (o.pf_valid === 1'b1 && o.pf_ready === 1'b1) begin
+        bump("pf_takes");
+        if (o.pf_trace === 1'b1) bump("pf_trace_skipped");
+        else if (o.pf_tlb_hit !== 1'b1) bump("pf_tlb_skipped");
+        else if (o.fetch_take === 1'b1 && o.fetch_idx == o.pf_idx) bump("pf_passed_at_take");
+        else begin
+          cand_c c = new();
+          c.line = line_t'(o.pf_tlb_pa[47:6]);
+          c.half = int'(o.pf_tlb_pa[5]);
+          c.idx = int'(o.pf_idx);
+          c.take = cycle;
+          c.last = Never;
+          c.matched = 0;
+          cands.push_back(c);
+        end
+      end
+
+      if (o.arvalid !== 1'b1) begin
+        for (int i = 0; i < cands.size(); i++) begin
+          if (cands[i].last != Never && cands[i].last < cycle) begin
+            if (!cands[i].matched) bump("pf_dropped");
+            cands.delete(i);
+            i--;
+          end
+        end
       end
     endfunction
 
@@ -609,6 +757,7 @@ package lfe_icache_model_pkg;
     // RESPONSE
     function void on_response(obs_t o);
       bit relaxed = prev_flush || o.be_flush === 1'b1;
+      check_useful(o);
       if (o.resp_valid === 1'b1 && !prev_accepted) begin
         fail("resp_valid without a request accepted in the previous cycle");
         return;
@@ -621,6 +770,73 @@ package lfe_icache_model_pkg;
       if (!prev_accepted) return;
       pass();
       check_response(o, relaxed);
+    endfunction
+
+    // USEFUL PREFETCH
+    // The first hit on a line brought by a prefetch, forwarded or from the arrays, raises
+    // pf_useful_event, and no other lookup does.
+    function void check_useful(obs_t o);
+      line_t line = line_t'(prev_pa[47:6]);
+      int    half = int'(prev_pa[5]);
+      bit    useful = o.pf_useful_event === 1'b1;
+      if (!(prev_accepted && o.resp_valid === 1'b1 && o.resp_hit === 1'b1)) begin
+        check(!useful, "pf_useful_event without a hit");
+        return;
+      end
+      if (o.resp_fwd === 1'b1) begin
+        int sources = 0;
+        int unused = 0;
+        bit unknown = 0;
+        foreach (fills[i]) begin
+          fill_c f = fills[i];
+          bit bad_before = (f.bad[0] && f.got_cycle[0] < cycle) ||
+              (f.bad[1] && f.got_cycle[1] < cycle);
+          if (f.line != line || !f.got[half] || f.got_cycle[half] >= cycle || bad_before ||
+              !(f.state == FillInFlight || f.state == FillWaitInstall) ||
+              (f.stale_at != Never && f.stale_at < cycle && !f.ambiguous))
+            continue;
+          sources++;
+          if (f.prefetch && !f.used) unused++;
+          if (f.ambiguous || f.use_unknown) unknown = 1;
+        end
+        if (sources > 1) unknown = 1;
+        if (useful) begin
+          bump("pf_useful_forwarded");
+          check(unused > 0, $sformatf(
+                "%s: pf_useful_event on a forwarded hit from no unused prefetch fill",
+                window_name(
+                    prev_pa
+                )));
+        end else if (!unknown && unused > 0) begin
+          fail($sformatf(
+               "%s: first forwarded hit from a prefetch fill without pf_useful_event",
+               window_name(
+                   prev_pa
+               )));
+        end
+        foreach (fills[i]) begin
+          fill_c f = fills[i];
+          if (f.line == line && f.got[half] && f.got_cycle[half] < cycle &&
+              (f.state == FillInFlight || f.state == FillWaitInstall)) begin
+            f.used = 1;
+            if (unknown) f.use_unknown = 1;
+          end
+        end
+      end else begin
+        int mark = pf_mark.exists(line) ? pf_mark[line] : 0;
+        if (useful) bump("pf_useful_array");
+        if (mark == 1)
+          check(useful, $sformatf(
+                "%s: first hit on a prefetched line without pf_useful_event", window_name(prev_pa)
+                ));
+        else if (mark == 0)
+          check(!useful, $sformatf(
+                "%s: pf_useful_event on a line not brought by an unused prefetch",
+                window_name(
+                    prev_pa
+                )));
+        pf_mark[line] = 0;
+      end
     endfunction
 
     function void check_response(obs_t o, bit relaxed);
@@ -827,6 +1043,7 @@ package lfe_icache_model_pkg;
       bit holding = 0;
       bit stale_copy = 0;
       bit relaxed = prev_flush || o.be_flush === 1'b1;
+      int pending = 0;
       fill_c f;
 
       if (is_miss) begin
@@ -838,12 +1055,25 @@ package lfe_icache_model_pkg;
                       fills[i].done_cycle)) || (fills[i].state == FillError &&
                                                 !fills[i].maybe_freed && !fills[i].reuse_candidate))
               holding = 1;
+            // a prefetch that failed frees its buffer a cycle after its last beat
+            else if (fills[i].prefetch && fills[i].err && fills[i].done_cycle >= cycle - 2)
+              holding = 1;
             else if (fills[i].state == FillWaitAr || fills[i].state == FillInFlight) stale_copy = 1;
+            if (fills[i].prefetch && fills[i].holds_line(0) && o.miss_event !== 1'b1)
+              bump("pf_join");
+          end
+        end
+        // prefetch blocks that may hold a buffer not yet seen on AR
+        foreach (cands[i]) begin
+          if (!cands[i].matched && cands[i].take < cycle) begin
+            pending++;
+            if (cands[i].line == line) holding = 1;
           end
         end
         if (!holding && !relaxed && !published_between(
                 line, cycle - 2, cycle
-            ) && !same_cycle_publish && (busy_buffers() < FillBuffers || any_error_buffer()))
+            ) && !same_cycle_publish &&
+            (busy_buffers() + pending < FillBuffers || any_error_buffer()))
           check(o.miss_event === 1'b1, $sformatf(
                 "%s: miss with no fill holding the line and a buffer free (%0d busy), but no miss_event",
                 window_name(
@@ -879,15 +1109,102 @@ package lfe_icache_model_pkg;
         fail("fill buffer allocated while all four buffers have reads in flight");
       f = new(line, int'(prev_pa[5]), cycle);
       // the AR ID tells which failed buffer, if any, was taken
-      if (busy_buffers() >= FillBuffers)
+      if (busy_buffers() + pending >= FillBuffers)
         foreach (fills[i]) if (fills[i].state == FillError) fills[i].reuse_candidate = 1;
       fills.push_back(f);
+    endfunction
+
+    // PREFETCH FILL
+    // A prefetch AR names a block taken on the prefetch port with the same line and half. A
+    // publication between the latest allocation cycle and the AR makes the fill stale, and one
+    // inside the allocation window leaves it unknown.
+    function longint first_publish_in(line_t line, longint first, longint last);
+      longint earliest = Never;
+      if (inval_cycles.exists(line)) begin
+        foreach (inval_cycles[line][i]) begin
+          if (inval_cycles[line][i] >= first && inval_cycles[line][i] <= last &&
+              (earliest == Never || inval_cycles[line][i] < earliest))
+            earliest = inval_cycles[line][i];
+        end
+      end
+      foreach (global_cycles[i]) begin
+        if (global_cycles[i] >= first && global_cycles[i] <= last &&
+            (earliest == Never || global_cycles[i] < earliest))
+          earliest = global_cycles[i];
+      end
+      return earliest;
+    endfunction
+
+    function int prefetch_fill(obs_t o, line_t line);
+      int     half = int'(o.araddr[5]);
+      int     pick = -1;
+      longint low;
+      longint high;
+      longint stale_at;
+      fill_c  f;
+      int     eligible = 0;
+      // Blocks of one line taken again after a flush cannot be told apart, so the window
+      // spans all of them.
+      low = Never;
+      high = Never;
+      foreach (cands[i]) begin
+        if (!cands[i].matched && cands[i].line == line && cands[i].half == half &&
+            cands[i].take <= cycle - 2 &&
+            (cands[i].last == Never || cands[i].last >= cands[i].take + 1)) begin
+          longint last = (cands[i].last == Never || cands[i].last > cycle - 1) ? cycle - 1 :
+              cands[i].last;
+          if (pick < 0) pick = i;
+          if (low == Never || cands[i].take + 1 < low) low = cands[i].take + 1;
+          if (high == Never || last > high) high = last;
+          eligible++;
+        end
+      end
+      if (eligible > 1) bump("pf_ar_ambiguous");
+      if (pick < 0) begin
+        fail($sformatf(
+             "prefetch AR for line 0x%011h half %0d (ID %0d) with no prefetch block of that line waiting to allocate",
+             line,
+             half,
+             o.arid
+             ));
+        return -1;
+      end
+      cands[pick].matched = 1;
+      f = new(line, half, low);
+      f.prefetch = 1;
+      f.alloc_max = high;
+      stale_at = first_publish_in(line, high, cycle - 1);
+      if (stale_at != Never) begin
+        f.stale_at = stale_at;
+        bump("pf_stale");
+      end else if (published_between(line, low, high - 1)) begin
+        f.ambiguous = 1;
+        bump("pf_stale_unknown");
+      end
+      check(priv_matches(o.arprot[0], low, cycle), $sformatf(
+            "prefetch ARPROT privileged bit %b matches no privilege since the block was taken",
+            o.arprot[0]));
+      if (f.fresh())
+        foreach (fills[i]) begin
+          if (fills[i].line == line && fills[i].holds_line(1) &&
+              (fills[i].state == FillWaitAr || fills[i].state == FillInFlight))
+            fail($sformatf(
+                 "prefetch AR for line 0x%011h while the fill allocated in cycle %0d holds it",
+                 line,
+                 fills[i].alloc
+                 ));
+        end
+      bump("pf_ar");
+      fills.push_back(f);
+      return fills.size() - 1;
     endfunction
 
     // AR CHANNEL
     function void on_ar(obs_t o);
       line_t line;
       int    pick = -1;
+      if (o.pf_issue_event === 1'b1 && !(o.arvalid === 1'b1 && o.arready === 1'b1))
+        fail("pf_issue_event without an AR handshake");
       if (o.arvalid !== 1'b1) return;
       if (o.arready !== 1'b1) begin
         bump("ar_stalls");
@@ -895,6 +1212,7 @@ package lfe_icache_model_pkg;
       end
       line = line_t'(o.araddr[47:6]);
       bump("ar_handshakes");
+      if (o.pf_issue_event === 1'b1) pick = prefetch_fill(o, line);
       check(o.arlen == 8'd1, $sformatf("ARLEN %0d, expected 1", o.arlen));
       check(o.arsize == `LFE_AXI_SIZE_32B, $sformatf("ARSIZE %0d, expected 5", o.arsize));
       check(o.arburst == `LFE_AXI_BURST_WRAP, $sformatf("ARBURST %0d, expected WRAP", o.arburst));
@@ -903,8 +1221,8 @@ package lfe_icache_model_pkg;
       check(o.arprot[2:1] == 2'b11, $sformatf(
             "ARPROT %b, expected instruction and non-secure", o.arprot));
       foreach (fills[i]) begin
-        if (pick < 0 && fills[i].state == FillWaitAr && fills[i].line == line &&
-            fills[i].half == int'(o.araddr[5]) &&
+        if (pick < 0 && o.pf_issue_event !== 1'b1 && fills[i].state == FillWaitAr &&
+            fills[i].line == line && !fills[i].prefetch && fills[i].half == int'(o.araddr[5]) &&
             priv_matches(
                 o.arprot[0], fills[i].alloc, fills[i].alloc
             ))
@@ -912,22 +1230,25 @@ package lfe_icache_model_pkg;
       end
       foreach (fills[i]) begin
         if (pick < 0 && fills[i].state == FillWaitAr && fills[i].line == line &&
-            fills[i].half == int'(o.araddr[5]) && priv_matches(
+            !fills[i].prefetch && fills[i].half == int'(o.araddr[5]) && priv_matches(
                 o.arprot[0], fills[i].alloc, cycle
             ))
           pick = i;
       end
       foreach (fills[i]) begin
         if (pick < 0 && fills[i].state == FillWaitAr && fills[i].line == line &&
-            fills[i].half == int'(o.araddr[5]))
+            !fills[i].prefetch && fills[i].half == int'(o.araddr[5]))
           pick = i;
       end
       foreach (fills[i]) begin
-        if (pick < 0 && fills[i].state == FillWaitAr && fills[i].line == line) pick = i;
+        if (pick < 0 && fills[i].state == FillWaitAr && fills[i].line == line &&
+            !fills[i].prefetch)
+          pick = i;
       end
       if (pick < 0) begin
-        fail($sformatf(
-             "AR for line 0x%011h (ID %0d) with no fill buffer allocated for it", line, o.arid));
+        if (o.pf_issue_event !== 1'b1)
+          fail($sformatf(
+               "AR for line 0x%011h (ID %0d) with no fill buffer allocated for it", line, o.arid));
         return;
       end
       // Two buffers of one line waiting for AR cannot be told apart at the ports, so every
@@ -1021,7 +1342,10 @@ package lfe_icache_model_pkg;
       if (o.rlast === 1'b1) begin
         f.done_cycle = cycle;
         f.err = f.bad[0] || f.bad[1];
-        if (f.err) begin
+        if (f.err && f.prefetch) begin
+          f.state = FillRetired;
+          bump("pf_errors");
+        end else if (f.err) begin
           f.state = (f.stale_at != Never && !f.ambiguous) ? FillRetired : FillError;
           bump(f.stale_at != Never ? "fills_error_stale" : "fills_error");
         end else begin
@@ -1053,6 +1377,16 @@ package lfe_icache_model_pkg;
         return;
       end
       pass();
+      begin
+        bit mark_sure = fresh == 1 && fills[pick].fresh() && !fills[pick].use_unknown;
+        foreach (fills[i]) if (fills[i].state == FillWaitInstall && fills[i].ambiguous) mark_sure = 0;
+        if (mark_sure) begin
+          pf_mark[fills[pick].line] = (fills[pick].prefetch && !fills[pick].used) ? 1 : 0;
+          if (fills[pick].prefetch) bump("pf_installs");
+        end else begin
+          foreach (fills[i]) if (fills[i].state == FillWaitInstall) pf_mark[fills[i].line] = 2;
+        end
+      end
       for (int i = 0; i < expects.size(); i++) begin
         if (expects[i].kind == ExpectInstall) begin
           expects.delete(i);

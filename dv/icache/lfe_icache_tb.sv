@@ -48,6 +48,20 @@ module lfe_icache_tb;
   logic [                1:0] m_axi_rresp = '0;
   logic                       m_axi_rlast = 1'b0;
   logic                       miss_event;
+  logic                       access_event;
+  logic                       rep_valid = 1'b0;
+  logic                       pf_valid = 1'b0;
+  logic                       pf_ready;
+  logic [ `LFE_FTQ_IDX_W-1:0] pf_idx = '0;
+  logic [     `LFE_BLK_W-1:0] pf_blk = '0;
+  logic                       fetch_take = 1'b0;
+  logic [ `LFE_FTQ_IDX_W-1:0] fetch_idx = '0;
+  logic                       pf_tlb_valid;
+  logic [      `LFE_VA_W-1:0] pf_tlb_va;
+  logic                       pf_tlb_hit;
+  logic [      `LFE_PA_W-1:0] pf_tlb_pa;
+  logic                       pf_issue_event;
+  logic                       pf_useful_event;
 
   always #5 clk = ~clk;
 
@@ -55,6 +69,7 @@ module lfe_icache_tb;
       .clk           (clk),
       .rst_n         (rst_n),
       .be_flush      (be_flush),
+      .rep_valid     (rep_valid),
       .req_valid     (req_valid),
       .req_ready     (req_ready),
       .req_pa        (req_pa),
@@ -69,6 +84,16 @@ module lfe_icache_tb;
       .kill_set      (kill_set),
       .kill_way      (kill_way),
       .priv          (priv),
+      .pf_valid      (pf_valid),
+      .pf_ready      (pf_ready),
+      .pf_idx        (pf_idx),
+      .pf_blk        (pf_blk),
+      .fetch_take    (fetch_take),
+      .fetch_idx     (fetch_idx),
+      .pf_tlb_valid  (pf_tlb_valid),
+      .pf_tlb_va     (pf_tlb_va),
+      .pf_tlb_hit    (pf_tlb_hit),
+      .pf_tlb_pa     (pf_tlb_pa),
       .s_fencei_valid(s_fencei_valid),
       .s_fencei_ready(s_fencei_ready),
       .s_inval_valid (s_inval_valid),
@@ -89,7 +114,10 @@ module lfe_icache_tb;
       .m_axi_rdata   (m_axi_rdata),
       .m_axi_rresp   (m_axi_rresp),
       .m_axi_rlast   (m_axi_rlast),
-      .miss_event    (miss_event)
+      .miss_event    (miss_event),
+      .access_event  (access_event),
+      .pf_issue_event(pf_issue_event),
+      .pf_useful_event(pf_useful_event)
   );
 
   // RANDOM NUMBERS
@@ -121,6 +149,7 @@ module lfe_icache_tb;
     int     half;
     int     beats;
     longint cycle;
+    bit     prefetch;
   } read_t;
 
   string test_name;
@@ -149,6 +178,12 @@ module lfe_icache_tb;
   int idle_pm;
   int reset_gap_min;
   int reset_gap_max;
+  int prefetch_pm;  // share of cycles with the prefetch port on
+  int lookahead;  // FTQ entries predicted ahead of fetch
+  int trace_pm;
+  int tlb_hit_pm;
+  int repair_pm;
+  longint unsigned tlb_salt;
 
   // Phases alternate between busy traffic and calm traffic, whose few stores and fences and small
   // working set let sets fill up so that installs replace known lines.
@@ -172,6 +207,12 @@ module lfe_icache_tb;
     idle_pm = between(0, 150);
     reset_gap_min = between(1500, 3000);
     reset_gap_max = reset_gap_min + between(500, 3000);
+    prefetch_pm = chance(150) ? 0 : between(700, 1000);
+    lookahead = between(1, 16);
+    trace_pm = between(0, 150);
+    tlb_hit_pm = between(700, 1000);
+    repair_pm = between(2, 10);
+    tlb_salt = rand64();
   endfunction
 
   // WORKING SET
@@ -221,13 +262,30 @@ module lfe_icache_tb;
   // requester, as the fetch sequencer
   bit                 fetch_active;
   bit                 fetch_stopped;  // waits for a flush after resp_err
-  logic        [47:5] fetch_window;
   bit                 fetch_prev_accepted;
-  logic        [47:5] fetch_prev_window;
+  longint             fetch_prev_seq;
   bit                 fetch_prev_live;
   longint             fetch_progress;
   bit                 fetch_pending;  // presented and not yet accepted
+  longint             pending_seq;  // entry of the presented request
   longint             flush_at;
+  bit                 flush_now;  // be_flush for the coming edge
+  bit                 flush_last;  // be_flush of the edge before
+  bit                 repair_now;  // rep_valid for the coming edge
+
+  // FTQ, as seen by the fetch and prefetch ports. Entries are numbered by a sequence that never
+  // wraps, and the FTQ index is the sequence modulo the depth.
+  localparam int FtqDepth = 48;
+  logic        [47:5] ftq_window                                         [longint];
+  bit                 ftq_trace                                          [longint];
+  logic        [ 4:1] ftq_offset                                         [longint];
+  longint             bpu_seq;  // next entry to predict
+  longint             fetch_seq;  // next entry fetch takes
+  longint             pf_seq;  // prefetch pointer
+  longint             req_seq;  // entry whose window the requester presents
+  longint             pf_presented;
+  logic        [47:5] last_window;
+  logic        [47:12] va_xor;  // VA page = PA page ^ va_xor
 
   // reset sequencing
   int                 reset_left;
@@ -257,6 +315,67 @@ module lfe_icache_tb;
   function automatic void slave_reset();
     for (int i = 0; i < 4; i++) rd_active[i] = 0;
   endfunction
+
+  // FTQ MODEL
+  function automatic logic [5:0] ftq_idx(longint seq);
+    return 6'(seq % FtqDepth);
+  endfunction
+
+  function automatic logic [63:0] start_va(logic [47:5] window, logic [4:1] offset);
+    return {16'd0, window[47:12] ^ va_xor, window[11:5], offset, 1'b0};
+  endfunction
+
+  // Every field but the start and the trace bit is random, because the prefetcher reads no other.
+  function automatic logic [`LFE_BLK_W-1:0] block_of(logic [47:5] window, logic [4:1] offset,
+                                                      bit trace);
+    logic [`LFE_BLK_W-1:0] blk;
+    for (int i = 0; i < `LFE_BLK_W; i += 64) blk[i+:64] = rand64();
+    blk[`LFE_BLK_START_LSB+:64] = start_va(window, offset);
+    blk[`LFE_BLK_TRACE_BIT] = trace;
+    return blk;
+  endfunction
+
+  function automatic void ftq_fill();
+    while (bpu_seq < fetch_seq + longint'(lookahead)) begin
+      last_window = next_window(last_window);
+      ftq_window[bpu_seq] = last_window;
+      ftq_trace[bpu_seq] = chance(trace_pm);
+      ftq_offset[bpu_seq] = 4'(below(16));
+      bpu_seq++;
+    end
+    foreach (ftq_window[seq]) begin
+      if (seq + 2 * FtqDepth < fetch_seq && seq + 2 * FtqDepth < req_seq) begin
+        ftq_window.delete(seq);
+        ftq_trace.delete(seq);
+        ftq_offset.delete(seq);
+      end
+    end
+  endfunction
+
+  // A back-end redirect empties the FTQ and fetch starts somewhere new.
+  function automatic void ftq_restart();
+    fetch_seq = bpu_seq;
+    pf_seq = bpu_seq;
+    req_seq = bpu_seq;
+    last_window = any_window();
+  endfunction
+
+  // A repair removes the entries not yet fetched, and prediction goes on elsewhere.
+  function automatic void ftq_repair();
+    bpu_seq = fetch_seq;
+    pf_seq = fetch_seq;
+    req_seq = fetch_seq;
+    last_window = any_window();
+  endfunction
+
+  // The ITLB's prefetch port maps a page when a hash of it falls under the hit rate.
+  function automatic bit tlb_maps(logic [63:12] page, longint unsigned salt, int hit_pm);
+    return (mix64(longint'(page) ^ salt) % 1000) < longint'(hit_pm);
+  endfunction
+
+  assign pf_tlb_hit = pf_tlb_valid === 1'b1 && pf_tlb_va[63:48] == 16'd0 &&
+      tlb_maps(pf_tlb_va[63:12], tlb_salt, tlb_hit_pm);
+  assign pf_tlb_pa = {pf_tlb_va[47:12] ^ va_xor, pf_tlb_va[11:0]};
 
   function automatic void schedule_store(longint at, line_t line, bit fence);
     sched_cycle.push_back(at);
@@ -303,12 +422,20 @@ module lfe_icache_tb;
       m_axi_rdata <= {4{rand64()}};
       m_axi_rresp <= 2'(below(4));
       m_axi_rlast <= 1'(below(2));
+      rep_valid <= 1'(below(2));
+      pf_valid <= 1'(below(2));
+      pf_idx <= 6'(below(64));
+      pf_blk <= block_of(any_window(), 4'(below(16)), 1'(below(2)));
+      fetch_take <= 1'(below(2));
+      fetch_idx <= 6'(below(64));
+      flush_last = 0;
     end else begin
       bit first;
       first = after_reset;
       after_reset = 0;
       rst_n <= 1'b1;
       drive_stores(now, first);
+      drive_prefetch(first);
       drive_requests(first);
       drive_slave(now, first);
     end
@@ -354,23 +481,64 @@ module lfe_icache_tb;
       flush_at = Never;
       priv <= (below(3) == 0) ? `LFE_PRIV_U : (below(2) == 0 ? `LFE_PRIV_S : `LFE_PRIV_M);
     end
+
+    // the FTQ repairs in the cycle after a back-end redirect, and on decode redirects
+    flush_now  = flush;
+    repair_now = traffic_on && !first && (flush_last || chance(repair_pm));
+    flush_last = flush;
+    rep_valid <= repair_now;
   endtask
 
+  // The prefetch port shows the entry at the prefetch pointer, which is never behind fetch.
+  task automatic drive_prefetch(bit first);
+    if (first) ftq_restart();
+    if (pf_seq < fetch_seq) pf_seq = fetch_seq;
+    ftq_fill();
+    if (traffic_on && !repair_now && pf_seq < bpu_seq && chance(prefetch_pm)) begin
+      pf_valid <= 1'b1;
+      pf_idx <= ftq_idx(pf_seq);
+      pf_blk <= block_of(ftq_window[pf_seq], ftq_offset[pf_seq], ftq_trace[pf_seq]);
+      pf_presented = pf_seq;
+    end else begin
+      pf_valid <= 1'b0;
+    end
+  endtask
+
+  // Fetch takes an entry with its first request, as the fetch sequencer does, and a trace entry
+  // without one. Neither happens in a flush or repair cycle.
   task automatic drive_requests(bit first);
+    bit can_take = !flush_now && !repair_now;
+    fetch_take <= 1'b0;
     if (first) begin
       fetch_active  = 1;
       fetch_stopped = 0;
-      fetch_window  = any_window();
     end
+    ftq_fill();
+    while (req_seq < fetch_seq && ftq_trace[req_seq]) req_seq++;
     if (!traffic_on || !fetch_active || fetch_stopped) begin
       req_valid <= 1'b0;
       fetch_pending = 0;
     end else if (!fetch_pending && !first && chance(idle_pm)) begin
       req_valid <= 1'b0;
+    end else if (req_seq == fetch_seq && ftq_trace[req_seq]) begin
+      req_valid <= 1'b0;
+      fetch_pending = 0;
+      if (can_take) begin
+        fetch_take <= 1'b1;
+        fetch_idx <= ftq_idx(fetch_seq);
+        fetch_seq++;
+        req_seq++;
+      end
     end else begin
       req_valid <= 1'b1;
-      req_pa <= fetch_window;
+      req_pa <= ftq_window[req_seq];
       fetch_pending = 1;
+      pending_seq = req_seq;
+      if (req_seq == fetch_seq && can_take && (first || req_ready === 1'b1)) begin
+        fetch_take <= 1'b1;
+        fetch_idx <= ftq_idx(fetch_seq);
+        fetch_seq++;
+      end
     end
   endtask
 
@@ -447,13 +615,28 @@ module lfe_icache_tb;
       o.rresp = m_axi_rresp;
       o.rlast = m_axi_rlast;
       o.miss_event = miss_event;
+      o.access_event = access_event;
+      o.rep_valid = rep_valid;
+      o.pf_valid = pf_valid;
+      o.pf_ready = pf_ready;
+      o.pf_idx = pf_idx;
+      o.pf_trace = pf_blk[`LFE_BLK_TRACE_BIT];
+      o.pf_start = pf_blk[`LFE_BLK_START_LSB+:64];
+      o.pf_tlb_valid = pf_tlb_valid;
+      o.pf_tlb_va = pf_tlb_va;
+      o.pf_tlb_hit = pf_tlb_hit;
+      o.pf_tlb_pa = pf_tlb_pa;
+      o.fetch_take = fetch_take;
+      o.fetch_idx = fetch_idx;
+      o.pf_issue_event = pf_issue_event;
+      o.pf_useful_event = pf_useful_event;
       o.beat_version = beat_version;
       model.step(o);
       update(o);
       last = o;
       if (directed && o.arvalid === 1'b1 && o.arready === 1'b1)
-        reads.push_back('{int'(o.arid), line_t'(o.araddr[47:6]), int'(o.araddr[5]), 0, model.cycle
-                        });
+        reads.push_back('{int'(o.arid), line_t'(o.araddr[47:6]), int'(o.araddr[5]), 0, model.cycle,
+                          o.pf_issue_event === 1'b1});
     end
   end
 
@@ -478,16 +661,28 @@ module lfe_icache_tb;
       return;
     end
 
+    // prefetch pointer
+    if (o.pf_valid && o.pf_ready) pf_seq = pf_presented + 1;
+
+    if (o.fetch_take && o.req_valid && !o.req_ready)
+      model.fail("testbench: fetch took an entry with a request that was not accepted");
+
     // requester
     if (accepted) begin
       fetch_pending = 0;
-      fetch_window  = next_window(o.req_pa);
+      req_seq = pending_seq + 1;
     end
     if (o.be_flush) begin
       fetch_active = traffic_on;
       fetch_stopped = 0;
       fetch_pending = 0;
-      fetch_window = any_window();
+      ftq_restart();
+      fetch_progress = now;
+      live = 0;
+    end else if (o.rep_valid) begin
+      // the repair also clears F0 and F1, so a pending retry is dropped
+      fetch_pending = 0;
+      ftq_repair();
       fetch_progress = now;
       live = 0;
     end else if (fetch_prev_accepted && fetch_prev_live) begin
@@ -503,17 +698,17 @@ module lfe_icache_tb;
         // a miss cancels the younger request and the missed window is fetched again
         live = 0;
         fetch_pending = 0;
-        fetch_window = fetch_prev_window;
+        req_seq = fetch_prev_seq;
       end
     end
     fetch_prev_accepted = accepted;
-    fetch_prev_window = o.req_pa;
+    fetch_prev_seq = pending_seq;
     fetch_prev_live = live;
     if (traffic_on && fetch_active && !fetch_stopped && now - fetch_progress > ProgressLimit) begin
       model.fail($sformatf(
                  "watchdog: no hit or error for the fetch of %s in %0d cycles",
                  model.window_name(
-                     fetch_window
+                     ftq_window.exists(req_seq) ? ftq_window[req_seq] : '0
                  ),
                  ProgressLimit
                  ));
@@ -582,7 +777,20 @@ module lfe_icache_tb;
         "ar_stalls",
         "flushes",
         "error_freed_by_flush",
-        "kill_replace_checked"
+        "kill_replace_checked",
+        "pf_ar",
+        "pf_installs",
+        "pf_join",
+        "pf_useful_forwarded",
+        "pf_useful_array",
+        "pf_errors",
+        "pf_stale",
+        "pf_dropped",
+        "pf_tlb_skipped",
+        "pf_trace_skipped",
+        "pf_passed_at_take",
+        "pf_held_cycles",
+        "pf_reset_in_flight"
     };
     foreach (needed[i]) begin
       model.check(model.seen(needed[i]) > 0, {"scenario never reached: ", needed[i]});
@@ -637,7 +845,7 @@ module lfe_icache_tb;
     for (int i = 0; i < WaitLimit && reads.size() == 0; i++) tick();
     if (reads.size() == 0) begin
       verify(0, $sformatf("no AR within %0d cycles", WaitLimit));
-      rd = '{-1, 0, 0, 2, Never};
+      rd = '{-1, 0, 0, 2, Never, 0};
     end else begin
       rd = reads[0];
       if (pop) void'(reads.pop_front());
@@ -1085,7 +1293,406 @@ module lfe_icache_tb;
     expect_hit(line, "refetch after the invalidation");
   endtask
 
+
+  // PREFETCH
+  // The prefetcher takes the block in cycle t, probes in t and allocates in t + 1 at the
+  // earliest, so these tests watch the AR channel rather than count cycles.
+  task automatic offer_prefetch(line_t line, int half, int idx, bit trace, output bit taken);
+    pf_valid = 1'b1;
+    pf_idx = 6'(idx);
+    pf_blk = block_of(window_of(line, half), 4'(below(16)), trace);
+    taken = 0;
+    for (int i = 0; i < WaitLimit && !taken; i++) begin
+      tick();
+      if (last.pf_ready === 1'b1) taken = 1;
+    end
+    pf_valid = 1'b0;
+    verify(taken, $sformatf("prefetch block of line 0x%011h never taken", line));
+  endtask
+
+  task automatic start_prefetch(line_t line, int half, int idx, output read_t rd);
+    bit taken;
+    offer_prefetch(line, half, idx, 0, taken);
+    wait_read(rd, 1);
+    verify(rd.prefetch && rd.line == line && rd.half == half, $sformatf(
+           "read of line 0x%011h half %0d (prefetch %0d), expected a prefetch of line 0x%011h half %0d",
+           rd.line,
+           rd.half,
+           rd.prefetch,
+           line,
+           half
+           ));
+  endtask
+
+  task automatic expect_no_read(int cycles, string what);
+    for (int i = 0; i < cycles && reads.size() == 0; i++) tick();
+    verify(reads.size() == 0, $sformatf("%s: unexpected AR for line 0x%011h", what, reads[0].line));
+    reads.delete();
+  endtask
+
+  task automatic finish_read(inout read_t rd, input logic [1:0] first_resp);
+    give_beat(rd, first_resp);
+    tick();
+    give_beat(rd, `LFE_AXI_RESP_OKAY);
+    tick();
+  endtask
+
+  // PREFETCH HIT: the first hit counts as useful, the second does not
+  task automatic test_pf_hit();
+    line_t line = line_in(70, 'h800);
+    read_t rd;
+    obs_t resp;
+    longint at;
+    int allocations = model.seen("allocations");
+
+    start_prefetch(line, 1, 5, rd);
+    finish_read(rd, `LFE_AXI_RESP_OKAY);
+    quiesce();
+    lookup(line, 0, resp, at);
+    verify(is_array_hit(resp) && resp.pf_useful_event === 1'b1, $sformatf(
+           "first lookup of the prefetched line in cycle %0d: hit %b fwd %b useful %b",
+           at,
+           resp.resp_hit,
+           resp.resp_fwd,
+           resp.pf_useful_event
+           ));
+    lookup(line, 1, resp, at);
+    verify(is_array_hit(resp) && resp.pf_useful_event !== 1'b1, $sformatf(
+           "second lookup of the prefetched line in cycle %0d: hit %b useful %b",
+           at,
+           resp.resp_hit,
+           resp.pf_useful_event
+           ));
+    verify(model.seen("allocations") == allocations, "a demand fill was allocated");
+  endtask
+
+  // DEMAND MISS JOINS A PREFETCH
+  task automatic test_pf_join();
+    line_t line = line_in(71, 'h810);
+    read_t rd;
+    obs_t resp;
+    longint at;
+
+    start_prefetch(line, 0, 6, rd);
+    for (int k = 0; k < 4; k++) begin
+      lookup(line, k % 2, resp, at);
+      verify(is_miss(resp) && resp.miss_event !== 1'b1, $sformatf(
+             "lookup in cycle %0d of a line being prefetched: miss %b, allocation %b",
+             at,
+             is_miss(
+                 resp
+             ),
+             resp.miss_event
+             ));
+    end
+    verify(reads.size() == 0, "second read of a line being prefetched");
+    give_beat(rd, `LFE_AXI_RESP_OKAY);
+    tick();
+    lookup(line, 0, resp, at);
+    verify(resp.resp_fwd === 1'b1 && resp.pf_useful_event === 1'b1, $sformatf(
+           "lookup in cycle %0d after the first beat: fwd %b useful %b",
+           at,
+           resp.resp_fwd,
+           resp.pf_useful_event
+           ));
+    give_beat(rd, `LFE_AXI_RESP_OKAY);
+    tick();
+    quiesce();
+    lookup(line, 1, resp, at);
+    verify(is_array_hit(resp) && resp.pf_useful_event !== 1'b1, $sformatf(
+           "lookup in cycle %0d after install: hit %b useful %b",
+           at,
+           resp.resp_hit,
+           resp.pf_useful_event
+           ));
+    expect_no_read(10, "after the joined prefetch");
+  endtask
+
+  // INVALIDATION OR FENCE.I RACING A PREFETCH FILL
+  // Phase 0 publishes in the cycle after the block is taken, which is the earliest allocation
+  // cycle, phase 1 after the AR, phase 2 between the beats.
+  task automatic pf_publish_race(bit fence);
+    for (int phase = 0; phase < 3; phase++) begin
+      line_t line = line_in(72 + phase, fence ? 'h840 : 'h820);
+      read_t rd;
+      obs_t resp;
+      longint at;
+      longint published = Never;
+      bit taken;
+
+      offer_prefetch(line, phase % 2, 7 + phase, 0, taken);
+      if (phase == 0) begin
+        model.store(line, model.cycle + 1);
+        if (fence) s_fencei_valid = 1'b1;
+        else begin
+          s_inval_valid = 1'b1;
+          s_inval_addr  = line_address(line);
+        end
+        tick();
+        published = model.cycle;
+        verify(fence ? last.fencei_ready === 1'b1 : last.inval_ready === 1'b1,
+               "publication not accepted in the cycle after the take");
+        s_fencei_valid = 1'b0;
+        s_inval_valid  = 1'b0;
+      end
+      wait_read(rd, 1);
+      verify(rd.prefetch && rd.line == line, $sformatf(
+             "phase %0d: no prefetch read of line 0x%011h", phase, line));
+      if (phase == 2) begin
+        give_beat(rd, `LFE_AXI_RESP_OKAY);
+        tick();
+      end
+      if (phase > 0) begin
+        model.store(line, model.cycle + 1);
+        if (fence) s_fencei_valid = 1'b1;
+        else begin
+          s_inval_valid = 1'b1;
+          s_inval_addr  = line_address(line);
+        end
+        tick();
+        published = model.cycle;
+        verify(fence ? last.fencei_ready === 1'b1 : last.inval_ready === 1'b1,
+               "publication not accepted while the prefetch was in flight");
+        s_fencei_valid = 1'b0;
+        s_inval_valid  = 1'b0;
+      end
+      if (phase == 2) begin
+        give_beat(rd, `LFE_AXI_RESP_OKAY);
+        tick();
+      end else begin
+        finish_read(rd, `LFE_AXI_RESP_OKAY);
+      end
+      repeat (8) tick();
+      lookup(line, 0, resp, at);
+      verify(is_miss(resp) && resp.miss_event === 1'b1, $sformatf(
+             "phase %0d: lookup in cycle %0d after the stale prefetch (published in %0d) did not miss with an allocation",
+             phase,
+             at,
+             published
+             ));
+      quiesce();
+      expect_hit(line, "refetch after the stale prefetch");
+    end
+  endtask
+
+  task automatic test_pf_inval_race();
+    pf_publish_race(0);
+  endtask
+
+  task automatic test_pf_fencei_race();
+    pf_publish_race(1);
+  endtask
+
+  // ERROR PREFETCH: no answer, not installed, fetched again on demand
+  // Round 0 fails the first beat. In round 1 a demand lookup joins, takes the good first half,
+  // and the second beat fails.
+  task automatic test_pf_error();
+    for (int round = 0; round < 2; round++) begin
+      line_t line = line_in(76 + round, 'h850);
+      read_t rd;
+      read_t again;
+      obs_t resp;
+      longint at;
+      longint allocated;
+
+      start_prefetch(line, 1, 10 + round, rd);
+      if (round == 1) begin
+        lookup(line, 1, resp, at);
+        verify(is_miss(resp) && resp.miss_event !== 1'b1, "lookup did not join the prefetch");
+        give_beat(rd, `LFE_AXI_RESP_OKAY);
+        tick();
+        lookup(line, 1, resp, at);
+        verify(resp.resp_fwd === 1'b1 && resp.pf_useful_event === 1'b1,
+               "good first half of the prefetch not forwarded");
+        give_beat(rd, `LFE_AXI_RESP_SLVERR);
+      end else begin
+        give_beat(rd, `LFE_AXI_RESP_DECERR);
+        tick();
+        give_beat(rd, `LFE_AXI_RESP_OKAY);
+      end
+
+      // lookups in every cycle from the last beat on, the release cycle included
+      req_valid = 1'b1;
+      req_pa = window_of(line, 0);
+      allocated = Never;
+      for (int i = 0; i < 8 && allocated == Never; i++) begin
+        tick();
+        verify(last.resp_err !== 1'b1, $sformatf(
+               "round %0d: resp_err in cycle %0d for a failed prefetch", round, model.cycle));
+        if (last.miss_event === 1'b1) allocated = model.cycle;
+      end
+      req_valid = 1'b0;
+      verify(allocated != Never, $sformatf(
+             "round %0d: no demand allocation within 8 cycles of the failed prefetch", round));
+      wait_read(again, 0);
+      verify(again.line == line && !again.prefetch, "no demand read after the failed prefetch");
+      quiesce();
+      expect_hit(line, "fetch after the failed prefetch");
+    end
+  endtask
+
+  // PREFETCH KEEPS ONE BUFFER FOR DEMAND
+  task automatic test_pf_keep_demand();
+    read_t held[3];
+    read_t demand;
+    read_t late;
+    line_t fourth = line_in(83, 'h870);
+    line_t next = line_in(84, 'h871);
+    line_t missed = line_in(85, 'h872);
+    obs_t resp;
+    longint at;
+    bit taken;
+    bit stalled = 0;
+
+    for (int k = 0; k < 3; k++) start_prefetch(line_in(80 + k, 'h860 + k), 0, 12 + k, held[k]);
+    offer_prefetch(fourth, 0, 15, 0, taken);
+    pf_valid = 1'b1;
+    pf_idx = 6'd16;
+    pf_blk = block_of(window_of(next, 0), 4'd0, 0);
+    for (int i = 0; i < 20; i++) begin
+      tick();
+      if (last.pf_ready !== 1'b1) stalled = 1;
+    end
+    pf_valid = 1'b0;
+    verify(stalled, "prefetch port never stalled with one buffer left");
+    verify(reads.size() == 0, "prefetch took the last free buffer");
+
+    lookup(missed, 0, resp, at);
+    verify(is_miss(resp) && resp.miss_event === 1'b1, "demand miss found no free buffer");
+    wait_read(demand, 1);
+    verify(demand.line == missed && !demand.prefetch, "no demand read for the miss");
+
+    finish_read(held[0], `LFE_AXI_RESP_OKAY);
+    repeat (6) tick();
+    verify(reads.size() == 0, "prefetch allocated with one buffer free");
+    finish_read(held[1], `LFE_AXI_RESP_OKAY);
+    wait_read(late, 1);
+    verify(late.prefetch && late.line == fourth, $sformatf(
+           "read of line 0x%011h after two buffers freed, expected the held prefetch", late.line));
+    reads.push_back(late);
+    reads.push_back(held[2]);
+    reads.push_back(demand);
+    quiesce();
+  endtask
+
+  // PREFETCH BLOCKS THAT ALLOCATE NOTHING
+  task automatic test_pf_drop();
+    line_t cached = line_in(90, 'h880);
+    line_t demand = line_in(91, 'h881);
+    read_t rd;
+    obs_t resp;
+    longint at;
+    bit taken;
+    int way;
+
+    // no translation
+    tlb_hit_pm = 0;
+    offer_prefetch(line_in(92, 'h882), 0, 20, 0, taken);
+    expect_no_read(30, "block without a translation");
+    tlb_hit_pm = 1000;
+
+    // trace block
+    offer_prefetch(line_in(93, 'h883), 0, 21, 1, taken);
+    expect_no_read(30, "trace block");
+
+    // taken by fetch in the same cycle
+    fetch_take = 1'b1;
+    fetch_idx = 6'd22;
+    offer_prefetch(line_in(94, 'h884), 0, 22, 0, taken);
+    fetch_take = 1'b0;
+    expect_no_read(30, "block taken by fetch in the same cycle");
+
+    // taken by fetch in the cycle after
+    offer_prefetch(line_in(95, 'h885), 0, 23, 0, taken);
+    fetch_take = 1'b1;
+    fetch_idx = 6'd23;
+    tick();
+    fetch_take = 1'b0;
+    expect_no_read(30, "block taken by fetch in the cycle after");
+
+    // flushed and repaired in the cycle after
+    offer_prefetch(line_in(96, 'h886), 0, 24, 0, taken);
+    be_flush = 1'b1;
+    tick();
+    be_flush = 1'b0;
+    expect_no_read(30, "block flushed in the cycle after");
+    offer_prefetch(line_in(97, 'h887), 0, 25, 0, taken);
+    rep_valid = 1'b1;
+    tick();
+    verify(last.pf_ready !== 1'b1, "pf_ready high in a repair cycle");
+    rep_valid = 1'b0;
+    expect_no_read(30, "block repaired in the cycle after");
+
+    // line cached, or being fetched on demand
+    cache_line(cached, way);
+    quiesce();
+    offer_prefetch(cached, 1, 26, 0, taken);
+    expect_no_read(30, "cached line");
+    lookup(demand, 0, resp, at);
+    wait_read(rd, 1);
+    offer_prefetch(demand, 1, 27, 0, taken);
+    expect_no_read(30, "line of a demand fill");
+    reads.push_back(rd);
+    quiesce();
+    expect_hit(demand, "demand fill");
+  endtask
+
+  // RESET WITH PREFETCHES IN FLIGHT, THEN EVERY PORT IN THE FIRST CYCLE
+  task automatic test_pf_reset();
+    line_t first_line = line_in(100, 'h890);
+    line_t after = line_in(101, 'h891);
+    line_t looked = line_in(102, 'h892);
+    read_t rd[2];
+    read_t again;
+    obs_t resp;
+    longint at;
+
+    start_prefetch(first_line, 0, 30, rd[0]);
+    start_prefetch(line_in(103, 'h893), 1, 31, rd[1]);
+    give_beat(rd[0], `LFE_AXI_RESP_OKAY);
+    tick();
+    verify(model.flying_buffers() == 2, "case not reached: two prefetches in flight");
+
+    rst_n = 1'b0;
+    pf_valid = 1'b1;
+    pf_blk = block_of(window_of(after, 0), 4'd0, 0);
+    repeat (3) begin
+      tick();
+      verify(last.pf_ready === 1'b0, "pf_ready high in reset");
+    end
+    reads.delete();
+
+    // first cycle after reset
+    rst_n = 1'b1;
+    pf_idx = 6'd32;
+    req_valid = 1'b1;
+    req_pa = window_of(looked, 0);
+    s_fencei_valid = 1'b1;
+    s_inval_valid = 1'b1;
+    s_inval_addr = line_address(first_line);
+    tick();
+    verify(last.pf_ready === 1'b1 && last.req_ready === 1'b1 && last.fencei_ready === 1'b1 &&
+               last.inval_ready === 1'b1, "a port was not ready in the first cycle after reset");
+    pf_valid = 1'b0;
+    req_valid = 1'b0;
+    s_fencei_valid = 1'b0;
+    s_inval_valid = 1'b0;
+    tick();
+    verify(is_miss(last) && last.miss_event === 1'b1, "first lookup after reset did not allocate");
+    quiesce();
+    expect_hit(looked, "line looked up in the first cycle");
+    lookup(after, 0, resp, at);
+    verify(is_array_hit(resp) && resp.pf_useful_event === 1'b1,
+           "block taken in the first cycle after reset was not prefetched");
+    lookup(first_line, 0, resp, at);
+    verify(is_miss(resp), "line prefetched before reset hit after it");
+    quiesce();
+  endtask
+
   task automatic run_directed();
+    tlb_hit_pm = 1000;
+    tlb_salt = rand64();
+    va_xor = 36'(rand64());
     m_axi_arready = 1'b1;
     rst_n = 1'b0;
     repeat (3) tick();
@@ -1100,6 +1707,14 @@ module lfe_icache_tb;
       "fencei_install_cycle": test_fencei_install_cycle();
       "kill_f1_result": test_kill_f1_result();
       "valid_bits_f0": test_valid_bits_f0();
+      "pf_hit": test_pf_hit();
+      "pf_join": test_pf_join();
+      "pf_inval_race": test_pf_inval_race();
+      "pf_fencei_race": test_pf_fencei_race();
+      "pf_error": test_pf_error();
+      "pf_keep_demand": test_pf_keep_demand();
+      "pf_drop": test_pf_drop();
+      "pf_reset": test_pf_reset();
       default: verify(0, "unknown test");
     endcase
 
@@ -1139,6 +1754,7 @@ module lfe_icache_tb;
     pick_lines(calm_lines, 2, 5, 5);
     flush_at   = Never;
     reset_due  = 0;
+    va_xor     = 36'(rand64());
     traffic_on = 1;
     $display(
         "icache seed %0d: %0d hot lines, %s first, sequential %0d, AR ready %0d, latency %0d-%0d, error %0d, store %0d, inval %0d per mille, fence.i %0d per 10000",

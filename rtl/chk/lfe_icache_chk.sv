@@ -22,6 +22,15 @@ module lfe_icache_chk (
     input wire [         `LFE_IC_SET_W-1:0] kill_set,
     input wire [         `LFE_IC_WAY_W-1:0] kill_way,
     input wire                              miss_event,
+    input wire                              access_event,
+
+    // prefetch
+    input wire be_flush,
+    input wire rep_valid,
+    input wire pf_valid,
+    input wire pf_ready,
+    input wire pf_issue_event,
+    input wire pf_useful_event,
 
     // fence.i and invalidation
     input wire                 s_fencei_valid,
@@ -50,6 +59,8 @@ module lfe_icache_chk (
 
     // install and allocation
     input wire                                  alloc_valid,
+    input wire [`LFE_PA_W-1:`LFE_IC_LINE_OFF_W] alloc_line,
+    input wire                                  alloc_prefetch,
     input wire                                  inst_valid,
     input wire [`LFE_PA_W-1:`LFE_IC_LINE_OFF_W] inst_line,
     input wire [             `LFE_IC_WAY_W-1:0] inst_way,
@@ -96,6 +107,7 @@ module lfe_icache_chk (
   logic [BUFS-1:0] shadow_err;
   logic [1:0] shadow_got[BUFS];
   logic [LINE_W-1:0] shadow_line[BUFS];
+  logic [BUFS-1:0] shadow_prefetch;
 
   // SHADOW OF EACH READ, BY ARID
   logic [BUFS-1:0] ar_open;
@@ -115,12 +127,13 @@ module lfe_icache_chk (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shadow_stale  <= '0;
-      shadow_err    <= '0;
-      ar_open       <= '0;
-      ar_first_done <= '0;
-      f1_valid      <= 1'b0;
-      dead          <= '1;
+      shadow_stale    <= '0;
+      shadow_err      <= '0;
+      shadow_prefetch <= '0;
+      ar_open         <= '0;
+      ar_first_done   <= '0;
+      f1_valid        <= 1'b0;
+      dead            <= '1;
       for (int buf_index = 0; buf_index < BUFS; buf_index++) begin
         shadow_got[buf_index] <= 2'd0;
       end
@@ -138,10 +151,11 @@ module lfe_icache_chk (
         end
       end
       if (alloc_valid) begin
-        shadow_line[fill_alloc_id]  <= f1_line;
-        shadow_stale[fill_alloc_id] <= fencei_fire || (inval_fire && (f1_line == inval_line));
-        shadow_err[fill_alloc_id]   <= 1'b0;
-        shadow_got[fill_alloc_id]   <= 2'd0;
+        shadow_line[fill_alloc_id] <= alloc_line;
+        shadow_prefetch[fill_alloc_id] <= alloc_prefetch;
+        shadow_stale[fill_alloc_id] <= fencei_fire || (inval_fire && (alloc_line == inval_line));
+        shadow_err[fill_alloc_id] <= 1'b0;
+        shadow_got[fill_alloc_id] <= 2'd0;
       end
 
       // reads
@@ -197,11 +211,37 @@ module lfe_icache_chk (
     end
   end
 
+  // PREFETCH VIEW OF THE BUFFERS
+  wire  pf_alloc = alloc_valid && alloc_prefetch;
+  logic line_busy;
+  logic err_demand;
+  logic join_prefetch;
+
+  always_comb begin
+    line_busy = 1'b0;
+    err_demand = 1'b0;
+    join_prefetch = 1'b0;
+    for (int buf_index = 0; buf_index < BUFS; buf_index++) begin
+      if (fill_busy[buf_index] && (fill_line[buf_index*LINE_W+:LINE_W] == alloc_line)) begin
+        line_busy = 1'b1;
+      end
+      if (fill_busy[buf_index] && shadow_err[buf_index] && !shadow_prefetch[buf_index] &&
+          (shadow_line[buf_index] == f1_line)) begin
+        err_demand = 1'b1;
+      end
+      if (fill_busy[buf_index] && !fill_stale[buf_index] && shadow_prefetch[buf_index] &&
+          (shadow_line[buf_index] == f1_line)) begin
+        join_prefetch = 1'b1;
+      end
+    end
+  end
+
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
       !req_ready && !s_inval_ready && !s_fencei_ready && !m_axi_arvalid && !m_axi_rready &&
-      !resp_valid && !kill_valid && !miss_event)
+      !resp_valid && !kill_valid && !miss_event && !pf_ready && !pf_issue_event &&
+      !pf_useful_event && !access_event)
   else $error("icache: port active in reset");
 
   a_rready :
@@ -338,7 +378,62 @@ module lfe_icache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) miss_event |-> alloc_valid)
   else $error("icache: miss_event without an allocation");
 
+  // PREFETCH
+  a_access_event :
+  assert property (@(posedge clk) disable iff (!rst_n) access_event == req_fire)
+  else $error("icache: access_event is not the accepted request");
+
+  a_pf_keep_demand :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_alloc |-> $countones(~fill_busy) >= 2)
+  else $error("icache: prefetch took the last free fill buffer");
+
+  a_pf_new_line :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_alloc |-> !line_busy)
+  else $error("icache: prefetch allocated a line that a busy fill holds");
+
+  a_pf_not_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_alloc |-> !be_flush && !rep_valid)
+  else $error("icache: prefetch allocated in a flush cycle");
+
+  a_pf_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_alloc |-> !miss_event)
+  else $error("icache: prefetch and demand allocated in one cycle");
+
+  a_pf_ready_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) be_flush || rep_valid |-> !pf_ready)
+  else $error("icache: prefetch port ready in a flush cycle");
+
+  a_err_demand_only :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_err |-> err_demand)
+  else $error("icache: resp_err without a failed demand fill of the line");
+
+  a_pf_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pf_issue_event == (ar_fire && shadow_prefetch[m_axi_arid]))
+  else $error("icache: pf_issue_event is not the AR of a prefetch buffer");
+
+  a_pf_useful_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_useful_event |-> resp_hit)
+  else $error("icache: pf_useful_event without a hit");
+
   // COVER
+  c_pf_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n) pf_alloc);
+  c_pf_join :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      resp_valid && !resp_hit && !resp_err && join_prefetch);
+  c_pf_useful :
+  cover property (@(posedge clk) disable iff (!rst_n) pf_useful_event);
+  c_pf_useful_fwd :
+  cover property (@(posedge clk) disable iff (!rst_n) pf_useful_event && resp_fwd);
+  c_pf_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && beat_err && shadow_prefetch[m_axi_rid]);
+  c_pf_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) |(fill_busy & fill_stale & shadow_prefetch));
+  c_pf_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) pf_valid && !pf_ready);
+
   c_forward :
   cover property (@(posedge clk) disable iff (!rst_n) resp_fwd);
   c_error :

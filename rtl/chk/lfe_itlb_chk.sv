@@ -14,6 +14,13 @@ module lfe_itlb_chk (
     input wire                        lk_hit,
     input wire                        lk_fault,
     input wire [      `LFE_EXC_W-1:0] lk_exc,
+    input wire [       `LFE_VA_W-1:0] lk_va,
+    input wire [       `LFE_PA_W-1:0] lk_pa,
+    input wire                        lk_miss_event,
+    input wire                        pf_lk_valid,
+    input wire [       `LFE_VA_W-1:0] pf_lk_va,
+    input wire                        pf_lk_hit,
+    input wire [       `LFE_PA_W-1:0] pf_lk_pa,
     input wire                        s_sfence_valid,
     input wire                        s_sfence_ready,
     input wire                        s_sfence_addr_valid,
@@ -134,6 +141,24 @@ module lfe_itlb_chk (
   a_lk_miss_walks :
   assert property (@(posedge clk) disable iff (!rst_n)
       lk_miss && !walk_busy && !s_redirect_valid && !sfence_accept |=> m_ptw_req_valid);
+
+  a_lk_miss_event :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_miss_event == lk_miss);
+
+  // PREFETCH PORT
+  // The prefetch port agrees with the fetch port on the same page, and never walks.
+  a_pf_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !pf_lk_valid |-> !pf_lk_hit);
+
+  a_pf_same_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_valid && pf_lk_valid && (lk_va[`LFE_VA_W-1:12] == pf_lk_va[`LFE_VA_W-1:12]) |->
+      (pf_lk_hit == lk_hit) &&
+      (!pf_lk_hit || (pf_lk_pa[`LFE_PA_W-1:12] == lk_pa[`LFE_PA_W-1:12])));
+
+  a_pf_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pf_lk_hit |-> pf_lk_pa[11:0] == pf_lk_va[11:0]);
 
   // CONTEXT AND REPLACEMENT
   a_mode_flush :
