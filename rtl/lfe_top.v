@@ -119,6 +119,15 @@ module lfe_top (
   wire                                  pf_valid;
   wire [            `LFE_FTQ_IDX_W-1:0] pf_idx;
   wire [                `LFE_BLK_W-1:0] pf_blk;
+  wire                                  pf_ready;
+  wire                                  pf_tlb_valid;
+  wire [                 `LFE_VA_W-1:0] pf_tlb_va;
+  wire                                  pf_tlb_hit;
+  wire [                 `LFE_PA_W-1:0] pf_tlb_pa;
+  wire                                  ic_access_event;
+  wire                                  pf_issue_event;
+  wire                                  pf_useful_event;
+  wire                                  itlb_lk_miss_event;
 
   wire                                  rep_valid;
   wire                                  rep_none;
@@ -126,8 +135,16 @@ module lfe_top (
   wire                                  rep_train;
   wire [                `LFE_BLK_W-1:0] rep_blk;
   wire [           `LFE_GHIST_PTR_W-1:0] rep_hist_ptr;
-  wire                                  rep_hist_push;
-  wire [            `LFE_GHIST_BITS-1:0] rep_hist_bits;
+  wire                                  rep_snap_valid;
+  wire [           `LFE_BLK_HCNT_W-1:0] rep_hist_cnt;
+  wire [          `LFE_BLK_HBITS_W-1:0] rep_hist_bits;
+  wire [                           1:0] rep_ras_op;
+  wire [                 `LFE_VA_W-1:0] rep_ras_addr;
+  wire                                  rep_tc_suppress;
+  wire [                 `LFE_VA_W-1:0] ftq_wr_fall;
+  wire [                 `LFE_VA_W-1:0] trn_fall;
+  wire                                  tc_suppress;
+  wire                                  override_event;
 
   wire                                  trn_valid;
   wire [            `LFE_FTQ_IDX_W-1:0] trn_idx;
@@ -195,31 +212,114 @@ module lfe_top (
   wire [           `LFE_UOPQ_CNT_W-1:0] uopq_free;
   wire [    `LFE_LANES*`LFE_UOP_W-1:0] m_uop_lane;
 
+  wire [            `LFE_CTX_W-1:0] ctx;
+  wire                                  fence_clear;
+  wire                                  tc_clear;
+
+  // trace delivery
+  wire                                  bpu_wr_take;
+  wire                                  tc_rd_valid;
+  wire [          `LFE_TC_SET_W-1:0] tc_rd_set;
+  wire [          `LFE_TC_WAY_W-1:0] tc_rd_way;
+  wire [         `LFE_TC_NAME_W-1:0] tc_rd_name;
+  wire                                  tc_rd_mark;
+  wire                                  tc_rd_ok;
+  wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] tc_rd_uops;
+  wire [          `LFE_TC_LINES-1:0] tc_chg_vec;
+  wire                                  trc_rdr_valid;
+  wire [            `LFE_FTQ_IDX_W-1:0] trc_rdr_idx;
+  wire [               `LFE_LANES-1:0] trace_pd_valid;
+  wire [    `LFE_LANES*`LFE_PDI_W-1:0] trace_pd_lane;
+  wire [               `LFE_LANES-1:0] trace_uop_valid;
+  wire [    `LFE_LANES*`LFE_UOP_W-1:0] trace_uop_lane;
+  wire                                  fl_gap;
+  wire [            `LFE_FTQ_IDX_W-1:0] rep_idx;
+  wire [               `LFE_SLOT_W-1:0] rep_slot;
+  wire                                  rep_at;
+
+  // trace lookup (P0 and P1) and trace fill
+  wire                                  tc_lk_valid;
+  wire                                  tc_lk_prio;
+  wire [                 `LFE_VA_W-1:0] tc_lk_pc;
+  wire                                  tc_lk_ready;
+  wire                                  tc_adv;
+  wire [           `LFE_TAGE_SLOTS-1:0] tc_pred;
+  wire                                  tc_hit;
+  wire                                  tc_partial;
+  wire [             `LFE_TC_WAY_W-1:0] tc_way;
+  wire [             `LFE_TC_SET_W-1:0] tc_set;
+  wire [             `LFE_TC_LEN_W-1:0] tc_len;
+  wire [            `LFE_TC_PATH_W-1:0] tc_path;
+  wire [    `LFE_XRECS*`LFE_XREC_W-1:0] tc_xrec;
+  wire [               `LFE_XFER_W-1:0] tc_exit_kind;
+  wire                                  tc_exit_taken;
+  wire [                 `LFE_VA_W-1:0] tc_exit_next;
+  wire [                 `LFE_VA_W-1:0] tc_exit_fall;
+  wire [                           3:0] tc_exit_end;
+  wire                                  tc_wr_valid;
+  wire                                  tc_wr_ready;
+  wire [                `LFE_TFL_W-1:0] tc_wr_line;
+  wire                                  tc_wr_abort;
+  wire                                  tc_lookup_hit_event;
+  wire                                  tc_lookup_partial_event;
+  wire                                  tc_fill_event;
+  wire                                  tc_kill_event;
+  wire                                  tc_drop_event;
+
   wire                                  tc_disable;
   wire                                  block_event;
   wire [                           3:0] uop_count;
   wire                                  ic_miss_event;
   wire                                  itlb_miss_event;
+  wire                                  tc_hit_event;
+  wire                                  tc_partial_event;
 
   assign be_flush = s_redirect_valid;
+  assign fence_clear = (s_fencei_valid & s_fencei_ready) | (s_sfence_valid & s_sfence_ready);
 
   // PREDICTION
   lfe_npc u_npc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rep_valid    (rep_valid),
-      .rep_none     (rep_none),
-      .rep_target   (rep_target),
-      .rep_train    (rep_train),
-      .rep_blk      (rep_blk),
-      .rep_hist_ptr (rep_hist_ptr),
-      .rep_hist_push(rep_hist_push),
-      .rep_hist_bits(rep_hist_bits),
-      .ftq_wr_valid (ftq_wr_valid),
-      .ftq_wr_ready (ftq_wr_ready),
-      .ftq_wr_blk   (ftq_wr_blk),
-      .trn_valid    (trn_valid),
-      .trn_blk      (trn_blk)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rep_valid      (rep_valid),
+      .rep_none       (rep_none),
+      .rep_snap_valid (rep_snap_valid),
+      .rep_target     (rep_target),
+      .rep_train      (rep_train),
+      .rep_blk        (rep_blk),
+      .rep_hist_ptr   (rep_hist_ptr),
+      .rep_hist_cnt   (rep_hist_cnt),
+      .rep_hist_bits  (rep_hist_bits),
+      .rep_ras_op     (rep_ras_op),
+      .rep_ras_addr   (rep_ras_addr),
+      .rep_tc_suppress(rep_tc_suppress),
+      .ftq_wr_valid   (ftq_wr_valid),
+      .ftq_wr_ready   (ftq_wr_ready),
+      .ftq_wr_blk     (ftq_wr_blk),
+      .ftq_wr_fall    (ftq_wr_fall),
+      .trn_valid      (trn_valid),
+      .trn_blk        (trn_blk),
+      .trn_fall       (trn_fall),
+      .tc_lk_valid    (tc_lk_valid),
+      .tc_lk_prio     (tc_lk_prio),
+      .tc_lk_pc       (tc_lk_pc),
+      .tc_lk_ready    (tc_lk_ready),
+      .tc_adv         (tc_adv),
+      .tc_pred        (tc_pred),
+      .tc_hit         (tc_hit),
+      .tc_partial     (tc_partial),
+      .tc_way         (tc_way),
+      .tc_set         (tc_set),
+      .tc_len         (tc_len),
+      .tc_path        (tc_path),
+      .tc_xrec        (tc_xrec),
+      .tc_exit_kind   (tc_exit_kind),
+      .tc_exit_taken  (tc_exit_taken),
+      .tc_exit_next   (tc_exit_next),
+      .tc_exit_fall   (tc_exit_fall),
+      .tc_exit_end    (tc_exit_end),
+      .tc_suppress    (tc_suppress),
+      .override_event (override_event)
   );
 
   lfe_ftq u_ftq (
@@ -240,12 +340,14 @@ module lfe_top (
       .bpu_wr_valid        (ftq_wr_valid),
       .bpu_wr_ready        (ftq_wr_ready),
       .bpu_wr_blk          (ftq_wr_blk),
+      .bpu_wr_fall         (ftq_wr_fall),
+      .bpu_wr_take         (bpu_wr_take),
       .fetch_valid         (fetch_valid),
       .fetch_ready         (fetch_ready),
       .fetch_idx           (fetch_idx),
       .fetch_blk           (fetch_blk),
       .pf_valid            (pf_valid),
-      .pf_ready            (1'b0),
+      .pf_ready            (pf_ready),
       .pf_idx              (pf_idx),
       .pf_blk              (pf_blk),
       .dec_rdr_valid       (dec_rdr_valid),
@@ -257,17 +359,28 @@ module lfe_top (
       .dec_rdr_end_hoff    (dec_rdr_end_hoff),
       .dec_rdr_taken       (dec_rdr_taken),
       .dec_rdr_kind        (dec_rdr_kind),
+      .trc_rdr_valid       (trc_rdr_valid),
+      .trc_rdr_idx         (trc_rdr_idx),
+      .tc_chg_vec          (tc_chg_vec),
+      .rep_idx             (rep_idx),
+      .rep_slot            (rep_slot),
+      .rep_at              (rep_at),
       .rep_valid           (rep_valid),
       .rep_none            (rep_none),
+      .rep_snap_valid      (rep_snap_valid),
       .rep_target          (rep_target),
       .rep_train           (rep_train),
       .rep_blk             (rep_blk),
       .rep_hist_ptr        (rep_hist_ptr),
-      .rep_hist_push       (rep_hist_push),
+      .rep_hist_cnt        (rep_hist_cnt),
       .rep_hist_bits       (rep_hist_bits),
+      .rep_ras_op          (rep_ras_op),
+      .rep_ras_addr        (rep_ras_addr),
+      .rep_tc_suppress     (rep_tc_suppress),
       .trn_valid           (trn_valid),
       .trn_idx             (trn_idx),
-      .trn_blk             (trn_blk)
+      .trn_blk             (trn_blk),
+      .trn_fall            (trn_fall)
   );
 
   // FETCH
@@ -280,6 +393,10 @@ module lfe_top (
       .fetch_ready  (fetch_ready),
       .fetch_idx    (fetch_idx),
       .fetch_blk    (fetch_blk),
+      .bpu_wr_valid (ftq_wr_valid),
+      .bpu_wr_ready (ftq_wr_ready),
+      .bpu_wr_blk   (ftq_wr_blk),
+      .bpu_wr_take  (bpu_wr_take),
       .tlb_lk_valid (tlb_lk_valid),
       .tlb_lk_va    (tlb_lk_va),
       .tlb_lk_hit   (tlb_lk_hit),
@@ -299,6 +416,23 @@ module lfe_top (
       .kill_valid   (kill_valid),
       .kill_set     (kill_set),
       .kill_way     (kill_way),
+      .fence_clear  (fence_clear),
+      .tc_disable   (tc_disable),
+      .tc_clear     (tc_clear),
+      .f3_valid     (pd_valid[0]),
+      .uopq_free    (uopq_free),
+      .tc_rd_valid  (tc_rd_valid),
+      .tc_rd_set    (tc_rd_set),
+      .tc_rd_way    (tc_rd_way),
+      .tc_rd_name   (tc_rd_name),
+      .tc_rd_mark   (tc_rd_mark),
+      .tc_rd_ok     (tc_rd_ok),
+      .tc_rd_uops   (tc_rd_uops),
+      .trace_pd_valid(trace_pd_valid),
+      .trace_pd_lane(trace_pd_lane),
+      .trc_rdr_valid(trc_rdr_valid),
+      .trc_rdr_idx  (trc_rdr_idx),
+      .fl_gap       (fl_gap),
       .fb_valid     (fb_valid),
       .fb_pop       (fb_pop),
       .fb_ftq_idx   (fb_ftq_idx),
@@ -316,7 +450,9 @@ module lfe_top (
       .fb_src_set   (fb_src_set),
       .fb_src_way   (fb_src_way),
       .fb_unfit     (fb_unfit),
-      .block_event  (block_event)
+      .block_event  (block_event),
+      .tc_hit_event (tc_hit_event),
+      .tc_partial_event(tc_partial_event)
   );
 
   lfe_itlb u_itlb (
@@ -328,10 +464,16 @@ module lfe_top (
       .lk_fault           (tlb_lk_fault),
       .lk_exc             (tlb_lk_exc),
       .lk_pa              (tlb_lk_pa),
+      .lk_miss_event      (itlb_lk_miss_event),
+      .pf_lk_valid        (pf_tlb_valid),
+      .pf_lk_va           (pf_tlb_va),
+      .pf_lk_hit          (pf_tlb_hit),
+      .pf_lk_pa           (pf_tlb_pa),
       .s_redirect_valid   (s_redirect_valid),
       .s_ctx_priv         (s_ctx_priv),
       .s_ctx_satp         (s_ctx_satp),
       .ctx_priv           (ctx_priv),
+      .ctx                (ctx),
       .s_sfence_valid     (s_sfence_valid),
       .s_sfence_ready     (s_sfence_ready),
       .s_sfence_addr_valid(s_sfence_addr_valid),
@@ -355,6 +497,7 @@ module lfe_top (
       .clk           (clk),
       .rst_n         (rst_n),
       .be_flush      (be_flush),
+      .rep_valid     (rep_valid),
       .req_valid     (ic_req_valid),
       .req_ready     (ic_req_ready),
       .req_pa        (ic_req_pa),
@@ -369,6 +512,16 @@ module lfe_top (
       .kill_set      (kill_set),
       .kill_way      (kill_way),
       .priv          (ctx_priv),
+      .pf_valid      (pf_valid),
+      .pf_ready      (pf_ready),
+      .pf_idx        (pf_idx),
+      .pf_blk        (pf_blk),
+      .fetch_take    (fetch_valid & fetch_ready),
+      .fetch_idx     (fetch_idx),
+      .pf_tlb_valid  (pf_tlb_valid),
+      .pf_tlb_va     (pf_tlb_va),
+      .pf_tlb_hit    (pf_tlb_hit),
+      .pf_tlb_pa     (pf_tlb_pa),
       .s_fencei_valid(s_fencei_valid),
       .s_fencei_ready(s_fencei_ready),
       .s_inval_valid (s_inval_valid),
@@ -389,7 +542,86 @@ module lfe_top (
       .m_axi_rdata   (m_axi_rdata),
       .m_axi_rresp   (m_axi_rresp),
       .m_axi_rlast   (m_axi_rlast),
-      .miss_event    (ic_miss_event)
+      .miss_event    (ic_miss_event),
+      .access_event  (ic_access_event),
+      .pf_issue_event(pf_issue_event),
+      .pf_useful_event(pf_useful_event)
+  );
+
+  // TRACE CACHE AND FILL
+  lfe_tcache u_tcache (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctx          (ctx),
+      .tc_disable   (tc_disable),
+      .fence_clear  (fence_clear),
+      .lk_valid     (tc_lk_valid),
+      .lk_prio      (tc_lk_prio),
+      .adv          (tc_adv),
+      .lk_pc        (tc_lk_pc),
+      .lk_ready     (tc_lk_ready),
+      .p1_pred      (tc_pred),
+      .p1_hit       (tc_hit),
+      .p1_partial   (tc_partial),
+      .p1_way       (tc_way),
+      .p1_set       (tc_set),
+      .p1_len       (tc_len),
+      .p1_path      (tc_path),
+      .p1_xrec      (tc_xrec),
+      .p1_exit_kind (tc_exit_kind),
+      .p1_exit_taken(tc_exit_taken),
+      .p1_exit_next (tc_exit_next),
+      .p1_exit_fall (tc_exit_fall),
+      .p1_exit_end  (tc_exit_end),
+      .rd_valid     (tc_rd_valid),
+      .rd_set       (tc_rd_set),
+      .rd_way       (tc_rd_way),
+      .rd_name      (tc_rd_name),
+      .rd_mark      (tc_rd_mark),
+      .rd_ok        (tc_rd_ok),
+      .rd_uops      (tc_rd_uops),
+      .wr_valid     (tc_wr_valid),
+      .wr_ready     (tc_wr_ready),
+      .wr_line      (tc_wr_line),
+      .kill_valid   (kill_valid),
+      .kill_set     (kill_set),
+      .kill_way     (kill_way),
+      .chg_vec      (tc_chg_vec),
+      .wr_abort     (tc_wr_abort),
+      .hit_event    (tc_lookup_hit_event),
+      .partial_event(tc_lookup_partial_event),
+      .fill_event   (tc_fill_event),
+      .kill_event   (tc_kill_event)
+  );
+
+  // The fill unit sees every decoded group that F3 writes into the queue.
+  lfe_tfill u_tfill (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tc_disable  (tc_disable),
+      .fence_clear (fence_clear),
+      .ctx         (ctx),
+      .fl_valid    (uop_valid),
+      .fl_uop      (uop_lane),
+      .fl_src_valid(pd_src_valid),
+      .fl_src_set  (pd_src_set),
+      .fl_src_way  (pd_src_way),
+      .fl_unfit    (pd_unfit),
+      .fl_gap      (fl_gap),
+      .rep_valid   (rep_valid),
+      .rep_none    (rep_none),
+      .rep_idx     (rep_idx),
+      .rep_slot    (rep_slot),
+      .rep_at      (rep_at),
+      .be_flush    (be_flush),
+      .kill_valid  (kill_valid),
+      .kill_set    (kill_set),
+      .kill_way    (kill_way),
+      .wr_valid    (tc_wr_valid),
+      .wr_ready    (tc_wr_ready),
+      .wr_line     (tc_wr_line),
+      .wr_abort    (tc_wr_abort),
+      .drop_event  (tc_drop_event)
   );
 
   // PREDECODE AND DECODE
@@ -418,6 +650,7 @@ module lfe_top (
       .kill_valid      (kill_valid),
       .kill_set        (kill_set),
       .kill_way        (kill_way),
+      .tc_clear        (tc_clear),
       .uopq_free       (uopq_free),
       .pd_valid        (pd_valid),
       .pd_lane         (pd_lane),
@@ -443,6 +676,13 @@ module lfe_top (
       .uop_lane (uop_lane)
   );
 
+  lfe_decode u_trace_decode (
+      .pd_valid (trace_pd_valid),
+      .pd_lane  (trace_pd_lane),
+      .uop_valid(trace_uop_valid),
+      .uop_lane (trace_uop_lane)
+  );
+
   // MICRO-OP QUEUE
   lfe_uopq u_uopq (
       .clk        (clk),
@@ -451,6 +691,8 @@ module lfe_top (
       .in_valid   (uop_valid),
       .in_uop     (uop_lane),
       .free_count (uopq_free),
+      .trace_valid(trace_uop_valid),
+      .trace_uop  (trace_uop_lane),
       .m_uop_valid(m_uop_valid),
       .m_uop_ready(m_uop_ready),
       .m_uop_lane (m_uop_lane),
@@ -476,7 +718,18 @@ module lfe_top (
       .dredirect_event   (dec_rdr_valid),
       .ic_miss_event     (ic_miss_event),
       .itlb_miss_event   (itlb_miss_event),
-      .tc_hit_event      (1'b0)
+      .tc_hit_event      (tc_hit_event),
+      .override_event    (override_event),
+      .ic_access_event   (ic_access_event),
+      .pf_issue_event    (pf_issue_event),
+      .pf_useful_event   (pf_useful_event),
+      .itlb_lk_miss_event(itlb_lk_miss_event),
+      .tc_partial_event  (tc_partial_event),
+      .tc_fill_event     (tc_fill_event),
+      .tc_drop_event     (tc_drop_event),
+      .tc_kill_event     (tc_kill_event),
+      .uopq_empty_event  (~m_uop_valid[0]),
+      .rename_stall_event(m_uop_valid[0] & ~m_uop_ready)
   );
 
   // OUTPUT LANES

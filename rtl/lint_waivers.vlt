@@ -3,8 +3,7 @@
 lint_off -rule UNUSEDSIGNAL -file "*/lfe_top.v" -match "*'pf_*"
 // The training read-out index is for the BTB and TAGE training stage, which is not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*/lfe_top.v" -match "*'trn_idx'"
-// The trace-source sideband of a decoded group feeds the trace fill unit, which is not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*/lfe_top.v" -match "*'pd_src_*"
-lint_off -rule UNUSEDSIGNAL -file "*/lfe_top.v" -match "*'pd_unfit'"
-// The chicken bit turns off the trace cache, which is not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*/lfe_top.v" -match "*'tc_disable'"
+// TC_HITS and TC_PARTIAL count trace blocks written into the queue, not P1 selections.
+lint_off -rule UNUSEDSIGNAL -file "*/lfe_top.v" -match "*'tc_lookup_*"
+// The BPU already ignores the trace selection of a block whose lookup is suppressed.
+lint_off -rule UNUSEDSIGNAL -file "*/lfe_top.v" -match "*'tc_suppress'"

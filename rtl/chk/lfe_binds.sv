@@ -17,6 +17,9 @@ bind lfe_fseq lfe_fseq_chk u_chk (
     .fetch_idx   (fetch_idx),
     .be_flush    (be_flush),
     .rep_valid   (rep_valid),
+    .bpu_wr_valid(bpu_wr_valid),
+    .bpu_wr_ready(bpu_wr_ready),
+    .bpu_wr_take (bpu_wr_take),
     .tlb_lk_valid(tlb_lk_valid),
     .ic_req_valid(ic_req_valid),
     .ic_req_ready(ic_req_ready),
@@ -41,7 +44,16 @@ bind lfe_fseq lfe_fseq_chk u_chk (
     .f1_idx_reg  (f1_idx_reg),
     .f1_cont_reg (f1_cont_reg),
     .push_last   (push_last),
-    .push_exc    (push_exc)
+    .push_exc    (push_exc),
+    .f3_valid    (f3_valid),
+    .uopq_free   (uopq_free),
+    .tc_rd_valid (tc_rd_valid),
+    .tc_rd_ok    (tc_rd_ok),
+    .trace_pd_valid(trace_pd_valid),
+    .trc_rdr_valid(trc_rdr_valid),
+    .trc_pend_reg(trc_pend_reg),
+    .cont_reg    (cont_reg),
+    .retry_reg   (retry_reg)
 );
 
 bind lfe_uopq lfe_uopq_chk u_chk (
@@ -49,6 +61,7 @@ bind lfe_uopq lfe_uopq_chk u_chk (
     .rst_n      (rst_n),
     .be_flush   (be_flush),
     .in_valid   (in_valid),
+    .trace_valid(trace_valid),
     .free_count (free_count),
     .m_uop_valid(m_uop_valid),
     .m_uop_ready(m_uop_ready),
@@ -72,7 +85,7 @@ bind lfe_regs lfe_regs_chk u_regs_chk (.*);
 
 bind lfe_predecode lfe_predecode_chk u_predecode_chk (.*);
 
-// Decode is combinational, so its checker takes the clock of the top.
+// Decode is combinational, so its checkers take the clock of the top.
 bind lfe_top lfe_decode_chk u_decode_chk (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -82,11 +95,45 @@ bind lfe_top lfe_decode_chk u_decode_chk (
     .uop_lane (uop_lane)
 );
 
+bind lfe_top lfe_decode_chk u_trace_decode_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .pd_valid (trace_pd_valid),
+    .pd_lane  (trace_pd_lane),
+    .uop_valid(trace_uop_valid),
+    .uop_lane (trace_uop_lane)
+);
+
+bind lfe_btb lfe_btb_chk u_btb_chk (.*);
+
+bind lfe_itt lfe_itt_chk u_itt_chk (.*);
+
+bind lfe_ras lfe_ras_chk u_ras_chk (.*);
+
+bind lfe_tfill lfe_tfill_chk #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_tfill_chk (
+    .*,
+    .queue_count(u_queue.count_reg)
+);
+
+// The trace cache's checker also reads the I-cache valid bits, through the top.
+bind lfe_tcache lfe_tcache_chk u_tcache_chk (
+    .*,
+    .write_state(u_write.state_reg),
+    .write_line (u_write.line_reg),
+    .p0_fresh   (u_lookup.p0_fresh_reg),
+    .p0_match   (u_lookup.match),
+    .ic_valid   (lfe_top.u_icache.valid_reg)
+);
+
 bind lfe_top lfe_obs u_obs (
     .clk                 (clk),
     .rst_n               (rst_n),
     .s_redirect_valid    (s_redirect_valid),
     .s_redirect_ftq_valid(s_redirect_ftq_valid),
     .ghist_ring          (u_npc.ghist_ring_reg),
-    .ghist_ptr           (u_npc.ghist_ptr_reg)
+    .ghist_ptr           (u_npc.ghist_ptr_reg),
+    .ras_top             (u_npc.u_ras.top_addr),
+    .ras_depth           (u_npc.u_ras.top_depth)
 );

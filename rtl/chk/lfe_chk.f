@@ -8,5 +8,10 @@ lfe_regs_chk.sv
 lfe_icache_chk.sv
 lfe_predecode_chk.sv
 lfe_decode_chk.sv
+lfe_btb_chk.sv
+lfe_itt_chk.sv
+lfe_ras_chk.sv
+lfe_tcache_chk.sv
+lfe_tfill_chk.sv
 lfe_obs.sv
 lfe_binds.sv

@@ -1,13 +1,15 @@
-// Observation points for the testbench: speculative history after a redirect.
+// Observation points for the testbench: speculative history and return stack after a redirect.
 `include "lfe_defs.vh"
 
 module lfe_obs (
-    input wire                          clk,
-    input wire                          rst_n,
-    input wire                          s_redirect_valid,
-    input wire                          s_redirect_ftq_valid,
-    input wire [   `LFE_GHIST_LEN-1:0] ghist_ring,
-    input wire [`LFE_GHIST_PTR_W-1:0] ghist_ptr
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        s_redirect_valid,
+    input wire                        s_redirect_ftq_valid,
+    input wire [  `LFE_GHIST_LEN-1:0] ghist_ring,
+    input wire [`LFE_GHIST_PTR_W-1:0] ghist_ptr,
+    input wire [       `LFE_VA_W-1:0] ras_top,
+    input wire [`LFE_RAS_DEPTH_W-1:0] ras_depth
 );
 
   logic                        named_q1;
