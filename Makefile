@@ -47,5 +47,7 @@ include dv/ftq/ftq.mk
 include dv/npc/npc.mk
 include dv/icache/icache.mk
 include dv/predecode/predecode.mk
+include dv/bpu/bpu.mk
+include dv/tcache/tcache.mk
 include model/model.mk
 include tools/tools.mk

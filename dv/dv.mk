@@ -32,8 +32,8 @@ DV_TB_FILES := \
 # Each is set to 1 when its unit lands: the return stack's observation point (ras_top and
 # ras_depth in u_obs), and the full counter set from CYCLES to RENAME_STALLS. The defines
 # ride on DV_CHK, which both simulators read.
-DV_RAS_CHECK ?= 0
-DV_COUNTER_CHECK ?= 0
+DV_RAS_CHECK ?= 1
+DV_COUNTER_CHECK ?= 1
 DV_DEFINES := $(if $(filter 1,$(DV_RAS_CHECK)),+define+LFE_TB_RAS_OBS) \
   $(if $(filter 1,$(DV_COUNTER_CHECK)),+define+LFE_TB_COUNTERS)
 

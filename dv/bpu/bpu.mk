@@ -1,0 +1,47 @@
+# Predictor unit testbench
+
+BUILD ?= build
+RTL_DIR ?= rtl
+VERILATOR ?= verilator
+
+BPU_DIR := dv/bpu
+BPU_BUILD := $(BUILD)/bpu
+BPU_SIM := $(BPU_BUILD)/Vlfe_bpu_tb
+BPU_CYCLES ?= 60000
+BPU_RUNS := random:1 random:2 random:3 slots:1 deep_calls:1 deep_calls:2 ras_wrap:1 \
+  backpressure:1 reset_traffic:1 reset_traffic:2 learn_biased:1 learn_calls:1
+# Units are found by module name in the RTL folder, so the list follows the design as it
+# grows.
+BPU_TB := $(BPU_DIR)/lfe_bpu_model.sv $(BPU_DIR)/lfe_bpu_mon.sv $(BPU_DIR)/lfe_bpu_bind.sv \
+  $(BPU_DIR)/lfe_bpu_tb.sv
+BPU_CHK := $(addprefix $(RTL_DIR)/chk/,lfe_npc_chk.sv lfe_ftq_chk.sv lfe_btb_chk.sv \
+  lfe_itt_chk.sv lfe_ras_chk.sv)
+
+.PHONY: test-bpu
+
+$(BPU_SIM): $(BPU_TB) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/sim/*.v) $(BPU_CHK)
+	mkdir -p $(BPU_BUILD)
+	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 4 --x-assign unique \
+	  --x-initial unique -Wno-fatal -I$(RTL_DIR) -y $(RTL_DIR) -y $(RTL_DIR)/sim +libext+.v \
+	  --top-module lfe_bpu_tb --Mdir $(BPU_BUILD) -o Vlfe_bpu_tb \
+	  $(RTL_DIR)/lfe_npc.v $(RTL_DIR)/lfe_ftq.v $(BPU_CHK) $(BPU_TB) \
+	  > $(BPU_BUILD)/build.log 2>&1 || (tail -40 $(BPU_BUILD)/build.log; \
+	  echo "bpu: build failed"; exit 1)
+
+# Every run goes ahead after a failure, and the target fails if any run failed.
+test-bpu: $(BPU_SIM)
+	@passed=0; failed=0; \
+	for run in $(BPU_RUNS); do \
+	  test=$${run%%:*}; seed=$${run##*:}; log=$(BPU_BUILD)/$$test.$$seed.log; \
+	  if timeout 600 $(BPU_SIM) +test=$$test +seed=$$seed +cycles=$(BPU_CYCLES) \
+	       +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	     && grep -q "PASSED" $$log && ! grep -q "TEST FAILED" $$log; then \
+	    passed=$$((passed + 1)); echo "bpu $$test seed $$seed: pass"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL bpu $$test seed $$seed ($$log)"; \
+	    grep -m 8 "ERROR\|Error\|Assertion\|TEST FAILED" $$log | sed 's/^/  /'; \
+	  fi; \
+	  grep "mispredicted blocks per thousand" $$log | sed "s/^/  $$test: /"; \
+	done; \
+	echo "bpu: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0

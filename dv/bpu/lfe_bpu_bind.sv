@@ -1,0 +1,41 @@
+bind lfe_npc lfe_npc_chk u_npc_chk (.*);
+
+bind lfe_ftq lfe_ftq_chk #(
+    .DEPTH(DEPTH),
+    .IDX_W(IDX_W)
+) u_ftq_chk (.*);
+
+bind lfe_tage lfe_bpu_lk_mon #(
+    .UNIT(0)
+) u_bpu_lk_mon (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .lk_prio (lk_prio),
+    .lk_ready(lk_ready),
+    .drop    (trn_drop_event)
+);
+
+bind lfe_itt lfe_bpu_lk_mon #(
+    .UNIT(2)
+) u_bpu_lk_mon (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .lk_prio (lk_prio),
+    .lk_ready(lk_ready),
+    .drop    (1'b0)
+);
+
+bind lfe_btb lfe_bpu_lk_mon #(
+    .UNIT(1)
+) u_bpu_lk_mon (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .lk_prio (lk_prio),
+    .lk_ready(lk_ready),
+    .drop    (trn_drop_event)
+);
+
+// The TAGE checker takes internal names, so only the full bind list connects it.
+bind lfe_btb lfe_btb_chk u_btb_chk (.*);
+bind lfe_itt lfe_itt_chk u_itt_chk (.*);
+bind lfe_ras lfe_ras_chk u_ras_chk (.*);

@@ -1,0 +1,663 @@
+`include "lfe_defs.vh"
+
+package lfe_bpu_model_pkg;
+
+  localparam int HistW = 320;  // newest bits kept by the models, bit 0 the newest
+  localparam int FoldHistW = 256;  // history seen by the longest table
+  localparam int RasSlots = 32;
+  localparam int RasDepthMax = 63;
+  localparam int StackMax = 256;
+
+  typedef logic [`LFE_VA_W-1:0] va_t;
+  typedef logic [`LFE_BLK_W-1:0] blk_t;
+  typedef logic [`LFE_XFER_W-1:0] kind_t;
+  typedef logic [`LFE_HOFF_W-1:0] hoff_t;
+  typedef logic [HistW-1:0] hist_t;
+
+  // return-stack actions
+  localparam logic [1:0] RasNone = 2'd0;
+  localparam logic [1:0] RasPush = 2'd1;
+  localparam logic [1:0] RasPop = 2'd2;
+  localparam logic [1:0] RasPopPush = 2'd3;
+
+  // SMALL FUNCTIONS
+  function automatic va_t window_of(va_t pc);
+    return {pc[`LFE_VA_W-1:`LFE_WIN_OFF_W], {`LFE_WIN_OFF_W{1'b0}}};
+  endfunction
+
+  function automatic logic [1:0] pair_of(va_t end_addr, va_t target);
+    return end_addr[2:1] ^ end_addr[4:3] ^ target[2:1] ^ target[4:3];
+  endfunction
+
+  // h[0] is appended first, so the newest bit is h[1]
+  function automatic hist_t append(hist_t hist, logic [1:0] pair);
+    return {hist[HistW-3:0], pair[0], pair[1]};
+  endfunction
+
+  function automatic logic [1:0] ras_action(kind_t kind);
+    case (kind)
+      `LFE_XFER_CALL, `LFE_XFER_ICALL: return RasPush;
+      `LFE_XFER_RET: return RasPop;
+      `LFE_XFER_CORET: return RasPopPush;
+      default: return RasNone;
+    endcase
+  endfunction
+
+  function automatic bit is_jalr_kind(kind_t kind);
+    return kind == `LFE_XFER_JALR || kind == `LFE_XFER_ICALL || kind == `LFE_XFER_RET ||
+        kind == `LFE_XFER_CORET;
+  endfunction
+
+  function automatic bit is_transfer(kind_t kind);
+    return kind != `LFE_XFER_NONE;
+  endfunction
+
+  function automatic string kind_name(kind_t kind);
+    case (kind)
+      `LFE_XFER_NONE: return "NONE";
+      `LFE_XFER_COND: return "COND";
+      `LFE_XFER_JAL: return "JAL";
+      `LFE_XFER_CALL: return "CALL";
+      `LFE_XFER_JALR: return "JALR";
+      `LFE_XFER_ICALL: return "ICALL";
+      `LFE_XFER_RET: return "RET";
+      default: return "CORET";
+    endcase
+  endfunction
+
+  // BLOCK FIELDS
+  function automatic va_t blk_start(blk_t blk);
+    return blk[`LFE_BLK_START_LSB+:`LFE_VA_W];
+  endfunction
+
+  function automatic va_t blk_next(blk_t blk);
+    return blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
+  endfunction
+
+  function automatic hoff_t blk_end(blk_t blk);
+    return blk[`LFE_BLK_END_LSB+:`LFE_HOFF_W];
+  endfunction
+
+  function automatic logic blk_taken(blk_t blk);
+    return blk[`LFE_BLK_TAKEN_BIT];
+  endfunction
+
+  function automatic kind_t blk_kind(blk_t blk);
+    return blk[`LFE_BLK_KIND_LSB+:`LFE_XFER_W];
+  endfunction
+
+  function automatic logic [`LFE_GHIST_PTR_W-1:0] blk_hptr(blk_t blk);
+    return blk[`LFE_BLK_HPTR_LSB+:`LFE_GHIST_PTR_W];
+  endfunction
+
+  function automatic int blk_hcnt(blk_t blk);
+    return int'(blk[`LFE_BLK_HCNT_LSB+:`LFE_BLK_HCNT_W]);
+  endfunction
+
+  function automatic logic [`LFE_BLK_HBITS_W-1:0] blk_hbits(blk_t blk);
+    return blk[`LFE_BLK_HBITS_LSB+:`LFE_BLK_HBITS_W];
+  endfunction
+
+  function automatic logic [`LFE_FOLD_W-1:0] blk_fold(blk_t blk);
+    return blk[`LFE_BLK_FOLD_LSB+:`LFE_FOLD_W];
+  endfunction
+
+  function automatic logic [`LFE_XREC_W-1:0] blk_xrec(blk_t blk, int r);
+    return blk[`LFE_BLK_XREC_LSB+r*`LFE_XREC_W+:`LFE_XREC_W];
+  endfunction
+
+  function automatic va_t blk_end_addr(blk_t blk);
+    return window_of(blk_start(blk)) + va_t'({blk_end(blk), 1'b0});
+  endfunction
+
+  function automatic string describe(blk_t blk);
+    string text = $sformatf(
+        "start %h end %0d taken %0d kind %s next %h hptr %0d hcnt %0d hbits %b",
+        blk_start(
+            blk
+        ),
+        blk_end(
+            blk
+        ),
+        blk_taken(
+            blk
+        ),
+        kind_name(
+            blk_kind(blk)
+        ),
+        blk_next(
+            blk
+        ),
+        blk_hptr(
+            blk
+        ),
+        blk_hcnt(
+            blk
+        ),
+        blk_hbits(
+            blk
+        )
+    );
+    for (int r = 0; r < `LFE_XRECS; r++) begin
+      logic [`LFE_XREC_W-1:0] rec = blk_xrec(blk, r);
+      if (rec[`LFE_XREC_VALID_BIT]) begin
+        text = {
+          text,
+          $sformatf(
+              " xrec%0d{pos %0d %s t%0d h%b}",
+              r,
+              rec[`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W],
+              kind_name(
+                  rec[`LFE_XREC_KIND_LSB+:`LFE_XFER_W]
+              ),
+              rec[`LFE_XREC_TAKEN_BIT],
+              rec[`LFE_XREC_HBITS_LSB+:2]
+          )
+        };
+      end
+    end
+    return text;
+  endfunction
+
+  // ARCHITECTURAL AND SPECULATIVE STATE
+  // The history, the 32-entry circular return stack with its depth count, and (for the
+  // correct path only) the program's own call stack and next PC.
+  class lfe_bpu_state;
+    hist_t hist;
+    va_t ras[RasSlots];
+    int depth;
+    va_t stack[$];
+    va_t next_pc;
+    int pushes;  // pushes since reset, for the buffer-wrap cover
+    int written_at[RasSlots];  // depth at which each slot was last pushed, for covers
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      hist = '0;
+      foreach (ras[i]) ras[i] = '0;
+      depth = 0;
+      stack.delete();
+      next_pc = '0;
+      pushes  = 0;
+      foreach (written_at[i]) written_at[i] = -1;
+    endfunction
+
+    function lfe_bpu_state copy();
+      lfe_bpu_state c = new();
+      c.hist = hist;
+      c.ras = ras;
+      c.depth = depth;
+      c.stack = stack;
+      c.next_pc = next_pc;
+      c.pushes = pushes;
+      c.written_at = written_at;
+      return c;
+    endfunction
+
+    function void push(va_t addr);
+      ras[depth%RasSlots] = {addr[`LFE_VA_W-1:1], 1'b0};
+      written_at[depth%RasSlots] = depth;
+      if (depth < RasDepthMax) depth++;
+      pushes++;
+    endfunction
+
+    function void pop();
+      if (depth > 0) depth--;
+    endfunction
+
+    // The top slot was last written by a push at another depth, so a chain deeper than 32
+    // overwrote it.
+    function bit top_overwritten();
+      return depth > 0 && written_at[(depth-1)%RasSlots] != depth - 1;
+    endfunction
+
+    function va_t top();
+      return depth > 0 ? ras[(depth-1)%RasSlots] : '0;
+    endfunction
+
+    function void act(logic [1:0] op, va_t addr);
+      if (op == RasPop || op == RasPopPush) pop();
+      if (op == RasPush || op == RasPopPush) push(addr);
+    endfunction
+
+    function void taken_transfer(va_t end_addr, va_t target);
+      hist = append(hist, pair_of(end_addr, target));
+    endfunction
+
+    function logic [`LFE_GHIST_OBS_W-1:0] newest();
+      return hist[`LFE_GHIST_OBS_W-1:0];
+    endfunction
+  endclass
+
+  // SYNTHETIC PROGRAM
+  typedef enum int {
+    BehBiased,   // taken with per_mille
+    BehLoop,     // taken trip-1 times, then not taken once
+    BehPattern,  // periodic pattern
+    BehGuard     // recursion guard: taken at the drawn depth
+  } beh_e;
+
+  typedef struct {
+    beh_e kind;
+    int per_mille;
+    int trip;
+    int count;
+    logic [15:0] pattern;
+    int period;
+    int phase;
+    int limit;
+  } cond_beh_t;
+
+  typedef struct {
+    va_t targets[4];
+    int count;
+    int mode;  // 0 random, 1 round robin, 2 mostly the first
+    int phase;
+  } ind_beh_t;
+
+  typedef struct {
+    int unsigned len;
+    kind_t kind;
+    va_t target;
+    int beh;
+  } instr_t;
+
+  // one instruction before layout; target_kind 1 names a local index, 2 a function
+  typedef struct {
+    int func;
+    int unsigned len;
+    kind_t kind;
+    int target_kind;
+    int target_val;
+    int alt[4];
+    int alt_count;
+    int beh;
+  } proto_t;
+
+  typedef struct {
+    int funcs;
+    int body_min;
+    int body_max;
+    int rvc_pct;
+    int w_fill;
+    int w_cond_fwd;
+    int w_cond_back;
+    int w_jal;
+    int w_call;
+    int w_icall;
+    int w_jalr;
+    int w_coret;
+    int w_ret_mid;  // early return inside a body
+    int biased_pct;  // share of conditionals that are strongly biased
+    int bias_per_mille;
+    int random_per_mille;
+    bit recursion;
+    int rec_calls;  // call sites of the recursive function in main
+    int rec_min;
+    int rec_max;
+    int rec_list[$];
+    int pad_max;
+    va_t base;
+  } prog_cfg_t;
+
+  class lfe_bpu_prog;
+    instr_t code[va_t];
+    cond_beh_t conds[$];
+    ind_beh_t inds[$];
+    va_t entry;
+    va_t func_start[$];
+    int rec_pick;
+
+    // The instruction at any PC. Off the laid-out code (wrong paths only) the front end
+    // sees 16-bit non-transfers, so any PC decodes.
+    function instr_t at(va_t pc);
+      instr_t filler;
+      if (code.exists(pc)) return code[pc];
+      filler.len = 2;
+      filler.kind = `LFE_XFER_NONE;
+      filler.target = '0;
+      filler.beh = -1;
+      return filler;
+    endfunction
+
+    function int rnd(int low, int high);
+      if (high <= low) return low;
+      return low + int'($urandom_range(high - low, 0));
+    endfunction
+
+    function int unsigned pick_len(prog_cfg_t c);
+      return (rnd(0, 99) < c.rvc_pct) ? 2 : 4;
+    endfunction
+
+    function cond_beh_t blank_cond();
+      cond_beh_t b;
+      b.kind = BehBiased;
+      b.per_mille = 0;
+      b.trip = 0;
+      b.count = 0;
+      b.pattern = '0;
+      b.period = 1;
+      b.phase = 0;
+      b.limit = 0;
+      return b;
+    endfunction
+
+    function ind_beh_t new_ind();
+      ind_beh_t b;
+      foreach (b.targets[i]) b.targets[i] = '0;
+      b.count = 1;
+      b.mode  = rnd(0, 2);
+      b.phase = 0;
+      return b;
+    endfunction
+
+    function int new_cond(prog_cfg_t c, bit backward);
+      cond_beh_t b = blank_cond();
+      if (backward) begin
+        b.kind = BehLoop;
+        b.trip = rnd(2, 9);
+      end else begin
+        int r = rnd(0, 99);
+        if (r < c.biased_pct) begin
+          b.kind = BehBiased;
+          b.per_mille = rnd(0, 1) != 0 ? c.bias_per_mille : 1000 - c.bias_per_mille;
+        end else if (r < c.biased_pct + (100 - c.biased_pct) / 2) begin
+          b.kind = BehPattern;
+          b.period = rnd(2, 6);
+          b.pattern = 16'($urandom);
+        end else begin
+          b.kind = BehBiased;
+          b.per_mille = c.random_per_mille;
+        end
+      end
+      conds.push_back(b);
+      return conds.size() - 1;
+    endfunction
+
+    function void add(ref proto_t list[$], input int func, int unsigned len, kind_t kind,
+                      int target_kind, int target_val, int beh);
+      proto_t p;
+      p = '{default: 0};
+      p.func = func;
+      p.len = len;
+      p.kind = kind;
+      p.target_kind = target_kind;
+      p.target_val = target_val;
+      p.beh = beh;
+      list.push_back(p);
+    endfunction
+
+    // Local targets are indices in the function body. A call names a function.
+    function void build(prog_cfg_t c);
+      proto_t list[$];
+      int first[$];
+      int count[$];
+      int rec_func;
+      int total;
+      va_t addr;
+      va_t local_addr[$];
+      int weights[9];
+
+      code.delete();
+      conds.delete();
+      inds.delete();
+      func_start.delete();
+      rec_pick = 0;
+      rec_func = c.recursion ? c.funcs : -1;
+      weights = '{
+          c.w_fill,
+          c.w_cond_fwd,
+          c.w_cond_back,
+          c.w_jal,
+          c.w_call,
+          c.w_icall,
+          c.w_jalr,
+          c.w_coret,
+          c.w_ret_mid
+      };
+      total = 0;
+      foreach (weights[i]) total += weights[i];
+
+      for (int f = 0; f < c.funcs + (c.recursion ? 1 : 0); f++) begin
+        int n;
+        int base_index = list.size();
+        first.push_back(base_index);
+        if (f == rec_func) begin
+          // RECURSIVE FUNCTION
+          // fill, guard over the call, fill, call self, fill, label: fill, return
+          int guard_at;
+          cond_beh_t g = blank_cond();
+          g.kind = BehGuard;
+          conds.push_back(g);
+          for (int k = rnd(0, 2); k > 0; k--) add(list, f, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+          guard_at = list.size();
+          add(list, f, pick_len(c), `LFE_XFER_COND, 1, 0, conds.size() - 1);
+          for (int k = rnd(0, 2); k > 0; k--) add(list, f, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+          add(list, f, pick_len(c), `LFE_XFER_CALL, 2, f, -1);
+          for (int k = rnd(0, 2); k > 0; k--) add(list, f, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+          list[guard_at].target_val = list.size() - base_index;
+          for (int k = rnd(0, 2); k > 0; k--) add(list, f, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+          add(list, f, pick_len(c), `LFE_XFER_RET, 0, 0, -1);
+          count.push_back(list.size() - base_index);
+          continue;
+        end
+
+        n = rnd(c.body_min, c.body_max);
+        for (int i = 0; i < n; i++) begin
+          int r = rnd(0, total - 1);
+          int choice = 0;
+          while (r >= weights[choice]) begin
+            r -= weights[choice];
+            choice++;
+          end
+          case (choice)
+            1: add(list, f, pick_len(c), `LFE_XFER_COND, 1, i + rnd(1, 6), new_cond(c, 0));
+            2: begin
+              if (i > 0)
+                add(list, f, 4, `LFE_XFER_COND, 1, i - rnd(1, i < 8 ? i : 8), new_cond(c, 1));
+              else add(list, f, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+            end
+            3: add(list, f, pick_len(c), `LFE_XFER_JAL, 1, i + rnd(1, 4), -1);
+            4: begin
+              if (f + 1 < c.funcs)
+                add(list, f, pick_len(c), `LFE_XFER_CALL, 2, rnd(f + 1, c.funcs - 1), -1);
+              else add(list, f, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+            end
+            5, 6: begin
+              // indirect call to later functions, or a jump table to later local indices
+              int k = rnd(2, 4);
+              proto_t p;
+              if (choice == 5 && f + 1 >= c.funcs) begin
+                add(list, f, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+              end else begin
+                p = '{default: 0};
+                p.func = f;
+                p.len = pick_len(c);
+                p.kind = choice == 5 ? `LFE_XFER_ICALL : `LFE_XFER_JALR;
+                p.target_kind = choice == 5 ? 2 : 1;
+                p.alt_count = k;
+                for (int a = 0; a < k; a++) begin
+                  p.alt[a] = choice == 5 ? rnd(f + 1, c.funcs - 1) : i + rnd(1, 6);
+                end
+                p.beh = inds.size();
+                inds.push_back(new_ind());
+                list.push_back(p);
+              end
+            end
+            7: add(list, f, pick_len(c), f == 0 ? `LFE_XFER_NONE : `LFE_XFER_CORET, 0, 0, -1);
+            8: add(list, f, pick_len(c), f == 0 ? `LFE_XFER_NONE : `LFE_XFER_RET, 0, 0, -1);
+            default: add(list, f, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+          endcase
+        end
+
+        // main calls the recursive function and loops back, the others return
+        if (f == 0) begin
+          for (int k = 0; k < c.rec_calls && c.recursion; k++) begin
+            add(list, f, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+            add(list, f, pick_len(c), `LFE_XFER_CALL, 2, rec_func, -1);
+          end
+          add(list, f, pick_len(c), `LFE_XFER_JAL, 1, 0, -1);
+        end else begin
+          add(list, f, pick_len(c), `LFE_XFER_RET, 0, 0, -1);
+        end
+        count.push_back(list.size() - base_index);
+      end
+
+      // LAYOUT
+      addr = c.base;
+      for (int f = 0; f < first.size(); f++) begin
+        addr += va_t'(2 * rnd(0, c.pad_max / 2));
+        func_start.push_back(addr);
+        for (int i = 0; i < count[f]; i++) begin
+          local_addr.push_back(addr);
+          addr += va_t'(list[first[f]+i].len);
+        end
+        local_addr.push_back(addr);  // one past the end, never a target
+      end
+      entry = func_start[0];
+
+      // TARGETS
+      for (int f = 0; f < first.size(); f++) begin
+        // local_addr holds count + 1 addresses per function
+        int lbase = first[f] + f;
+        for (int i = 0; i < count[f]; i++) begin
+          proto_t p = list[first[f]+i];
+          instr_t ins;
+          int local_target;
+          ins.len = p.len;
+          ins.kind = p.kind;
+          ins.target = '0;
+          ins.beh = p.beh;
+          if (p.alt_count > 0) begin
+            for (int a = 0; a < p.alt_count; a++) begin
+              if (p.target_kind == 2) begin
+                inds[p.beh].targets[a] = func_start[p.alt[a]];
+              end else begin
+                local_target = p.alt[a] < count[f] ? p.alt[a] : count[f] - 1;
+                inds[p.beh].targets[a] = local_addr[lbase+local_target];
+              end
+            end
+            inds[p.beh].count = p.alt_count;
+          end else if (p.target_kind == 2) begin
+            ins.target = func_start[p.target_val];
+          end else if (p.target_kind == 1) begin
+            local_target = p.target_val < count[f] ? p.target_val : count[f] - 1;
+            ins.target   = local_addr[lbase+local_target];
+          end
+          code[local_addr[lbase+i]] = ins;
+        end
+      end
+    endfunction
+
+    // One correct-path execution: outcome, next PC and the call-stack effect.
+    function void execute(va_t pc, lfe_bpu_state s, prog_cfg_t c, output bit taken,
+                          output va_t next, output instr_t ins);
+      va_t end_addr;
+      ins = at(pc);
+      end_addr = pc + va_t'(ins.len);
+      taken = 1'b0;
+      next = end_addr;
+      case (ins.kind)
+        `LFE_XFER_COND: begin
+          taken = cond_outcome(ins.beh, s.stack.size(), c);
+          if (taken) next = ins.target;
+        end
+        `LFE_XFER_JAL: begin
+          taken = 1'b1;
+          next  = ins.target;
+        end
+        `LFE_XFER_CALL: begin
+          taken = 1'b1;
+          next  = ins.target;
+          call_push(s, end_addr);
+        end
+        `LFE_XFER_JALR: begin
+          taken = 1'b1;
+          next  = indirect(ins.beh);
+        end
+        `LFE_XFER_ICALL: begin
+          taken = 1'b1;
+          next  = indirect(ins.beh);
+          call_push(s, end_addr);
+        end
+        `LFE_XFER_RET: begin
+          taken = 1'b1;
+          next  = call_pop(s);
+        end
+        `LFE_XFER_CORET: begin
+          taken = 1'b1;
+          next  = call_pop(s);
+          call_push(s, end_addr);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void call_push(lfe_bpu_state s, va_t addr);
+      s.stack.push_back(addr);
+      if (s.stack.size() > StackMax) void'(s.stack.pop_front());
+    endfunction
+
+    // A return with nothing to return to goes back to the program entry.
+    function va_t call_pop(lfe_bpu_state s);
+      if (s.stack.size() == 0) return entry;
+      return s.stack.pop_back();
+    endfunction
+
+    function bit cond_outcome(int beh, int depth, prog_cfg_t c);
+      bit taken;
+      case (conds[beh].kind)
+        BehLoop: begin
+          conds[beh].count++;
+          taken = conds[beh].count < conds[beh].trip;
+          if (!taken) conds[beh].count = 0;
+        end
+        BehPattern: begin
+          taken = conds[beh].pattern[conds[beh].phase];
+          conds[beh].phase = (conds[beh].phase + 1) % conds[beh].period;
+        end
+        BehGuard: begin
+          // the depth limit is drawn again at the outermost level
+          if (depth <= 1) begin
+            if (c.rec_list.size() > 0) begin
+              conds[beh].limit = c.rec_list[rec_pick%c.rec_list.size()];
+              rec_pick++;
+            end else begin
+              conds[beh].limit = rnd(c.rec_min, c.rec_max);
+            end
+          end
+          taken = depth >= conds[beh].limit;
+        end
+        default: taken = rnd(0, 999) < conds[beh].per_mille;
+      endcase
+      return taken;
+    endfunction
+
+    function va_t indirect(int beh);
+      int choice;
+      case (inds[beh].mode)
+        1: begin
+          choice = inds[beh].phase;
+          inds[beh].phase = (inds[beh].phase + 1) % inds[beh].count;
+        end
+        2: choice = rnd(0, 9) == 0 ? rnd(0, inds[beh].count - 1) : 0;
+        default: choice = rnd(0, inds[beh].count - 1);
+      endcase
+      return inds[beh].targets[choice];
+    endfunction
+
+    function int unsigned size_bytes();
+      va_t low = '1;
+      va_t high = '0;
+      foreach (code[pc]) begin
+        if (pc < low) low = pc;
+        if (pc > high) high = pc;
+      end
+      return int'(high - low);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1527 @@
+`include "lfe_defs.vh"
+
+module lfe_bpu_tb;
+  import lfe_bpu_model_pkg::*;
+  import lfe_bpu_mon_pkg::*;
+
+  localparam int Depth = `LFE_FTQ_DEPTH;
+  localparam int ReportedPerCheck = 4;
+  localparam int MaxErrors = 20000;  // messages are limited per check
+  localparam int Watchdog = 5000;
+  localparam int FetchInFlight = 6;
+  localparam int Slots = 16;
+
+  typedef logic [`LFE_FTQ_IDX_W-1:0] idx_t;
+
+  typedef struct {
+    prog_cfg_t prog;
+    int fetch_ready_pct;
+    int fetch_lat_min;
+    int fetch_lat_max;
+    int resolve_min;
+    int resolve_max;
+    int commit_min;
+    int commit_max;
+    int commit_pct;
+    int commit_stall_per_10k;  // the back end stops committing for a while
+    int commit_stall_min;
+    int commit_stall_max;
+    int at_per_mille;
+    int at_ret_per_mille;
+    int after_per_mille;
+    int late_slot_per_mille;  // At and After rate from slot 11 on
+    int none_per_10k;
+    int handler_pct;  // At that goes to the program entry rather than replaying
+    int after_jump_pct;  // After whose target is a function start
+    int same_cycle_commit_pct;
+    int decode_with_redirect_pct;
+    int reset_min;  // 0: no reset in traffic
+    int reset_max;
+    int first_delay_max;
+    int learn_limit;  // mispredicted blocks per thousand, -1 when not checked
+  } test_cfg_t;
+
+  typedef struct {
+    va_t pc;
+    int slot;
+    int unsigned len;
+    kind_t kind;
+    bit pred_taken;
+    va_t pred_target;
+  } op_t;
+
+  typedef struct {
+    bit valid;
+    bit at;
+    int slot;
+    va_t pc;
+    va_t target;
+    hoff_t end_hoff;
+    bit taken;
+    kind_t kind;
+  } dec_t;
+
+  typedef struct {
+    longint unsigned seq;
+    blk_t blk;
+    longint unsigned due;
+  } fetch_t;
+
+  // redirect of the back end, decided at a micro-op and sent later
+  typedef struct {
+    bit valid;
+    bit none;
+    logic [`LFE_RDR_KIND_W-1:0] kind;
+    longint unsigned seq;
+    int slot;
+    va_t pc;
+    bit rvc;
+    kind_t xfer;
+    bit taken;
+    va_t target;
+    longint unsigned due;
+  } redirect_t;
+
+  class entry_c;
+    longint unsigned seq;
+    blk_t blk;
+    lfe_bpu_state start;  // speculative state at the block start
+    lfe_bpu_state final_state;  // correct path after its last surviving micro-op
+    bit taken_final;  // exit direction after corrections
+    bit closed;
+    bit corrected;
+    bit delivered;
+    longint unsigned ready_at;
+  endclass
+
+  // DUT PORTS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;  // held from time 0, so the first rising edge is in reset
+  logic s_redirect_valid;
+  logic [`LFE_RDR_KIND_W-1:0] s_redirect_kind;
+  logic s_redirect_ftq_valid;
+  idx_t s_redirect_ftq_idx;
+  logic [`LFE_SLOT_W-1:0] s_redirect_slot;
+  va_t s_redirect_pc;
+  logic s_redirect_rvc;
+  kind_t s_redirect_xfer;
+  logic s_redirect_taken;
+  va_t s_redirect_target;
+  logic s_commit_valid;
+  idx_t s_commit_ftq_idx;
+  logic bpu_wr_valid;
+  logic bpu_wr_ready;
+  blk_t bpu_wr_blk;
+  va_t bpu_wr_fall;
+  logic fetch_valid;
+  logic fetch_ready;
+  idx_t fetch_idx;
+  blk_t fetch_blk;
+  logic pf_valid;
+  idx_t pf_idx;
+  blk_t pf_blk;
+  logic dec_rdr_valid;
+  idx_t dec_rdr_idx;
+  logic [`LFE_SLOT_W-1:0] dec_rdr_slot;
+  logic dec_rdr_at;
+  va_t dec_rdr_pc;
+  va_t dec_rdr_target;
+  hoff_t dec_rdr_end_hoff;
+  logic dec_rdr_taken;
+  kind_t dec_rdr_kind;
+  logic rep_valid;
+  logic rep_none;
+  logic rep_snap_valid;
+  va_t rep_target;
+  logic rep_train;
+  blk_t rep_blk;
+  logic [`LFE_GHIST_PTR_W-1:0] rep_hist_ptr;
+  logic [`LFE_BLK_HCNT_W-1:0] rep_hist_cnt;
+  logic [`LFE_BLK_HBITS_W-1:0] rep_hist_bits;
+  logic [1:0] rep_ras_op;
+  va_t rep_ras_addr;
+  logic rep_tc_suppress;
+  idx_t rep_idx;
+  logic [`LFE_SLOT_W-1:0] rep_slot;
+  logic rep_at;
+  logic trn_valid;
+  idx_t trn_idx;
+  blk_t trn_blk;
+  va_t trn_fall;
+  logic tc_lk_valid;
+  logic tc_lk_prio;
+  va_t tc_lk_pc;
+  logic tc_adv;
+  logic [`LFE_TAGE_SLOTS-1:0] tc_pred;
+  logic tc_suppress;
+  logic override_event;
+
+  always #5 clk = ~clk;
+
+  lfe_ftq u_ftq (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_redirect_valid    (s_redirect_valid),
+      .s_redirect_kind     (s_redirect_kind),
+      .s_redirect_ftq_valid(s_redirect_ftq_valid),
+      .s_redirect_ftq_idx  (s_redirect_ftq_idx),
+      .s_redirect_slot     (s_redirect_slot),
+      .s_redirect_pc       (s_redirect_pc),
+      .s_redirect_rvc      (s_redirect_rvc),
+      .s_redirect_xfer     (s_redirect_xfer),
+      .s_redirect_taken    (s_redirect_taken),
+      .s_redirect_target   (s_redirect_target),
+      .s_commit_valid      (s_commit_valid),
+      .s_commit_ftq_idx    (s_commit_ftq_idx),
+      .bpu_wr_valid        (bpu_wr_valid),
+      .bpu_wr_ready        (bpu_wr_ready),
+      .bpu_wr_blk          (bpu_wr_blk),
+      .bpu_wr_fall         (bpu_wr_fall),
+      .bpu_wr_take         (1'b0),
+      .fetch_valid         (fetch_valid),
+      .fetch_ready         (fetch_ready),
+      .fetch_idx           (fetch_idx),
+      .fetch_blk           (fetch_blk),
+      .pf_valid            (pf_valid),
+      .pf_ready            (1'b0),
+      .pf_idx              (pf_idx),
+      .pf_blk              (pf_blk),
+      .dec_rdr_valid       (dec_rdr_valid),
+      .dec_rdr_idx         (dec_rdr_idx),
+      .dec_rdr_slot        (dec_rdr_slot),
+      .dec_rdr_at          (dec_rdr_at),
+      .dec_rdr_pc          (dec_rdr_pc),
+      .dec_rdr_target      (dec_rdr_target),
+      .dec_rdr_end_hoff    (dec_rdr_end_hoff),
+      .dec_rdr_taken       (dec_rdr_taken),
+      .dec_rdr_kind        (dec_rdr_kind),
+      .trc_rdr_valid       (1'b0),
+      .trc_rdr_idx         ('0),
+      .tc_chg_vec          ('0),
+      .rep_valid           (rep_valid),
+      .rep_none            (rep_none),
+      .rep_snap_valid      (rep_snap_valid),
+      .rep_target          (rep_target),
+      .rep_train           (rep_train),
+      .rep_blk             (rep_blk),
+      .rep_hist_ptr        (rep_hist_ptr),
+      .rep_hist_cnt        (rep_hist_cnt),
+      .rep_hist_bits       (rep_hist_bits),
+      .rep_ras_op          (rep_ras_op),
+      .rep_ras_addr        (rep_ras_addr),
+      .rep_tc_suppress     (rep_tc_suppress),
+      .rep_idx             (rep_idx),
+      .rep_slot            (rep_slot),
+      .rep_at              (rep_at),
+      .trn_valid           (trn_valid),
+      .trn_idx             (trn_idx),
+      .trn_blk             (trn_blk),
+      .trn_fall            (trn_fall)
+  );
+
+  // The trace cache never hits here.
+  lfe_npc u_npc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rep_valid      (rep_valid),
+      .rep_none       (rep_none),
+      .rep_snap_valid (rep_snap_valid),
+      .rep_target     (rep_target),
+      .rep_train      (rep_train),
+      .rep_blk        (rep_blk),
+      .rep_hist_ptr   (rep_hist_ptr),
+      .rep_hist_cnt   (rep_hist_cnt),
+      .rep_hist_bits  (rep_hist_bits),
+      .rep_ras_op     (rep_ras_op),
+      .rep_ras_addr   (rep_ras_addr),
+      .rep_tc_suppress(rep_tc_suppress),
+      .ftq_wr_valid   (bpu_wr_valid),
+      .ftq_wr_ready   (bpu_wr_ready),
+      .ftq_wr_blk     (bpu_wr_blk),
+      .ftq_wr_fall    (bpu_wr_fall),
+      .trn_valid      (trn_valid),
+      .trn_blk        (trn_blk),
+      .trn_fall       (trn_fall),
+      .tc_lk_valid    (tc_lk_valid),
+      .tc_lk_prio     (tc_lk_prio),
+      .tc_lk_pc       (tc_lk_pc),
+      .tc_lk_ready    (1'b1),
+      .tc_adv         (tc_adv),
+      .tc_pred        (tc_pred),
+      .tc_hit         (1'b0),
+      .tc_partial     (1'b0),
+      .tc_way         ('0),
+      .tc_set         ('0),
+      .tc_len         ('0),
+      .tc_path        ('0),
+      .tc_xrec        ('0),
+      .tc_exit_kind   ('0),
+      .tc_exit_taken  (1'b0),
+      .tc_exit_next   ('0),
+      .tc_exit_fall   ('0),
+      .tc_exit_end    ('0),
+      .tc_suppress    (tc_suppress),
+      .override_event (override_event)
+  );
+
+  // OBSERVATION POINTS
+  // newest history bits below the ring pointer, as the observation checker reads them
+  function automatic logic [`LFE_GHIST_OBS_W-1:0] dut_newest();
+    logic [`LFE_GHIST_OBS_W-1:0] bits;
+    for (int i = 0; i < `LFE_GHIST_OBS_W; i++) begin
+      bits[i] = u_npc.ghist_ring_reg[(u_npc.ghist_ptr_reg-`LFE_GHIST_PTR_W'(i+1))%`LFE_GHIST_LEN];
+    end
+    return bits;
+  endfunction
+
+  function automatic va_t dut_ras_top();
+    return u_npc.u_ras.top_addr;
+  endfunction
+
+  function automatic int dut_ras_depth();
+    return int'(u_npc.u_ras.top_depth);
+  endfunction
+
+  // TESTBENCH STATE
+  test_cfg_t cfg;
+  lfe_bpu_prog prog;
+  string test_name;
+  int unsigned seed;
+  longint unsigned run_cycles;
+  longint unsigned cycle;
+  int errors;
+  int unsigned failures[string];
+  longint unsigned covered[string];
+  bit in_reset;
+  bit first_after_reset;
+  longint unsigned next_reset;
+  longint unsigned last_commit;
+
+  // FTQ order
+  longint unsigned bpu_seq;
+  longint unsigned fetch_seq;
+  longint unsigned commit_seq;
+  entry_c ent[longint unsigned];
+  bit trn_expected;
+  idx_t trn_expected_idx;
+
+  // speculative chain of written blocks
+  lfe_bpu_state fe;
+  bit chain_valid;
+  va_t chain_start;
+  bit chain_hptr_valid;
+  logic [`LFE_GHIST_PTR_W-1:0] chain_hptr;
+  logic [`LFE_GHIST_PTR_W-1:0] committed_hptr;
+  logic [`LFE_FOLD_W-1:0] fold_seen[string];
+
+  // fetch
+  fetch_t fpipe[$];
+  longint unsigned last_due;
+
+  // back end
+  bit started;
+  longint unsigned first_redirect_at;
+  lfe_bpu_state arch;
+  lfe_bpu_state committed;
+  redirect_t pending;
+  bit wrong_path;
+  bit cur_valid;
+  longint unsigned cur_seq;
+  longint unsigned retire_q[$];
+  lfe_bpu_state pending_expect;
+
+  // registered back-end redirect, applied by the FTQ in the next cycle
+  redirect_t rdr_reg;
+  lfe_bpu_state rdr_expect;
+
+  // repaired state to compare in the cycle after the repair
+  bit check_valid;
+  string check_name;
+  lfe_bpu_state check_state;
+
+  // learning figures
+  longint unsigned warm_cycle;
+  longint unsigned blocks_after_warm;
+  longint unsigned mispredicted_after_warm;
+  longint unsigned blocks_committed;
+  longint unsigned overrides;
+  longint unsigned writes;
+  longint unsigned commit_write_cycles;
+  longint unsigned spec_pushes;
+  longint unsigned commit_stall_until;
+  bit trace;
+  longint unsigned trace_from;
+
+  // cycle inputs decided before the edge
+  bit send_now;
+  redirect_t send;
+  bit commit_now;
+  dec_t dec_now;
+  fetch_t dec_block;
+  op_t dec_ops[$];
+  bit deliver_now;
+  bit empty_commit;  // an entry that the redirect empties commits in the same cycle
+
+  // HELPERS
+  function automatic int rnd(int low, int high);
+    if (high <= low) return low;
+    return low + int'($urandom_range(high - low, 0));
+  endfunction
+
+  function automatic bit chance(int per_mille);
+    return rnd(0, 999) < per_mille;
+  endfunction
+
+  function automatic idx_t idx_of(longint unsigned seq);
+    return idx_t'(seq % longint'(Depth));
+  endfunction
+
+  function automatic void reach(string name);
+    if (covered.exists(name)) covered[name]++;
+    else covered[name] = 1;
+  endfunction
+
+  function automatic void fail(string check, string what);
+    errors++;
+    if (failures.exists(check)) failures[check]++;
+    else failures[check] = 1;
+    if (failures[check] <= ReportedPerCheck) begin
+      $display("ERROR cycle %0d %s: %s: %s", cycle, test_name, check, what);
+    end
+  endfunction
+
+  function automatic void require(bit condition, string check, string what);
+    if (!condition) fail(check, what);
+  endfunction
+
+  // PREDECODE MODEL
+  // The real block of a fetched entry and the decode redirect when it differs from the
+  // prediction, by the rules of the predecode check.
+  function automatic void predecode(blk_t blk, output op_t ops[$], output dec_t d);
+    va_t a = blk_start(blk);
+    va_t w = window_of(a);
+    va_t pc = a;
+    int slot = 0;
+    int e_pred = int'(blk_end(blk));
+    bit taken = blk_taken(blk);
+    kind_t kind = blk_kind(blk);
+    va_t next = blk_next(blk);
+    ops.delete();
+    d = '{default: 0};
+    forever begin
+      instr_t ins = prog.at(pc);
+      va_t end_addr = pc + va_t'(ins.len);
+      int e = int'((end_addr - w) >> 1);
+      op_t op;
+      op.pc = pc;
+      op.slot = slot;
+      op.len = ins.len;
+      op.kind = ins.kind;
+      op.pred_taken = 1'b0;
+      op.pred_target = end_addr;
+
+      // straddle without a continuation
+      if (e == 17 && e_pred != 17) begin
+        d.valid = 1'b1;
+        d.at = 1'b1;
+        d.slot = slot;
+        d.pc = pc;
+        d.target = pc;
+        d.end_hoff = 5'd17;
+        d.taken = 1'b0;
+        d.kind = `LFE_XFER_NONE;
+        return;
+      end
+
+      // a jal always ends the block
+      if (ins.kind == `LFE_XFER_JAL || ins.kind == `LFE_XFER_CALL) begin
+        op.pred_taken  = 1'b1;
+        op.pred_target = ins.target;
+        ops.push_back(op);
+        if (!(e_pred == e && taken && kind == ins.kind && next == ins.target)) begin
+          d.valid = 1'b1;
+          d.slot = slot;
+          d.pc = pc;
+          d.target = ins.target;
+          d.end_hoff = hoff_t'(e);
+          d.taken = 1'b1;
+          d.kind = ins.kind;
+        end
+        return;
+      end
+
+      // the predicted exit, when the instruction ending there is a transfer of its kind
+      if (e == e_pred && is_transfer(
+              ins.kind
+          ) && ins.kind == kind && (kind == `LFE_XFER_COND || taken)) begin
+        if (kind == `LFE_XFER_COND && taken && next != ins.target) begin
+          op.pred_taken = 1'b1;
+          op.pred_target = ins.target;
+          d.valid = 1'b1;
+          d.slot = slot;
+          d.pc = pc;
+          d.target = ins.target;
+          d.end_hoff = hoff_t'(e);
+          d.taken = 1'b1;
+          d.kind = kind;
+        end else begin
+          op.pred_taken  = taken;
+          op.pred_target = taken ? next : end_addr;
+        end
+        ops.push_back(op);
+        return;
+      end
+
+      // the end of the window
+      if (e >= 16) begin
+        ops.push_back(op);
+        if (!(e_pred == e && !taken)) begin
+          d.valid = 1'b1;
+          d.slot = slot;
+          d.pc = pc;
+          d.target = end_addr;
+          d.end_hoff = hoff_t'(e);
+          d.taken = 1'b0;
+          d.kind = ins.kind == `LFE_XFER_COND ? `LFE_XFER_COND : `LFE_XFER_NONE;
+        end
+        return;
+      end
+
+      ops.push_back(op);
+      pc = end_addr;
+      slot++;
+    end
+  endfunction
+
+  // WRITTEN BLOCK CHECKS
+  function automatic void check_block(blk_t blk, va_t fall);
+    va_t a = blk_start(blk);
+    va_t w = window_of(a);
+    int offset = int'(a[4:1]);
+    int e = int'(blk_end(blk));
+    bit taken = blk_taken(blk);
+    kind_t kind = blk_kind(blk);
+    va_t end_addr = w + va_t'(2 * e);
+    int last_pos = offset;
+    int valid_count = 0;
+    bit gap = 1'b0;
+    bit exit_seen = 1'b0;
+    string text = describe(blk);
+
+    if (chain_valid)
+      require(a == chain_start, "block start", $sformatf("expected %h, block %s", chain_start, text
+              ));
+    if (chain_hptr_valid)
+      require(blk_hptr(blk) == chain_hptr, "history pointer chain", $sformatf(
+              "expected %0d, block %s", chain_hptr, text));
+    require(e >= 1 && e <= 17 && e > offset, "end after start", text);
+    require(a[0] == 1'b0, "start alignment", text);
+    if (!taken) begin
+      require(blk_next(blk) == end_addr, "not-taken next", text);
+      require(kind == `LFE_XFER_NONE || kind == `LFE_XFER_COND, "not-taken kind", text);
+    end else begin
+      require(kind != `LFE_XFER_NONE, "taken kind", text);
+    end
+    require(fall == end_addr, "fall-through", $sformatf("fall %h, block %s", fall, text));
+    require(blk_hcnt(blk) == int'(taken), "pair count", text);
+    if (taken) begin
+      require(blk_hbits(blk) [1:0] == pair_of(end_addr, blk_next(blk)), "exit pair", text);
+    end
+    require(!blk[`LFE_BLK_TRACE_BIT], "trace bit", text);
+
+    // transfer records, in program order
+    for (int r = 0; r < `LFE_XRECS; r++) begin
+      logic [`LFE_XREC_W-1:0] rec = blk_xrec(blk, r);
+      int p = int'(rec[`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W]);
+      kind_t rkind = rec[`LFE_XREC_KIND_LSB+:`LFE_XFER_W];
+      if (!rec[`LFE_XREC_VALID_BIT]) begin
+        gap = 1'b1;
+        continue;
+      end
+      valid_count++;
+      require(!gap, "records packed", text);
+      require(!exit_seen, "record after the exit", text);
+      require(p > last_pos && p <= e, "record position", text);
+      last_pos = p;
+      if (rec[`LFE_XREC_TAKEN_BIT]) begin
+        exit_seen = 1'b1;
+        require(taken && p == e && rkind == kind, "exit record", text);
+        require(rec[`LFE_XREC_HBITS_LSB+:2] == pair_of(end_addr, blk_next(blk)), "exit record pair",
+                text);
+      end else if (p == e) begin
+        require(rkind == `LFE_XFER_COND && !taken, "not-taken exit record", text);
+      end else begin
+        require(rkind == `LFE_XFER_COND, "record kind", text);
+      end
+    end
+    if (taken) require(exit_seen, "exit record", text);
+
+    // returns take the stack top
+    if (taken && (kind == `LFE_XFER_RET || kind == `LFE_XFER_CORET) && fe.depth > 0) begin
+      reach("return predicted from the stack");
+      require(blk_next(blk) == fe.top(), "return target", $sformatf(
+              "stack top %h depth %0d, block %s", fe.top(), fe.depth, text));
+    end
+
+    // folded histories are a function of the newest history bits
+    begin
+      string key = $sformatf("%h", fe.hist[FoldHistW-1:0]);
+      if (fold_seen.exists(key)) begin
+        if (fold_seen[key] != blk_fold(blk)) begin
+          fail("fold snapshot", $sformatf(
+               "same 256-bit history, fold %h earlier, %h now, block %s",
+               fold_seen[key],
+               blk_fold(
+                   blk
+               ),
+               text
+               ));
+        end else begin
+          reach("fold snapshot compared");
+        end
+      end else begin
+        fold_seen[key] = blk_fold(blk);
+      end
+    end
+  endfunction
+
+  // EXPECTED REPAIRS
+  function automatic void set_check(string name, lfe_bpu_state state);
+    check_valid = 1'b1;
+    check_name = name;
+    check_state = state.copy();
+    fe = state.copy();
+  endfunction
+
+  function automatic void run_check();
+    logic [`LFE_GHIST_OBS_W-1:0] seen = dut_newest();
+    if (!check_valid) return;
+    check_valid = 1'b0;
+    reach({"checked ", check_name});
+    if (seen != check_state.newest()) begin
+      fail({"history after ", check_name}, $sformatf(
+           "newest 64 bits %h, expected %h", seen, check_state.newest()));
+    end
+    if (dut_ras_depth() != check_state.depth || dut_ras_top() != check_state.top()) begin
+      fail({"return stack after ", check_name}, $sformatf(
+           "top %h depth %0d, expected top %h depth %0d",
+           dut_ras_top(),
+           dut_ras_depth(),
+           check_state.top(),
+           check_state.depth
+           ));
+    end
+    if (check_state.depth >= 33) reach("repair with a chain deeper than 32");
+    if (check_state.depth == 63) reach("repair at depth 63");
+    if (check_state.top_overwritten()) reach("repair with a top overwritten by a deeper chain");
+  endfunction
+
+  function automatic int live_pushes();
+    int count = 0;
+    for (longint unsigned s = commit_seq; s < bpu_seq; s++) begin
+      if (ent.exists(
+              s
+          ) && blk_taken(
+              ent[s].blk
+          ) && (ras_action(
+              blk_kind(ent[s].blk)
+          ) == RasPush || ras_action(
+              blk_kind(ent[s].blk)
+          ) == RasPopPush)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // BACK END
+  function automatic void close_entry(longint unsigned seq);
+    if (!ent.exists(seq) || ent[seq].closed) return;
+    ent[seq].closed = 1'b1;
+    retire_q.push_back(seq);
+  endfunction
+
+  function automatic void decide(redirect_t r);
+    pending = r;
+    pending.valid = 1'b1;
+    pending.due = cycle + longint'(rnd(cfg.resolve_min, cfg.resolve_max));
+    pending_expect = arch.copy();
+    wrong_path = 1'b1;
+    if (ent.exists(r.seq)) ent[r.seq].final_state = arch.copy();
+  endfunction
+
+  function automatic void execute_ops(longint unsigned seq, op_t ops[$]);
+    foreach (ops[i]) begin
+      op_t op = ops[i];
+      redirect_t r;
+      bit taken;
+      va_t next;
+      instr_t ins;
+      if (!started || wrong_path) return;
+      if (op.pc != arch.next_pc) begin
+        fail("delivered stream", $sformatf(
+             "micro-op at %h (entry %0d slot %0d), correct path expects %h",
+             op.pc,
+             seq,
+             op.slot,
+             arch.next_pc
+             ));
+        // resynchronise through a redirect that names nothing
+        r = '{default: 0};
+        r.none = 1'b1;
+        pending = r;
+        pending.valid = 1'b1;
+        pending.due = cycle + 1;
+        wrong_path = 1'b1;
+        return;
+      end
+      if (!cur_valid || cur_seq != seq) begin
+        if (cur_valid) close_entry(cur_seq);
+        cur_valid = 1'b1;
+        cur_seq   = seq;
+      end
+
+      r = '{default: 0};
+      r.seq = seq;
+      r.slot = op.slot;
+      r.pc = op.pc;
+      r.rvc = op.len == 2;
+      r.xfer = op.kind;
+
+      // exceptions, interrupts and replays squash the micro-op
+      if (chance(
+              cfg.at_per_mille
+          ) || (op.slot >= 11 && chance(
+              cfg.late_slot_per_mille
+          )) || (op.kind == `LFE_XFER_RET && chance(
+              cfg.at_ret_per_mille
+          ))) begin
+        r.kind = `LFE_RDR_AT;
+        r.xfer = `LFE_XFER_NONE;
+        if (rnd(0, 99) < cfg.handler_pct) begin
+          r.target = prog.entry;
+          arch.stack.delete();
+        end else begin
+          r.target = op.pc;
+        end
+        arch.next_pc = r.target;
+        decide(r);
+        return;
+      end
+
+      prog.execute(op.pc, arch, cfg.prog, taken, next, ins);
+      if (taken) arch.taken_transfer(op.pc + va_t'(op.len), next);
+      arch.act(ras_action(op.kind), op.pc + va_t'(op.len));
+      arch.next_pc = next;
+
+      // a non-transfer may restart fetch after itself
+      if (op.kind == `LFE_XFER_NONE && !op.pred_taken && (chance(
+              cfg.after_per_mille
+          ) || (op.slot >= 11 && chance(
+              cfg.late_slot_per_mille
+          )))) begin
+        r.kind = `LFE_RDR_AFTER;
+        r.target = rnd(0, 99) < cfg.after_jump_pct ?
+            prog.func_start[rnd(0, prog.func_start.size()-1)] : next;
+        if (r.target != next) arch.stack.delete();
+        arch.next_pc = r.target;
+        decide(r);
+        return;
+      end
+
+      if (taken != op.pred_taken || next != op.pred_target) begin
+        r.kind   = `LFE_RDR_BRANCH;
+        r.taken  = taken;
+        r.target = next;
+        if (ent.exists(seq)) ent[seq].corrected = 1'b1;
+        decide(r);
+        return;
+      end
+    end
+    if (cur_valid && cur_seq == seq && ent.exists(seq)) ent[seq].final_state = arch.copy();
+  endfunction
+
+  // INPUT DECISIONS
+  function automatic void decide_inputs();
+    send_now = 1'b0;
+    commit_now = 1'b0;
+    dec_now = '{default: 0};
+    deliver_now = 1'b0;
+    empty_commit = 1'b0;
+
+    // redirect
+    if (!started) begin
+      if (cycle >= first_redirect_at) begin
+        send_now = 1'b1;
+        send = '{default: 0};
+        send.none = 1'b1;
+      end
+    end else if (pending.valid && cycle >= pending.due) begin
+      send_now = 1'b1;
+      send = pending;
+    end else if (!pending.valid && rnd(0, 9999) < cfg.none_per_10k) begin
+      send_now = 1'b1;
+      send = '{default: 0};
+      send.none = 1'b1;
+    end
+
+    // the named entry closes with the redirect, and may commit in the same cycle with its
+    // corrected exit
+    if (send_now && !send.none && ent.exists(send.seq)) begin
+      ent[send.seq].taken_final = send.kind == `LFE_RDR_BRANCH && send.taken;
+      if (send.kind == `LFE_RDR_AT && send.slot == 0) begin
+        if (send.seq == commit_seq && retire_q.size() == 0 && rnd(
+                0, 99
+            ) < cfg.same_cycle_commit_pct && cycle >= ent[send.seq].ready_at) begin
+          retire_q.push_back(send.seq);
+          ent[send.seq].closed = 1'b1;
+          empty_commit = 1'b1;
+          reach("At at slot 0 committed in the same cycle");
+        end
+      end else begin
+        close_entry(send.seq);
+      end
+    end
+
+    // commit
+    if (rnd(0, 9999) < cfg.commit_stall_per_10k) begin
+      commit_stall_until = cycle + longint'(rnd(cfg.commit_stall_min, cfg.commit_stall_max));
+    end
+    if (started && retire_q.size() > 0) begin
+      longint unsigned head = retire_q[0];
+      if (head != commit_seq) begin
+        fail("model", $sformatf(
+             "oldest finished entry %0d, oldest uncommitted %0d", head, commit_seq));
+        void'(retire_q.pop_front());
+      end else if (empty_commit || (cycle >= ent[head].ready_at && cycle >= commit_stall_until &&
+                                    rnd(
+              0, 99
+          ) < cfg.commit_pct)) begin
+        if (send_now && !send.none && send.seq == head)
+          reach("commit of the entry being redirected");
+        if (send_now && send.none) reach("commit with a redirect naming nothing");
+        commit_now = 1'b1;
+      end
+    end
+
+    // a redirect naming nothing restarts after the committed path
+    if (send_now && send.none) begin
+      if (!started) send.target = prog.entry;
+      else if (commit_now && ent[commit_seq].final_state != null)
+        send.target = ent[commit_seq].final_state.next_pc;
+      else send.target = committed.next_pc;
+    end
+
+    // predecode of the oldest fetched block
+    if (started && fpipe.size() > 0 && cycle >= fpipe[0].due) begin
+      predecode(fpipe[0].blk, dec_ops, dec_now);
+      dec_block = fpipe[0];
+      if (send_now && dec_now.valid && rnd(0, 99) >= cfg.decode_with_redirect_pct) begin
+        dec_now.valid = 1'b0;
+      end
+      deliver_now = !send_now;
+      if (send_now && dec_now.valid) reach("decode redirect in the cycle of a back-end redirect");
+    end
+  endfunction
+
+  function automatic void drive_inputs();
+    s_redirect_valid = send_now;
+    s_redirect_kind = send.kind;
+    s_redirect_ftq_valid = send_now && !send.none;
+    s_redirect_ftq_idx = idx_of(send.seq);
+    s_redirect_slot = `LFE_SLOT_W'(send.slot);
+    s_redirect_pc = send.pc;
+    s_redirect_rvc = send.rvc;
+    s_redirect_xfer = send.xfer;
+    s_redirect_taken = send.taken;
+    s_redirect_target = send.target;
+    s_commit_valid = commit_now;
+    s_commit_ftq_idx = idx_of(commit_seq);
+    dec_rdr_valid = dec_now.valid;
+    dec_rdr_idx = idx_of(dec_block.seq);
+    dec_rdr_slot = `LFE_SLOT_W'(dec_now.slot);
+    dec_rdr_at = dec_now.at;
+    dec_rdr_pc = dec_now.pc;
+    dec_rdr_target = dec_now.target;
+    dec_rdr_end_hoff = dec_now.end_hoff;
+    dec_rdr_taken = dec_now.taken;
+    dec_rdr_kind = dec_now.kind;
+    fetch_ready = started && fpipe.size() < FetchInFlight && rnd(0, 99) < cfg.fetch_ready_pct;
+  endfunction
+
+  function automatic void junk_inputs();
+    s_redirect_valid = rnd(0, 1) != 0;
+    s_redirect_kind = `LFE_RDR_KIND_W'($urandom);
+    s_redirect_ftq_valid = rnd(0, 1) != 0;
+    s_redirect_ftq_idx = idx_t'(rnd(0, Depth - 1));
+    s_redirect_slot = `LFE_SLOT_W'($urandom);
+    s_redirect_pc = {$urandom, $urandom};
+    s_redirect_rvc = rnd(0, 1) != 0;
+    s_redirect_xfer = kind_t'($urandom);
+    s_redirect_taken = rnd(0, 1) != 0;
+    s_redirect_target = {$urandom, $urandom};
+    s_commit_valid = rnd(0, 1) != 0;
+    s_commit_ftq_idx = idx_t'(rnd(0, Depth - 1));
+    dec_rdr_valid = rnd(0, 1) != 0;
+    dec_rdr_idx = idx_t'(rnd(0, Depth - 1));
+    dec_rdr_slot = `LFE_SLOT_W'($urandom);
+    dec_rdr_at = rnd(0, 1) != 0;
+    dec_rdr_pc = {$urandom, $urandom};
+    dec_rdr_target = {$urandom, $urandom};
+    dec_rdr_end_hoff = hoff_t'($urandom);
+    dec_rdr_taken = rnd(0, 1) != 0;
+    dec_rdr_kind = kind_t'($urandom);
+    fetch_ready = rnd(0, 1) != 0;
+  endfunction
+
+  // MODEL RESET
+  function automatic void reset_models();
+    bpu_seq = 0;
+    fetch_seq = 0;
+    commit_seq = 0;
+    ent.delete();
+    trn_expected = 1'b0;
+    fe.clear();
+    spec_pushes = 0;
+    chain_valid = 1'b0;
+    chain_hptr_valid = 1'b0;
+    committed_hptr = '0;
+    fpipe.delete();
+    last_due = 0;
+    started  = 1'b0;
+    arch.clear();
+    committed.clear();
+    pending = '{default: 0};
+    wrong_path = 1'b0;
+    cur_valid = 1'b0;
+    retire_q.delete();
+    rdr_reg = '{default: 0};
+    check_valid = 1'b0;
+  endfunction
+
+  // ONE CYCLE
+  // Inputs change at the falling edge, outputs are sampled just after, and the models take
+  // the step of the next rising edge.
+  task automatic run_cycle(input bit reset_now);
+    @(negedge clk);
+    rst_n = !reset_now;
+    if (reset_now) begin
+      junk_inputs();
+      #1;
+      // Unit ports have no reset rule of their own, so these are only counted. The inputs
+      // driven in reset must leave no trace, which the cycles after reset show.
+      if (rep_valid) reach("reset: rep_valid high");
+      if (trn_valid) reach("reset: trn_valid high");
+      if (fetch_valid) reach("reset: fetch_valid high");
+      if (bpu_wr_ready) reach("reset: bpu_wr_ready high");
+      reset_models();
+      in_reset = 1'b1;
+      first_redirect_at = cycle + 1 + longint'(rnd(0, cfg.first_delay_max));
+      last_commit = cycle;
+      cycle++;
+      return;
+    end
+    if (in_reset) begin
+      first_after_reset = 1'b1;
+      in_reset = 1'b0;
+    end
+    decide_inputs();
+    drive_inputs();
+    #1;
+    cycle_checks();
+    edge_updates();
+    first_after_reset = 1'b0;
+    cycle++;
+  endtask
+
+  function automatic void cycle_checks();
+    bit rep_expected = rdr_reg.valid || dec_now.valid;
+    longint unsigned count = bpu_seq - commit_seq;
+
+    run_check();
+
+    require(rep_valid == rep_expected, "repair valid", $sformatf(
+            "rep_valid %0d, expected %0d", rep_valid, rep_expected));
+    require(bpu_wr_ready == (count != longint'(Depth) && !rep_valid), "write ready", $sformatf(
+            "bpu_wr_ready %0d with %0d entries, rep_valid %0d", bpu_wr_ready, count, rep_valid));
+    if (!rep_valid) begin
+      require(fetch_valid == (fetch_seq != bpu_seq), "fetch valid", $sformatf(
+              "fetch_valid %0d, %0d unfetched", fetch_valid, bpu_seq - fetch_seq));
+      if (fetch_valid && fetch_seq != bpu_seq) begin
+        require(fetch_idx == idx_of(fetch_seq), "fetch order", $sformatf(
+                "fetch_idx %0d, expected %0d", fetch_idx, idx_of(fetch_seq)));
+        if (ent.exists(fetch_seq)) begin
+          require(fetch_blk == ent[fetch_seq].blk, "fetch block", $sformatf(
+                  "entry %0d read %s, written %s",
+                  fetch_seq,
+                  describe(
+                      fetch_blk
+                  ),
+                  describe(
+                      ent[fetch_seq].blk
+                  )
+                  ));
+        end
+      end
+    end
+    require(trn_valid == trn_expected, "training read-out", $sformatf(
+            "trn_valid %0d, expected %0d", trn_valid, trn_expected));
+    if (trn_valid && trn_expected) begin
+      require(trn_idx == trn_expected_idx, "training order", $sformatf(
+              "trn_idx %0d, expected %0d", trn_idx, trn_expected_idx));
+    end
+    if (!started) require(!bpu_wr_valid, "idle before the first redirect", "P1 wrote a block");
+    if (count == longint'(Depth)) reach("FTQ full");
+    if (override_event) overrides++;
+  endfunction
+
+  function automatic void trace_cycle();
+    string line = $sformatf("cycle %0d", cycle);
+    if (send_now) begin
+      line = {
+        line,
+        $sformatf(
+            " | redirect %s entry %0d slot %0d pc %h taken %0d target %h",
+            send.none ? "none" : (send.kind == `LFE_RDR_AT ? "At" :
+                                  (send.kind == `LFE_RDR_AFTER ? "After" : "Branch")),
+            send.seq,
+            send.slot,
+            send.pc,
+            send.taken,
+            send.target
+        )
+      };
+    end
+    if (dec_now.valid) begin
+      line = {
+        line,
+        $sformatf(
+            " | decode entry %0d at %0d slot %0d end %0d taken %0d %s target %h",
+            dec_block.seq,
+            dec_now.at,
+            dec_now.slot,
+            dec_now.end_hoff,
+            dec_now.taken,
+            kind_name(
+                dec_now.kind
+            ),
+            dec_now.target
+        )
+      };
+    end
+    if (rep_valid) begin
+      line = {
+        line,
+        $sformatf(
+            " | rep none %0d idx %0d ptr %0d cnt %0d bits %b ras %0d target %h",
+            rep_none,
+            rep_idx,
+            rep_hist_ptr,
+            rep_hist_cnt,
+            rep_hist_bits,
+            rep_ras_op,
+            rep_target
+        )
+      };
+    end
+    if (commit_now) line = {line, $sformatf(" | commit %0d", commit_seq)};
+    if (bpu_wr_valid && bpu_wr_ready) begin
+      line = {line, $sformatf(" | write %0d %s", bpu_seq, describe(bpu_wr_blk))};
+    end
+    if (fetch_valid && fetch_ready && !rep_valid)
+      line = {line, $sformatf(" | take %0d", fetch_seq)};
+    if (override_event) line = {line, " | override"};
+    line = {
+      line,
+      $sformatf(" | ring ptr %0d ras %h/%0d", u_npc.ghist_ptr_reg, dut_ras_top(), dut_ras_depth())
+    };
+    $display("%s", line);
+  endfunction
+
+  function automatic void edge_updates();
+    bit writes_now = bpu_wr_valid && bpu_wr_ready;
+    bit take_now = fetch_valid && fetch_ready && !rep_valid;
+    op_t ops[$];
+
+    if (trace && cycle >= trace_from) trace_cycle();
+
+    // COMMIT
+    trn_expected = commit_now;
+    trn_expected_idx = idx_of(commit_seq);
+    if (commit_now) begin
+      entry_c e = ent[commit_seq];
+      void'(retire_q.pop_front());
+      committed = e.final_state != null ? e.final_state.copy() : committed;
+      committed_hptr = blk_hptr(e.blk) + (e.taken_final ? `LFE_GHIST_PTR_W'(2) : '0);
+      blocks_committed++;
+      if (cycle >= warm_cycle) begin
+        blocks_after_warm++;
+        if (e.corrected) mispredicted_after_warm++;
+      end
+      if (writes_now) commit_write_cycles++;
+      if (commit_seq >= 4) ent.delete(commit_seq - 4);
+      commit_seq++;
+      last_commit = cycle;
+    end
+
+    // REPAIR
+    if (rep_valid) begin
+      longint unsigned new_bpu;
+      if (rdr_reg.valid) begin
+        chain_start = rdr_reg.target;
+        if (rdr_reg.none) begin
+          new_bpu = commit_seq;
+          set_check("repair naming nothing", committed);
+          chain_hptr = committed_hptr;
+          chain_hptr_valid = 1'b1;
+        end else begin
+          bit remove = rdr_reg.kind == `LFE_RDR_AT && rdr_reg.slot == 0;
+          string name = rdr_reg.kind == `LFE_RDR_AT ? "At" :
+              (rdr_reg.kind == `LFE_RDR_AFTER ? "After" : "Branch");
+          reach($sformatf("%s repair at slot %0d", name, rdr_reg.slot));
+          if (live_pushes() >= 33) reach("restore with 33 or more live pushes");
+          if (spec_pushes >= 128) reach("restore after the buffer wrapped");
+          new_bpu = remove ? rdr_reg.seq : rdr_reg.seq + 1;
+          if (ent.exists(rdr_reg.seq)) begin
+            bit taken = rdr_reg.kind == `LFE_RDR_BRANCH && rdr_reg.taken;
+            chain_hptr = blk_hptr(ent[rdr_reg.seq].blk) + (taken ? `LFE_GHIST_PTR_W'(2) : '0);
+            chain_hptr_valid = 1'b1;
+          end
+          set_check({name, " repair"}, rdr_expect);
+        end
+      end else if (dec_now.valid) begin
+        entry_c e = ent[dec_block.seq];
+        lfe_bpu_state s = e.start.copy();
+        va_t end_addr = window_of(blk_start(e.blk)) + va_t'({dec_now.end_hoff, 1'b0});
+        bit remove = dec_now.at && dec_now.slot == 0;
+        if (dec_now.taken) begin
+          s.taken_transfer(end_addr, dec_now.target);
+          s.act(ras_action(dec_now.kind), end_addr);
+        end
+        reach(dec_now.at ? "decode At repair" : "decode Branch repair");
+        e.corrected = 1'b1;
+        e.taken_final = dec_now.taken;
+        new_bpu = remove ? dec_block.seq : dec_block.seq + 1;
+        chain_start = dec_now.target;
+        chain_hptr = blk_hptr(e.blk) + (dec_now.taken ? `LFE_GHIST_PTR_W'(2) : '0);
+        chain_hptr_valid = 1'b1;
+        set_check(dec_now.at ? "decode At repair" : "decode Branch repair", s);
+        // the corrected micro-ops reach the back end with the redirect
+        if (!remove && deliver_now) begin
+          ops = dec_ops;
+          execute_ops(dec_block.seq, ops);
+        end
+      end else begin
+        new_bpu = bpu_seq;
+      end
+      if (new_bpu < commit_seq) new_bpu = commit_seq;
+      for (longint unsigned s = new_bpu; s < bpu_seq; s++) ent.delete(s);
+      bpu_seq = new_bpu;
+      if (fetch_seq > bpu_seq) fetch_seq = bpu_seq;
+      chain_valid = 1'b1;
+      fpipe.delete();
+      if (bpu_wr_valid && bpu_wr_ready) fail("write in a repair cycle", "the FTQ took a block");
+      writes_now = 1'b0;
+    end else if (deliver_now && !dec_now.valid) begin
+      // DELIVERY
+      ops = dec_ops;
+      void'(fpipe.pop_front());
+      execute_ops(dec_block.seq, ops);
+    end
+
+    // WRITE
+    if (writes_now) begin
+      entry_c e = new();
+      check_block(bpu_wr_blk, bpu_wr_fall);
+      e.seq = bpu_seq;
+      e.blk = bpu_wr_blk;
+      e.start = fe.copy();
+      e.taken_final = blk_taken(bpu_wr_blk);
+      e.final_state = null;
+      ent[bpu_seq] = e;
+      if (blk_taken(bpu_wr_blk)) begin
+        logic [1:0] op = ras_action(blk_kind(bpu_wr_blk));
+        if (op == RasPush || op == RasPopPush) spec_pushes++;
+        fe.taken_transfer(blk_end_addr(bpu_wr_blk), blk_next(bpu_wr_blk));
+        fe.act(ras_action(blk_kind(bpu_wr_blk)), blk_end_addr(bpu_wr_blk));
+      end
+      chain_valid = 1'b1;
+      chain_start = blk_next(bpu_wr_blk);
+      chain_hptr = blk_hptr(bpu_wr_blk) + `LFE_GHIST_PTR_W'(2 * blk_hcnt(bpu_wr_blk));
+      chain_hptr_valid = 1'b1;
+      writes++;
+      bpu_seq++;
+    end
+
+    // FETCH TAKE
+    if (take_now) begin
+      if (!send_now && ent.exists(fetch_seq)) begin
+        fetch_t f;
+        f.seq = fetch_seq;
+        f.blk = ent[fetch_seq].blk;
+        f.due = cycle + longint'(rnd(cfg.fetch_lat_min, cfg.fetch_lat_max));
+        if (f.due <= last_due) f.due = last_due + 1;
+        last_due = f.due;
+        ent[fetch_seq].delivered = 1'b1;
+        ent[fetch_seq].ready_at = f.due + longint'(rnd(cfg.commit_min, cfg.commit_max));
+        fpipe.push_back(f);
+      end
+      fetch_seq++;
+    end
+
+    // BACK-END REDIRECT, sampled at this edge
+    if (send_now) begin
+      fpipe.delete();
+      rdr_reg = send;
+      rdr_reg.valid = 1'b1;
+      if (send.none) begin
+        if (!started)
+          reach(
+              first_after_reset ? "redirect in the first cycle after reset" :
+                            "first redirect after reset");
+        if (!started) committed.next_pc = prog.entry;
+        started = 1'b1;
+        rdr_expect = committed.copy();
+        arch = committed.copy();
+        retire_q.delete();
+        for (longint unsigned s = commit_seq; s < bpu_seq; s++) begin
+          if (ent.exists(s)) ent[s].closed = 1'b1;
+        end
+      end else begin
+        rdr_expect = pending_expect.copy();
+        reach({
+              "sent ",
+              send.kind == `LFE_RDR_AT ? "At" : (send.kind == `LFE_RDR_AFTER ? "After" : "Branch")
+              });
+      end
+      pending = '{default: 0};
+      wrong_path = 1'b0;
+      cur_valid = 1'b0;
+    end else begin
+      rdr_reg = '{default: 0};
+    end
+  endfunction
+
+  // TESTS
+  function automatic prog_cfg_t default_prog();
+    prog_cfg_t c;
+    c.funcs = 24;
+    c.body_min = 6;
+    c.body_max = 28;
+    c.rvc_pct = 55;
+    c.w_fill = 50;
+    c.w_cond_fwd = 14;
+    c.w_cond_back = 4;
+    c.w_jal = 3;
+    c.w_call = 8;
+    c.w_icall = 2;
+    c.w_jalr = 2;
+    c.w_coret = 1;
+    c.w_ret_mid = 1;
+    c.biased_pct = 60;
+    c.bias_per_mille = 980;
+    c.random_per_mille = 500;
+    c.recursion = 1'b1;
+    c.rec_calls = 1;
+    c.rec_min = 1;
+    c.rec_max = 12;
+    c.rec_list.delete();
+    c.pad_max = 24;
+    c.base = 64'h0000_0000_8007_e000;
+    return c;
+  endfunction
+
+  function automatic void configure();
+    cfg.prog = default_prog();
+    cfg.fetch_ready_pct = 80;
+    cfg.fetch_lat_min = 3;
+    cfg.fetch_lat_max = 6;
+    cfg.resolve_min = 1;
+    cfg.resolve_max = 12;
+    cfg.commit_min = 2;
+    cfg.commit_max = 30;
+    cfg.commit_pct = 90;
+    cfg.commit_stall_per_10k = 5;
+    cfg.commit_stall_min = 60;
+    cfg.commit_stall_max = 300;
+    cfg.at_per_mille = 5;
+    cfg.at_ret_per_mille = 0;
+    cfg.after_per_mille = 3;
+    cfg.late_slot_per_mille = 0;
+    cfg.none_per_10k = 5;
+    cfg.handler_pct = 20;
+    cfg.after_jump_pct = 30;
+    cfg.same_cycle_commit_pct = 50;
+    cfg.decode_with_redirect_pct = 50;
+    cfg.reset_min = 0;
+    cfg.reset_max = 0;
+    cfg.first_delay_max = 3;
+    cfg.learn_limit = -1;
+
+    case (test_name)
+      "random": ;
+      "slots": begin
+        // long straight runs of compressed code, so blocks reach 16 instructions
+        cfg.prog.rvc_pct = 97;
+        cfg.prog.w_fill = 300;
+        cfg.prog.body_min = 20;
+        cfg.prog.body_max = 60;
+        cfg.at_per_mille = 20;
+        cfg.after_per_mille = 20;
+        cfg.late_slot_per_mille = 150;
+        cfg.handler_pct = 0;
+      end
+      "deep_calls": begin
+        cfg.prog.rec_calls = 2;
+        cfg.prog.rec_min = 20;
+        cfg.prog.rec_max = 90;
+        cfg.commit_min = 40;
+        cfg.commit_max = 120;
+        cfg.resolve_min = 4;
+        cfg.resolve_max = 30;
+        cfg.at_ret_per_mille = 20;
+      end
+      "ras_wrap": begin
+        cfg.prog.funcs = 4;
+        cfg.prog.body_min = 2;
+        cfg.prog.body_max = 6;
+        cfg.prog.w_call = 0;
+        cfg.prog.w_icall = 0;
+        cfg.prog.w_coret = 0;
+        cfg.prog.w_ret_mid = 0;
+        cfg.prog.rec_calls = 1;
+        cfg.prog.rec_list = '{40, 70, 33, 64, 32, 96, 41};
+        cfg.commit_min = 60;
+        cfg.commit_max = 150;
+        cfg.resolve_min = 2;
+        cfg.resolve_max = 40;
+        cfg.at_per_mille = 2;
+        cfg.at_ret_per_mille = 25;
+        cfg.after_per_mille = 0;
+        cfg.none_per_10k = 1;
+        cfg.handler_pct = 0;
+      end
+      "backpressure": begin
+        // commit as soon as allowed, every cycle, with lookups running
+        cfg.prog.funcs = 48;
+        cfg.prog.w_cond_fwd = 24;
+        cfg.fetch_ready_pct = 100;
+        cfg.fetch_lat_min = 2;
+        cfg.fetch_lat_max = 3;
+        cfg.resolve_min = 1;
+        cfg.resolve_max = 3;
+        cfg.commit_min = 0;
+        cfg.commit_max = 0;
+        cfg.commit_pct = 100;
+        cfg.commit_stall_per_10k = 0;
+        cfg.at_per_mille = 1;
+        cfg.after_per_mille = 1;
+        cfg.none_per_10k = 0;
+      end
+      "reset_traffic": begin
+        cfg.reset_min = 1500;
+        cfg.reset_max = 5000;
+        cfg.first_delay_max = 0;
+      end
+      "learn_biased": begin
+        // one loop with a strongly biased branch, a never-taken branch and a counted loop
+        cfg.prog.funcs = 1;
+        cfg.prog.body_min = 10;
+        cfg.prog.body_max = 10;
+        cfg.prog.w_cond_back = 0;
+        cfg.prog.w_jal = 0;
+        cfg.prog.w_call = 0;
+        cfg.prog.w_icall = 0;
+        cfg.prog.w_jalr = 0;
+        cfg.prog.w_coret = 0;
+        cfg.prog.w_ret_mid = 0;
+        cfg.prog.w_cond_fwd = 30;
+        cfg.prog.biased_pct = 100;
+        cfg.prog.bias_per_mille = 995;
+        cfg.prog.recursion = 1'b0;
+        cfg.prog.rec_calls = 0;
+        cfg.at_per_mille = 0;
+        cfg.after_per_mille = 0;
+        cfg.none_per_10k = 0;
+        cfg.learn_limit = 30;
+      end
+      "learn_calls": begin
+        // calls and returns in a loop, every branch strongly biased
+        cfg.prog.funcs = 6;
+        cfg.prog.body_min = 3;
+        cfg.prog.body_max = 8;
+        cfg.prog.w_cond_back = 0;
+        cfg.prog.w_jal = 0;
+        cfg.prog.w_call = 30;
+        cfg.prog.w_icall = 0;
+        cfg.prog.w_jalr = 0;
+        cfg.prog.w_coret = 0;
+        cfg.prog.w_ret_mid = 0;
+        cfg.prog.w_cond_fwd = 5;
+        cfg.prog.biased_pct = 100;
+        cfg.prog.bias_per_mille = 1000;
+        cfg.prog.recursion = 1'b0;
+        cfg.prog.rec_calls = 0;
+        cfg.at_per_mille = 0;
+        cfg.after_per_mille = 0;
+        cfg.none_per_10k = 0;
+        cfg.learn_limit = 30;
+      end
+      default: begin
+        $display("TEST FAILED bpu: unknown test %s", test_name);
+        $fatal(1, "unknown test");
+      end
+    endcase
+  endfunction
+
+  // Every test must reach the situations it is built for.
+  function automatic void check_reached();
+    string required[$];
+    required = '{
+        "checked Branch repair",
+        "checked decode Branch repair",
+        "checked repair naming nothing"
+    };
+    case (test_name)
+      "random": begin
+        required = '{
+            "checked Branch repair",
+            "checked After repair",
+            "checked At repair",
+            "checked repair naming nothing",
+            "checked decode Branch repair",
+            "checked decode At repair",
+            "commit of the entry being redirected",
+            "commit with a redirect naming nothing",
+            "decode redirect in the cycle of a back-end redirect",
+            "FTQ full",
+            "return predicted from the stack",
+            "fold snapshot compared"
+        };
+      end
+      "slots": begin
+        for (int s = 0; s < Slots; s++) begin
+          required.push_back($sformatf("At repair at slot %0d", s));
+          required.push_back($sformatf("After repair at slot %0d", s));
+        end
+      end
+      "deep_calls", "ras_wrap": begin
+        required.push_back("restore with 33 or more live pushes");
+        required.push_back("restore after the buffer wrapped");
+        required.push_back("repair with a chain deeper than 32");
+        required.push_back("repair with a top overwritten by a deeper chain");
+        if (test_name == "ras_wrap") required.push_back("repair at depth 63");
+      end
+      "reset_traffic": begin
+        required.push_back("reset in traffic");
+        required.push_back("redirect in the first cycle after reset");
+      end
+      default: ;
+    endcase
+    foreach (required[i]) begin
+      if (!covered.exists(required[i])) fail("stimulus", {"never reached: ", required[i]});
+    end
+    if (test_name == "backpressure") begin
+      require(commit_write_cycles * 4 > cycle, "stimulus", $sformatf(
+              "commits with a block write in only %0d of %0d cycles", commit_write_cycles, cycle));
+      require(low_cycles[0] > 0, "stimulus", "TAGE training never took the lookup port");
+    end
+  endfunction
+
+  function automatic void finish();
+    real per_thousand;
+    check_reached();
+    for (int u = 0; u < Units; u++) begin
+      if (instances[u] == 0) continue;
+      if (low_twice[u] != 0) begin
+        fail("lookup refused twice running", $sformatf(
+             "%s lk_ready low in %0d cycles following a low cycle", unit_name(u), low_twice[u]));
+      end
+      if (low_prio[u] != 0) begin
+        fail("lookup refused with priority", $sformatf(
+             "%s lk_ready low with lk_prio in %0d cycles", unit_name(u), low_prio[u]));
+      end
+    end
+    per_thousand = blocks_after_warm == 0 ? 1000.0 :
+        1000.0 * real'(mispredicted_after_warm) / real'(blocks_after_warm);
+    $display("bpu %s seed %0d: %0d cycles, %0d blocks written, %0d committed, %0d mismatches",
+             test_name, seed, cycle, writes, blocks_committed, errors);
+    $display("  program %0d bytes, %0d P1 overrides", prog.size_bytes(), overrides);
+    $display("  mispredicted blocks per thousand after warm-up: %0.1f (%0d of %0d)", per_thousand,
+             mispredicted_after_warm, blocks_after_warm);
+    for (int u = 0; u < Units; u++) begin
+      if (instances[u] == 0)
+        $display("  %s: not in the design, lookup port not monitored", unit_name(u));
+      else
+        $display(
+            "  %s: lk_ready low %0d cycles, training drops %0d",
+            unit_name(
+                u
+            ),
+            low_cycles[u],
+            drops[u]
+        );
+    end
+    if (cfg.learn_limit >= 0) begin
+      require(blocks_after_warm >= 1000, "learning", "fewer than 1000 blocks after warm-up");
+      require(per_thousand <= real'(cfg.learn_limit), "learning", $sformatf(
+              "%0.1f mispredicted blocks per thousand, limit %0d", per_thousand, cfg.learn_limit));
+    end
+    foreach (failures[name]) $display("  mismatches %-40s %0d", name, failures[name]);
+    foreach (covered[name]) $display("  covered %-45s %0d", name, covered[name]);
+    if (errors != 0) begin
+      $display("TEST FAILED bpu %s seed %0d: %0d mismatches", test_name, seed, errors);
+      $finish;
+      return;
+    end
+    $display("bpu %s seed %0d: PASSED", test_name, seed);
+    $finish;
+  endfunction
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 50000;
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
+    void'($urandom(seed));
+    configure();
+    prog = new();
+    prog.build(cfg.prog);
+    fe = new();
+    arch = new();
+    committed = new();
+    check_state = new();
+    cycle = 0;
+    errors = 0;
+    in_reset = 1'b0;
+    warm_cycle = run_cycles / 4;
+    blocks_after_warm = 0;
+    mispredicted_after_warm = 0;
+    blocks_committed = 0;
+    overrides = 0;
+    writes = 0;
+    commit_write_cycles = 0;
+    commit_stall_until = 0;
+    next_reset = cfg.reset_min > 0 ? longint'(rnd(cfg.reset_min, cfg.reset_max)) : 0;
+
+    junk_inputs();
+    repeat (4) run_cycle(1'b1);
+    while (cycle < run_cycles) begin
+      if (next_reset != 0 && cycle >= next_reset) begin
+        reach("reset in traffic");
+        repeat (rnd(1, 4)) run_cycle(1'b1);
+        next_reset = cycle + longint'(rnd(cfg.reset_min, cfg.reset_max));
+      end
+      run_cycle(1'b0);
+      if (!in_reset && cycle - last_commit > longint'(Watchdog)) begin
+        fail("watchdog", $sformatf("no commit for %0d cycles", Watchdog));
+        finish();
+      end
+      if (errors > MaxErrors) finish();
+    end
+    finish();
+  end
+
+endmodule

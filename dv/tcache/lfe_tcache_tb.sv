@@ -1,0 +1,1188 @@
+`include "lfe_defs.vh"
+
+module lfe_tcache_tb;
+  import lfe_tcache_model_pkg::*;
+
+  localparam int QueueDepth = 4;
+  localparam int LogKeep = 600;
+  localparam int NameWindow = 14;  // blocks back from the newest that a redirect may name
+  localparam longint PhaseCycles = 5000;
+
+  // DUT PORTS
+  logic                                   clk = 1'b0;
+  logic                                   rst_n = 1'b0;
+  logic        [          `LFE_CTX_W-1:0] ctx = '0;
+  logic                                   tc_disable = 1'b0;
+  logic                                   fence_clear = 1'b0;
+  logic                                   lk_valid = 1'b0;
+  logic                                   lk_prio = 1'b0;
+  logic                                   adv = 1'b0;
+  logic        [           `LFE_VA_W-1:0] lk_pc = '0;
+  wire                                    lk_ready;
+  logic        [     `LFE_TAGE_SLOTS-1:0] p1_pred = '0;
+  wire                                    p1_hit;
+  wire                                    p1_partial;
+  wire         [       `LFE_TC_WAY_W-1:0] p1_way;
+  wire         [       `LFE_TC_SET_W-1:0] p1_set;
+  wire         [       `LFE_TC_LEN_W-1:0] p1_len;
+  wire         [      `LFE_TC_PATH_W-1:0] p1_path;
+  wire [`LFE_XRECS*`LFE_XREC_W-1:0] p1_xrec;
+  wire         [         `LFE_XFER_W-1:0] p1_exit_kind;
+  wire                                    p1_exit_taken;
+  wire         [           `LFE_VA_W-1:0] p1_exit_next;
+  wire         [           `LFE_VA_W-1:0] p1_exit_fall;
+  wire         [                     3:0] p1_exit_end;
+  logic                                   rd_valid = 1'b0;
+  logic        [       `LFE_TC_SET_W-1:0] rd_set = '0;
+  logic        [       `LFE_TC_WAY_W-1:0] rd_way = '0;
+  logic        [      `LFE_TC_NAME_W-1:0] rd_name = '0;
+  logic                                   rd_mark = 1'b0;
+  wire                                    rd_ok;
+  wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] rd_uops;
+  wire                                    wr_valid;
+  wire                                    wr_ready;
+  wire         [          `LFE_TFL_W-1:0] wr_line;
+  wire                                    wr_abort;
+  logic                                   kill_valid = 1'b0;
+  logic        [       `LFE_IC_SET_W-1:0] kill_set = '0;
+  logic        [       `LFE_IC_WAY_W-1:0] kill_way = '0;
+  wire         [        `LFE_TC_LINES-1:0] chg_vec;
+  wire                                    hit_event;
+  wire                                    partial_event;
+  wire                                    fill_event;
+  wire                                    kill_event;
+  logic        [          `LFE_LANES-1:0] fl_valid = '0;
+  logic        [`LFE_LANES*`LFE_UOP_W-1:0] fl_uop = '0;
+  logic                                   fl_src_valid = 1'b0;
+  logic        [       `LFE_IC_SET_W-1:0] fl_src_set = '0;
+  logic        [       `LFE_IC_WAY_W-1:0] fl_src_way = '0;
+  logic                                   fl_unfit = 1'b0;
+  logic                                   fl_gap = 1'b0;
+  logic                                   rep_valid = 1'b0;
+  logic                                   rep_none = 1'b0;
+  logic        [      `LFE_FTQ_IDX_W-1:0] rep_idx = '0;
+  logic        [         `LFE_SLOT_W-1:0] rep_slot = '0;
+  logic                                   rep_at = 1'b0;
+  logic                                   be_flush = 1'b0;
+  wire                                    drop_event;
+  // I-cache valid bits for the trace-cache checker, {set, way}
+  logic [`LFE_IC_SETS*`LFE_IC_WAYS-1:0] ic_valid = '0;
+
+  always #5 clk = ~clk;
+
+  lfe_tcache u_tcache (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctx          (ctx),
+      .tc_disable   (tc_disable),
+      .fence_clear  (fence_clear),
+      .lk_valid     (lk_valid),
+      .lk_prio      (lk_prio),
+      .adv          (adv),
+      .lk_pc        (lk_pc),
+      .lk_ready     (lk_ready),
+      .p1_pred      (p1_pred),
+      .p1_hit       (p1_hit),
+      .p1_partial   (p1_partial),
+      .p1_way       (p1_way),
+      .p1_set       (p1_set),
+      .p1_len       (p1_len),
+      .p1_path      (p1_path),
+      .p1_xrec      (p1_xrec),
+      .p1_exit_kind (p1_exit_kind),
+      .p1_exit_taken(p1_exit_taken),
+      .p1_exit_next (p1_exit_next),
+      .p1_exit_fall (p1_exit_fall),
+      .p1_exit_end  (p1_exit_end),
+      .rd_valid     (rd_valid),
+      .rd_set       (rd_set),
+      .rd_way       (rd_way),
+      .rd_name      (rd_name),
+      .rd_mark      (rd_mark),
+      .rd_ok        (rd_ok),
+      .rd_uops      (rd_uops),
+      .wr_valid     (wr_valid),
+      .wr_ready     (wr_ready),
+      .wr_line      (wr_line),
+      .kill_valid   (kill_valid),
+      .kill_set     (kill_set),
+      .kill_way     (kill_way),
+      .chg_vec      (chg_vec),
+      .wr_abort     (wr_abort),
+      .hit_event    (hit_event),
+      .partial_event(partial_event),
+      .fill_event   (fill_event),
+      .kill_event   (kill_event)
+  );
+
+  lfe_tfill #(
+      .QUEUE_DEPTH(QueueDepth)
+  ) u_tfill (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tc_disable  (tc_disable),
+      .fence_clear (fence_clear),
+      .ctx         (ctx),
+      .fl_valid    (fl_valid),
+      .fl_uop      (fl_uop),
+      .fl_src_valid(fl_src_valid),
+      .fl_src_set  (fl_src_set),
+      .fl_src_way  (fl_src_way),
+      .fl_unfit    (fl_unfit),
+      .fl_gap      (fl_gap),
+      .rep_valid   (rep_valid),
+      .rep_none    (rep_none),
+      .rep_idx     (rep_idx),
+      .rep_slot    (rep_slot),
+      .rep_at      (rep_at),
+      .be_flush    (be_flush),
+      .kill_valid  (kill_valid),
+      .kill_set    (kill_set),
+      .kill_way    (kill_way),
+      .wr_valid    (wr_valid),
+      .wr_ready    (wr_ready),
+      .wr_line     (wr_line),
+      .wr_abort    (wr_abort),
+      .drop_event  (drop_event)
+  );
+
+  // RANDOM NUMBERS, PROGRAM AND MODELS
+  rng_c        rng;
+  prog_c       prog;
+  board_c      board;
+  fill_model_c fill;
+  cache_model_c cache;
+  int          seed;
+  int          traffic_cycles;
+  string       test_name;
+  bit          directed;
+  bit          done;
+  bit          traffic_on;
+
+  // KNOBS
+  int group_gap_pm;  // idle cycle between groups
+  int redirect_pm;  // back-end redirect per cycle
+  int decode_pm;  // decode repair at the end of a block
+  int trace_pm;  // trace block between window blocks
+  int mismatch_pm;  // trace block whose read fails its name check
+  int fault_pm;  // fetch fault at a block start
+  int forward_pm;  // group from forwarded fill data
+  int unfit_pm;  // group marked unfit
+  int kill_pm;  // kill per cycle
+  int kill_target_pm;  // a kill aims at a recorded location
+  int fence_pm;  // fence.i or sfence.vma per 10000 cycles
+  int disable_pm;  // TC_DISABLE change per 10000 cycles
+  int lookup_pm;  // lookup per cycle
+  int stall_pm;  // P0 stall per lookup
+  int squash_pm;  // P0 replaced without adv
+  int prio_storm_pm;  // start of a run of lk_prio lookups per 10000 cycles
+  int read_pm;  // data read per cycle
+  int read_random_pm;  // read of a random set, way and name
+  int mark_pm;  // read with the mark set
+  int reset_gap_min;
+  int reset_gap_max;
+  int ctx_change_pm;
+
+  function automatic void pick_knobs(bit busy);
+    group_gap_pm = busy ? rng.between(0, 200) : rng.between(200, 600);
+    redirect_pm = rng.between(2, busy ? 30 : 12);
+    decode_pm = rng.between(10, 60);
+    trace_pm = rng.between(10, 80);
+    mismatch_pm = rng.between(100, 400);
+    fault_pm = rng.between(2, 12);
+    forward_pm = rng.between(10, 60);
+    unfit_pm = rng.between(5, 40);
+    kill_pm = busy ? rng.between(5, 40) : rng.between(0, 8);
+    kill_target_pm = rng.between(300, 800);
+    fence_pm = rng.between(2, 20);
+    disable_pm = rng.between(1, 8);
+    lookup_pm = rng.between(300, 950);
+    stall_pm = rng.between(50, 300);
+    squash_pm = rng.between(20, 150);
+    prio_storm_pm = rng.between(5, 40);
+    read_pm = rng.between(200, 800);
+    read_random_pm = rng.between(20, 150);
+    mark_pm = rng.between(10, 100);
+    reset_gap_min = rng.between(3000, 6000);
+    reset_gap_max = reset_gap_min + rng.between(1000, 6000);
+    ctx_change_pm = rng.between(50, 300);
+  endfunction
+
+  // I-CACHE LOCATIONS
+  // Code line VA[63:6] by I-cache set and way; the set is VA[13:6] as for PA equal to VA.
+  va_t ic_tag     [`LFE_IC_SETS][`LFE_IC_WAYS];
+  bit  ic_v       [`LFE_IC_SETS][`LFE_IC_WAYS];
+  int  kill_queue [$];  // {set, way} to broadcast, one per cycle
+  bit  kill_unfit_queue[$];  // the kill came from an invalidation, not an install
+
+  function automatic int ic_set_of(va_t pc);
+    return int'(pc[13:6]);
+  endfunction
+
+  function automatic int ic_lookup(va_t pc);
+    int set = ic_set_of(pc);
+    for (int w = 0; w < `LFE_IC_WAYS; w++)
+      if (ic_v[set][w] && ic_tag[set][w] == (pc >> 6)) return w;
+    return -1;
+  endfunction
+
+  function automatic void ic_clear();
+    foreach (ic_v[s, w]) ic_v[s][w] = 0;
+  endfunction
+
+  // An install that replaces a valid line broadcasts its kill before the new bytes are used.
+  function automatic int ic_install(va_t pc);
+    int set = ic_set_of(pc);
+    int way = -1;
+    for (int w = 0; w < `LFE_IC_WAYS && way < 0; w++) if (!ic_v[set][w]) way = w;
+    if (way < 0) begin
+      way = rng.below(`LFE_IC_WAYS);
+      kill_queue.push_back(set * `LFE_IC_WAYS + way);
+    end
+    ic_v[set][way] = 1;
+    ic_tag[set][way] = pc >> 6;
+    board.bump("ic_installs");
+    return way;
+  endfunction
+
+  // STREAM STATE
+  typedef struct {
+    uop_t   u;
+    longint arrive;
+    bit     trace;
+  } logged_t;
+
+  va_t     walk_pc;
+  va_t     call_stack   [$];
+  int      next_idx;
+  longint  seq_next;
+  logged_t log_uops     [$];
+  group_c  out_groups   [$];
+  longint  out_ready;  // first cycle in which the head group may go
+  bit      stream_stopped;  // a fault waits for its redirect
+  longint  resume_at;
+  longint  install_hold;
+  int      blocks_sent;
+
+  // pending redirects
+  longint  be_cycle;
+  logged_t be_named;
+  bit      be_none;
+  logic [1:0] be_kind;
+  va_t     be_target;
+  longint  dec_cycle;
+  logged_t dec_named;
+  longint  trc_cycle;
+  int      trc_idx;
+  va_t     trc_start;
+  longint  fault_redirect_at;
+  logged_t fault_named;
+  longint  disable_fall_at;
+  longint  reset_due;
+  int      reset_left;
+  bit      after_reset;
+  int      resets;
+
+  function automatic void stream_restart(va_t pc, int idx);
+    out_groups.delete();
+    walk_pc = pc;
+    next_idx = idx;
+    stream_stopped = 0;
+  endfunction
+
+  function automatic uop_t make_uop(insn_t s, int idx, int slot, bit taken, va_t next_pc);
+    uop_t u;
+    u.pc = s.pc;
+    u.idx = idx;
+    u.slot = slot;
+    u.instr = s.instr;
+    u.rvc = s.len == 2;
+    u.ptaken = taken;
+    u.ptarget = next_pc;
+    u.exc = s.illegal ? `LFE_EXC_ILLEGAL : `LFE_EXC_NONE;
+    u.exc_upper = 0;
+    u.fu = s.fu;
+    u.imm = s.illegal ? 32'd0 : s.imm;
+    u.xfer = s.illegal ? `LFE_XFER_NONE : s.xfer;
+    u.seq = seq_next++;
+    return u;
+  endfunction
+
+  // Walks one window block from walk_pc along the predicted path.
+  function automatic void walk_block(int idx, ref uop_t uops[$]);
+    va_t window = walk_pc & ~64'd31;
+    int conds = 0;
+    uops.delete();
+    for (int slot = 0; slot < `LFE_MAX_BLOCK_INSNS; slot++) begin
+      insn_t s;
+      bit taken = 0;
+      va_t next_pc;
+      bit stop = 0;
+      if (!prog.code.exists(walk_pc)) begin
+        board.fail($sformatf("testbench: walked off the program at 0x%016h", walk_pc));
+        walk_pc = prog.funcs[0];
+        return;
+      end
+      s = prog.code[walk_pc];
+      next_pc = walk_pc + va_t'(s.len);
+      if (!s.illegal) begin
+        case (s.xfer)
+          `LFE_XFER_COND: taken = rng.chance(s.bias);
+          `LFE_XFER_JAL: taken = 1;
+          `LFE_XFER_CALL, `LFE_XFER_ICALL, `LFE_XFER_CORET: taken = 1;
+          `LFE_XFER_JALR, `LFE_XFER_RET: taken = 1;
+          default: taken = 0;
+        endcase
+        if (taken) begin
+          case (s.xfer)
+            `LFE_XFER_COND, `LFE_XFER_JAL: next_pc = s.target;
+            `LFE_XFER_CALL: begin
+              call_stack.push_back(walk_pc + va_t'(s.len));
+              next_pc = s.target;
+            end
+            `LFE_XFER_JALR: next_pc = prog.any_start_in(prog.region_of(walk_pc));
+            `LFE_XFER_ICALL: begin
+              call_stack.push_back(walk_pc + va_t'(s.len));
+              next_pc = prog.funcs[rng.below(prog.funcs.size())];
+            end
+            default: begin
+              // RET and CORET
+              if (call_stack.size() > 0) next_pc = call_stack.pop_back();
+              else next_pc = prog.funcs[rng.below(prog.funcs.size())];
+              if (s.xfer == `LFE_XFER_CORET) call_stack.push_back(walk_pc + va_t'(s.len));
+            end
+          endcase
+          if (call_stack.size() > 24) void'(call_stack.pop_front());
+          stop = 1;
+        end
+      end
+      uops.push_back(make_uop(s, idx, slot, taken, next_pc));
+      if (!taken && s.xfer == `LFE_XFER_COND && !s.illegal) begin
+        conds++;
+        if (conds >= 3 && rng.chance(500)) stop = 1;
+      end
+      if (walk_pc + va_t'(s.len) >= window + 32) stop = 1;
+      walk_pc = next_pc;
+      if (stop) break;
+    end
+  endfunction
+
+  function automatic group_c new_group(longint ready);
+    group_c g = new();
+    g.src_valid = 1;
+    g.unfit = 0;
+    g.gap = 0;
+    g.kill_seen = 0;
+    g.cycle = ready;
+    return g;
+  endfunction
+
+  function automatic void log_uop(uop_t u, longint arrive, bit trace);
+    logged_t e;
+    e.u = u;
+    e.arrive = arrive;
+    e.trace = trace;
+    log_uops.push_back(e);
+    if (log_uops.size() > LogKeep) void'(log_uops.pop_front());
+  endfunction
+
+  // Generates the next FTQ block: a window block as groups, a trace block, or a fault.
+  function automatic void gen_block(longint now, bit after_trace);
+    uop_t uops[$];
+    int idx = next_idx;
+    next_idx = (next_idx + 1) % `LFE_FTQ_DEPTH;
+    blocks_sent++;
+
+    if (!after_trace && rng.chance(trace_pm)) begin
+      // trace block: its micro-ops bypass the fill unit
+      va_t start = walk_pc;
+      walk_block(idx, uops);
+      foreach (uops[i]) log_uop(uops[i], now, 1);
+      board.bump("trace_blocks");
+      if (rng.chance(mismatch_pm) && trc_cycle == Never) begin
+        trc_cycle = now + longint'(rng.between(2, 4));
+        trc_idx = idx;
+        trc_start = start;
+        stream_stopped = 1;
+      end else begin
+        gen_block(now, 1);
+        if (out_groups.size() > 0) out_groups[0].gap = 1;
+      end
+      return;
+    end
+
+    if (rng.chance(fault_pm)) begin
+      group_c g = new_group(now);
+      insn_t s = prog.code[walk_pc];
+      uop_t u = make_uop(s, idx, 0, 0, walk_pc);
+      u.instr = '0;
+      u.rvc = 0;
+      u.fu = `LFE_FU_NONE;
+      u.imm = '0;
+      u.xfer = `LFE_XFER_NONE;
+      u.exc = rng.chance(500) ? `LFE_EXC_PAGE : `LFE_EXC_ACCESS;
+      g.uops.push_back(u);
+      g.src_valid = 0;
+      out_groups.push_back(g);
+      stream_stopped = 1;
+      board.bump("faults");
+      return;
+    end
+
+    walk_block(idx, uops);
+    for (int first = 0; first < uops.size(); first += `LFE_LANES) begin
+      group_c g = new_group(now);
+      va_t line_pc = uops[first].pc;
+      int way;
+      for (int k = first; k < uops.size() && k < first + `LFE_LANES; k++) g.uops.push_back(uops[k]
+          );
+      // the last lane may straddle into the next I-cache line
+      way = ic_lookup(line_pc);
+      if (way < 0) begin
+        way = ic_install(line_pc);
+        install_hold = now + 3;
+        g.src_valid = !rng.chance(300);
+      end
+      g.src_set = ic_set_of(line_pc);
+      g.src_way = way;
+      begin
+        uop_t last = g.uops[$];
+        va_t last_end = last.pc + (last.rvc ? 64'd1 : 64'd3);
+        if ((last_end >> 6) != (line_pc >> 6)) begin
+          int way2 = ic_lookup(last_end);
+          if (way2 < 0) void'(ic_install(last_end));
+          g.unfit = 1;
+          board.bump("straddle_two_lines");
+        end
+      end
+      if (rng.chance(forward_pm)) g.src_valid = 0;
+      if (rng.chance(unfit_pm)) g.unfit = 1;
+      out_groups.push_back(g);
+    end
+  endfunction
+
+  // Picks a delivered micro-op for a back-end redirect, often inside the open fill line.
+  function automatic int pick_named(longint now);
+    int cand[$];
+    int newest_idx_count = 0;
+    int blocks = 0;
+    int last_idx = -1;
+    for (int i = log_uops.size() - 1; i >= 0 && blocks <= NameWindow; i--) begin
+      if (log_uops[i].u.idx != last_idx) begin
+        blocks++;
+        last_idx = log_uops[i].u.idx;
+      end
+      if (log_uops[i].arrive <= now - 2) cand.push_back(i);
+    end
+    if (cand.size() == 0) return -1;
+    if (fill.open && rng.chance(600)) begin
+      // every position of the open line, and the micro-op just before it
+      longint first = fill.open_uops[0].seq;
+      longint last = fill.open_uops[$].seq;
+      int near[$];
+      foreach (cand[j])
+        if (log_uops[cand[j]].u.seq >= first - 1 && log_uops[cand[j]].u.seq <= last + 1)
+          near.push_back(cand[j]);
+      if (near.size() > 0) return near[rng.below(near.size())];
+    end
+    return cand[rng.below(cand.size() < 24 ? cand.size() : 24)];
+  endfunction
+
+  // A restart PC that does not continue the open line, for repairs whose outcome the
+  // specification leaves free.
+  function automatic va_t restart_pc(va_t wanted, bit avoid);
+    va_t pc = wanted;
+    if (!prog.code.exists(pc)) pc = prog.starts[rng.below(prog.starts.size())];
+    if (avoid && fill.open) begin
+      while (pc == fill.open_uops[$].ptarget) pc = prog.starts[rng.below(prog.starts.size())];
+    end
+    return pc;
+  endfunction
+
+  function automatic void truncate_log(longint seq, bit keep_named);
+    while (log_uops.size() > 0 &&
+           (log_uops[$].u.seq > seq || (!keep_named && log_uops[$].u.seq == seq)))
+      void'(log_uops.pop_back());
+  endfunction
+
+  function automatic void new_ctx();
+    ctx = {4'(rng.chance(500) ? `LFE_SATP_SV39 : `LFE_SATP_SV48), 2'(rng.below(2)),
+            16'(rng.below(4))};
+  endfunction
+
+  // STREAM DRIVER
+  bit     drv_rep_back;
+  longint drv_rep_seq;
+  longint trc_seq;
+  group_c drv_group;  // group driven in this cycle, for the monitor
+
+  function automatic void start_back_redirect(longint now, int pick, bit fault);
+    logged_t e = log_uops[pick];
+    be_cycle = now;
+    be_named = e;
+    be_none = !fault && rng.chance(40);
+    if (fault) be_kind = `LFE_RDR_AT;
+    else if (e.u.xfer != `LFE_XFER_NONE) be_kind = rng.chance(700) ? `LFE_RDR_BRANCH : `LFE_RDR_AT;
+    else be_kind = rng.chance(400) ? `LFE_RDR_AFTER : `LFE_RDR_AT;
+    board.bump("redirects_back");
+  endfunction
+
+  function automatic void apply_back_repair(longint now);
+    uop_t u = be_named.u;
+    va_t target;
+    int idx;
+    bit free_outcome;
+    rep_valid = 1'b1;
+    rep_none = be_none;
+    rep_idx = `LFE_FTQ_IDX_W'(u.idx);
+    rep_slot = `LFE_SLOT_W'(u.slot);
+    rep_at = be_kind == `LFE_RDR_AT;
+    drv_rep_back = 1;
+    drv_rep_seq = be_none ? Never : u.seq;
+    case (be_kind)
+      `LFE_RDR_BRANCH:
+      target = (u.xfer == `LFE_XFER_COND) ? (u.ptaken ? uop_fall(u) : u.pc + {{32{u.imm[31]}}, u.imm})
+          : prog.starts[rng.below(prog.starts.size())];
+      `LFE_RDR_AFTER: target = uop_fall(u);
+      default: target = rng.chance(700) ? u.pc : prog.starts[rng.below(prog.starts.size())];
+    endcase
+    if (u.exc == `LFE_EXC_PAGE || u.exc == `LFE_EXC_ACCESS) target = prog.funcs[rng.below(
+        prog.funcs.size())];
+    free_outcome = fill.open && (be_none || u.seq > fill.open_uops[$].seq);
+    target = restart_pc(be_none ? prog.starts[rng.below(prog.starts.size())] : target,
+                        free_outcome);
+    idx = (be_kind == `LFE_RDR_AT && u.slot == 0) ? u.idx : (u.idx + 1) % `LFE_FTQ_DEPTH;
+    if (be_none) begin
+      idx = rng.below(`LFE_FTQ_DEPTH);
+      log_uops.delete();
+    end else truncate_log(u.seq, be_kind != `LFE_RDR_AT);
+    stream_restart(target, idx);
+    resume_at = now + longint'(rng.between(3, 6));
+    be_cycle = Never;
+    fault_redirect_at = Never;
+    if (rng.chance(ctx_change_pm)) new_ctx();
+    if (be_kind == `LFE_RDR_BRANCH) board.bump("repair_branch");
+    else if (be_kind == `LFE_RDR_AFTER) board.bump("repair_after");
+    else board.bump("repair_at");
+  endfunction
+
+  function automatic void drive_group(group_c g, longint now);
+    fl_valid = '0;
+    fl_uop = '0;
+    foreach (g.uops[k]) begin
+      fl_valid[k] = 1'b1;
+      fl_uop[k*`LFE_UOP_W+:`LFE_UOP_W] = pack_uop(g.uops[k]);
+      log_uop(g.uops[k], now, 0);
+    end
+    fl_src_valid = g.src_valid;
+    fl_src_set = `LFE_IC_SET_W'(g.src_set);
+    fl_src_way = `LFE_IC_WAY_W'(g.src_way);
+    fl_unfit = g.unfit;
+    fl_gap = g.gap;
+    g.cycle = now;
+    drv_group = g;
+  endfunction
+
+  function automatic void apply_decode_repair(longint now);
+    rep_valid = 1'b1;
+    rep_none = 1'b0;
+    rep_idx = `LFE_FTQ_IDX_W'(dec_named.u.idx);
+    rep_slot = `LFE_SLOT_W'(dec_named.u.slot);
+    rep_at = 1'b0;
+    drv_rep_back = 0;
+    drv_rep_seq = dec_named.u.seq;
+    dec_cycle = Never;
+    resume_at = now + longint'(rng.between(3, 5));
+    board.bump("repair_decode");
+  endfunction
+
+  function automatic void drive_stream(longint now, bit first);
+    bit quiet;
+    if (first) begin
+      log_uops.delete();
+      stream_restart(prog.starts[rng.below(prog.starts.size())], rng.below(`LFE_FTQ_DEPTH));
+      be_cycle = Never;
+      dec_cycle = Never;
+      trc_cycle = Never;
+      fault_redirect_at = Never;
+      resume_at = now;
+      install_hold = now;
+    end
+
+    // back-end redirect: be_flush now, repair in the next cycle
+    if (be_cycle == Never && dec_cycle == Never && trc_cycle == Never && !first &&
+        (fault_redirect_at == now || (traffic_on && rng.below(1000) < redirect_pm))) begin
+      int pick = -1;
+      if (fault_redirect_at == now) begin
+        foreach (log_uops[i]) if (log_uops[i].u.seq == fault_named.u.seq) pick = i;
+      end else pick = pick_named(now);
+      if (pick >= 0) start_back_redirect(now, pick, fault_redirect_at == now);
+      else if (fault_redirect_at == now) fault_redirect_at = now + 1;
+    end
+    if (be_cycle == now) be_flush = 1'b1;
+    else if (be_cycle != Never && be_cycle == now - 1) apply_back_repair(now);
+
+    // decode repair, named micro-op already delivered with its corrected exit
+    if (dec_cycle == now) apply_decode_repair(now);
+
+    // trace name-mismatch repair, restarts at the trace block's start in the same entry
+    if (trc_cycle == now) begin
+      rep_valid = 1'b1;
+      rep_none = 1'b0;
+      rep_idx = `LFE_FTQ_IDX_W'(trc_idx);
+      rep_slot = '0;
+      rep_at = 1'b1;
+      drv_rep_back = 0;
+      drv_rep_seq = trc_seq;
+      truncate_log(trc_seq, 0);
+      stream_restart(trc_start, trc_idx);
+      resume_at = now + longint'(rng.between(3, 5));
+      trc_cycle = Never;
+      board.bump("repair_trace");
+    end
+
+    // groups
+    quiet = rep_valid || dec_cycle != Never || trc_cycle != Never || !traffic_on ||
+        (disable_fall_at != Never && now >= disable_fall_at - 2 && now <= disable_fall_at + 2);
+    if (out_groups.size() == 0 && !stream_stopped && !quiet && now >= resume_at &&
+        be_cycle == Never) begin
+      longint seq_before = seq_next;
+      gen_block(now, 0);
+      if (trc_cycle != Never) trc_seq = seq_before;
+    end
+    if (!quiet && out_groups.size() > 0 && now >= resume_at && now >= install_hold &&
+        kill_queue.size() == 0 && (first || !rng.chance(group_gap_pm))) begin
+      group_c g = out_groups.pop_front();
+      bit block_end = out_groups.size() == 0 || out_groups[0].uops[0].slot == 0;
+      drive_group(g, now);
+      if (g.uops[$].exc == `LFE_EXC_PAGE || g.uops[$].exc == `LFE_EXC_ACCESS) begin
+        fault_redirect_at = now + longint'(rng.between(2, 8));
+        fault_named = log_uops[$];
+      end else if (block_end && out_groups.size() == 0 && be_cycle == Never &&
+                   rng.chance(decode_pm)) begin
+        dec_cycle = now + longint'(rng.below(2));
+        dec_named = log_uops[$];
+        if (dec_cycle == now) apply_decode_repair(now);
+      end
+    end
+  endfunction
+
+  // KILLS, FENCES AND THE CHICKEN BIT
+  longint disable_quiet_until;
+
+  function automatic void kill_target(output int set, output int way);
+    int pick = rng.below(4);
+    set = rng.below(`LFE_IC_SETS);
+    way = rng.below(`LFE_IC_WAYS);
+    if (pick == 0 && fill.open && fill.open_set.size() > 0) begin
+      int i = rng.below(fill.open_set.size());
+      set = fill.open_set[i];
+      way = fill.open_way[i];
+    end else if (pick == 1 && fill.queue.size() > 0) begin
+      line_t l = fill.queue[rng.below(fill.queue.size())].line;
+      int i = rng.below(l.nsrc);
+      set = l.src_set[i];
+      way = l.src_way[i];
+    end else if (pick == 2 && out_groups.size() > 0) begin
+      set = out_groups[0].src_set;
+      way = out_groups[0].src_way;
+    end else begin
+      int line = cache.any_valid_line(rng);
+      if (line >= 0 && cache.lines[line].nsrc > 0) begin
+        int i = rng.below(cache.lines[line].nsrc);
+        set = cache.lines[line].src_set[i];
+        way = cache.lines[line].src_way[i];
+      end
+    end
+  endfunction
+
+  function automatic void drive_kills(longint now, bit first);
+    int set = -1;
+    int way = -1;
+    bit invalidation = 0;
+    if (kill_queue.size() > 0) begin
+      int k = kill_queue.pop_front();
+      set = k / `LFE_IC_WAYS;
+      way = k % `LFE_IC_WAYS;
+      board.bump("kills_install");
+    end else if (first || (traffic_on && rng.below(1000) < kill_pm)) begin
+      if (rng.below(1000) < kill_target_pm) kill_target(set, way);
+      else begin
+        set = rng.below(`LFE_IC_SETS);
+        way = rng.below(`LFE_IC_WAYS);
+      end
+      invalidation = 1;
+      ic_v[set][way] = 0;
+      board.bump("kills_invalidation");
+    end
+    if (set < 0) return;
+    kill_valid = 1'b1;
+    kill_set = `LFE_IC_SET_W'(set);
+    kill_way = `LFE_IC_WAY_W'(way);
+    // bytes read from the location before the kill are marked unfit on their way to F3
+    if (invalidation) begin
+      foreach (out_groups[i])
+        if (out_groups[i].src_set == set && out_groups[i].src_way == way) out_groups[i].unfit = 1;
+    end
+    // The group entering the queue in the kill cycle is marked unfit by predecode, and the
+    // fill unit must also catch it alone.
+    if (drv_group != null && drv_group.src_set == set && drv_group.src_way == way &&
+        rng.chance(500)) begin
+      drv_group.unfit = 1;
+      fl_unfit = 1'b1;
+    end
+  endfunction
+
+  function automatic void mark_in_flight_unfit();
+    foreach (out_groups[i]) out_groups[i].unfit = 1;
+    if (drv_group != null) begin
+      drv_group.unfit = 1;
+      fl_unfit = 1'b1;
+    end
+  endfunction
+
+  function automatic void drive_fences(longint now, bit first);
+    if (first ? resets % 2 == 1 : (traffic_on && rng.below(10000) < fence_pm)) begin
+      fence_clear = 1'b1;
+      if (rng.chance(500)) begin
+        ic_clear();
+        board.bump("fence_i");
+      end else board.bump("sfence_vma");
+      mark_in_flight_unfit();
+    end
+    if (disable_fall_at == now) begin
+      tc_disable = 1'b0;
+      disable_fall_at = Never;
+      board.bump("tc_disable_fall");
+    end else if (!tc_disable && disable_fall_at == Never && traffic_on &&
+                 rng.below(10000) < disable_pm) begin
+      tc_disable = 1'b1;
+      disable_fall_at = now + longint'(rng.between(20, 600));
+      disable_quiet_until = disable_fall_at + 2;
+      mark_in_flight_unfit();
+      board.bump("tc_disable_rise");
+    end
+  endfunction
+
+  // LOOKUPS, AS NEXT-PC SELECT DRIVES THEM
+  bit     tb_p0_valid;
+  bit     tb_p1_valid;
+  int     prio_left;
+  bit     drove_lookup;
+  bit     drove_adv;
+
+  function automatic va_t pick_lookup_pc();
+    int pick = rng.below(100);
+    if (pick < 55) begin
+      int line = cache.any_valid_line(rng);
+      if (line >= 0) return cache.lines[line].start;
+    end
+    if (pick < 70 && fill.queue.size() > 0) return fill.queue[rng.below(fill.queue.size())].line.start;
+    if (pick < 92) return prog.starts[rng.below(prog.starts.size())];
+    return {rng.next()} & ~64'd1;
+  endfunction
+
+  // FETCH READS, AS THE FETCH SEQUENCER DRIVES THEM
+  typedef struct {
+    int     set;
+    int     way;
+    name_t  name;
+    bit     mark;
+    longint made;
+  } entry_t;
+  entry_t entries[$];
+
+  function automatic void pick_read();
+    if (entries.size() > 0 && !rng.chance(read_random_pm)) begin
+      int i = rng.below(entries.size());
+      rd_set = `LFE_TC_SET_W'(entries[i].set);
+      rd_way = `LFE_TC_WAY_W'(entries[i].way);
+      rd_name = entries[i].name;
+      rd_mark = entries[i].mark;
+      if (rng.chance(300)) entries.delete(i);
+    end else begin
+      int line = rng.chance(700) ? cache.any_valid_line(rng) : rng.below(Lines);
+      if (line < 0) line = rng.below(Lines);
+      rd_set = `LFE_TC_SET_W'(line / Ways);
+      rd_way = `LFE_TC_WAY_W'(line % Ways);
+      rd_name = cache.has_data[line] && rng.chance(800) ? cache.data[line].name :
+          name_t'({rng.next(), rng.next()});
+      rd_mark = rng.chance(mark_pm);
+    end
+    rd_valid = 1'b1;
+  endfunction
+
+  // DRIVER
+  bit drive_first;
+  bit or_chg_mark;
+
+  always @(negedge clk) begin
+    longint now;
+    bit want_lookup;
+    bit want_adv;
+    now = board.cycle + 1;
+    drv_group = null;
+    fl_valid = '0;
+    fl_gap = 1'b0;
+    fl_unfit = 1'b0;
+    rep_valid = 1'b0;
+    rep_none = 1'b0;
+    rep_at = 1'b0;
+    be_flush = 1'b0;
+    kill_valid = 1'b0;
+    fence_clear = 1'b0;
+    rd_valid = 1'b0;
+    rd_mark = 1'b0;
+    drv_rep_back = 0;
+    drv_rep_seq = Never;
+
+    // the pipeline registers of next-PC select follow the last edge
+    if (drove_adv) begin
+      tb_p1_valid = tb_p0_valid;
+      tb_p0_valid = 0;
+    end
+    if (drove_lookup) tb_p0_valid = 1;
+    drove_adv = 0;
+    drove_lookup = 0;
+    adv = 1'b0;
+    lk_valid = 1'b0;
+    lk_prio = 1'b0;
+
+    if (done) begin
+      rst_n = 1'b1;
+    end else if (reset_left > 0 || (traffic_on && now >= reset_due)) begin
+      if (reset_left == 0) begin
+        reset_left = rng.between(1, 4);
+        resets++;
+      end
+      reset_left--;
+      if (reset_left == 0) begin
+        after_reset = 1;
+        reset_due = now + longint'(rng.between(reset_gap_min, reset_gap_max));
+      end
+      rst_n = 1'b0;
+      // every valid input is ignored in reset
+      fl_valid = `LFE_LANES'(rng.next()) & 8'h0f;
+      fl_uop = `LFE_LANES*`LFE_UOP_W'({32{rng.next()}});
+      rep_valid = 1'(rng.below(2));
+      be_flush = 1'(rng.below(2));
+      kill_valid = 1'(rng.below(2));
+      kill_set = `LFE_IC_SET_W'(rng.next());
+      fence_clear = 1'(rng.below(2));
+      lk_valid = 1'(rng.below(2));
+      lk_prio = 1'(rng.below(2));
+      lk_pc = rng.next();
+      adv = 1'(rng.below(2));
+      rd_valid = 1'(rng.below(2));
+      rd_set = `LFE_TC_SET_W'(rng.next());
+      tc_disable = 1'b0;
+      disable_fall_at = Never;
+      tb_p0_valid = 0;
+      tb_p1_valid = 0;
+      entries.delete();
+      kill_queue.delete();
+      out_groups.delete();
+      ic_clear();
+      prio_left = 0;
+    end else begin
+      drive_first = after_reset;
+      after_reset = 0;
+      rst_n = 1'b1;
+      drive_stream(now, drive_first);
+      drive_kills(now, drive_first);
+      drive_fences(now, drive_first);
+
+      // lookup and the advance of P0
+      want_adv = tb_p0_valid && !rng.chance(stall_pm);
+      want_lookup = drive_first || rep_valid || (traffic_on && rng.chance(lookup_pm));
+      if (tb_p0_valid && !want_adv && want_lookup && !rep_valid && !rng.chance(squash_pm))
+        want_lookup = 0;
+      if (prio_left > 0) prio_left--;
+      else if (traffic_on && rng.below(10000) < prio_storm_pm) prio_left = rng.between(5, 60);
+      lk_prio = rep_valid || (prio_left > 0 && want_lookup);
+      lk_pc = pick_lookup_pc();
+      adv = want_adv;
+      if (want_adv || rng.chance(150)) p1_pred = `LFE_TAGE_SLOTS'(rng.next());
+
+      // fetch read
+      if (drive_first || (traffic_on && rng.chance(read_pm))) pick_read();
+      or_chg_mark = rng.chance(500);
+
+      #1;
+      lk_valid = want_lookup && lk_ready;
+      drove_lookup = lk_valid;
+      drove_adv = want_adv;
+      if (rd_valid && or_chg_mark && chg_vec[{rd_set, rd_way}]) rd_mark = 1'b1;
+    end
+  end
+
+  // MONITOR
+  always @(posedge clk) begin
+    fill_obs_t   f;
+    cache_obs_t  c;
+    if (!done) begin
+      board.cycle++;
+      f.rst_n = rst_n;
+      f.tc_disable = tc_disable;
+      f.fence_clear = fence_clear;
+      f.ctx = ctx;
+      f.rep_valid = rep_valid;
+      f.rep_none = rep_none;
+      f.rep_idx = int'(rep_idx);
+      f.rep_slot = int'(rep_slot);
+      f.rep_back = drv_rep_back;
+      f.rep_seq = drv_rep_seq;
+      f.be_flush = be_flush;
+      f.kill_valid = kill_valid;
+      f.kill_set = int'(kill_set);
+      f.kill_way = int'(kill_way);
+      f.wr_valid = wr_valid;
+      f.wr_ready = wr_ready;
+      f.wr_line = wr_line;
+      f.wr_abort = wr_abort;
+      f.drop_event = drop_event;
+
+      c.rst_n = rst_n;
+      c.ctx = ctx;
+      c.tc_disable = tc_disable;
+      c.fence_clear = fence_clear;
+      c.lk_valid = lk_valid;
+      c.lk_prio = lk_prio;
+      c.adv = adv;
+      c.lk_pc = lk_pc;
+      c.lk_ready = lk_ready;
+      c.p1_pred = p1_pred;
+      c.p1_hit = p1_hit;
+      c.p1_partial = p1_partial;
+      c.p1_way = int'(p1_way);
+      c.p1_set = int'(p1_set);
+      c.p1_len = int'(p1_len);
+      c.p1_path = p1_path;
+      c.p1_xrec = p1_xrec;
+      c.p1_exit_kind = p1_exit_kind;
+      c.p1_exit_taken = p1_exit_taken;
+      c.p1_exit_next = p1_exit_next;
+      c.p1_exit_fall = p1_exit_fall;
+      c.p1_exit_end = p1_exit_end;
+      c.rd_valid = rd_valid;
+      c.rd_set = int'(rd_set);
+      c.rd_way = int'(rd_way);
+      c.rd_name = rd_name;
+      c.rd_mark = rd_mark;
+      c.rd_ok = rd_ok;
+      c.rd_uops = rd_uops;
+      c.wr_valid = wr_valid;
+      c.wr_ready = wr_ready;
+      c.wr_line = wr_line;
+      c.wr_abort = wr_abort;
+      c.kill_valid = kill_valid;
+      c.kill_set = int'(kill_set);
+      c.kill_way = int'(kill_way);
+      c.chg_vec = chg_vec;
+      c.hit_event = hit_event;
+      c.partial_event = partial_event;
+      c.fill_event = fill_event;
+      c.kill_event = kill_event;
+
+      fill.step(f, (rst_n && fl_valid != '0) ? drv_group : null);
+      cache.step(c);
+      note_covers();
+
+      // the FTQ's trace entries: written from P1, marked by chg_vec
+      if (!rst_n) entries.delete();
+      else begin
+        foreach (entries[i]) if (chg_vec[entries[i].set*Ways+entries[i].way]) entries[i].mark = 1;
+        if (cache.p1_valid && cache.p1_first == board.cycle && p1_hit) begin
+          entry_t e;
+          e.set = int'(p1_set);
+          e.way = int'(p1_way);
+          e.name = {p1_path, cache.p1_line[0].start[63:1]};
+          e.mark = chg_vec[{p1_set, p1_way}];
+          e.made = board.cycle;
+          entries.push_back(e);
+          if (entries.size() > 16) void'(entries.pop_front());
+        end
+      end
+
+      // I-cache valid bits change at the edge that ends a kill or fence.i cycle
+      for (int s = 0; s < `LFE_IC_SETS; s++)
+        for (int w = 0; w < `LFE_IC_WAYS; w++) ic_valid[s*`LFE_IC_WAYS+w] <= ic_v[s][w];
+    end
+  end
+
+  function automatic void note_covers();
+    if (rst_n && wr_valid && !wr_ready && lk_prio && lk_valid) board.bump("cover_prio_holds_write");
+    if (rst_n && wr_abort) board.bump("cover_write_aborted");
+    if (rst_n && kill_valid && kill_event) board.bump("cover_kill_of_valid_line");
+    if (rst_n && drop_event) board.bump("cover_drop_event");
+    if (rst_n && rd_valid && wr_valid) board.bump("cover_read_with_write_pending");
+  endfunction
+
+  // SCENARIOS THAT A RUN MUST REACH
+  string need_covers[$];
+
+  function automatic void coverage_checks();
+    foreach (need_covers[i])
+      board.check(board.seen(need_covers[i]) > 0, {"scenario never reached: ", need_covers[i]});
+  endfunction
+
+  // TESTS
+  // A test is a set of knobs over the random traffic, with the scenarios it must reach.
+  function automatic void apply_test();
+    case (test_name)
+      "": begin
+        need_covers = '{
+            "lines_written",
+            "lines_filled",
+            "p1_full_hits",
+            "p1_partial_hits",
+            "reads_ok",
+            "reads_refused",
+            "kills_install",
+            "kills_invalidation",
+            "cover_kill_of_valid_line",
+            "queued_line_killed",
+            "fence_i",
+            "sfence_vma",
+            "tc_disable_rise",
+            "repair_branch",
+            "repair_at",
+            "repair_decode",
+            "repair_trace",
+            "group_gap",
+            "close_exception",
+            "group_unfit",
+            "cover_back_repair_open_pos0",
+            "cover_back_repair_before_open",
+            "cover_write_aborted",
+            "lookups_prio"
+        };
+      end
+      "redirect_positions": begin
+        redirect_pm = 60;
+        decode_pm = 80;
+        kill_pm = 2;
+        fence_pm = 1;
+        disable_pm = 0;
+        group_gap_pm = 50;
+        need_covers = '{"cover_back_repair_before_open", "cover_decode_repair_completing_line",
+                        "cover_back_repair_completing_line"};
+        // an open line holds at most seven micro-ops, because the eighth ends it
+        for (int i = 0; i < LineUops - 1; i++)
+          need_covers.push_back($sformatf("cover_back_repair_open_pos%0d", i));
+        for (int i = 0; i < 4; i++)
+          need_covers.push_back($sformatf("cover_decode_repair_open_pos%0d", i));
+      end
+      "decode_repair_drop": begin
+        // The contract drops the open line on every repair at or before its last micro-op.
+        fill.strict_decode = 1;
+        decode_pm = 150;
+        redirect_pm = 2;
+        need_covers = '{"repair_decode", "drop_open_decode_repair"};
+      end
+      "prio_backpressure": begin
+        prio_storm_pm = 400;
+        lookup_pm = 950;
+        read_pm = 900;
+        group_gap_pm = 0;
+        trace_pm = 5;
+        redirect_pm = 3;
+        need_covers = '{"cover_prio_holds_write", "queue_full_push", "lines_filled",
+                        "cover_read_with_write_pending"};
+      end
+      "kill_fence_storm": begin
+        kill_pm = 120;
+        kill_target_pm = 900;
+        fence_pm = 200;
+        disable_pm = 60;
+        need_covers = '{"cover_write_aborted", "queued_line_killed", "open_line_killed",
+                        "clear_dropped_lines", "tc_disable_fall", "cover_kill_of_valid_line"};
+      end
+      "queue_strict": begin
+        // The unit section queues a line closed before an exception lane in the next cycle,
+        // and frees a killed line's place a cycle after the kill.
+        fill.strict_kill = 1;
+        fill.strict_exception = 1;
+        kill_pm = 60;
+        kill_target_pm = 900;
+        need_covers = '{"queued_line_killed", "close_exception", "queue_full_push"};
+      end
+      "reset_traffic": begin
+        reset_gap_min = 300;
+        reset_gap_max = 900;
+        need_covers = '{"lines_filled", "p1_full_hits", "reads_ok"};
+      end
+      default: board.fail({"unknown test ", test_name});
+    endcase
+  endfunction
+
+  task automatic run();
+    bit busy = 1;
+    rng   = new(longint'(seed));
+    board = new();
+    prog  = new(rng);
+    prog.build(8, 30, 90);
+    fill  = new(board, QueueDepth);
+    cache = new(board);
+    void'($value$plusargs("contract_read=%d", cache.strict_read));
+    void'($value$plusargs("trace_from=%d", board.trace_from));
+    void'($value$plusargs("trace_to=%d", board.trace_to));
+    pick_knobs(busy);
+    disable_fall_at = Never;
+    disable_quiet_until = Never;
+    reset_due = longint'(rng.between(2000, 6000));
+    apply_test();
+    traffic_on = 1;
+    after_reset = 1;
+    reset_left = 3;
+    $display("tcache %s seed %0d: %0d instructions in %0d regions, %0d cycles",
+             test_name == "" ? "random" : test_name, seed, prog.starts.size(),
+             prog.region_first.size(), traffic_cycles);
+    while (board.cycle < longint'(traffic_cycles)) begin
+      @(posedge clk);
+      if (board.cycle % PhaseCycles == 0) begin
+        busy = !busy;
+        pick_knobs(busy);
+        apply_test();
+      end
+    end
+    traffic_on = 0;
+    if (tc_disable) disable_fall_at = board.cycle + 2;
+    repeat (400) @(posedge clk);
+    done = 1;
+    fill.finish();
+    coverage_checks();
+    foreach (board.count[name]) $display("  %-40s %0d", name, board.count[name]);
+    if (board.failures == 0) begin
+      $display("tcache %s seed %0d: %0d passed, 0 failed", test_name == "" ? "random" : test_name,
+               seed, board.checks);
+      $finish;
+    end else begin
+      $display("TEST FAILED tcache %s seed %0d: %0d passed, %0d failed",
+               test_name == "" ? "random" : test_name, seed, board.checks, board.failures);
+      $fatal(1);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", traffic_cycles)) traffic_cycles = 30000;
+    run();
+  end
+
+  // WATCHDOG
+  initial begin
+    int limit;
+    if (!$value$plusargs("cycles=%d", limit)) limit = 30000;
+    repeat (limit + 2000) @(posedge clk);
+    $display("TEST FAILED tcache seed %0d: watchdog expired at cycle %0d", seed, board.cycle);
+    $fatal(1);
+  end
+
+  final
+    if (!done)
+      $display("TEST FAILED tcache seed %0d: simulation ended early at cycle %0d", seed,
+               board.cycle);
+
+endmodule
