@@ -3,7 +3,7 @@ Model checking of the fill and kill protocol
 
 The I-cache fill, L2 invalidation, fence.i and trace-kill protocol is checked by two Murphi
 models at the smallest sizes at which requests collide. ``make model`` builds them with rumur
-and runs them outside CI (``model/model.mk``, about five minutes, logs in
+and runs them outside CI with four threads (``model/model.mk``, about ten minutes, logs in
 ``$(BUILD)/model``). A run that reports an error, or gives no result within 300 s, fails.
 
 Memory data is a version number per line, and a store increments it. Every store is followed
@@ -15,9 +15,10 @@ Both models check the following properties.
 - No I-cache hit, forwarded half or trace hit returns a version older than the last
   invalidation of its line or the last fence.i, for every lookup that starts after the cycle
   in which that invalidation or fence.i was accepted.
-- Every trace source in flight (F1 to F3, the open line, the write queue, the write in
-  progress) and every valid trace line names an I-cache location that still holds exactly its
-  bytes. A source that does not could never be killed by a later invalidation.
+- Every trace source in flight (F1 to F3, the fill unit's group register, the open line, the
+  write queue, the write in progress) and every valid trace line names an I-cache location
+  that still holds exactly its bytes. A source that does not could never be killed by a later
+  invalidation.
 - A line is cached at most once, at most one fill that is not stale exists per line, and no
   such fill exists for a cached line.
 - Progress. The message model proves with a rumur liveness property that all work can drain
@@ -32,7 +33,10 @@ Message model
 allocation, AR, R beats (OKAY or SLVERR, interleaved freely between IDs and in order within
 one), install, stale retirement, invalidation, fence.i, fetch groups on their way to the fill
 unit, the fill unit's open line, one queued line, the write in progress, the trace array and
-redirects. A finished error fill is reused for a new miss when no buffer is free. The L2 side
+redirects. A redirect empties the groups in flight. It keeps the open line when it is a decode
+repair, or a back-end repair that names a later slot of the entry holding the line's last
+micro-op, and drops it otherwise. A finished error fill is reused for a new miss when no buffer
+is free. The L2 side
 of each AXI ID is tracked separately, and an R beat for a buffer that expects none and an AR
 on an ID with a beat still owed are errors. Here the invalidation's stale mark, probe, clear
 and kill form one step, and their two-cycle timing is left to the cycle model.
@@ -43,24 +47,70 @@ Cycle model
 ``model/lfe_fill_pipe.m`` takes one clock cycle per step. The step's parameters are the
 inputs of the cycle (a new fetch request, one R beat, the victim way of an allocation, and a
 choice for the followed group), and stores happen between edges. It holds F0, F1 (arrays or a
-forwarded half), F2, F3, the fill unit's open line, the write queue, the tag read-modify-write,
-the data write and the trace array, with only these stalls:
+forwarded half), F2, F3, the fill unit's group register, its open line and write queue, the
+trace cache's tag read, tag write and data write, and the trace array, with only these
+stalls:
 
 - F0 and fence.i are held in an install cycle.
 - A miss in F1 cancels the request in F0 and re-issues the missed one.
 - An install is held while the invalidation probe is in its second cycle.
 - An invalidation is held while an install is ready.
-- A queued trace line can wait for the tag port and the data write for the data array.
+- A line can stay open, and wait in the write queue, for any number of cycles.
+- The tag read waits while a first lookup after a repair takes the tag port, and such a
+  lookup in the cycle of the tag write sends the line back to the read.
+- The data write waits for a cycle without a fetch read. Any kill in its cycle holds the valid
+  bit, and the write is then repeated unless the kill named the line's source.
 
 It also checks that groups leave F1 in request order, with none skipped or repeated across
 miss re-issue.
 
+The trace side follows the order of ``lfe_tfill`` and ``lfe_tcache``. For a group in F3 in
+cycle c that ends its line in the scan, it is as follows, one cycle per step at best.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Step
+     - Cycle
+     - Kill of a source of the line, or fence.i
+   * - F3
+     - c
+     - the group is marked unfit, and the fill unit compares the kill itself
+   * - Group register, scan
+     - c + 1
+     - the group is not taken, and the open line closes without it
+   * - Open line
+     - from c + 1
+     - the line is dropped
+   * - Write queue
+     - from c + 2
+     - the line is not offered in that cycle and leaves the queue without a write
+   * - Tag read
+     - c + 3
+     - the write is cancelled (``wr_abort``)
+   * - Tag write
+     - c + 4
+     - the write is cancelled, and the tag is still written, leaving its way invalid
+   * - Data write
+     - c + 5
+     - no valid bit is set, and the write is cancelled
+   * - Trace array
+     - from c + 6
+     - the line is cleared
+
+The valid bits are read by the P0 compare of a lookup and again by a fetch read in the cycle
+after the read (R + 1). Both reads see a state in which the trace invariant holds, so the model
+checks the valid bits rather than the reads.
+
 Sizes and results
 -----------------
 
-Runs use eight threads. ``split`` is the cycle model at a second size, generated by
-``model.mk``, which is the smallest at which an install and an invalidation probe can kill
-two locations in one cycle.
+Runs use four threads (``MODEL_THREADS``). ``split`` is the cycle model at a second size,
+generated by ``model.mk``, which is the smallest at which an install and an invalidation probe
+can kill two locations in one cycle. The times below were taken by ``make model`` on a machine
+shared with other jobs, at a load average of about 15 on eight cores, so an idle machine runs
+them faster.
 
 .. list-table::
    :header-rows: 1
@@ -73,22 +123,24 @@ two locations in one cycle.
      - 1 set x 2 ways, 2 lines, 2 buffers, 2 stores, 2 groups in flight, trace lines of one
        group
      - 4,392,541
-     - 148 s
+     - 215 s
    * - ``lfe_fill_msg`` (run by hand)
      - as above with trace lines of two groups and 1 store
      - 1,467,688
-     - 51 s
+     - 139 s
    * - ``lfe_fill_pipe``
      - 1 set x 2 ways, 2 lines, 2 buffers, 2 stores
-     - 5,231,399
-     - 81 s
+     - 6,757,255
+     - 266 s
    * - ``lfe_fill_pipe`` ``split``
      - 2 sets x 1 way, 3 lines, 2 buffers, 1 store
-     - 1,457,575
-     - 22 s
+     - 1,895,367
+     - 105 s
 
-The cycle model at 1 set x 2 ways with 3 lines and 1 store did not finish (over 10 million
-states after 270 s) and is not run.
+Every run reports no error. The cycle model takes about 800 s of processor time, so a heavier
+load than the one above can push it past the 300 s limit. The cycle model at 1 set x 2 ways
+with 3 lines and 1 store is too large for the limit (a version without the trace writer's steps
+passed 10 million states in 270 s) and is not run.
 
 What the models leave out
 -------------------------
@@ -96,11 +148,25 @@ What the models leave out
 - The cycle model follows one group from F1 to the trace array and leaves the others out,
   because the kill acts on each group alone. It has no SLVERR or DECERR fill, no prefetch and
   no redirect, which the message model covers.
-- Trace lines hold one source group, except in the hand run of the message model.
+- The cycle model leaves out every drop of a group or line on the trace side: a back-end
+  flush of the group in the scan, a repair that drops the open line, a push into a full queue,
+  a kill of another source of the line, sfence.vma and the chicken bit. The I-cache part
+  never reads the trace side, so a drop leads to no state that is not also reached without
+  it. A run with these drops, and with a tag write over the valid trace line, reached the same
+  6,757,255 states.
+- The fill unit's repair timing is therefore not modelled. After ``be_flush`` it closes no line
+  for two cycles and drops or keeps the open line a cycle after the repair, and in that time
+  the kill is compared with the line as in any other cycle.
+- The trace lookup's candidates held from P0 to P1, ``chg_vec``, the FTQ's marks and the name
+  check of a fetch read are not modelled. They keep a trace block consistent with its FTQ
+  entry and change no valid bit.
+- Address translation is not modelled, so the reason that sfence.vma clears the trace side
+  and F0 (an old translation) is not checked.
+- Trace lines hold one source group, except in the hand run of the message model, and the
+  cycle model's write queue holds the followed line alone. The queue's other lines and the
+  writer's other work appear as waiting.
 - F2 and F3 never stall, and the fetch buffer between F1 and F2 and the predecode carry are
   not modelled. They are further F1 to F3 stages for the kill compare.
-- sfence.vma and the chicken bit are not modelled, because they clear the trace side like
-  fence.i.
 - A run has at most two stores (one in the ``split`` run), and the RTL's four buffers and four
   ways are not run.
 - A trace lookup is atomic in the message model. The cycle model checks the trace array
@@ -111,9 +177,9 @@ Rules decided
 -------------
 
 - The error of a fill is answered only after its last beat, and then exactly once.
-- The kill and fence.i compare every trace line, the open line, the queued lines and the
-  write in progress (tag read-modify-write and data write). A data write in a kill cycle sets
-  no valid bit.
+- The kill and fence.i compare every trace line, the fill unit's group register, the open
+  line, the queued lines and the write in progress (tag read, tag write and data write). A
+  data write in a kill cycle sets no valid bit.
 - The kill and fence.i also act on a group moving from F1 to F2, from F2 to F3 and from F3
   into the fill unit in the same cycle. An unfit or forwarded group closes the open trace
   line and never enters one.
@@ -216,6 +282,13 @@ first.
        and t + 2. Expected: the lookups in t + 1 and t + 2 miss and issue an AR, and the one
        in t may hit.
 
-The second property above can be written as an assertion in the bound checkers: every
-location recorded by a valid trace line, the open line, the write queue and the write in
-progress is valid in the I-cache.
+No counterexample was found with the order of the built trace cache and fill unit. To show
+that the model reaches the scan and the writer's steps, it was run once with the kill compare
+removed from the scan, once with it removed from the tag read and tag write, and once with it
+removed from the data write together with the hold of the valid bit. Each run failed "trace sources name their
+bytes" within 23,017 states.
+
+The bound checker of the trace cache asserts that every source of a valid line and of the
+line in progress is valid in the I-cache. That check cannot see a source whose way was refilled
+with another line, which the second property above covers, and it does not cover the open
+line and the queued lines.

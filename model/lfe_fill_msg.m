@@ -488,17 +488,23 @@ begin
 end;
 
 -- REDIRECT
-rule "redirect"
-  fetch_count > 0 | open.count > 0
-    | exists b: BufferId do buffer[b].state = COMPLETE & buffer[b].fault end
-==>
-begin
-  undefine fetch;
-  fetch_count := 0;
-  EmptyLine(open);
-  for b: BufferId do
-    if buffer[b].state = COMPLETE & buffer[b].fault then
-      FreeBuffer(b);
+-- The open line is kept by a decode repair, and by a back-end repair that
+-- names a later slot of the entry holding the line's last micro-op.
+ruleset keep: boolean do
+  rule "redirect"
+    fetch_count > 0 | (open.count > 0 & !keep)
+      | exists b: BufferId do buffer[b].state = COMPLETE & buffer[b].fault end
+  ==>
+  begin
+    undefine fetch;
+    fetch_count := 0;
+    if !keep then
+      EmptyLine(open);
+    end;
+    for b: BufferId do
+      if buffer[b].state = COMPLETE & buffer[b].fault then
+        FreeBuffer(b);
+      end;
     end;
   end;
 end;

@@ -38,9 +38,11 @@ type
     line: Line;
   end;
 
-  -- Where the followed group is: decode stages, then the fill unit's open
-  -- line, its write queue, the tag read-modify-write and the data write.
-  Stage: enum { IDLE, F2, F3, OPEN, QUEUED, TAG_WRITE, DATA_WRITE };
+  -- Where the followed group is: decode stages, the fill unit's group
+  -- register, its open line and write queue, then the writer's tag read, tag
+  -- write and data write.
+  Stage: enum { IDLE, F2, F3, SCAN, OPEN, QUEUED, TAG_READ, TAG_WRITE,
+                DATA_WRITE };
 
   Source: record        -- 32 bytes read from the arrays, with their location
     line: Line;
@@ -196,8 +198,9 @@ ruleset fetch_go: boolean; fetch_line: Line;
     & (beat_go -> buffer[beat_buffer].state = READING)
     & (!beat_go -> beat_buffer = 0)
     & (victim = 0 | Allocates())
-    & (!choice | stage = IDLE | stage = OPEN | stage = QUEUED
-       | stage = DATA_WRITE)
+    & (choice -> ((stage = IDLE & f1.valid) | stage = SCAN | stage = OPEN
+                  | stage = QUEUED | stage = TAG_READ | stage = TAG_WRITE
+                  | stage = DATA_WRITE))
   ==>
   var ready: boolean;
       installing: boolean;
@@ -322,10 +325,14 @@ ruleset fetch_go: boolean; fetch_line: Line;
 
     -- FOLLOWED GROUP
     -- One group is followed from F1 to the trace array, and the others are
-    -- left out because the kill acts on each group alone. choice starts
-    -- following a hit, abandons the open line, and holds the line in the
-    -- queue and at the data array, which fetch reads own. The kill and
-    -- fence.i also act on the group moving between stages in the same cycle.
+    -- left out because the kill acts on each group alone. The kill and
+    -- fence.i act on the group in every stage, also in the cycle in which it
+    -- moves on. Without choice the group waits where the design lets it (open
+    -- line, queue, a first lookup after a repair on the tag port, a fetch
+    -- read on the data array), and a lookup in the tag write sends it back to
+    -- the read. Drops by repairs, a full queue, sfence.vma and the chicken
+    -- bit are left out, because the I-cache never reads the trace side, so a
+    -- drop reaches no state that is not reached without it.
     if (trace.valid & Killed(kill, kill_slot, trace.source.slot))
        | accept_fence then
       trace.valid := false;
@@ -340,21 +347,35 @@ ruleset fetch_go: boolean; fetch_line: Line;
     case F2:
       stage := F3;
     case F3:
-      stage := OPEN;
+      stage := SCAN;
+    case SCAN:
+      if choice then
+        stage := QUEUED;
+      else
+        stage := OPEN;
+      end;
     case OPEN:
       if choice then
-        Forget();
-      else
         stage := QUEUED;
       end;
     case QUEUED:
-      if !choice then
+      if choice then
+        stage := TAG_READ;
+      end;
+    case TAG_READ:
+      if choice then
         stage := TAG_WRITE;
       end;
     case TAG_WRITE:
-      stage := DATA_WRITE;
+      if choice then
+        stage := DATA_WRITE;
+      else
+        stage := TAG_READ;
+      end;
+    -- Any kill in the cycle of the data write holds the valid bit, and the
+    -- write is repeated unless the kill named the line's source.
     case DATA_WRITE:
-      if !choice then
+      if choice & !kill then
         trace.valid := true;
         trace.source := followed;
         Forget();

@@ -7,6 +7,7 @@ MODEL_SRC := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 MODEL_BUILD ?= $(if $(BUILD),$(BUILD),build)/model
 MODEL_TIMEOUT ?= 300
 MODEL_CFLAGS ?= -O2 -mcx16
+MODEL_THREADS ?= 4
 MODEL_RUNS := lfe_fill_msg lfe_fill_pipe lfe_fill_pipe_split
 
 MODEL_SPLIT_SIZES := -e 's/^  SETS: 1;/  SETS: 2;/' \
@@ -51,7 +52,7 @@ $(MODEL_BUILD)/lfe_fill_pipe_split.m: $(MODEL_SRC)/lfe_fill_pipe.m | $(MODEL_BUI
 	mv $@.tmp $@
 
 $(MODEL_BUILD)/%.c: $(MODEL_BUILD)/%.m
-	rumur --output $@ $<
+	rumur --threads $(MODEL_THREADS) --output $@ $<
 
 $(MODEL_BUILD)/%: $(MODEL_BUILD)/%.c
 	$(CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
