@@ -11,6 +11,7 @@ lfe_ras.v
 lfe_hist.v
 lfe_npc_p1.v
 lfe_npc_trn.v
+lfe_ubtb.v
 lfe_npc.v
 lfe_ftq.v
 lfe_fseq.v

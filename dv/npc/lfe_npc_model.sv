@@ -544,7 +544,13 @@ package lfe_npc_model_pkg;
       b.pairs = '0;
       b.xrec  = '0;
       if (exit_index < 0) begin
-        b.end_hoff = (p1.uhit && !p1_utrace && !p1.taken && p1.end_hoff == `LFE_HOFF_STRADDLE) ?
+        bit cond_straddles = 1'b0;
+        for (int i = 0; i < Xfers; i++) begin
+          if (in_range[i] && kind_of[i] == `LFE_XFER_COND && end_of[i] == `LFE_HOFF_STRADDLE)
+            cond_straddles = 1'b1;
+        end
+        b.end_hoff = (cond_straddles ||
+                      (p1.uhit && !p1_utrace && !p1.taken && p1.end_hoff == `LFE_HOFF_STRADDLE)) ?
             `LFE_HOFF_STRADDLE : `LFE_HOFF_WIN_END;
         b.taken = 1'b0;
         b.kind  = `LFE_XFER_NONE;

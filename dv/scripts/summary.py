@@ -6,11 +6,13 @@ import re
 import sys
 
 TARGET_HIT_CYCLES = 8
+TARGET_TRACE_CYCLES = 5
 TARGET_UOPS_PER_CYCLE = 4.5
 TARGET_RATIO = 1.4
 
 MEASURE = re.compile(r"^MEASURE (\S+) tc_disable=(\d) uops=(\d+) cycles=(\d+) upc=([\d.]+) "
-                     r"hit_redirects=(\d+) hit_min=(\d+) hit_mean=([\d.]+) hit_max=(\d+)$")
+                     r"hit_redirects=(\d+) hit_min=(\d+) hit_mean=([\d.]+) hit_max=(\d+) "
+                     r"trace_redirects=(\d+) trace_mean=([\d.]+) trace_max=(\d+)$")
 
 
 def read_known(path):
@@ -59,9 +61,9 @@ def measurements(directory, known, counts):
         return
 
     print()
-    print(f"{'kernel':<20} {'uops/cycle':>10} {'TC off':>8} {'ratio':>6} {'hit redirects':>14} "
-          f"{'mean':>6} {'max':>4}")
-    worst_hit, worst_upc, worst_ratio = 0, None, None
+    print(f"{'kernel':<20} {'uops/cycle':>10} {'TC off':>8} {'ratio':>6} {'I-cache hits':>13} "
+          f"{'mean':>6} {'max':>4} {'trace hits':>11} {'mean':>6} {'max':>4}")
+    worst_hit, worst_trace, trace_seen, worst_upc, worst_ratio = 0, 0, 0, None, None
     for kernel in kernels:
         on, off = runs.get((kernel, 0)), runs.get((kernel, 1))
         if on is None or off is None:
@@ -70,17 +72,23 @@ def measurements(directory, known, counts):
             continue
         upc_on, upc_off = float(on.group(5)), float(off.group(5))
         ratio = upc_on / upc_off if upc_off else 0.0
-        print(f"{kernel:<20} {upc_on:>10.3f} {upc_off:>8.3f} {ratio:>6.2f} {on.group(6):>14} "
-              f"{float(on.group(8)):>6.2f} {on.group(9):>4}")
+        print(f"{kernel:<20} {upc_on:>10.3f} {upc_off:>8.3f} {ratio:>6.2f} {on.group(6):>13} "
+              f"{float(on.group(8)):>6.2f} {on.group(9):>4} {on.group(10):>11} "
+              f"{float(on.group(11)):>6.2f} {on.group(12):>4}")
         if int(on.group(6)) == 0:
             print(f"FAIL  measurement of {kernel}: no redirect on an I-cache hit")
             counts["failed"] += 1
         worst_hit = max(worst_hit, int(on.group(9)))
+        worst_trace = max(worst_trace, int(on.group(12)))
+        trace_seen += int(on.group(10))
         worst_upc = upc_on if worst_upc is None else min(worst_upc, upc_on)
         worst_ratio = ratio if worst_ratio is None else min(worst_ratio, ratio)
     print()
     judge_target("target-icache-redirect", worst_hit <= TARGET_HIT_CYCLES,
                  f"max {worst_hit} <= {TARGET_HIT_CYCLES}", known, counts)
+    judge_target("target-trace-hit", trace_seen > 0 and worst_trace <= TARGET_TRACE_CYCLES,
+                 f"max {worst_trace} <= {TARGET_TRACE_CYCLES} over {trace_seen} redirects",
+                 known, counts)
     judge_target("target-bandwidth", worst_upc is not None and worst_upc >= TARGET_UOPS_PER_CYCLE,
                  f"min {worst_upc:.3f} >= {TARGET_UOPS_PER_CYCLE}", known, counts)
     judge_target("target-ratio", worst_ratio is not None and worst_ratio >= TARGET_RATIO,

@@ -42,6 +42,8 @@ module lfe_tb_check #(
     input  logic [`LFE_LANES*`LFE_XFER_W-1:0] uop_xfer,
     input  logic [      `LFE_GHIST_OBS_W-1:0] hist_newest,
     input  logic                              hist_check,
+    input  logic                              trace_wr,
+    input  logic                              decode_wr,
 `ifdef LFE_TB_RAS_OBS
     input  logic [             `LFE_VA_W-1:0] ras_top,
     input  logic [                       5:0] ras_depth,
@@ -75,6 +77,8 @@ module lfe_tb_check #(
   bit ready_throughout;
   bit straddle;
   int older_entries;
+  bit source_known;
+  bit from_trace;
 
   // OUTPUT HOLD
   bit held = 0;
@@ -157,7 +161,10 @@ module lfe_tb_check #(
                  allowance
                  ));
     end
-    if (quiet && !straddle) board.hit_latency.push_back(int'(latency));
+    if (quiet && !straddle) begin
+      if (source_known && from_trace) board.trace_latency.push_back(int'(latency));
+      else board.hit_latency.push_back(int'(latency));
+    end
   endtask
 
   always @(posedge clk) begin
@@ -276,6 +283,12 @@ module lfe_tb_check #(
         lanes_transferred += $countones(uop_valid);
       end
       if (waiting && !uop_ready) ready_throughout = 0;
+      // The first queue write after the redirect is the first micro-op, because the redirect
+      // flushed the queue.
+      if (waiting && !source_known && (trace_wr || decode_wr)) begin
+        source_known = 1;
+        from_trace   = trace_wr;
+      end
       if (waiting && uop_valid[0] && uop_ready && !redirect_valid) begin
         finish_bound(cycle);
         waiting = 0;
@@ -293,6 +306,8 @@ module lfe_tb_check #(
         redirect_edge    = cycle;
         target           = redirect_target;
         ready_throughout = 1;
+        source_known     = 0;
+        from_trace       = 0;
         older_entries    = board.redirect_older_entries;
         straddle         = 0;
         if (target[4:0] == 5'd30 && board.redirect_target_g >= 0 &&

@@ -10,6 +10,8 @@ module lfe_tb_measure;
     int low;
     int high;
     real mean;
+    int trace_high;
+    real trace_mean;
 
     cycles = board.last_commit_edge > board.first_redirect_edge ?
         board.last_commit_edge - board.first_redirect_edge : 0;
@@ -23,10 +25,17 @@ module lfe_tb_measure;
       mean += real'(board.hit_latency[i]);
     end
     if (board.hit_latency.size() != 0) mean /= real'(board.hit_latency.size());
+    trace_high = 0;
+    trace_mean = 0.0;
+    foreach (board.trace_latency[i]) begin
+      if (board.trace_latency[i] > trace_high) trace_high = board.trace_latency[i];
+      trace_mean += real'(board.trace_latency[i]);
+    end
+    if (board.trace_latency.size() != 0) trace_mean /= real'(board.trace_latency.size());
     $display(
-        "MEASURE %s tc_disable=%0d uops=%0d cycles=%0d upc=%0.3f hit_redirects=%0d hit_min=%0d hit_mean=%0.2f hit_max=%0d",
+        "MEASURE %s tc_disable=%0d uops=%0d cycles=%0d upc=%0.3f hit_redirects=%0d hit_min=%0d hit_mean=%0.2f hit_max=%0d trace_redirects=%0d trace_mean=%0.2f trace_max=%0d",
         board.name, tc_disable, board.uops_committed, cycles, upc, board.hit_latency.size(), low,
-        mean, high);
+        mean, high, board.trace_latency.size(), trace_mean, trace_high);
   endfunction
 
 endmodule

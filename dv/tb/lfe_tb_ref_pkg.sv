@@ -802,6 +802,7 @@ package lfe_tb_ref_pkg;
     longint unsigned        last_commit_edge                     = 0;
     int                     redirect_count        [4 ];
     int                     hit_latency           [$ ];
+    int                     trace_latency         [$ ];
     int                     bound_checked                        = 0;
     int                     hist_checked                         = 0;
     int                     fresh_checked                        = 0;

@@ -382,9 +382,13 @@ module lfe_tb_top;
 `ifdef LFE_TB_NO_OBS
       .hist_newest('0),
       .hist_check(1'b0),
+      .trace_wr(1'b0),
+      .decode_wr(1'b0),
 `else
       .hist_newest(dut.u_obs.hist_newest),
       .hist_check(dut.u_obs.hist_check),
+      .trace_wr(dut.u_obs.trace_wr),
+      .decode_wr(dut.u_obs.decode_wr),
 `endif
 `ifdef LFE_TB_RAS_OBS
       .ras_top(dut.u_obs.ras_top),

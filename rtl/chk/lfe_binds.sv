@@ -135,5 +135,7 @@ bind lfe_top lfe_obs u_obs (
     .ghist_ring          (u_npc.ghist_ring_reg),
     .ghist_ptr           (u_npc.ghist_ptr_reg),
     .ras_top             (u_npc.u_ras.top_addr),
-    .ras_depth           (u_npc.u_ras.top_depth)
+    .ras_depth           (u_npc.u_ras.top_depth),
+    .trace_wr            (|trace_uop_valid),
+    .decode_wr           (|uop_valid)
 );

@@ -9,7 +9,9 @@ module lfe_obs (
     input wire [  `LFE_GHIST_LEN-1:0] ghist_ring,
     input wire [`LFE_GHIST_PTR_W-1:0] ghist_ptr,
     input wire [       `LFE_VA_W-1:0] ras_top,
-    input wire [`LFE_RAS_DEPTH_W-1:0] ras_depth
+    input wire [`LFE_RAS_DEPTH_W-1:0] ras_depth,
+    input wire                        trace_wr,
+    input wire                        decode_wr
 );
 
   logic                        named_q1;
