@@ -8,12 +8,19 @@ module lfe_hist (
     // history ring, read for the bits that leave each table's history
     input wire [`LFE_GHIST_LEN-1:0] ring,
 
-    // update: the block's pairs applied to a base state
+    // update: the block's pairs applied to a base state (repair or advance)
     input wire                        upd_valid,
     input wire [`LFE_GHIST_PTR_W-1:0] base_ptr,
     input wire [     `LFE_FOLD_W-1:0] base_fold,
     input wire [ `LFE_BLK_HCNT_W-1:0] upd_count,
     input wire [`LFE_BLK_HBITS_W-1:0] upd_bits,
+
+    // override: the P1 block's final pairs applied to its start, wins over upd_valid
+    input wire                        ovr_valid,
+    input wire [`LFE_GHIST_PTR_W-1:0] ovr_ptr,
+    input wire [     `LFE_FOLD_W-1:0] ovr_fold,
+    input wire [ `LFE_BLK_HCNT_W-1:0] ovr_count,
+    input wire [`LFE_BLK_HBITS_W-1:0] ovr_bits,
 
     output wire [`LFE_FOLD_W-1:0] fold,      // current
     output wire [`LFE_FOLD_W-1:0] fold_next  // after this cycle's update
@@ -53,58 +60,77 @@ module lfe_hist (
 
   `include "lfe_fold.vh"
 
-  reg  [FOLD_W-1:0] fold_reg;
-  wire [FOLD_W-1:0] advanced;
+  // CANDIDATES
+  // The override's pairs settle late in the cycle, so both updates are formed in parallel
+  // and the override picks its result just before the lookup hashes.
+  localparam integer CANDS = 2;
+
+  reg [FOLD_W-1:0] fold_reg;
+  wire [CANDS*HPTR_W-1:0] cand_ptr = {ovr_ptr, base_ptr};
+  wire [CANDS*FOLD_W-1:0] cand_fold = {ovr_fold, base_fold};
+  wire [CANDS*`LFE_BLK_HCNT_W-1:0] cand_count = {ovr_count, upd_count};
+  wire [CANDS*BITS_W-1:0] cand_bits = {ovr_bits, upd_bits};
+  wire [CANDS*FOLD_W-1:0] advanced;
 
   // PER TABLE
   // The bits leaving a table's history are the ones written LENGTH bits before each new bit,
   // read from the ring behind the base pointer. The ring is long enough that repair never
   // finds them overwritten.
+  genvar c;
   genvar t;
   generate
-    for (t = 0; t < TABLES; t = t + 1) begin : g_table
-      localparam integer LENGTH = hist_length(t);
-      localparam [HPTR_W-1:0] LENGTH_PTR = LENGTH[HPTR_W-1:0];
-      localparam integer IDX_OUT_INT = LENGTH % IDX_W;
-      localparam integer TAGA_OUT_INT = LENGTH % TAGA_W;
-      localparam integer TAGB_OUT_INT = LENGTH % TAGB_W;
-      localparam [3:0] IDX_OUT = IDX_OUT_INT[3:0];
-      localparam [3:0] TAGA_OUT = TAGA_OUT_INT[3:0];
-      localparam [3:0] TAGB_OUT = TAGB_OUT_INT[3:0];
+    for (c = 0; c < CANDS; c = c + 1) begin : g_cand
+      wire [HPTR_W-1:0] ptr = cand_ptr[c*HPTR_W+:HPTR_W];
+      wire [`LFE_BLK_HCNT_W-1:0] count = cand_count[c*`LFE_BLK_HCNT_W+:`LFE_BLK_HCNT_W];
+      wire [BITS_W-1:0] bits = cand_bits[c*BITS_W+:BITS_W];
 
-      wire [HPTR_W-1:0] oldest = base_ptr - LENGTH_PTR;
-      reg [BITS_W-1:0] leaving;
-      reg [IDX_W-1:0] idx_fold;
-      reg [IDX_W-1:0] taga_fold;
-      reg [IDX_W-1:0] tagb_fold;
-      integer b;
+      for (t = 0; t < TABLES; t = t + 1) begin : g_table
+        localparam integer LENGTH = hist_length(t);
+        localparam [HPTR_W-1:0] LENGTH_PTR = LENGTH[HPTR_W-1:0];
+        localparam integer IDX_OUT_INT = LENGTH % IDX_W;
+        localparam integer TAGA_OUT_INT = LENGTH % TAGA_W;
+        localparam integer TAGB_OUT_INT = LENGTH % TAGB_W;
+        localparam [3:0] IDX_OUT = IDX_OUT_INT[3:0];
+        localparam [3:0] TAGA_OUT = TAGA_OUT_INT[3:0];
+        localparam [3:0] TAGB_OUT = TAGB_OUT_INT[3:0];
+        localparam integer FIELD = c * FOLD_W + t * TABLE_W;
 
-      always @* begin
-        for (b = 0; b < BITS_W; b = b + 1) begin
-          leaving[b] = ring[oldest+b[HPTR_W-1:0]];
-        end
-      end
+        wire [HPTR_W-1:0] oldest = ptr - LENGTH_PTR;
+        reg [BITS_W-1:0] leaving;
+        reg [IDX_W-1:0] idx_fold;
+        reg [IDX_W-1:0] taga_fold;
+        reg [IDX_W-1:0] tagb_fold;
+        integer b;
 
-      always @* begin
-        idx_fold  = base_fold[t*TABLE_W+IDX_LSB+:IDX_W];
-        taga_fold = {{(IDX_W - TAGA_W) {1'b0}}, base_fold[t*TABLE_W+TAGA_LSB+:TAGA_W]};
-        tagb_fold = {{(IDX_W - TAGB_W) {1'b0}}, base_fold[t*TABLE_W+TAGB_LSB+:TAGB_W]};
-        for (b = 0; b < BITS_W; b = b + 1) begin
-          if (b < 2 * upd_count) begin
-            idx_fold  = fold_bit(idx_fold, IDX_WIDTH, IDX_OUT, upd_bits[b], leaving[b]);
-            taga_fold = fold_bit(taga_fold, TAGA_WIDTH, TAGA_OUT, upd_bits[b], leaving[b]);
-            tagb_fold = fold_bit(tagb_fold, TAGB_WIDTH, TAGB_OUT, upd_bits[b], leaving[b]);
+        always @* begin
+          for (b = 0; b < BITS_W; b = b + 1) begin
+            leaving[b] = ring[oldest+b[HPTR_W-1:0]];
           end
         end
-      end
 
-      assign advanced[t*TABLE_W+IDX_LSB+:IDX_W]   = idx_fold;
-      assign advanced[t*TABLE_W+TAGA_LSB+:TAGA_W] = taga_fold[TAGA_W-1:0];
-      assign advanced[t*TABLE_W+TAGB_LSB+:TAGB_W] = tagb_fold[TAGB_W-1:0];
+        always @* begin
+          idx_fold  = cand_fold[FIELD+IDX_LSB+:IDX_W];
+          taga_fold = {{(IDX_W - TAGA_W) {1'b0}}, cand_fold[FIELD+TAGA_LSB+:TAGA_W]};
+          tagb_fold = {{(IDX_W - TAGB_W) {1'b0}}, cand_fold[FIELD+TAGB_LSB+:TAGB_W]};
+          for (b = 0; b < BITS_W; b = b + 1) begin
+            if (b < 2 * count) begin
+              idx_fold  = fold_bit(idx_fold, IDX_WIDTH, IDX_OUT, bits[b], leaving[b]);
+              taga_fold = fold_bit(taga_fold, TAGA_WIDTH, TAGA_OUT, bits[b], leaving[b]);
+              tagb_fold = fold_bit(tagb_fold, TAGB_WIDTH, TAGB_OUT, bits[b], leaving[b]);
+            end
+          end
+        end
+
+        assign advanced[FIELD+IDX_LSB+:IDX_W]   = idx_fold;
+        assign advanced[FIELD+TAGA_LSB+:TAGA_W] = taga_fold[TAGA_W-1:0];
+        assign advanced[FIELD+TAGB_LSB+:TAGB_W] = tagb_fold[TAGB_W-1:0];
+      end
     end
   endgenerate
 
-  assign fold_next = upd_valid ? advanced : fold_reg;
+  wire [FOLD_W-1:0] held = upd_valid ? advanced[0+:FOLD_W] : fold_reg;
+
+  assign fold_next = ovr_valid ? advanced[FOLD_W+:FOLD_W] : held;
   assign fold = fold_reg;
 
   // An empty history folds to zero.

@@ -77,18 +77,12 @@ module lfe_npc (
   localparam integer WIN_OFF_W = `LFE_WIN_OFF_W;
   localparam integer WIN_W = VA_W - WIN_OFF_W;
   localparam integer TAG_W = VA_W - 1;
-  localparam integer CTR_W = 2;
   localparam integer XFERS = 4;
   localparam integer XRECS = `LFE_XRECS;
   localparam integer XREC_W = `LFE_XREC_W;
   localparam integer SLOTS = `LFE_TAGE_SLOTS;
 
   localparam [WIN_W-1:0] WIN_ONE = {{(WIN_W - 1) {1'b0}}, 1'b1};
-  localparam [CTR_W-1:0] CTR_MAX = 2'd3;
-  localparam [CTR_W-1:0] CTR_WEAK_TAKEN = 2'd2;
-  localparam [CTR_W-1:0] CTR_WEAK_NOT_TAKEN = 2'd1;
-  localparam [CTR_W-1:0] CTR_MIN = 2'd0;
-  localparam [UIDX_W-1:0] UIDX_ONE = {{(UIDX_W - 1) {1'b0}}, 1'b1};
   localparam [PCNT_W-1:0] PAIRS_MAX = 2'd3;
 
   localparam [1:0] RAS_NONE = 2'd0;
@@ -154,22 +148,6 @@ module lfe_npc (
   reg [HIST_LEN-1:0] ghist_ring_reg;
   reg [HPTR_W-1:0] ghist_ptr_reg;
 
-  // MICRO-BTB
-  reg [ENTRIES-1:0] ubtb_valid_reg;
-  reg [ENTRIES-1:0] ubtb_taken_reg;
-  reg [ENTRIES-1:0] ubtb_trace_reg;
-  reg [TAG_W-1:0] ubtb_tag_reg[0:ENTRIES-1];  // block start VA[63:1]
-  reg [HOFF_W-1:0] ubtb_end_reg[0:ENTRIES-1];
-  reg [XFER_W-1:0] ubtb_kind_reg[0:ENTRIES-1];
-  reg [VA_W-1:0] ubtb_next_reg[0:ENTRIES-1];  // taken target, or a trace block's next start
-  reg [TAG_W-1:0] ubtb_fall_reg[0:ENTRIES-1];  // exit fall-through VA[63:1]
-  reg [3:0] ubtb_xend_reg[0:ENTRIES-1];  // exit end address bits [4:1]
-  reg [HBITS_W-1:0] ubtb_xbits_reg[0:ENTRIES-1];  // pair of the taken exit
-  reg [PCNT_W-1:0] ubtb_pre_cnt_reg[0:ENTRIES-1];  // pairs before the exit
-  reg [PAIRS_W-1:0] ubtb_pre_bits_reg[0:ENTRIES-1];
-  reg [CTR_W-1:0] ubtb_ctr_reg[0:ENTRIES-1];
-  reg [UIDX_W-1:0] ubtb_repl_reg;
-
   // UNIT RESULTS
   wire tage_lk_ready;
   wire itt_lk_ready;
@@ -194,61 +172,32 @@ module lfe_npc (
   wire ras_commit_valid;
   wire [1:0] ras_commit_op;
 
-  // P0 LOOKUP
-  reg [ENTRIES-1:0] ubtb_hit;
-  reg [HOFF_W-1:0] hit_end;
-  reg [XFER_W-1:0] hit_kind;
-  reg [VA_W-1:0] hit_next;
-  reg [TAG_W-1:0] hit_fall;
-  reg [3:0] hit_xend;
-  reg [HBITS_W-1:0] hit_xbits;
-  reg [PCNT_W-1:0] hit_pre_cnt;
-  reg [PAIRS_W-1:0] hit_pre_bits;
-  reg [CTR_W-1:0] hit_ctr;
-  reg hit_taken;
-  reg hit_trace;
-  reg [UIDX_W-1:0] hit_idx;
-  integer i;
-  integer j;
-  integer k;
-
-  always @* begin
-    ubtb_hit     = {ENTRIES{1'b0}};
-    hit_end      = {HOFF_W{1'b0}};
-    hit_kind     = {XFER_W{1'b0}};
-    hit_next     = {VA_W{1'b0}};
-    hit_fall     = {TAG_W{1'b0}};
-    hit_xend     = 4'd0;
-    hit_xbits    = {HBITS_W{1'b0}};
-    hit_pre_cnt  = {PCNT_W{1'b0}};
-    hit_pre_bits = {PAIRS_W{1'b0}};
-    hit_ctr      = {CTR_W{1'b0}};
-    hit_taken    = 1'b0;
-    hit_trace    = 1'b0;
-    hit_idx      = {UIDX_W{1'b0}};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      ubtb_hit[i] = ubtb_valid_reg[i] && (ubtb_tag_reg[i] == pc_reg[VA_W-1:1]);
-      hit_end = hit_end | ({HOFF_W{ubtb_hit[i]}} & ubtb_end_reg[i]);
-      hit_kind = hit_kind | ({XFER_W{ubtb_hit[i]}} & ubtb_kind_reg[i]);
-      hit_next = hit_next | ({VA_W{ubtb_hit[i]}} & ubtb_next_reg[i]);
-      hit_fall = hit_fall | ({TAG_W{ubtb_hit[i]}} & ubtb_fall_reg[i]);
-      hit_xend = hit_xend | ({4{ubtb_hit[i]}} & ubtb_xend_reg[i]);
-      hit_xbits = hit_xbits | ({HBITS_W{ubtb_hit[i]}} & ubtb_xbits_reg[i]);
-      hit_pre_cnt = hit_pre_cnt | ({PCNT_W{ubtb_hit[i]}} & ubtb_pre_cnt_reg[i]);
-      hit_pre_bits = hit_pre_bits | ({PAIRS_W{ubtb_hit[i]}} & ubtb_pre_bits_reg[i]);
-      hit_ctr = hit_ctr | ({CTR_W{ubtb_hit[i]}} & ubtb_ctr_reg[i]);
-      hit_taken = hit_taken | (ubtb_hit[i] & ubtb_taken_reg[i]);
-      hit_trace = hit_trace | (ubtb_hit[i] & ubtb_trace_reg[i]);
-      hit_idx = hit_idx | ({UIDX_W{ubtb_hit[i]}} & i[UIDX_W-1:0]);
-    end
-  end
+  // MICRO-BTB
+  wire [ENTRIES-1:0] ubtb_hit;
+  wire [HOFF_W-1:0] hit_end;
+  wire [XFER_W-1:0] hit_kind;
+  wire [VA_W-1:0] hit_next;
+  wire [TAG_W-1:0] hit_fall;
+  wire [3:0] hit_xend;
+  wire [HBITS_W-1:0] hit_xbits;
+  wire [PCNT_W-1:0] hit_pre_cnt;
+  wire [PAIRS_W-1:0] hit_pre_bits;
+  wire hit_ctr_taken;
+  wire hit_taken;
+  wire hit_trace;
+  wire [UIDX_W-1:0] hit_idx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker
+  wire [ENTRIES-1:0] train_hit;
+  wire train_en;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // P0 PREDICTION
   // A return takes the return-stack top, which already holds every older block's action.
   wire p0_hit = |ubtb_hit;
   wire [HOFF_W-1:0] p0_end = p0_hit ? hit_end : `LFE_HOFF_WIN_END;
   wire [XFER_W-1:0] p0_kind = p0_hit ? hit_kind : `LFE_XFER_NONE;
-  wire p0_taken = p0_hit && ((hit_kind == `LFE_XFER_COND) ? hit_ctr[1] : hit_taken);
+  wire p0_taken = p0_hit && ((hit_kind == `LFE_XFER_COND) ? hit_ctr_taken : hit_taken);
   wire p0_trace = p0_hit && hit_trace;
   wire p0_return = p0_taken && ((hit_kind == `LFE_XFER_RET) || (hit_kind == `LFE_XFER_CORET));
 
@@ -358,8 +307,8 @@ module lfe_npc (
 
   assign ftq_wr_valid = p1_valid_reg;
   wire ftq_fire = ftq_wr_valid && ftq_wr_ready;
-  wire adv = !rep_valid && !p1_pending && p0_valid_reg && p0_read_reg &&
-             (!p1_valid_reg || ftq_fire);
+  wire adv_ready = p0_valid_reg && p0_read_reg && (!p1_valid_reg || ftq_fire);
+  wire adv = !rep_valid && !p1_pending && adv_ready;
   wire reissue = !rep_valid && !p1_pending && p0_valid_reg && !p0_read_reg;
 
   wire lk_want = override || adv || reissue;
@@ -453,49 +402,55 @@ module lfe_npc (
   // redirect point, an override restores the P1 block's start and applies its final pairs,
   // and an advance applies the P0 prediction to the current state. A repair that names no
   // entry takes the oldest uncommitted block's snapshot, from the FTQ or from P1, or keeps
-  // the current state when no block is in flight.
-  reg [HPTR_W-1:0] base_ptr;
-  reg [FOLD_W-1:0] base_fold;
-  reg [PCNT_W-1:0] upd_count;
-  reg [PAIRS_W-1:0] upd_bits;
+  // the current state when no block is in flight. The override's folds are formed apart
+  // from the other two and picked last, because its pairs come out of P1 late.
+  reg [HPTR_W-1:0] early_ptr;
+  reg [FOLD_W-1:0] early_fold;
+  reg [PCNT_W-1:0] early_count;
+  reg [PAIRS_W-1:0] early_bits;
+  wire early_valid = rep_valid || adv_ready;
   wire upd_valid = rep_valid || override || adv;
 
   always @* begin
     if (rep_valid) begin
       if (rep_snap_valid) begin
-        base_ptr  = rep_hist_ptr;
-        base_fold = rep_blk[`LFE_BLK_FOLD_LSB+:FOLD_W];
+        early_ptr  = rep_hist_ptr;
+        early_fold = rep_blk[`LFE_BLK_FOLD_LSB+:FOLD_W];
       end else if (p1_valid_reg) begin
-        base_ptr  = p1_hptr_reg;
-        base_fold = p1_fold_reg;
+        early_ptr  = p1_hptr_reg;
+        early_fold = p1_fold_reg;
       end else begin
-        base_ptr  = ghist_ptr_reg;
-        base_fold = fold_now;
+        early_ptr  = ghist_ptr_reg;
+        early_fold = fold_now;
       end
-      upd_count = rep_hist_cnt;
-      upd_bits  = rep_hist_bits;
-    end else if (p1_pending) begin
-      base_ptr  = p1_hptr_reg;
-      base_fold = p1_fold_reg;
-      upd_count = blk_count;
-      upd_bits  = blk_bits;
+      early_count = rep_hist_cnt;
+      early_bits  = rep_hist_bits;
     end else begin
-      base_ptr  = ghist_ptr_reg;
-      base_fold = fold_now;
-      upd_count = p0_count;
-      upd_bits  = p0_bits;
+      early_ptr   = ghist_ptr_reg;
+      early_fold  = fold_now;
+      early_count = p0_count;
+      early_bits  = p0_bits;
     end
   end
+
+  wire [ HPTR_W-1:0] base_ptr = override ? p1_hptr_reg : early_ptr;
+  wire [ PCNT_W-1:0] upd_count = override ? blk_count : early_count;
+  wire [PAIRS_W-1:0] upd_bits = override ? blk_bits : early_bits;
 
   lfe_hist u_hist (
       .clk      (clk),
       .rst_n    (rst_n),
       .ring     (ghist_ring_reg),
-      .upd_valid(upd_valid),
-      .base_ptr (base_ptr),
-      .base_fold(base_fold),
-      .upd_count(upd_count),
-      .upd_bits (upd_bits),
+      .upd_valid(early_valid),
+      .base_ptr (early_ptr),
+      .base_fold(early_fold),
+      .upd_count(early_count),
+      .upd_bits (early_bits),
+      .ovr_valid(override),
+      .ovr_ptr  (p1_hptr_reg),
+      .ovr_fold (p1_fold_reg),
+      .ovr_count(blk_count),
+      .ovr_bits (blk_bits),
       .fold     (fold_now),
       .fold_next(fold_next)
   );
@@ -544,135 +499,44 @@ module lfe_npc (
       .commit_addr  (trn_fall)
   );
 
-  // MICRO-BTB TRAINING LOOKUP
-  wire [  TAG_W-1:0] train_tag = rep_blk[`LFE_BLK_START_LSB+1+:TAG_W];
-  wire [   VA_W-1:0] train_next = rep_blk[`LFE_BLK_NEXT_LSB+:VA_W];
-  wire [ HOFF_W-1:0] train_end = rep_blk[`LFE_BLK_END_LSB+:HOFF_W];
-  wire               train_taken = rep_blk[`LFE_BLK_TAKEN_BIT];
-  wire [ XFER_W-1:0] train_kind = rep_blk[`LFE_BLK_KIND_LSB+:XFER_W];
-
-  reg  [ENTRIES-1:0] train_hit;
-  reg  [ HOFF_W-1:0] train_old_end;
-  reg  [ XFER_W-1:0] train_old_kind;
-  reg                train_old_trace;
-  reg  [  CTR_W-1:0] train_old_ctr;
-  reg  [HBITS_W-1:0] train_old_xbits;
-  reg  [ UIDX_W-1:0] train_hit_idx;
-
-  always @* begin
-    train_hit      = {ENTRIES{1'b0}};
-    train_old_end  = {HOFF_W{1'b0}};
-    train_old_kind = {XFER_W{1'b0}};
-    train_old_ctr  = {CTR_W{1'b0}};
-    train_hit_idx  = {UIDX_W{1'b0}};
-    for (j = 0; j < ENTRIES; j = j + 1) begin
-      train_hit[j]   = ubtb_valid_reg[j] && (ubtb_tag_reg[j] == train_tag);
-      train_old_end  = train_old_end | ({HOFF_W{train_hit[j]}} & ubtb_end_reg[j]);
-      train_old_kind = train_old_kind | ({XFER_W{train_hit[j]}} & ubtb_kind_reg[j]);
-      train_old_ctr  = train_old_ctr | ({CTR_W{train_hit[j]}} & ubtb_ctr_reg[j]);
-      train_hit_idx  = train_hit_idx | ({UIDX_W{train_hit[j]}} & j[UIDX_W-1:0]);
-    end
-  end
-
-  always @* begin
-    train_old_trace = 1'b0;
-    train_old_xbits = {HBITS_W{1'b0}};
-    for (k = 0; k < ENTRIES; k = k + 1) begin
-      train_old_trace = train_old_trace | (train_hit[k] & ubtb_trace_reg[k]);
-      train_old_xbits = train_old_xbits | ({HBITS_W{train_hit[k]}} & ubtb_xbits_reg[k]);
-    end
-  end
-
-  // MICRO-BTB TRAINING
-  // A repair trains window blocks only, because trace blocks are learned from P1. A block
-  // whose end does not lie past its start would predict an empty block, so it is never
-  // written.
-  wire train_sane = (train_end > {1'b0, train_tag[3:0]}) && (train_end <= `LFE_HOFF_STRADDLE);
-  wire train_en = rep_valid && rep_train && !rep_blk[`LFE_BLK_TRACE_BIT] && train_sane;
-  wire train_any = |train_hit;
-  wire [UIDX_W-1:0] train_idx = train_any ? train_hit_idx : ubtb_repl_reg;
-  wire train_cond = (train_kind == `LFE_XFER_COND);
-  wire train_same = train_any && !train_old_trace && (train_old_end == train_end) &&
-                    (train_old_kind == train_kind);
-
-  // A not-taken conditional exit that is already stored only moves its counter and keeps
-  // the taken target.
-  wire train_keep_target = train_cond && !train_taken && train_same;
-
-  reg [CTR_W-1:0] train_ctr;
-  always @* begin
-    if (!train_cond) begin
-      train_ctr = {CTR_W{train_taken}};
-    end else if (train_taken) begin
-      if (!train_same) train_ctr = CTR_WEAK_TAKEN;
-      else if (train_old_ctr == CTR_MAX) train_ctr = CTR_MAX;
-      else train_ctr = train_old_ctr + 2'd1;
-    end else begin
-      if (!train_same) train_ctr = CTR_WEAK_NOT_TAKEN;
-      else if (train_old_ctr == CTR_MIN) train_ctr = CTR_MIN;
-      else train_ctr = train_old_ctr - 2'd1;
-    end
-  end
-
-  wire [WIN_W-1:0] train_win = train_tag[TAG_W-1:WIN_OFF_W-1];
-  wire [TAG_W-1:0] train_fall = {
-    train_end[HOFF_W-1] ? train_win + WIN_ONE : train_win, train_end[HOFF_W-2:0]
-  };
-
-  // MICRO-BTB WRITE
-  // P1 writes the block it overrides with, into the entry that P0 hit or a new one. The
-  // counter of a written block starts as for a new entry.
-  wire p1_write = override;
-  wire ubtb_write = train_en || p1_write;
-  wire ubtb_alloc = train_en ? !train_any : (p1_write && !p1_uhit_reg);
-  wire [UIDX_W-1:0] wr_idx = train_en ? train_idx : (p1_uhit_reg ? p1_uidx_reg : ubtb_repl_reg);
-  wire p1_cond = (blk_kind == `LFE_XFER_COND);
-  wire [CTR_W-1:0] p1_ctr = p1_cond ? (blk_taken ? CTR_WEAK_TAKEN : CTR_WEAK_NOT_TAKEN) :
-                                      {CTR_W{blk_taken}};
-
-  wire [TAG_W-1:0] wr_tag = train_en ? train_tag : p1_start_reg[VA_W-1:1];
-  wire [HOFF_W-1:0] wr_end = train_en ? train_end : blk_end;
-  wire [XFER_W-1:0] wr_kind = train_en ? train_kind : blk_kind;
-  wire wr_taken = train_en ? train_taken : blk_taken;
-  wire wr_trace = !train_en && blk_trace;
-  wire [CTR_W-1:0] wr_ctr = train_en ? train_ctr : p1_ctr;
-  wire wr_keep_next = train_en && train_keep_target;
-  wire [VA_W-1:0] wr_next = train_en ? train_next : blk_next;
-  wire [TAG_W-1:0] wr_fall = train_en ? train_fall : blk_fall[VA_W-1:1];
-  wire [3:0] wr_xend = train_en ? train_end[3:0] : blk_exit_end;
-  wire [HBITS_W-1:0] train_xbits = hist_hash(train_end[3:0], train_next[4:1]);
-  wire [HBITS_W-1:0] wr_xbits = !train_en ? blk_exit_bits :
-                                (wr_keep_next ? train_old_xbits : train_xbits);
-  wire [PCNT_W-1:0] wr_pre_cnt = train_en ? {PCNT_W{1'b0}} : blk_pre_count;
-  wire [PAIRS_W-1:0] wr_pre_bits = train_en ? {PAIRS_W{1'b0}} : blk_pre_bits;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ubtb_valid_reg <= {ENTRIES{1'b0}};
-      ubtb_repl_reg  <= {UIDX_W{1'b0}};
-    end else if (ubtb_write) begin
-      ubtb_valid_reg[wr_idx] <= 1'b1;
-      if (ubtb_alloc) ubtb_repl_reg <= ubtb_repl_reg + UIDX_ONE;
-    end
-  end
-
-  // Entry payload is read only through a valid hit, so it is not reset.
-  always @(posedge clk) begin
-    if (ubtb_write) begin
-      ubtb_tag_reg[wr_idx]      <= wr_tag;
-      ubtb_end_reg[wr_idx]      <= wr_end;
-      ubtb_kind_reg[wr_idx]     <= wr_kind;
-      ubtb_taken_reg[wr_idx]    <= wr_taken;
-      ubtb_trace_reg[wr_idx]    <= wr_trace;
-      ubtb_ctr_reg[wr_idx]      <= wr_ctr;
-      ubtb_fall_reg[wr_idx]     <= wr_fall;
-      ubtb_xend_reg[wr_idx]     <= wr_xend;
-      ubtb_xbits_reg[wr_idx]    <= wr_xbits;
-      ubtb_pre_cnt_reg[wr_idx]  <= wr_pre_cnt;
-      ubtb_pre_bits_reg[wr_idx] <= wr_pre_bits;
-      if (!wr_keep_next) ubtb_next_reg[wr_idx] <= wr_next;
-    end
-  end
+  // MICRO-BTB
+  // P1 writes the block it overrides with, and a repair trains the corrected window block.
+  lfe_ubtb u_ubtb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pc           (pc_reg[VA_W-1:1]),
+      .hit          (ubtb_hit),
+      .hit_end      (hit_end),
+      .hit_kind     (hit_kind),
+      .hit_next     (hit_next),
+      .hit_fall     (hit_fall),
+      .hit_xend     (hit_xend),
+      .hit_xbits    (hit_xbits),
+      .hit_pre_cnt  (hit_pre_cnt),
+      .hit_pre_bits (hit_pre_bits),
+      .hit_ctr_taken(hit_ctr_taken),
+      .hit_taken    (hit_taken),
+      .hit_trace    (hit_trace),
+      .hit_idx      (hit_idx),
+      .train_valid  (rep_valid && rep_train),
+      .train_blk    (rep_blk),
+      .train_en     (train_en),
+      .train_hit    (train_hit),
+      .p1_write     (override),
+      .p1_hit       (p1_uhit_reg),
+      .p1_idx       (p1_uidx_reg),
+      .p1_start     (p1_start_reg),
+      .blk_trace    (blk_trace),
+      .blk_next     (blk_next),
+      .blk_end      (blk_end),
+      .blk_taken    (blk_taken),
+      .blk_kind     (blk_kind),
+      .blk_fall     (blk_fall),
+      .exit_end     (blk_exit_end),
+      .exit_bits    (blk_exit_bits),
+      .pre_count    (blk_pre_count),
+      .pre_bits     (blk_pre_bits)
+  );
 
   // TRAINING FAN-OUT
   wire [SLOTS-1:0] tage_cond_valid;
