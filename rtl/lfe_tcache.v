@@ -195,6 +195,64 @@ module lfe_tcache (
       .exit_end  (p1_exit_end)
   );
 
+  // WRITE HOLD
+  // After a prioritised lookup the writer keeps off the tag port until fetch has read the line
+  // selected for that block, because rewriting that line would fail the bypass read and cost
+  // a name-mismatch restart. The hold ends early on a miss, and after eight cycles.
+  localparam [1:0] HOLD_OFF = 2'd0;
+  localparam [1:0] HOLD_P0 = 2'd1;  // the block waits in P0
+  localparam [1:0] HOLD_P1 = 2'd2;  // first P1 cycle of the block
+  localparam [1:0] HOLD_READ = 2'd3;  // line selected, waiting for its read
+  localparam integer HOLD_COUNT_W = 3;
+  localparam [HOLD_COUNT_W-1:0] HOLD_LAST = {HOLD_COUNT_W{1'b1}};  // eight cycles at most
+  localparam [HOLD_COUNT_W-1:0] HOLD_ONE = 1;
+
+  reg  [             1:0] hold_state_reg;
+  reg  [             1:0] hold_state_next;
+  reg  [HOLD_COUNT_W-1:0] hold_count_reg;
+  reg  [      LINE_W-1:0] hold_line_reg;
+
+  wire                    hold_start = lk_valid && lk_prio;
+  wire                    tag_hold = (hold_state_reg != HOLD_OFF);
+  wire                    hold_read_p1 = rd_valid && ({rd_set, rd_way} == {p1_set, p1_way});
+  wire                    hold_read_line = rd_valid && ({rd_set, rd_way} == hold_line_reg);
+
+  always @* begin
+    case (hold_state_reg)
+      HOLD_P0:   hold_state_next = adv ? HOLD_P1 : HOLD_P0;
+      HOLD_P1:   hold_state_next = (p1_hit && !hold_read_p1) ? HOLD_READ : HOLD_OFF;
+      HOLD_READ: hold_state_next = hold_read_line ? HOLD_OFF : HOLD_READ;
+      default:   hold_state_next = HOLD_OFF;
+    endcase
+    if (tag_hold && (hold_count_reg == {HOLD_COUNT_W{1'b0}})) begin
+      hold_state_next = HOLD_OFF;
+    end
+    if (hold_start) begin
+      hold_state_next = HOLD_P0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_state_reg <= HOLD_OFF;
+      hold_count_reg <= {HOLD_COUNT_W{1'b0}};
+    end else begin
+      hold_state_reg <= hold_state_next;
+      if (hold_start) begin
+        hold_count_reg <= HOLD_LAST;
+      end else if (tag_hold) begin
+        hold_count_reg <= hold_count_reg - HOLD_ONE;
+      end
+    end
+  end
+
+  // The held line is compared only in HOLD_READ, so it is not reset.
+  always @(posedge clk) begin
+    if (hold_state_reg == HOLD_P1) begin
+      hold_line_reg <= {p1_set, p1_way};
+    end
+  end
+
   // WRITES
   lfe_tcache_write u_write (
       .clk        (clk),
@@ -209,6 +267,7 @@ module lfe_tcache (
       .wr_line    (wr_line),
       .wr_abort   (wr_abort),
       .lk_valid   (lk_valid),
+      .tag_hold   (tag_hold),
       .tag_busy   (tag_busy),
       .tag_ce     (tag_ce),
       .tag_we     (tag_we),

@@ -21,6 +21,7 @@ module lfe_tcache_write (
 
     // tag/descriptor port, shared with the lookup
     input  wire                      lk_valid,
+    input  wire                      tag_hold,
     output wire                      tag_busy,
     output wire                      tag_ce,
     output wire                      tag_we,
@@ -288,11 +289,13 @@ module lfe_tcache_write (
   assign tag_partner = start_match & ~({{(WAYS - 1) {1'b0}}, 1'b1} << way_choice);
 
   // TAG PORT
-  // The read data is used in the write cycle straight from the array, so a lookup that takes
-  // the port in between sends the line back to the read.
-  assign tag_busy = (state_reg == ST_READ) || (state_reg == ST_WRITE);
-  assign tag_ce = tag_busy && !lk_valid;
-  assign tag_we = (state_reg == ST_WRITE) && !lk_valid;
+  // The read data is used in the write cycle straight from the array, so a lookup or a hold
+  // that takes the port in between sends the line back to the read.
+  wire tag_yield = lk_valid || tag_hold;
+
+  assign tag_busy = ((state_reg == ST_READ) || (state_reg == ST_WRITE)) && !tag_hold;
+  assign tag_ce   = tag_busy && !lk_valid;
+  assign tag_we   = (state_reg == ST_WRITE) && !tag_yield;
 
   genvar way;
   generate
@@ -327,11 +330,11 @@ module lfe_tcache_write (
         ST_IDLE: if (take) state_reg <= ST_READ;
         ST_READ: begin
           if (cancel) state_reg <= ST_IDLE;
-          else if (!lk_valid) state_reg <= ST_WRITE;
+          else if (!tag_yield) state_reg <= ST_WRITE;
         end
         ST_WRITE: begin
           if (cancel) state_reg <= ST_IDLE;
-          else if (lk_valid) state_reg <= ST_READ;
+          else if (tag_yield) state_reg <= ST_READ;
           else state_reg <= ST_DATA;
         end
         default: begin

@@ -56,6 +56,8 @@ module lfe_tcache_chk (
     input logic                                                data_commit,
     input logic [                          `LFE_TC_LINE_W-1:0] data_line,
     input logic [                           `LFE_TC_LINES-1:0] killed,
+    input logic                                                tag_hold,
+    input logic [                                         1:0] hold_state_reg,
 
     // inside the writer and the lookup, connected by name in the bind
     input logic [             1:0] write_state,
@@ -100,6 +102,15 @@ module lfe_tcache_chk (
 
   a_fetch_wins_data :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && data_we));
+
+  // WRITE HOLD
+  // Eight held cycles without a new prioritised lookup end the hold.
+  a_hold_keeps_port :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_hold |-> !tag_busy && !tag_we);
+
+  a_hold_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tag_hold && !(lk_valid && lk_prio)) [* 8] |=> !tag_hold);
 
   // FILL LINE SHAPE
   // The fill unit's lines must have the shape the descriptor builder relies on: one to eight
@@ -340,6 +351,9 @@ module lfe_tcache_chk (
   cover property (@(posedge clk) disable iff (!rst_n) p0_fresh && ($countones(p0_match) == 2));
   c_prio_restart :
   cover property (@(posedge clk) disable iff (!rst_n) lk_prio && lk_valid && tag_busy);
+  c_hold_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (hold_state_reg >= 2'd2) && rd_valid && (write_state == 2'd1));
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) wr_abort);
   c_stale_in_p1 :
