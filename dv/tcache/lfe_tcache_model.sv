@@ -141,7 +141,7 @@ package lfe_tcache_model_pkg;
       l.uops[i] = u;
       if (is_transfer(u.xfer) && r < Records) begin
         txr_t t;
-        va_t fall = uop_fall(u);
+        va_t  fall = uop_fall(u);
         t.valid = 1;
         t.slot = i;
         t.kind = u.xfer;
@@ -193,51 +193,83 @@ package lfe_tcache_model_pkg;
       b[`LFE_TFL_XR_LSB+r*`LFE_TXR_W+:`LFE_TXR_W] = t;
     end
     for (int s = 0; s < l.nsrc; s++)
-      b[`LFE_TFL_SRC_LSB+s*`LFE_TC_SRC_W+:`LFE_TC_SRC_W] = {
-        `LFE_IC_WAY_W'(l.src_way[s]), `LFE_IC_SET_W'(l.src_set[s]), 1'b1
-      };
+    b[`LFE_TFL_SRC_LSB+s*`LFE_TC_SRC_W+:`LFE_TC_SRC_W] = {
+      `LFE_IC_WAY_W'(l.src_way[s]), `LFE_IC_SET_W'(l.src_set[s]), 1'b1
+    };
     for (int i = 0; i < l.len; i++)
-      b[`LFE_TFL_UOP_LSB+i*`LFE_TCU_W+:`LFE_TCU_W] = pack_tcu(l.uops[i]);
+    b[`LFE_TFL_UOP_LSB+i*`LFE_TCU_W+:`LFE_TCU_W] = pack_tcu(l.uops[i]);
     return b;
   endfunction
 
   function automatic string line_str(line_t l);
-    return $sformatf("line start 0x%016h path %b len %0d ctx 0x%06h uop seq %0d..%0d", l.start,
-                     l.path, l.len, l.ctx, l.uops[0].seq, l.uops[l.len-1].seq);
+    return $sformatf(
+        "line start 0x%016h path %b len %0d ctx 0x%06h uop seq %0d..%0d",
+        l.start,
+        l.path,
+        l.len,
+        l.ctx,
+        l.uops[0].seq,
+        l.uops[l.len-1].seq
+    );
   endfunction
 
   // Names the first field of two TFL lines that differs.
   function automatic string tfl_diff(tfl_t seen, tfl_t want);
     if (seen[`LFE_TFL_NAME_LSB+:`LFE_TC_NAME_W] !== want[`LFE_TFL_NAME_LSB+:`LFE_TC_NAME_W])
-      return $sformatf("name %h, expected %h", seen[`LFE_TFL_NAME_LSB+:`LFE_TC_NAME_W],
-                       want[`LFE_TFL_NAME_LSB+:`LFE_TC_NAME_W]);
+      return $sformatf(
+          "name %h, expected %h",
+          seen[`LFE_TFL_NAME_LSB+:`LFE_TC_NAME_W],
+          want[`LFE_TFL_NAME_LSB+:`LFE_TC_NAME_W]
+      );
     if (seen[`LFE_TFL_CTX_LSB+:`LFE_CTX_W] !== want[`LFE_TFL_CTX_LSB+:`LFE_CTX_W])
-      return $sformatf("ctx %h, expected %h", seen[`LFE_TFL_CTX_LSB+:`LFE_CTX_W],
-                       want[`LFE_TFL_CTX_LSB+:`LFE_CTX_W]);
+      return $sformatf(
+          "ctx %h, expected %h",
+          seen[`LFE_TFL_CTX_LSB+:`LFE_CTX_W],
+          want[`LFE_TFL_CTX_LSB+:`LFE_CTX_W]
+      );
     if (seen[`LFE_TFL_LEN_LSB+:`LFE_TC_LEN_W] !== want[`LFE_TFL_LEN_LSB+:`LFE_TC_LEN_W])
-      return $sformatf("len %0d, expected %0d", seen[`LFE_TFL_LEN_LSB+:`LFE_TC_LEN_W],
-                       want[`LFE_TFL_LEN_LSB+:`LFE_TC_LEN_W]);
+      return $sformatf(
+          "len %0d, expected %0d",
+          seen[`LFE_TFL_LEN_LSB+:`LFE_TC_LEN_W],
+          want[`LFE_TFL_LEN_LSB+:`LFE_TC_LEN_W]
+      );
     if (seen[`LFE_TFL_NEXT_LSB+:`LFE_VA_W-1] !== want[`LFE_TFL_NEXT_LSB+:`LFE_VA_W-1])
-      return $sformatf("next %h, expected %h", {seen[`LFE_TFL_NEXT_LSB+:`LFE_VA_W-1], 1'b0},
-                       {want[`LFE_TFL_NEXT_LSB+:`LFE_VA_W-1], 1'b0});
+      return $sformatf(
+          "next %h, expected %h",
+          {
+            seen[`LFE_TFL_NEXT_LSB+:`LFE_VA_W-1], 1'b0
+          },
+          {
+            want[`LFE_TFL_NEXT_LSB+:`LFE_VA_W-1], 1'b0
+          }
+      );
     for (int r = 0; r < Records; r++)
-      if (seen[`LFE_TFL_XR_LSB+r*`LFE_TXR_W+:`LFE_TXR_W] !==
+    if (seen[`LFE_TFL_XR_LSB+r*`LFE_TXR_W+:`LFE_TXR_W] !==
           want[`LFE_TFL_XR_LSB+r*`LFE_TXR_W+:`LFE_TXR_W])
-        return $sformatf("record %0d %h, expected %h", r,
-                         seen[`LFE_TFL_XR_LSB+r*`LFE_TXR_W+:`LFE_TXR_W],
-                         want[`LFE_TFL_XR_LSB+r*`LFE_TXR_W+:`LFE_TXR_W]);
+      return $sformatf(
+          "record %0d %h, expected %h",
+          r,
+          seen[`LFE_TFL_XR_LSB+r*`LFE_TXR_W+:`LFE_TXR_W],
+          want[`LFE_TFL_XR_LSB+r*`LFE_TXR_W+:`LFE_TXR_W]
+      );
     for (int s = 0; s < Sources; s++)
-      if (seen[`LFE_TFL_SRC_LSB+s*`LFE_TC_SRC_W+:`LFE_TC_SRC_W] !==
+    if (seen[`LFE_TFL_SRC_LSB+s*`LFE_TC_SRC_W+:`LFE_TC_SRC_W] !==
           want[`LFE_TFL_SRC_LSB+s*`LFE_TC_SRC_W+:`LFE_TC_SRC_W])
-        return $sformatf("source %0d %h, expected %h", s,
-                         seen[`LFE_TFL_SRC_LSB+s*`LFE_TC_SRC_W+:`LFE_TC_SRC_W],
-                         want[`LFE_TFL_SRC_LSB+s*`LFE_TC_SRC_W+:`LFE_TC_SRC_W]);
+      return $sformatf(
+          "source %0d %h, expected %h",
+          s,
+          seen[`LFE_TFL_SRC_LSB+s*`LFE_TC_SRC_W+:`LFE_TC_SRC_W],
+          want[`LFE_TFL_SRC_LSB+s*`LFE_TC_SRC_W+:`LFE_TC_SRC_W]
+      );
     for (int i = 0; i < LineUops; i++)
-      if (seen[`LFE_TFL_UOP_LSB+i*`LFE_TCU_W+:`LFE_TCU_W] !==
+    if (seen[`LFE_TFL_UOP_LSB+i*`LFE_TCU_W+:`LFE_TCU_W] !==
           want[`LFE_TFL_UOP_LSB+i*`LFE_TCU_W+:`LFE_TCU_W])
-        return $sformatf("micro-op %0d %h, expected %h", i,
-                         seen[`LFE_TFL_UOP_LSB+i*`LFE_TCU_W+:`LFE_TCU_W],
-                         want[`LFE_TFL_UOP_LSB+i*`LFE_TCU_W+:`LFE_TCU_W]);
+      return $sformatf(
+          "micro-op %0d %h, expected %h",
+          i,
+          seen[`LFE_TFL_UOP_LSB+i*`LFE_TCU_W+:`LFE_TCU_W],
+          want[`LFE_TFL_UOP_LSB+i*`LFE_TCU_W+:`LFE_TCU_W]
+      );
     return "equal";
   endfunction
 
@@ -373,8 +405,12 @@ package lfe_tcache_model_pkg;
       va_t best = '0;
       for (int tries = 0; tries < 20; tries++) begin
         va_t t = starts[rng.below(starts.size())];
-        if (region_of(t) == region_of(pc) && t != pc && longint'(t - pc) < longint'(reach) &&
-            longint'(pc - t) < longint'(reach))
+        if (region_of(
+                t
+            ) == region_of(
+                pc
+            ) && t != pc && longint'(t - pc) < longint'(reach) &&
+                longint'(pc - t) < longint'(reach))
           return t;
       end
       return (code.exists(pc + 2)) ? pc + 2 : pc + 4;
@@ -383,11 +419,11 @@ package lfe_tcache_model_pkg;
     function void build(int regions, int insns_min, int insns_max);
       va_t bases[2] = '{64'h0000_0000_8000_0000, 64'hffff_ffc0_0000_0000};
       for (int r = 0; r < regions; r++) begin
-        int cluster = r % 2;
+        int  cluster = r % 2;
         // regions 16 KB apart share I-cache sets, so installs replace valid lines
-        int offset = r / 2 * 'h4000 + rng.between(0, 'h100) * 2;
+        int  offset = r / 2 * 'h4000 + rng.between(0, 'h20) * 2;
         va_t pc = bases[cluster] + va_t'(longint'(offset));
-        int n = rng.between(insns_min, insns_max);
+        int  n = rng.between(insns_min, insns_max);
         region_first.push_back(pc);
         region_cluster.push_back(cluster);
         funcs.push_back(pc);
@@ -656,15 +692,21 @@ package lfe_tcache_model_pkg;
           board.bump("live_line_pushed_out_by_killed_slot");
           board.note($sformatf("pushes out %s past a killed line", line_str(queue[0].line)));
           if (strict_kill)
-            board.fail($sformatf("fill: %s pushed out of a queue that holds only %0d live lines",
-                                 line_str(queue[0].line), live_lines()));
+            board.fail($sformatf(
+                       "fill: %s pushed out of a queue that holds only %0d live lines",
+                       line_str(
+                           queue[0].line
+                       ),
+                       live_lines()
+                       ));
         end
         queue.delete(0);
         allow_drop(0);
       end
       queue.push_back(q);
-      board.note($sformatf("queued %s%s, %0d in queue", line_str(l), optional ? " (optional)" : "",
-                           queue.size()));
+      board.note(
+          $sformatf(
+          "queued %s%s, %0d in queue", line_str(l), optional ? " (optional)" : "", queue.size()));
       push_cycle = board.cycle;
       push_first_seq = l.uops[0].seq;
       push_last_seq = l.uops[l.len-1].seq;
@@ -734,7 +776,9 @@ package lfe_tcache_model_pkg;
         end
         if (is_transfer(u.xfer)) open_transfers++;
         if (open_uops.size() == LineUops || open_transfers == 3 || u.xfer == `LFE_XFER_CALL ||
-            is_jalr_kind(u.xfer)) begin
+            is_jalr_kind(
+                u.xfer
+            )) begin
           follow = 1;
           if (started) begin
             finish_line(pend_line, pend_id, pend_valid);
@@ -763,22 +807,39 @@ package lfe_tcache_model_pkg;
       if (found < 0) begin
         string why = (queue.size() > 0) ? tfl_diff(bits, queue[0].bits) : "queue empty";
         board.note($sformatf("written %h", bits));
-        board.fail($sformatf("fill: line written that the model does not hold (%s)%s", why,
-                             queue.size() > 0 ? {", oldest expected ", line_str(queue[0].line)} :
-                             ""));
+        board.fail($sformatf(
+                   "fill: line written that the model does not hold (%s)%s",
+                   why,
+                   queue.size() > 0 ? {", oldest expected ", line_str(
+                       queue[0].line
+                   )} : ""
+                   ));
         return;
       end
       for (int i = 0; i < found; i++) begin
         if (queue[0].optional || queue[0].phantom) lines_optional_missing++;
         else
-          board.fail($sformatf("fill: %s was skipped; the next line written is %s",
-                               line_str(queue[0].line), line_str(queue[found-i].line)));
+          board.fail($sformatf(
+                     "fill: %s was skipped; the next line written is %s",
+                     line_str(
+                         queue[0].line
+                     ),
+                     line_str(
+                         queue[found-i].line
+                     )
+                     ));
         void'(queue.pop_front());
       end
       board.check(!(kill_now && records_src(queue[0].line, kill_set, kill_way)), $sformatf(
                   "fill: %s offered and taken in the cycle of a kill of its source %0d/%0d",
-                  line_str(queue[0].line), kill_set, kill_way));
-      board.check(!clear_now, $sformatf("fill: %s taken in a clear cycle", line_str(queue[0].line)));
+                  line_str(
+                      queue[0].line
+                  ),
+                  kill_set,
+                  kill_way
+                  ));
+      board.check(!clear_now, $sformatf("fill: %s taken in a clear cycle", line_str(queue[0].line)
+                  ));
       board.bump("lines_written");
       board.note($sformatf("written %s", line_str(queue[0].line)));
       void'(queue.pop_front());
@@ -791,7 +852,7 @@ package lfe_tcache_model_pkg;
           board.bump("queued_line_killed");
           allow_drop(1);
           queue[i].phantom = 1;
-          queue[i].pushed = board.cycle;
+          queue[i].pushed  = board.cycle;
         end
       end
     endfunction
@@ -799,7 +860,7 @@ package lfe_tcache_model_pkg;
     // A killed line at the head has left by the next cycle.
     function void expire_phantoms();
       while (queue.size() > 0 && queue[0].phantom && queue[0].pushed < board.cycle)
-        void'(queue.pop_front());
+      void'(queue.pop_front());
     endfunction
 
     function void step(fill_obs_t s, group_c arriving);
@@ -819,16 +880,16 @@ package lfe_tcache_model_pkg;
         in_reset = 1;
         return;
       end
-      in_reset = 0;
+      in_reset   = 0;
 
-      clear_now = s.fence_clear || (s.tc_disable && !tc_disable_last);
+      clear_now  = s.fence_clear || (s.tc_disable && !tc_disable_last);
       killed_now = 0;
-      drop_now = s.drop_event;
+      drop_now   = s.drop_event;
       expire_phantoms();
 
       // write handshake
-      if (s.wr_valid && s.wr_ready) handshake(s.wr_line, s.kill_valid, s.kill_set, s.kill_way,
-                                              clear_now);
+      if (s.wr_valid && s.wr_ready)
+        handshake(s.wr_line, s.kill_valid, s.kill_set, s.kill_way, clear_now);
 
       // The line ended inside its own group in the last cycle is queued now. No line is
       // queued in a be_flush cycle or in the repair cycle after it, and the held line then
@@ -847,11 +908,14 @@ package lfe_tcache_model_pkg;
         end_id = pend_id;
         end_valid = 1;
         end_optional = pend_optional;
-        // a held line then also meets the context rule of an open line
+        // A held line then also meets the context rule of an open line, and drop_event tells
+        // whether it was dropped.
         if (pend_deferred && s.ctx != pend_line.ctx) begin
-          end_optional = 1;
-          allow_drop(0);
           board.bump("exception_line_held_past_ctx_change");
+          if (s.drop_event) begin
+            end_valid = 0;
+            allow_drop(0);
+          end
         end
         pend_deferred = 0;
         pend_valid = 0;
@@ -860,7 +924,7 @@ package lfe_tcache_model_pkg;
       // scan; a clear makes the registered group unfit
       if (scan_group != null && clear_now) scan_group.unfit = 1;
       old_open = open;
-      old_id = open_id;
+      old_id   = open_id;
       if (scan_group != null) begin
         if (s.be_flush || (s.rep_valid && s.rep_back)) begin
           board.bump("group_younger_than_redirect");
@@ -875,8 +939,8 @@ package lfe_tcache_model_pkg;
           scan(scan_group, s.ctx, s.kill_valid, s.kill_set, s.kill_way, l2, id2, v2, o2);
           if (v2) board.fail("fill model: two lines queued in one cycle");
         end else begin
-          scan(scan_group, s.ctx, s.kill_valid, s.kill_set, s.kill_way, end_line, end_id,
-               end_valid, end_optional);
+          scan(scan_group, s.ctx, s.kill_valid, s.kill_set, s.kill_way, end_line, end_id, end_valid,
+               end_optional);
         end
       end
 
@@ -928,7 +992,8 @@ package lfe_tcache_model_pkg;
         string kind = s.rep_back ? "back" : "decode";
         if (open && s.rep_seq >= open_uops[0].seq && s.rep_seq <= open_uops[$].seq) begin
           for (int i = 0; i < open_uops.size(); i++)
-            if (open_uops[i].seq == s.rep_seq) board.bump($sformatf("cover_%s_repair_open_pos%0d", kind, i));
+          if (open_uops[i].seq == s.rep_seq)
+            board.bump($sformatf("cover_%s_repair_open_pos%0d", kind, i));
         end else if (open && s.rep_seq < open_uops[0].seq) begin
           board.bump({"cover_", kind, "_repair_before_open"});
         end
@@ -991,8 +1056,9 @@ package lfe_tcache_model_pkg;
       end
       for (int i = 0; i < drop_need_to.size(); i++) begin
         if (drop_need_to[i] < board.cycle) begin
-          board.fail($sformatf("fill: no drop_event for the line dropped in cycle %0d",
-                               drop_need_from[i] + 1));
+          board.fail($sformatf(
+                     "fill: no drop_event for the line dropped in cycle %0d", drop_need_from[i] + 1
+                     ));
           drop_need_from.delete(i);
           drop_need_to.delete(i);
           i--;
@@ -1004,24 +1070,58 @@ package lfe_tcache_model_pkg;
           !queue[0].optional && !queue[0].phantom && !queue[0].late_ok)
         offered_wait++;
       else offered_wait = 0;
-      board.check(offered_wait <= 3, $sformatf("fill: %s queued in cycle %0d is not offered",
-                                               queue.size() > 0 ? line_str(queue[0].line) : "",
-                                               queue.size() > 0 ? queue[0].pushed : 0));
+      board.check(offered_wait <= 3, $sformatf(
+                  "fill: %s queued in cycle %0d is not offered",
+                  queue.size() > 0 ? line_str(
+                      queue[0].line
+                  ) : "",
+                  queue.size() > 0 ? queue[0].pushed : 0
+                  ));
 
       if (arriving != null && board.tracing()) begin
-        string t = $sformatf("group src %0d %0d/%0d unfit %0d gap %0d:", arriving.src_valid,
-                             arriving.src_set, arriving.src_way, arriving.unfit, arriving.gap);
+        string t = $sformatf(
+            "group src %0d %0d/%0d unfit %0d gap %0d:",
+            arriving.src_valid,
+            arriving.src_set,
+            arriving.src_way,
+            arriving.unfit,
+            arriving.gap
+        );
         foreach (arriving.uops[i])
-          t = {t, $sformatf(" [%0d %0d.%0d %h x%0d t%0d e%0d]", arriving.uops[i].seq,
-                            arriving.uops[i].idx, arriving.uops[i].slot, arriving.uops[i].pc,
-                            arriving.uops[i].xfer, arriving.uops[i].ptaken, arriving.uops[i].exc)};
+        t = {
+          t,
+          $sformatf(
+              " [%0d %0d.%0d %h x%0d t%0d e%0d]",
+              arriving.uops[i].seq,
+              arriving.uops[i].idx,
+              arriving.uops[i].slot,
+              arriving.uops[i].pc,
+              arriving.uops[i].xfer,
+              arriving.uops[i].ptaken,
+              arriving.uops[i].exc
+          )
+        };
         board.note(t);
       end
       if (board.tracing() && (s.rep_valid || s.be_flush || s.kill_valid || s.fence_clear ||
                               s.drop_event || s.wr_abort))
-        board.note($sformatf("rep %0d back %0d none %0d idx %0d slot %0d seq %0d be %0d kill %0d %0d/%0d fence %0d drop %0d abort %0d open %0d", s.rep_valid, s.rep_back, s.rep_none, s.rep_idx,
-                             s.rep_slot, s.rep_seq, s.be_flush, s.kill_valid, s.kill_set,
-                             s.kill_way, s.fence_clear, s.drop_event, s.wr_abort, open));
+        board.note($sformatf(
+                   "rep %0d back %0d none %0d idx %0d slot %0d seq %0d be %0d kill %0d %0d/%0d fence %0d drop %0d abort %0d open %0d",
+                   s.rep_valid,
+                   s.rep_back,
+                   s.rep_none,
+                   s.rep_idx,
+                   s.rep_slot,
+                   s.rep_seq,
+                   s.be_flush,
+                   s.kill_valid,
+                   s.kill_set,
+                   s.kill_way,
+                   s.fence_clear,
+                   s.drop_event,
+                   s.wr_abort,
+                   open
+                   ));
       scan_group = arriving;
       if (arriving != null && s.kill_valid && arriving.src_valid &&
           arriving.src_set == s.kill_set && arriving.src_way == s.kill_way)
@@ -1034,8 +1134,8 @@ package lfe_tcache_model_pkg;
     // Lines still queued at the end of a run must have been written or dropped.
     function void finish();
       foreach (queue[i])
-        if (!queue[i].optional && !queue[i].phantom)
-          board.fail($sformatf("fill: %s was never written", line_str(queue[i].line)));
+      if (!queue[i].optional && !queue[i].phantom)
+        board.fail($sformatf("fill: %s was never written", line_str(queue[i].line)));
     endfunction
   endclass
 
@@ -1105,13 +1205,13 @@ package lfe_tcache_model_pkg;
 
   function automatic cline_t unpack_line(tfl_t b);
     cline_t l;
-    l.bits = b;
-    l.name = b[`LFE_TFL_NAME_LSB+:`LFE_TC_NAME_W];
+    l.bits  = b;
+    l.name  = b[`LFE_TFL_NAME_LSB+:`LFE_TC_NAME_W];
     l.start = {l.name[`LFE_VA_W-2:0], 1'b0};
-    l.path = l.name[`LFE_TC_NAME_W-1-:`LFE_TC_PATH_W];
-    l.ctx = b[`LFE_TFL_CTX_LSB+:`LFE_CTX_W];
-    l.len = int'(b[`LFE_TFL_LEN_LSB+:`LFE_TC_LEN_W]);
-    l.next = {b[`LFE_TFL_NEXT_LSB+:`LFE_VA_W-1], 1'b0};
+    l.path  = l.name[`LFE_TC_NAME_W-1-:`LFE_TC_PATH_W];
+    l.ctx   = b[`LFE_TFL_CTX_LSB+:`LFE_CTX_W];
+    l.len   = int'(b[`LFE_TFL_LEN_LSB+:`LFE_TC_LEN_W]);
+    l.next  = {b[`LFE_TFL_NEXT_LSB+:`LFE_VA_W-1], 1'b0};
     for (int r = 0; r < Records; r++) begin
       txr_bits_t t = b[`LFE_TFL_XR_LSB+r*`LFE_TXR_W+:`LFE_TXR_W];
       l.txr[r].valid = t[`LFE_TXR_VALID_BIT];
@@ -1159,12 +1259,12 @@ package lfe_tcache_model_pkg;
 
   function automatic sel_t select_line(cline_t l, int way, logic [2:0] pred, output int agree);
     sel_t s;
-    int nb = int'(l.path[3:2]);
-    int k = -1;
-    int exit_r = -1;
-    int branch = 0;
-    s.hit = 1;
-    s.way = way;
+    int   nb = int'(l.path[3:2]);
+    int   k = -1;
+    int   exit_r = -1;
+    int   branch = 0;
+    s.hit  = 1;
+    s.way  = way;
     s.path = l.path;
     for (int i = 0; i < nb; i++) begin
       if (l.path[i] != pred[i]) begin
@@ -1193,18 +1293,18 @@ package lfe_tcache_model_pkg;
         end
       end
       if (exit_r < 0) begin
-        s.exit_kind = `LFE_XFER_NONE;
+        s.exit_kind  = `LFE_XFER_NONE;
         s.exit_taken = 0;
-        s.exit_next = l.next;
-        s.exit_fall = l.next;
-        s.exit_end = 4'd0;
+        s.exit_next  = l.next;
+        s.exit_fall  = l.next;
+        s.exit_end   = 4'd0;
       end else begin
         txr_t t = l.txr[exit_r];
-        s.exit_kind = t.kind;
+        s.exit_kind  = t.kind;
         s.exit_taken = (t.kind == `LFE_XFER_COND) ? pred[nb] : 1'b1;
-        s.exit_next = s.exit_taken ? t.target : t.fall;
-        s.exit_fall = t.fall;
-        s.exit_end = t.end_half;
+        s.exit_next  = s.exit_taken ? t.target : t.fall;
+        s.exit_fall  = t.fall;
+        s.exit_end   = t.end_half;
       end
     end else begin
       s.partial = 1;
@@ -1292,6 +1392,7 @@ package lfe_tcache_model_pkg;
     longint hold_from;
     longint hold_limit;
     int hold_id;
+    bit hold_wait_adv;
     int hold_line;  // line selected in the held block's first P1 cycle, -1 before
     int next_id;
     int p1_id;
@@ -1303,11 +1404,11 @@ package lfe_tcache_model_pkg;
 
     function void reset();
       for (int i = 0; i < Lines; i++) begin
-        valid[i] = 0;
+        valid[i]   = 0;
         younger[i] = 0;
       end
       for (int s = 0; s < Sets; s++) tree[s] = '0;
-      wstate = 0;
+      wstate   = 0;
       p0.valid = 0;
       p1_valid = 0;
       use_cycle.delete();
@@ -1320,7 +1421,7 @@ package lfe_tcache_model_pkg;
 
     function int any_valid_line(rng_c rng);
       int start = rng.below(Lines);
-      for (int i = 0; i < Lines; i++) if (valid[(start + i) % Lines]) return (start + i) % Lines;
+      for (int i = 0; i < Lines; i++) if (valid[(start+i)%Lines]) return (start + i) % Lines;
       return -1;
     endfunction
 
@@ -1372,11 +1473,11 @@ package lfe_tcache_model_pkg;
 
     function sel_t expected_sel(logic [2:0] pred);
       sel_t best;
-      int best_agree = -1;
+      int   best_agree = -1;
       best.hit = 0;
       best.partial = 0;
       foreach (p1_cand[i]) begin
-        int agree;
+        int   agree;
         sel_t s = select_line(p1_line[i], p1_cand[i] % Ways, pred, agree);
         if (agree > best_agree || (agree == best_agree && s.len > best.len)) begin
           best = s;
@@ -1388,34 +1489,63 @@ package lfe_tcache_model_pkg;
 
     function void check_p1(cache_obs_t o);
       sel_t e = expected_sel(o.p1_pred);
-      string where = $sformatf("P1 block 0x%016h (set %0d, candidates %0d, pred %b)",
-                               p1_line[0].start, p1_set, p1_cand.size(), o.p1_pred);
-      board.check(o.p1_hit == e.hit, $sformatf("tcache: p1_hit %0d, expected %0d for %s", o.p1_hit,
-                                               e.hit, where));
+      string where = $sformatf(
+          "P1 block 0x%016h (set %0d, candidates %0d, pred %b)",
+          p1_line[0].start,
+          p1_set,
+          p1_cand.size(),
+          o.p1_pred
+      );
+      board.check(o.p1_hit == e.hit, $sformatf(
+                  "tcache: p1_hit %0d, expected %0d for %s", o.p1_hit, e.hit, where));
       if (!(o.p1_hit && e.hit)) begin
         board.check(!o.p1_partial || o.p1_hit, "tcache: p1_partial without p1_hit");
         return;
       end
-      board.check(o.p1_partial == e.partial && o.p1_set == p1_set && o.p1_way == e.way &&
-                  o.p1_len == e.len && o.p1_path == e.path, $sformatf(
-                  "tcache: %s selected partial %0d set %0d way %0d len %0d path %b, expected partial %0d set %0d way %0d len %0d path %b",
-                  where, o.p1_partial, o.p1_set, o.p1_way, o.p1_len, o.p1_path, e.partial,
-                  p1_set, e.way, e.len, e.path));
+      board.check(
+          o.p1_partial == e.partial && o.p1_set == p1_set && o.p1_way == e.way &&
+                  o.p1_len == e.len && o.p1_path == e.path,
+          $sformatf(
+          "tcache: %s selected partial %0d set %0d way %0d len %0d path %b, expected partial %0d set %0d way %0d len %0d path %b",
+          where,
+          o.p1_partial,
+          o.p1_set,
+          o.p1_way,
+          o.p1_len,
+          o.p1_path,
+          e.partial,
+          p1_set,
+          e.way,
+          e.len,
+          e.path
+          ));
       for (int r = 0; r < Records; r++) begin
         xrec_bits_t x = o.p1_xrec[r*`LFE_XREC_W+:`LFE_XREC_W];
         if (e.xrec[r][`LFE_XREC_VALID_BIT])
-          board.check(x === e.xrec[r], $sformatf("tcache: %s record %0d %h, expected %h", where, r,
-                                                x, e.xrec[r]));
+          board.check(x === e.xrec[r], $sformatf(
+                      "tcache: %s record %0d %h, expected %h", where, r, x, e.xrec[r]));
         else
           board.check(x[`LFE_XREC_VALID_BIT] == 1'b0, $sformatf(
                       "tcache: %s record %0d valid, expected none", where, r));
       end
-      board.check(o.p1_exit_kind == e.exit_kind && o.p1_exit_taken == e.exit_taken &&
-                  (is_jalr_kind(e.exit_kind) && e.exit_taken || o.p1_exit_next == e.exit_next)
-                  && o.p1_exit_fall == e.exit_fall && o.p1_exit_end == e.exit_end, $sformatf(
+      board.check(o.p1_exit_kind == e.exit_kind && o.p1_exit_taken == e.exit_taken && (is_jalr_kind(
+                  e.exit_kind
+                  ) && e.exit_taken || o.p1_exit_next == e.exit_next) &&
+                      o.p1_exit_fall == e.exit_fall && o.p1_exit_end == e.exit_end,
+                  $sformatf(
                   "tcache: %s exit kind %0d taken %0d next %h fall %h end %h, expected kind %0d taken %0d next %h fall %h end %h",
-                  where, o.p1_exit_kind, o.p1_exit_taken, o.p1_exit_next, o.p1_exit_fall,
-                  o.p1_exit_end, e.exit_kind, e.exit_taken, e.exit_next, e.exit_fall, e.exit_end));
+                  where,
+                  o.p1_exit_kind,
+                  o.p1_exit_taken,
+                  o.p1_exit_next,
+                  o.p1_exit_fall,
+                  o.p1_exit_end,
+                  e.exit_kind,
+                  e.exit_taken,
+                  e.exit_next,
+                  e.exit_fall,
+                  e.exit_end
+                  ));
       if (e.partial) board.bump("p1_partial_hits");
       else board.bump("p1_full_hits");
     endfunction
@@ -1438,8 +1568,10 @@ package lfe_tcache_model_pkg;
 
       if (!o.rst_n) begin
         board.check(!o.lk_ready && !o.wr_ready, "tcache: lk_ready or wr_ready high in reset");
-        board.check(!in_reset || !(o.wr_abort || o.fill_event || o.kill_event || o.hit_event ||
-                                   o.partial_event), "tcache: an event in reset");
+        board.check(
+            !in_reset || !(o.wr_abort || o.fill_event || o.kill_event || o.hit_event ||
+                                   o.partial_event),
+            "tcache: an event in reset");
         reset();
         in_reset = 1;
         return;
@@ -1447,10 +1579,14 @@ package lfe_tcache_model_pkg;
       in_reset = 0;
 
       // port rules
-      holding = hold && board.cycle >= hold_from;
+      holding  = hold && board.cycle >= hold_from;
       board.check(o.lk_ready == (o.lk_prio || holding || !(wstate == 1 || wstate == 2)), $sformatf(
                   "tcache: lk_ready %0d with lk_prio %0d, the writer in step %0d and hold %0d",
-                  o.lk_ready, o.lk_prio, wstate, holding));
+                  o.lk_ready,
+                  o.lk_prio,
+                  wstate,
+                  holding
+                  ));
       step_now = wstate;
 
       // P0 candidates are read from the valid bits of the first P0 cycle
@@ -1467,11 +1603,16 @@ package lfe_tcache_model_pkg;
         check_p1(o);
         if (board.cycle == p1_first) begin
           first_sel = expected_sel(o.p1_pred);
-          board.check(o.hit_event == (first_sel.hit && !first_sel.partial) &&
-                      o.partial_event == (first_sel.hit && first_sel.partial), $sformatf(
-                      "tcache: hit_event %0d partial_event %0d in the first P1 cycle, expected %0d %0d",
-                      o.hit_event, o.partial_event, first_sel.hit && !first_sel.partial,
-                      first_sel.hit && first_sel.partial));
+          board.check(
+              o.hit_event == (first_sel.hit && !first_sel.partial) &&
+                      o.partial_event == (first_sel.hit && first_sel.partial),
+              $sformatf(
+              "tcache: hit_event %0d partial_event %0d in the first P1 cycle, expected %0d %0d",
+              o.hit_event,
+              o.partial_event,
+              first_sel.hit && !first_sel.partial,
+              first_sel.hit && first_sel.partial
+              ));
           if (hold && p1_id == hold_id) begin
             if (!first_sel.hit) hold_ends = 1;
             else hold_line = p1_set * Ways + first_sel.way;
@@ -1499,7 +1640,7 @@ package lfe_tcache_model_pkg;
 
       // writer
       cancel = o.fence_clear || rise;
-      take = o.wr_valid && o.wr_ready;
+      take   = o.wr_valid && o.wr_ready;
       if (wstate != 0) begin
         bit src_kill = o.kill_valid && cline_src(wline, o.kill_set, o.kill_way);
         case (wstate)
@@ -1520,12 +1661,27 @@ package lfe_tcache_model_pkg;
               if (board.tracing()) begin
                 string v = "";
                 for (int w = 0; w < Ways; w++)
-                  v = {v, $sformatf(" %0d:%0d%s%s", w, valid[tag_line/Ways*Ways+w],
-                                    same_start(tag_line / Ways * Ways + w, wline) ? "s" : "",
-                                    younger[tag_line/Ways*Ways+w] ? "y" : "")};
-                board.note($sformatf("tag write set %0d way %0d start %h path %b tree %b ways%s",
-                                     tag_line / Ways, wway, wline.start, wline.path,
-                                     tree[tag_line/Ways], v));
+                v = {
+                  v,
+                  $sformatf(
+                      " %0d:%0d%s%s",
+                      w,
+                      valid[tag_line/Ways*Ways+w],
+                      same_start(
+                          tag_line / Ways * Ways + w, wline
+                      ) ? "s" : "",
+                      younger[tag_line/Ways*Ways+w] ? "y" : ""
+                  )
+                };
+                board.note($sformatf(
+                           "tag write set %0d way %0d start %h path %b tree %b ways%s",
+                           tag_line / Ways,
+                           wway,
+                           wline.start,
+                           wline.path,
+                           tree[tag_line/Ways],
+                           v
+                           ));
               end
               if (cancel || src_kill) abort_now = 1;
               else wstate = 3;
@@ -1549,20 +1705,24 @@ package lfe_tcache_model_pkg;
       // in a cancel cycle the writer may already take the next line
       board.check(o.wr_ready == (!busy || o.tc_disable) || abort_now, $sformatf(
                   "tcache: wr_ready %0d with the writer in step %0d and tc_disable %0d",
-                  o.wr_ready, step_now, o.tc_disable));
-      board.check(o.wr_abort == abort_now, $sformatf("tcache: wr_abort %0d, expected %0d",
-                                                     o.wr_abort, abort_now));
-      board.check(o.fill_event == fill_now, $sformatf("tcache: fill_event %0d, expected %0d",
-                                                      o.fill_event, fill_now));
+                  o.wr_ready,
+                  step_now,
+                  o.tc_disable
+                  ));
+      board.check(o.wr_abort == abort_now, $sformatf(
+                  "tcache: wr_abort %0d, expected %0d", o.wr_abort, abort_now));
+      board.check(o.fill_event == fill_now, $sformatf(
+                  "tcache: fill_event %0d, expected %0d", o.fill_event, fill_now));
       if (take) begin
         cline_t l = unpack_line(o.wr_line);
-        if (o.tc_disable || o.fence_clear || rise ||
-            (o.kill_valid && cline_src(l, o.kill_set, o.kill_way))) begin
+        if (o.tc_disable || o.fence_clear || rise || (o.kill_valid && cline_src(
+                l, o.kill_set, o.kill_way
+            ))) begin
           board.bump("lines_refused");
         end else if (wstate != 0) begin
           board.fail("tcache: a line was taken while a write was in progress");
         end else begin
-          wline = l;
+          wline  = l;
           wstate = 1;
           board.bump("lines_taken");
         end
@@ -1578,15 +1738,23 @@ package lfe_tcache_model_pkg;
       begin
         bit killed_any = 0;
         for (int i = 0; i < Lines; i++)
-          if (valid[i] && o.kill_valid && cline_src(lines[i], o.kill_set, o.kill_way))
-            killed_any = 1;
+        if (valid[i] && o.kill_valid && cline_src(lines[i], o.kill_set, o.kill_way)) killed_any = 1;
         // with a clear in the same cycle the lines may count as cleared rather than killed
         board.check(o.kill_event == killed_any || (cancel && killed_any), $sformatf(
                     "tcache: kill_event %0d, expected %0d", o.kill_event, killed_any));
       end
       board.check(o.chg_vec === chg, $sformatf(
                   "tcache: chg_vec differs from the model in %0d lines (first seen %0d, first expected %0d)",
-                  $countones(o.chg_vec ^ chg), first_one(o.chg_vec), first_one(chg)));
+                  $countones(
+                      o.chg_vec ^ chg
+                  ),
+                  first_one(
+                      o.chg_vec
+                  ),
+                  first_one(
+                      chg
+                  )
+                  ));
 
       // fetch read of the previous cycle
       if (rd_last) begin
@@ -1594,14 +1762,20 @@ package lfe_tcache_model_pkg;
         bit contract = rd_valid_before && rd_has && rd_word.name == rd_name && !rd_mark;
         // ok in R+1 follows the valid bit after R's edge; the contract names the bit in R
         board.check(o.rd_ok == want || (!strict_read && o.rd_ok == contract), $sformatf(
-                    "tcache: rd_ok %0d for line %0d/%0d, expected %0d", o.rd_ok, rd_line / Ways,
-                    rd_line % Ways, want));
+                    "tcache: rd_ok %0d for line %0d/%0d, expected %0d",
+                    o.rd_ok,
+                    rd_line / Ways,
+                    rd_line % Ways,
+                    want
+                    ));
         if (o.rd_ok && rd_has) begin
           logic [`LFE_TC_UOPS*`LFE_TCU_W-1:0] w = rd_word.bits[`LFE_TFL_UOP_LSB+:
               `LFE_TC_UOPS*`LFE_TCU_W];
           board.check(o.rd_uops === w, $sformatf(
                       "tcache: rd_uops of line %0d/%0d differ from the line written there",
-                      rd_line / Ways, rd_line % Ways));
+                      rd_line / Ways,
+                      rd_line % Ways
+                      ));
           board.bump("reads_ok");
         end else board.bump("reads_refused");
       end
@@ -1658,19 +1832,24 @@ package lfe_tcache_model_pkg;
       end
       if (p1_valid) begin
         for (int i = 0; i < p1_cand.size(); i++)
-          if (cleared[p1_cand[i]] || tag_line == p1_cand[i]) p1_stale[i] = 1;
+        if (cleared[p1_cand[i]] || tag_line == p1_cand[i]) p1_stale[i] = 1;
       end
       if (o.adv && p0.valid) begin
         p1_valid = 1;
-        p1_set = tc_set_of(p0.pc);
-        p1_cand = p0.cand;
+        p1_set   = tc_set_of(p0.pc);
+        p1_cand  = p0.cand;
         foreach (p1_cand[i]) begin
-          p1_line[i] = lines[p1_cand[i]];
+          p1_line[i]  = lines[p1_cand[i]];
           p1_stale[i] = 0;
         end
         if (p1_cand.size() == 0) p1_line[0].start = p0.pc;
         p1_first = board.cycle + 1;
         p1_id = p0.id;
+        // The unit cannot see a squash of P0, so the held block is the next one to advance.
+        if (hold && hold_wait_adv) begin
+          hold_id = p0.id;
+          hold_wait_adv = 0;
+        end
         p0.valid = 0;
         board.bump(p1_cand.size() > 0 ? "lookups_with_candidates" : "lookups_missed");
       end
@@ -1688,16 +1867,32 @@ package lfe_tcache_model_pkg;
           hold_from = board.cycle + 1;
           hold_limit = board.cycle + 8;
           hold_id = p0.id;
+          hold_wait_adv = 1;
           hold_line = -1;
           hold_ends = 0;
         end
       end
       if (o.lk_valid && !o.lk_ready) board.fail("tcache: lk_valid with lk_ready low");
       if (board.tracing())
-        board.note($sformatf("lk %0d prio %0d ready %0d adv %0d p0 %0d p1 %0d id %0d/%0d hold %0d ends %0d line %0d rd %0d %0d/%0d p1_hit %0d writer %0d",
-                             o.lk_valid, o.lk_prio, o.lk_ready, o.adv, p0.valid, p1_valid, p1_id,
-                             hold_id, holding, hold_ends, hold_line, o.rd_valid, o.rd_set,
-                             o.rd_way, o.p1_hit, wstate));
+        board.note($sformatf(
+                   "lk %0d prio %0d ready %0d adv %0d p0 %0d p1 %0d id %0d/%0d hold %0d ends %0d line %0d rd %0d %0d/%0d p1_hit %0d writer %0d",
+                   o.lk_valid,
+                   o.lk_prio,
+                   o.lk_ready,
+                   o.adv,
+                   p0.valid,
+                   p1_valid,
+                   p1_id,
+                   hold_id,
+                   holding,
+                   hold_ends,
+                   hold_line,
+                   o.rd_valid,
+                   o.rd_set,
+                   o.rd_way,
+                   o.p1_hit,
+                   wstate
+                   ));
       if (hold_ends && !(o.lk_valid && o.lk_ready && o.lk_prio)) hold = 0;
       chg_last = chg;
       tc_disable_last = o.tc_disable;

@@ -9,62 +9,62 @@ module lfe_tcache_tb;
   localparam longint PhaseCycles = 5000;
 
   // DUT PORTS
-  logic                                   clk = 1'b0;
-  logic                                   rst_n = 1'b0;
-  logic        [          `LFE_CTX_W-1:0] ctx = '0;
-  logic                                   tc_disable = 1'b0;
-  logic                                   fence_clear = 1'b0;
-  logic                                   lk_valid = 1'b0;
-  logic                                   lk_prio = 1'b0;
-  logic                                   adv = 1'b0;
-  logic        [           `LFE_VA_W-1:0] lk_pc = '0;
-  wire                                    lk_ready;
-  logic        [     `LFE_TAGE_SLOTS-1:0] p1_pred = '0;
-  wire                                    p1_hit;
-  wire                                    p1_partial;
-  wire         [       `LFE_TC_WAY_W-1:0] p1_way;
-  wire         [       `LFE_TC_SET_W-1:0] p1_set;
-  wire         [       `LFE_TC_LEN_W-1:0] p1_len;
-  wire         [      `LFE_TC_PATH_W-1:0] p1_path;
-  wire [`LFE_XRECS*`LFE_XREC_W-1:0] p1_xrec;
-  wire         [         `LFE_XFER_W-1:0] p1_exit_kind;
-  wire                                    p1_exit_taken;
-  wire         [           `LFE_VA_W-1:0] p1_exit_next;
-  wire         [           `LFE_VA_W-1:0] p1_exit_fall;
-  wire         [                     3:0] p1_exit_end;
-  logic                                   rd_valid = 1'b0;
-  logic        [       `LFE_TC_SET_W-1:0] rd_set = '0;
-  logic        [       `LFE_TC_WAY_W-1:0] rd_way = '0;
-  logic        [      `LFE_TC_NAME_W-1:0] rd_name = '0;
-  logic                                   rd_mark = 1'b0;
-  wire                                    rd_ok;
-  wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] rd_uops;
-  wire                                    wr_valid;
-  wire                                    wr_ready;
-  wire         [          `LFE_TFL_W-1:0] wr_line;
-  wire                                    wr_abort;
-  logic                                   kill_valid = 1'b0;
-  logic        [       `LFE_IC_SET_W-1:0] kill_set = '0;
-  logic        [       `LFE_IC_WAY_W-1:0] kill_way = '0;
-  wire         [        `LFE_TC_LINES-1:0] chg_vec;
-  wire                                    hit_event;
-  wire                                    partial_event;
-  wire                                    fill_event;
-  wire                                    kill_event;
-  logic        [          `LFE_LANES-1:0] fl_valid = '0;
-  logic        [`LFE_LANES*`LFE_UOP_W-1:0] fl_uop = '0;
-  logic                                   fl_src_valid = 1'b0;
-  logic        [       `LFE_IC_SET_W-1:0] fl_src_set = '0;
-  logic        [       `LFE_IC_WAY_W-1:0] fl_src_way = '0;
-  logic                                   fl_unfit = 1'b0;
-  logic                                   fl_gap = 1'b0;
-  logic                                   rep_valid = 1'b0;
-  logic                                   rep_none = 1'b0;
-  logic        [      `LFE_FTQ_IDX_W-1:0] rep_idx = '0;
-  logic        [         `LFE_SLOT_W-1:0] rep_slot = '0;
-  logic                                   rep_at = 1'b0;
-  logic                                   be_flush = 1'b0;
-  wire                                    drop_event;
+  logic                                 clk = 1'b0;
+  logic                                 rst_n = 1'b0;
+  logic [               `LFE_CTX_W-1:0] ctx = '0;
+  logic                                 tc_disable = 1'b0;
+  logic                                 fence_clear = 1'b0;
+  logic                                 lk_valid = 1'b0;
+  logic                                 lk_prio = 1'b0;
+  logic                                 adv = 1'b0;
+  logic [                `LFE_VA_W-1:0] lk_pc = '0;
+  wire                                  lk_ready;
+  logic [          `LFE_TAGE_SLOTS-1:0] p1_pred = '0;
+  wire                                  p1_hit;
+  wire                                  p1_partial;
+  wire  [            `LFE_TC_WAY_W-1:0] p1_way;
+  wire  [            `LFE_TC_SET_W-1:0] p1_set;
+  wire  [            `LFE_TC_LEN_W-1:0] p1_len;
+  wire  [           `LFE_TC_PATH_W-1:0] p1_path;
+  wire  [   `LFE_XRECS*`LFE_XREC_W-1:0] p1_xrec;
+  wire  [              `LFE_XFER_W-1:0] p1_exit_kind;
+  wire                                  p1_exit_taken;
+  wire  [                `LFE_VA_W-1:0] p1_exit_next;
+  wire  [                `LFE_VA_W-1:0] p1_exit_fall;
+  wire  [                          3:0] p1_exit_end;
+  logic                                 rd_valid = 1'b0;
+  logic [            `LFE_TC_SET_W-1:0] rd_set = '0;
+  logic [            `LFE_TC_WAY_W-1:0] rd_way = '0;
+  logic [           `LFE_TC_NAME_W-1:0] rd_name = '0;
+  logic                                 rd_mark = 1'b0;
+  wire                                  rd_ok;
+  wire  [  `LFE_TC_UOPS*`LFE_TCU_W-1:0] rd_uops;
+  wire                                  wr_valid;
+  wire                                  wr_ready;
+  wire  [               `LFE_TFL_W-1:0] wr_line;
+  wire                                  wr_abort;
+  logic                                 kill_valid = 1'b0;
+  logic [            `LFE_IC_SET_W-1:0] kill_set = '0;
+  logic [            `LFE_IC_WAY_W-1:0] kill_way = '0;
+  wire  [            `LFE_TC_LINES-1:0] chg_vec;
+  wire                                  hit_event;
+  wire                                  partial_event;
+  wire                                  fill_event;
+  wire                                  kill_event;
+  logic [               `LFE_LANES-1:0] fl_valid = '0;
+  logic [    `LFE_LANES*`LFE_UOP_W-1:0] fl_uop = '0;
+  logic                                 fl_src_valid = 1'b0;
+  logic [            `LFE_IC_SET_W-1:0] fl_src_set = '0;
+  logic [            `LFE_IC_WAY_W-1:0] fl_src_way = '0;
+  logic                                 fl_unfit = 1'b0;
+  logic                                 fl_gap = 1'b0;
+  logic                                 rep_valid = 1'b0;
+  logic                                 rep_none = 1'b0;
+  logic [           `LFE_FTQ_IDX_W-1:0] rep_idx = '0;
+  logic [              `LFE_SLOT_W-1:0] rep_slot = '0;
+  logic                                 rep_at = 1'b0;
+  logic                                 be_flush = 1'b0;
+  wire                                  drop_event;
   // I-cache valid bits for the trace-cache checker, {set, way}
   logic [`LFE_IC_SETS*`LFE_IC_WAYS-1:0] ic_valid = '0;
 
@@ -147,41 +147,41 @@ module lfe_tcache_tb;
   );
 
   // RANDOM NUMBERS, PROGRAM AND MODELS
-  rng_c        rng;
-  prog_c       prog;
-  board_c      board;
-  fill_model_c fill;
+  rng_c         rng;
+  prog_c        prog;
+  board_c       board;
+  fill_model_c  fill;
   cache_model_c cache;
-  int          seed;
-  int          traffic_cycles;
-  string       test_name;
-  bit          directed;
-  bit          done;
-  bit          traffic_on;
+  int           seed;
+  int           traffic_cycles;
+  string        test_name;
+  bit           directed;
+  bit           done;
+  bit           traffic_on;
 
   // KNOBS
-  int group_gap_pm;  // idle cycle between groups
-  int redirect_pm;  // back-end redirect per cycle
-  int decode_pm;  // decode repair at the end of a block
-  int trace_pm;  // trace block between window blocks
-  int mismatch_pm;  // trace block whose read fails its name check
-  int fault_pm;  // fetch fault at a block start
-  int forward_pm;  // group from forwarded fill data
-  int unfit_pm;  // group marked unfit
-  int kill_pm;  // kill per cycle
-  int kill_target_pm;  // a kill aims at a recorded location
-  int fence_pm;  // fence.i or sfence.vma per 10000 cycles
-  int disable_pm;  // TC_DISABLE change per 10000 cycles
-  int lookup_pm;  // lookup per cycle
-  int stall_pm;  // P0 stall per lookup
-  int squash_pm;  // P0 replaced without adv
-  int prio_storm_pm;  // start of a run of lk_prio lookups per 10000 cycles
-  int read_pm;  // data read per cycle
-  int read_random_pm;  // read of a random set, way and name
-  int mark_pm;  // read with the mark set
-  int reset_gap_min;
-  int reset_gap_max;
-  int ctx_change_pm;
+  int           group_gap_pm;  // idle cycle between groups
+  int           redirect_pm;  // back-end redirect per cycle
+  int           decode_pm;  // decode repair at the end of a block
+  int           trace_pm;  // trace block between window blocks
+  int           mismatch_pm;  // trace block whose read fails its name check
+  int           fault_pm;  // fetch fault at a block start
+  int           forward_pm;  // group from forwarded fill data
+  int           unfit_pm;  // group marked unfit
+  int           kill_pm;  // kill per cycle
+  int           kill_target_pm;  // a kill aims at a recorded location
+  int           fence_pm;  // fence.i or sfence.vma per 10000 cycles
+  int           disable_pm;  // TC_DISABLE change per 10000 cycles
+  int           lookup_pm;  // lookup per cycle
+  int           stall_pm;  // P0 stall per lookup
+  int           squash_pm;  // P0 replaced without adv
+  int           prio_storm_pm;  // start of a run of lk_prio lookups per 10000 cycles
+  int           read_pm;  // data read per cycle
+  int           read_random_pm;  // read of a random set, way and name
+  int           mark_pm;  // read with the mark set
+  int           reset_gap_min;
+  int           reset_gap_max;
+  int           ctx_change_pm;
 
   function automatic void pick_knobs(bit busy);
     group_gap_pm = busy ? rng.between(0, 200) : rng.between(200, 600);
@@ -210,10 +210,10 @@ module lfe_tcache_tb;
 
   // I-CACHE LOCATIONS
   // Code line VA[63:6] by I-cache set and way; the set is VA[13:6] as for PA equal to VA.
-  va_t ic_tag     [`LFE_IC_SETS][`LFE_IC_WAYS];
-  bit  ic_v       [`LFE_IC_SETS][`LFE_IC_WAYS];
-  int  kill_queue [$];  // {set, way} to broadcast, one per cycle
-  bit  kill_unfit_queue[$];  // the kill came from an invalidation, not an install
+  va_t ic_tag[`LFE_IC_SETS][`LFE_IC_WAYS];
+  bit ic_v[`LFE_IC_SETS][`LFE_IC_WAYS];
+  int kill_queue[$];  // {set, way} to broadcast, one per cycle
+  bit kill_unfit_queue[$];  // the kill came from an invalidation, not an install
 
   function automatic int ic_set_of(va_t pc);
     return int'(pc[13:6]);
@@ -222,7 +222,7 @@ module lfe_tcache_tb;
   function automatic int ic_lookup(va_t pc);
     int set = ic_set_of(pc);
     for (int w = 0; w < `LFE_IC_WAYS; w++)
-      if (ic_v[set][w] && ic_tag[set][w] == (pc >> 6)) return w;
+    if (ic_v[set][w] && ic_tag[set][w] == (pc >> 6)) return w;
     return -1;
   endfunction
 
@@ -239,7 +239,7 @@ module lfe_tcache_tb;
       way = rng.below(`LFE_IC_WAYS);
       kill_queue.push_back(set * `LFE_IC_WAYS + way);
     end
-    ic_v[set][way] = 1;
+    ic_v[set][way]   = 1;
     ic_tag[set][way] = pc >> 6;
     board.bump("ic_installs");
     return way;
@@ -252,36 +252,36 @@ module lfe_tcache_tb;
     bit     trace;
   } logged_t;
 
-  va_t     walk_pc;
-  va_t     call_stack   [$];
-  int      next_idx;
-  longint  seq_next;
-  logged_t log_uops     [$];
-  group_c  out_groups   [$];
-  longint  out_ready;  // first cycle in which the head group may go
-  bit      stream_stopped;  // a fault waits for its redirect
-  longint  resume_at;
-  longint  install_hold;
-  int      blocks_sent;
+  va_t           walk_pc;
+  va_t           call_stack                                               [$];
+  int            next_idx;
+  longint        seq_next;
+  logged_t       log_uops                                                 [$];
+  group_c        out_groups                                               [$];
+  longint        out_ready;  // first cycle in which the head group may go
+  bit            stream_stopped;  // a fault waits for its redirect
+  longint        resume_at;
+  longint        install_hold;
+  int            blocks_sent;
 
   // pending redirects
-  longint  be_cycle;
-  logged_t be_named;
-  bit      be_none;
-  logic [1:0] be_kind;
-  va_t     be_target;
-  longint  dec_cycle;
-  logged_t dec_named;
-  longint  trc_cycle;
-  int      trc_idx;
-  va_t     trc_start;
-  longint  fault_redirect_at;
-  logged_t fault_named;
-  longint  disable_fall_at;
-  longint  reset_due;
-  int      reset_left;
-  bit      after_reset;
-  int      resets;
+  longint        be_cycle;
+  logged_t       be_named;
+  bit            be_none;
+  logic    [1:0] be_kind;
+  va_t           be_target;
+  longint        dec_cycle;
+  logged_t       dec_named;
+  longint        trc_cycle;
+  int            trc_idx;
+  va_t           trc_start;
+  longint        fault_redirect_at;
+  logged_t       fault_named;
+  longint        disable_fall_at;
+  longint        reset_due;
+  int            reset_left;
+  bit            after_reset;
+  int            resets;
 
   function automatic void stream_restart(va_t pc, int idx);
     out_groups.delete();
@@ -311,7 +311,7 @@ module lfe_tcache_tb;
   // Walks one window block from walk_pc along the predicted path.
   function automatic void walk_block(int idx, ref uop_t uops[$]);
     va_t window = walk_pc & ~64'd31;
-    int conds = 0;
+    int  conds = 0;
     uops.delete();
     for (int slot = 0; slot < `LFE_MAX_BLOCK_INSNS; slot++) begin
       insn_t s;
@@ -413,8 +413,8 @@ module lfe_tcache_tb;
 
     if (rng.chance(fault_pm)) begin
       group_c g = new_group(now);
-      insn_t s = prog.code[walk_pc];
-      uop_t u = make_uop(s, idx, 0, 0, walk_pc);
+      insn_t  s = prog.code[walk_pc];
+      uop_t   u = make_uop(s, idx, 0, 0, walk_pc);
       u.instr = '0;
       u.rvc = 0;
       u.fu = `LFE_FU_NONE;
@@ -434,8 +434,7 @@ module lfe_tcache_tb;
       group_c g = new_group(now);
       va_t line_pc = uops[first].pc;
       int way;
-      for (int k = first; k < uops.size() && k < first + `LFE_LANES; k++) g.uops.push_back(uops[k]
-          );
+      for (int k = first; k < uops.size() && k < first + `LFE_LANES; k++) g.uops.push_back(uops[k]);
       // the last lane may straddle into the next I-cache line
       way = ic_lookup(line_pc);
       if (way < 0) begin
@@ -447,7 +446,7 @@ module lfe_tcache_tb;
       g.src_way = way;
       begin
         uop_t last = g.uops[$];
-        va_t last_end = last.pc + (last.rvc ? 64'd1 : 64'd3);
+        va_t  last_end = last.pc + (last.rvc ? 64'd1 : 64'd3);
         if ((last_end >> 6) != (line_pc >> 6)) begin
           int way2 = ic_lookup(last_end);
           if (way2 < 0) void'(ic_install(last_end));
@@ -481,11 +480,11 @@ module lfe_tcache_tb;
       longint last = fill.open_uops[$].seq;
       int near[$];
       foreach (cand[j])
-        if (log_uops[cand[j]].u.seq >= first - 1 && log_uops[cand[j]].u.seq <= last + 1)
-          near.push_back(cand[j]);
+      if (log_uops[cand[j]].u.seq >= first - 1 && log_uops[cand[j]].u.seq <= last + 1)
+        near.push_back(cand[j]);
       if (near.size() > 0) return near[rng.below(near.size())];
     end
-    return cand[rng.below(cand.size() < 24 ? cand.size() : 24)];
+    return cand[rng.below(cand.size()<24?cand.size() : 24)];
   endfunction
 
   // A restart PC that does not continue the open line, for repairs whose outcome the
@@ -502,12 +501,13 @@ module lfe_tcache_tb;
   function automatic void truncate_log(longint seq, bit keep_named);
     while (log_uops.size() > 0 &&
            (log_uops[$].u.seq > seq || (!keep_named && log_uops[$].u.seq == seq)))
-      void'(log_uops.pop_back());
+    void'(log_uops.pop_back());
   endfunction
 
   function automatic void new_ctx();
-    ctx = {4'(rng.chance(500) ? `LFE_SATP_SV39 : `LFE_SATP_SV48), 2'(rng.below(2)),
-            16'(rng.below(4))};
+    ctx = {
+      4'(rng.chance(500) ? `LFE_SATP_SV39 : `LFE_SATP_SV48), 2'(rng.below(2)), 16'(rng.below(4))
+    };
   endfunction
 
   // STREAM DRIVER
@@ -520,7 +520,7 @@ module lfe_tcache_tb;
     logged_t e = log_uops[pick];
     be_cycle = now;
     be_named = e;
-    be_none = !fault && rng.chance(40);
+    be_none  = !fault && rng.chance(40);
     if (fault) be_kind = `LFE_RDR_AT;
     else if (e.u.xfer != `LFE_XFER_NONE) be_kind = rng.chance(700) ? `LFE_RDR_BRANCH : `LFE_RDR_AT;
     else be_kind = rng.chance(400) ? `LFE_RDR_AFTER : `LFE_RDR_AT;
@@ -529,9 +529,9 @@ module lfe_tcache_tb;
 
   function automatic void apply_back_repair(longint now);
     uop_t u = be_named.u;
-    va_t target;
-    int idx;
-    bit free_outcome;
+    va_t  target;
+    int   idx;
+    bit   free_outcome;
     rep_valid = 1'b1;
     rep_none = be_none;
     rep_idx = `LFE_FTQ_IDX_W'(u.idx);
@@ -541,16 +541,17 @@ module lfe_tcache_tb;
     drv_rep_seq = be_none ? Never : u.seq;
     case (be_kind)
       `LFE_RDR_BRANCH:
-      target = (u.xfer == `LFE_XFER_COND) ? (u.ptaken ? uop_fall(u) : u.pc + {{32{u.imm[31]}}, u.imm})
-          : prog.starts[rng.below(prog.starts.size())];
+      target = (u.xfer == `LFE_XFER_COND) ?
+          (u.ptaken ? uop_fall(u) : u.pc + {{32{u.imm[31]}}, u.imm}) :
+          prog.starts[rng.below(prog.starts.size())];
       `LFE_RDR_AFTER: target = uop_fall(u);
       default: target = rng.chance(700) ? u.pc : prog.starts[rng.below(prog.starts.size())];
     endcase
-    if (u.exc == `LFE_EXC_PAGE || u.exc == `LFE_EXC_ACCESS) target = prog.funcs[rng.below(
-        prog.funcs.size())];
+    if (u.exc == `LFE_EXC_PAGE || u.exc == `LFE_EXC_ACCESS)
+      target = prog.funcs[rng.below(prog.funcs.size())];
     free_outcome = fill.open && (be_none || u.seq > fill.open_uops[$].seq);
-    target = restart_pc(be_none ? prog.starts[rng.below(prog.starts.size())] : target,
-                        free_outcome);
+    target =
+        restart_pc(be_none ? prog.starts[rng.below(prog.starts.size())] : target, free_outcome);
     idx = (be_kind == `LFE_RDR_AT && u.slot == 0) ? u.idx : (u.idx + 1) % `LFE_FTQ_DEPTH;
     if (be_none) begin
       idx = rng.below(`LFE_FTQ_DEPTH);
@@ -568,7 +569,7 @@ module lfe_tcache_tb;
 
   function automatic void drive_group(group_c g, longint now);
     fl_valid = '0;
-    fl_uop = '0;
+    fl_uop   = '0;
     foreach (g.uops[k]) begin
       fl_valid[k] = 1'b1;
       fl_uop[k*`LFE_UOP_W+:`LFE_UOP_W] = pack_uop(g.uops[k]);
@@ -611,7 +612,9 @@ module lfe_tcache_tb;
 
     // back-end redirect: be_flush now, repair in the next cycle
     if (be_cycle == Never && dec_cycle == Never && trc_cycle == Never && !first &&
-        (fault_redirect_at == now || (traffic_on && rng.below(1000) < redirect_pm))) begin
+        (fault_redirect_at == now || (traffic_on && rng.below(
+            1000
+        ) < redirect_pm))) begin
       int pick = -1;
       if (fault_redirect_at == now) begin
         foreach (log_uops[i]) if (log_uops[i].u.seq == fault_named.u.seq) pick = i;
@@ -651,15 +654,18 @@ module lfe_tcache_tb;
       if (trc_cycle != Never) trc_seq = seq_before;
     end
     if (!quiet && out_groups.size() > 0 && now >= resume_at && now >= install_hold &&
-        kill_queue.size() == 0 && (first || !rng.chance(group_gap_pm))) begin
+        kill_queue.size() == 0 && (first || !rng.chance(
+            group_gap_pm
+        ))) begin
       group_c g = out_groups.pop_front();
       bit block_end = out_groups.size() == 0 || out_groups[0].uops[0].slot == 0;
       drive_group(g, now);
       if (g.uops[$].exc == `LFE_EXC_PAGE || g.uops[$].exc == `LFE_EXC_ACCESS) begin
         fault_redirect_at = now + longint'(rng.between(2, 8));
         fault_named = log_uops[$];
-      end else if (block_end && out_groups.size() == 0 && be_cycle == Never &&
-                   rng.chance(decode_pm)) begin
+      end else if (block_end && out_groups.size() == 0 && be_cycle == Never && rng.chance(
+              decode_pm
+          )) begin
         dec_cycle = now + longint'(rng.below(2));
         dec_named = log_uops[$];
         if (dec_cycle == now) apply_decode_repair(now);
@@ -711,23 +717,24 @@ module lfe_tcache_tb;
         set = rng.below(`LFE_IC_SETS);
         way = rng.below(`LFE_IC_WAYS);
       end
-      invalidation = 1;
+      invalidation   = 1;
       ic_v[set][way] = 0;
       board.bump("kills_invalidation");
     end
     if (set < 0) return;
     kill_valid = 1'b1;
-    kill_set = `LFE_IC_SET_W'(set);
-    kill_way = `LFE_IC_WAY_W'(way);
+    kill_set   = `LFE_IC_SET_W'(set);
+    kill_way   = `LFE_IC_WAY_W'(way);
     // bytes read from the location before the kill are marked unfit on their way to F3
     if (invalidation) begin
       foreach (out_groups[i])
-        if (out_groups[i].src_set == set && out_groups[i].src_way == way) out_groups[i].unfit = 1;
+      if (out_groups[i].src_set == set && out_groups[i].src_way == way) out_groups[i].unfit = 1;
     end
     // The group entering the queue in the kill cycle is marked unfit by predecode, and the
     // fill unit must also catch it alone.
-    if (drv_group != null && drv_group.src_set == set && drv_group.src_way == way &&
-        rng.chance(500)) begin
+    if (drv_group != null && drv_group.src_set == set && drv_group.src_way == way && rng.chance(
+            500
+        )) begin
       drv_group.unfit = 1;
       fl_unfit = 1'b1;
     end
@@ -754,8 +761,9 @@ module lfe_tcache_tb;
       tc_disable = 1'b0;
       disable_fall_at = Never;
       board.bump("tc_disable_fall");
-    end else if (!tc_disable && disable_fall_at == Never && traffic_on &&
-                 rng.below(10000) < disable_pm) begin
+    end else if (!tc_disable && disable_fall_at == Never && traffic_on && rng.below(
+            10000
+        ) < disable_pm) begin
       tc_disable = 1'b1;
       disable_fall_at = now + longint'(rng.between(20, 600));
       disable_quiet_until = disable_fall_at + 2;
@@ -765,11 +773,11 @@ module lfe_tcache_tb;
   endfunction
 
   // LOOKUPS, AS NEXT-PC SELECT DRIVES THEM
-  bit     tb_p0_valid;
-  bit     tb_p1_valid;
-  int     prio_left;
-  bit     drove_lookup;
-  bit     drove_adv;
+  bit tb_p0_valid;
+  bit tb_p1_valid;
+  int prio_left;
+  bit drove_lookup;
+  bit drove_adv;
 
   function automatic va_t pick_lookup_pc();
     int pick = rng.below(100);
@@ -777,7 +785,8 @@ module lfe_tcache_tb;
       int line = cache.any_valid_line(rng);
       if (line >= 0) return cache.lines[line].start;
     end
-    if (pick < 70 && fill.queue.size() > 0) return fill.queue[rng.below(fill.queue.size())].line.start;
+    if (pick < 70 && fill.queue.size() > 0)
+      return fill.queue[rng.below(fill.queue.size())].line.start;
     if (pick < 92) return prog.starts[rng.below(prog.starts.size())];
     return {rng.next()} & ~64'd1;
   endfunction
@@ -795,8 +804,8 @@ module lfe_tcache_tb;
   function automatic void pick_read();
     if (entries.size() > 0 && !rng.chance(read_random_pm)) begin
       int i = rng.below(entries.size());
-      rd_set = `LFE_TC_SET_W'(entries[i].set);
-      rd_way = `LFE_TC_WAY_W'(entries[i].way);
+      rd_set  = `LFE_TC_SET_W'(entries[i].set);
+      rd_way  = `LFE_TC_WAY_W'(entries[i].way);
       rd_name = entries[i].name;
       rd_mark = entries[i].mark;
       if (rng.chance(300)) entries.delete(i);
@@ -858,12 +867,12 @@ module lfe_tcache_tb;
       reset_left--;
       if (reset_left == 0) begin
         after_reset = 1;
-        reset_due = now + longint'(rng.between(reset_gap_min, reset_gap_max));
+        reset_due   = now + longint'(rng.between(reset_gap_min, reset_gap_max));
       end
       rst_n = 1'b0;
       // every valid input is ignored in reset
       fl_valid = `LFE_LANES'(rng.next()) & 8'h0f;
-      fl_uop = `LFE_LANES*`LFE_UOP_W'({32{rng.next()}});
+      fl_uop = `LFE_LANES * `LFE_UOP_W'({32{rng.next()}});
       rep_valid = 1'(rng.below(2));
       be_flush = 1'(rng.below(2));
       kill_valid = 1'(rng.below(2));
@@ -918,8 +927,8 @@ module lfe_tcache_tb;
 
   // MONITOR
   always @(posedge clk) begin
-    fill_obs_t   f;
-    cache_obs_t  c;
+    fill_obs_t  f;
+    cache_obs_t c;
     if (!done) begin
       board.cycle++;
       f.rst_n = rst_n;
@@ -994,8 +1003,8 @@ module lfe_tcache_tb;
         foreach (entries[i]) if (chg_vec[entries[i].set*Ways+entries[i].way]) entries[i].mark = 1;
         if (cache.p1_valid && cache.p1_first == board.cycle && p1_hit) begin
           entry_t e;
-          e.set = int'(p1_set);
-          e.way = int'(p1_way);
+          e.set  = int'(p1_set);
+          e.way  = int'(p1_way);
           e.name = {p1_path, cache.p1_line[0].start[63:1]};
           e.mark = chg_vec[{p1_set, p1_way}];
           e.made = board.cycle;
@@ -1006,7 +1015,7 @@ module lfe_tcache_tb;
 
       // I-cache valid bits change at the edge that ends a kill or fence.i cycle
       for (int s = 0; s < `LFE_IC_SETS; s++)
-        for (int w = 0; w < `LFE_IC_WAYS; w++) ic_valid[s*`LFE_IC_WAYS+w] <= ic_v[s][w];
+      for (int w = 0; w < `LFE_IC_WAYS; w++) ic_valid[s*`LFE_IC_WAYS+w] <= ic_v[s][w];
     end
   end
 
@@ -1023,7 +1032,7 @@ module lfe_tcache_tb;
 
   function automatic void coverage_checks();
     foreach (need_covers[i])
-      board.check(board.seen(need_covers[i]) > 0, {"scenario never reached: ", need_covers[i]});
+    board.check(board.seen(need_covers[i]) > 0, {"scenario never reached: ", need_covers[i]});
   endfunction
 
   // TESTS
@@ -1065,13 +1074,16 @@ module lfe_tcache_tb;
         fence_pm = 1;
         disable_pm = 0;
         group_gap_pm = 50;
-        need_covers = '{"cover_back_repair_before_open", "cover_decode_repair_completing_line",
-                        "cover_back_repair_completing_line"};
+        need_covers = '{
+            "cover_back_repair_before_open",
+            "cover_decode_repair_completing_line",
+            "cover_back_repair_completing_line"
+        };
         // an open line holds at most seven micro-ops, because the eighth ends it
         for (int i = 0; i < LineUops - 1; i++)
-          need_covers.push_back($sformatf("cover_back_repair_open_pos%0d", i));
+        need_covers.push_back($sformatf("cover_back_repair_open_pos%0d", i));
         for (int i = 0; i < 4; i++)
-          need_covers.push_back($sformatf("cover_decode_repair_open_pos%0d", i));
+        need_covers.push_back($sformatf("cover_decode_repair_open_pos%0d", i));
       end
       "decode_repair_drop": begin
         // The contract drops the open line on every repair at or before its last micro-op.
@@ -1087,16 +1099,26 @@ module lfe_tcache_tb;
         group_gap_pm = 0;
         trace_pm = 5;
         redirect_pm = 3;
-        need_covers = '{"cover_prio_holds_write", "queue_full_push", "lines_filled",
-                        "cover_read_with_write_pending"};
+        need_covers = '{
+            "cover_prio_holds_write",
+            "queue_full_push",
+            "lines_filled",
+            "cover_read_with_write_pending"
+        };
       end
       "kill_fence_storm": begin
         kill_pm = 120;
         kill_target_pm = 900;
         fence_pm = 200;
         disable_pm = 60;
-        need_covers = '{"cover_write_aborted", "queued_line_killed", "open_line_killed",
-                        "clear_dropped_lines", "tc_disable_fall", "cover_kill_of_valid_line"};
+        need_covers = '{
+            "cover_write_aborted",
+            "queued_line_killed",
+            "open_line_killed",
+            "clear_dropped_lines",
+            "tc_disable_fall",
+            "cover_kill_of_valid_line"
+        };
       end
       "queue_strict": begin
         // The unit section queues a line closed before an exception lane in the next cycle,
@@ -1110,7 +1132,7 @@ module lfe_tcache_tb;
       "reset_traffic": begin
         reset_gap_min = 300;
         reset_gap_max = 900;
-        need_covers = '{"lines_filled", "p1_full_hits", "reads_ok"};
+        need_covers   = '{"lines_filled", "p1_full_hits", "reads_ok"};
       end
       default: board.fail({"unknown test ", test_name});
     endcase
@@ -1132,9 +1154,9 @@ module lfe_tcache_tb;
     disable_quiet_until = Never;
     reset_due = longint'(rng.between(2000, 6000));
     apply_test();
-    traffic_on = 1;
+    traffic_on  = 1;
     after_reset = 1;
-    reset_left = 3;
+    reset_left  = 3;
     $display("tcache %s seed %0d: %0d instructions in %0d regions, %0d cycles",
              test_name == "" ? "random" : test_name, seed, prog.starts.size(),
              prog.region_first.size(), traffic_cycles);
@@ -1182,7 +1204,8 @@ module lfe_tcache_tb;
 
   final
     if (!done)
-      $display("TEST FAILED tcache seed %0d: simulation ended early at cycle %0d", seed,
-               board.cycle);
+      $display(
+          "TEST FAILED tcache seed %0d: simulation ended early at cycle %0d", seed, board.cycle
+      );
 
 endmodule
