@@ -148,6 +148,12 @@ module lfe_tb_check #(
       end
     end
     if (fill_in_flight || walk_open) quiet = 0;
+    // A trace line cleared or killed between its selection and its read restarts the block
+    // through the name-mismatch repair, which the specification allows 4 more cycles.
+    if (board.trace_clear_edge >= longint'(redirect_edge)) begin
+      allowance += 4;
+      quiet = 0;
+    end
     if (straddle) allowance += 10;
     if (!ready_throughout || older_entries >= `LFE_FTQ_DEPTH) return;
 
@@ -244,6 +250,10 @@ module lfe_tb_check #(
                 longint'(cycle) - board.delivered_edge[line] <= 16) begin
           board.reach("inval_of_delivering_line");
         end
+      end
+      if ((fencei_valid && fencei_ready) || (sfence_valid && sfence_ready) ||
+          (inval_valid && inval_ready)) begin
+        board.trace_clear_edge = longint'(cycle);
       end
       if (fencei_valid && fencei_ready) begin
         board.fencei_edge = longint'(cycle);

@@ -785,6 +785,7 @@ package lfe_tb_ref_pkg;
     longint                 ar_edge[bit                 [63:0]];
     longint                 inval_edge[bit              [63:0]];
     longint                 fencei_edge                          = -1;
+    longint                 trace_clear_edge                     = -1;
     longint                 redirect_edges        [$ ];
     bit                     errored_line[bit            [63:0]];
     span_t                  spans                 [$ ];

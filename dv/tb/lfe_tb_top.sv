@@ -515,6 +515,9 @@ module lfe_tb_top;
         if (!s_reg_ready) board.fail("register port not ready in the first cycle after reset");
       end
       if (s_reg_valid && s_reg_ready) begin
+        if (reg_current.write && reg_current.addr == `LFE_REG_CTRL &&
+            reg_current.wdata[`LFE_CTRL_TC_DISABLE])
+          board.trace_clear_edge = longint'(cycle);
         reg_answer = reg_current;
         reg_wait   = 1;
         reg_busy   = 0;
