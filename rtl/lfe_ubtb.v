@@ -195,6 +195,16 @@ module lfe_ubtb (
     end
   end
 
+  // TRACE EXIT TARGET
+  // P1 writes a trace block's jalr exit with the ITT's target, or with the micro-BTB's own
+  // next PC when the ITT misses, so a wrong target would stay until the ITT learned it. A
+  // repair that takes the same exit of the stored trace block therefore corrects its next PC
+  // and exit pair in place, and leaves the rest of the entry as P1 wrote it.
+  wire train_jalr = (train_kind == `LFE_XFER_JALR) || (train_kind == `LFE_XFER_ICALL);
+  wire trace_fix = train_valid && train_blk[`LFE_BLK_TRACE_BIT] && train_any &&
+                   train_old_trace && train_taken && train_jalr &&
+                   (train_old_kind == train_kind) && (train_old_end[3:0] == train_end[3:0]);
+
   wire [WIN_W-1:0] train_win = train_tag[TAG_W-1:WIN_OFF_W-1];
   wire [TAG_W-1:0] train_fall = {
     train_end[HOFF_W-1] ? train_win + WIN_ONE : train_win, train_end[HOFF_W-2:0]
@@ -251,6 +261,10 @@ module lfe_ubtb (
       ubtb_pre_cnt_reg[wr_idx]  <= wr_pre_cnt;
       ubtb_pre_bits_reg[wr_idx] <= wr_pre_bits;
       if (!wr_keep_next) ubtb_next_reg[wr_idx] <= wr_next;
+    end
+    if (trace_fix) begin
+      ubtb_next_reg[train_hit_idx]  <= train_next;
+      ubtb_xbits_reg[train_hit_idx] <= train_xbits;
     end
   end
 

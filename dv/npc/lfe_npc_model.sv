@@ -630,6 +630,18 @@ package lfe_npc_model_pkg;
       else entry_counter[index] = b.taken ? 2'd3 : 2'd0;
     endfunction
 
+    // A repair that takes the jalr exit of a stored trace block corrects that entry's next PC
+    // and exit pair, and nothing else.
+    function void fix_trace_exit(block_t b);
+      int index = find(b.start);
+      if (index >= 0 && entry_trace[index] && b.taken &&
+          (b.kind == `LFE_XFER_JALR || b.kind == `LFE_XFER_ICALL) && entry_kind[index] == b.kind &&
+          entry_end[index][3:0] == b.end_hoff[3:0]) begin
+        entry_next[index]  = b.next;
+        entry_xbits[index] = history_bits(end_address(b.start, b.end_hoff), b.next);
+      end
+    endfunction
+
     // Repair training of a window block.
     function void train(block_t b);
       int index;
@@ -720,6 +732,7 @@ package lfe_npc_model_pkg;
       if (in.rep_valid) begin
         rep = unpack(in.rep_blk);
         if (in.rep_train && !rep.trace) train(rep);
+        if (in.rep_train && rep.trace) fix_trace_exit(rep);
         if (in.rep_snap_valid) push_pairs(in.rep_hist_ptr, in.rep_hist_cnt, in.rep_hist_bits);
         else if (p1_valid) push_pairs(p1.hptr, in.rep_hist_cnt, in.rep_hist_bits);
         else push_pairs(ptr, in.rep_hist_cnt, in.rep_hist_bits);
