@@ -53,6 +53,7 @@ module lfe_tfill #(
   localparam integer UOP_W = `LFE_UOP_W;
   localparam integer PC_W = `LFE_VA_W - 1;  // VA[63:1]
   localparam integer IDX_W = `LFE_FTQ_IDX_W;
+  localparam integer ENTRIES = `LFE_FTQ_DEPTH;
   localparam integer SLOT_W = `LFE_SLOT_W;
   localparam integer INSTR_W = `LFE_INSTR_W;
   localparam integer IMM_W = `LFE_IMM_W;
@@ -199,6 +200,7 @@ module lfe_tfill #(
   reg [CTX_W-1:0] line_ctx_reg;
   reg [IDX_W-1:0] line_idx_reg;  // FTQ index and slot of the last micro-op
   reg [SLOT_W-1:0] line_slot_reg;
+  reg [ENTRIES-1:0] line_entry_reg;  // FTQ entries the line holds micro-ops of
   reg [NUM_W-1:0] line_srcs_reg;
   reg [SRC_W-1:0] line_src_reg[0:SRCS-1];
   reg [TCU_W-1:0] line_uop_reg[0:UOPS-1];
@@ -237,8 +239,7 @@ module lfe_tfill #(
   // A back-end repair names a micro-op delivered before the group in the scan. Only a later
   // slot of the last micro-op's entry is known to lie after the line, so every other entry
   // drops it, which also drops a good line when the repair names a trace block delivered after
-  // it. Decode and trace repairs name a micro-op in F2 or later and never drop the line,
-  // because the lanes before that micro-op already carry the corrected path.
+  // it.
   wire rep_keep = !rep_none && (rep_idx == line_idx_reg) && (rep_slot > line_slot_reg);
 
   always @(posedge clk) begin
@@ -246,8 +247,44 @@ module lfe_tfill #(
     else rep_drop_reg <= rep_valid && be_rep_reg && !rep_keep;
   end
 
+  // DECODE AND TRACE REPAIRS
+  // These name the youngest micro-op delivered so far, or a younger one, so an entry the line
+  // does not hold lies after it. The repair is registered and compared in the next cycle with
+  // the line as the scan of the repair cycle left it. A line queued in the repair cycle or
+  // ended inside its own group is kept, because it ends at or before the named micro-op.
+  reg dec_rep_reg;  // decode or trace repair in the last cycle
+  reg dec_none_reg;
+  reg [IDX_W-1:0] dec_idx_reg;
+  reg [SLOT_W-1:0] dec_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) dec_rep_reg <= 1'b0;
+    else dec_rep_reg <= rep_valid && !be_rep_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rep_valid) begin
+      dec_none_reg <= rep_none;
+      dec_idx_reg  <= rep_idx;
+      dec_slot_reg <= rep_slot;
+    end
+  end
+
+  reg dec_in_line;
+
+  always @* begin : dec_entry
+    integer e;
+    dec_in_line = 1'b0;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (line_entry_reg[e] && (dec_idx_reg == e[IDX_W-1:0])) dec_in_line = 1'b1;
+    end
+  end
+
+  wire dec_after = (dec_idx_reg == line_idx_reg) && (dec_slot_reg > line_slot_reg);
+  wire dec_drop = dec_rep_reg && !line_done_reg && (dec_none_reg || (dec_in_line && !dec_after));
+
   wire ctx_mix = !line_done_reg && grp_seen && (ctx != line_ctx_reg);
-  wire line_drop = line_valid_reg && (clear || line_kill || rep_drop_reg || ctx_mix);
+  wire line_drop = line_valid_reg && (clear || line_kill || rep_drop_reg || dec_drop || ctx_mix);
   wire line_keep = line_valid_reg && !line_drop;
 
   wire grp_follows = chain_valid_reg && !grp_gap_reg && (grp_pc_reg[0] == chain_next_reg);
@@ -337,7 +374,9 @@ module lfe_tfill #(
   end
 
   wire old_ended = |old_end_at;
-  wire old_cut = old_ok && !old_ended && |(grp_valid_reg & ~lane_ok);  // exception lane
+  wire exc_cut = |(grp_valid_reg & ~lane_ok);  // exception lane
+  wire old_cut = old_ok && !old_ended && exc_cut;
+  wire new_cut = !new_ended && exc_cut;  // a new line stops before the exception lane
   wire old_close = line_keep && !hold && (line_done_reg || (grp_seen && (!old_ok || !grp_use ||
       old_ended || old_cut)));
   wire [LANES-1:0] take_old = scan_old & {LANES{grp_use && line_keep}};
@@ -574,7 +613,7 @@ module lfe_tfill #(
       line_done_reg  <= 1'b0;
     end else begin
       line_valid_reg <= start_new || keep_old;
-      line_done_reg  <= start_new ? new_ended : line_done_reg && keep_old;
+      line_done_reg  <= start_new ? new_ended || new_cut : line_done_reg && keep_old;
     end
   end
 
@@ -604,6 +643,20 @@ module lfe_tfill #(
       line_start_reg <= new_start;
       line_ctx_reg   <= ctx;
     end
+  end
+
+  // Every lane of a group belongs to the same FTQ entry.
+  reg [ENTRIES-1:0] grp_entry;
+
+  always @* begin : grp_entry_decode
+    integer e;
+    for (e = 0; e < ENTRIES; e = e + 1) grp_entry[e] = grp_idx_reg[0] == e[IDX_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) line_entry_reg <= {ENTRIES{1'b0}};
+    else if (start_new) line_entry_reg <= grp_entry;
+    else if (|take_old) line_entry_reg <= line_entry_reg | grp_entry;
   end
 
   // CHAIN AND REPAIR SOURCE
@@ -640,6 +693,10 @@ module lfe_tfill #(
 
   // WRITE QUEUE
   wire queue_drop;
+  // Only the bound checker reads the spill.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire queue_spill;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   lfe_tfill_queue #(
       .DEPTH(QUEUE_DEPTH)
@@ -655,7 +712,8 @@ module lfe_tfill #(
       .wr_valid  (wr_valid),
       .wr_ready  (wr_ready),
       .wr_line   (wr_line),
-      .drop      (queue_drop)
+      .drop      (queue_drop),
+      .spill     (queue_spill)
   );
 
   assign drop_event = line_drop || queue_drop || wr_abort;

@@ -24,7 +24,8 @@ module lfe_tfill_queue #(
     input  wire                  wr_ready,
     output wire [`LFE_TFL_W-1:0] wr_line,
 
-    output wire drop  // a queued line was cleared, killed or pushed out
+    output wire drop,  // a queued line was cleared, killed or pushed out
+    output wire spill  // a push into a full queue pushed out the oldest line
 );
 
   localparam integer TFL_W = `LFE_TFL_W;
@@ -36,24 +37,17 @@ module lfe_tfill_queue #(
   localparam integer SRC_WAY_LSB = SRC_SET_LSB + SET_W;
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer CNT_W = $clog2(DEPTH + 1);
-  localparam integer LAST_INT = DEPTH - 1;
-  localparam [PTR_W-1:0] LAST_PTR = LAST_INT[PTR_W-1:0];
-  localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
   localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
-  localparam [CNT_W-1:0] FULL_CNT = DEPTH[CNT_W-1:0];
-
-  function [PTR_W-1:0] ptr_inc;
-    input [PTR_W-1:0] ptr;
-    begin
-      ptr_inc = (ptr == LAST_PTR) ? {PTR_W{1'b0}} : ptr + PTR_ONE;
-    end
-  endfunction
 
   // STATE
-  reg [PTR_W-1:0] head_reg;
-  reg [PTR_W-1:0] tail_reg;
-  reg [CNT_W-1:0] count_reg;
-  reg [DEPTH-1:0] live_reg;  // slot still holds a line to write
+  // Lines stay in the slot they were pushed into, and an age matrix orders them. A killed line
+  // then frees its slot at once instead of holding a place until it reaches the head.
+  reg [DEPTH-1:0] live_reg;  // slot holds a line to write
+  reg [DEPTH-1:0] older_reg[0:DEPTH-1];  // [i][j]: slot i was pushed before slot j
+  // Only the bound checker reads the count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CNT_W-1:0] count_reg;  // live lines
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [TFL_W-1:0] line_reg[0:DEPTH-1];
 
   // KILL AND CLEAR
@@ -80,52 +74,85 @@ module lfe_tfill_queue #(
   // HEAD
   // A line is never offered in the cycle that kills or clears it, so the trace cache does not
   // accept a line it would have to cancel at once.
-  wire             empty = count_reg == {CNT_W{1'b0}};
-  wire             full = count_reg == FULL_CNT;
-  wire             head_live = live_reg[head_reg];
+  reg  [DEPTH-1:0] head_sel;
+  reg  [PTR_W-1:0] head_ptr;
 
-  assign wr_valid = !empty && head_live && !cut[head_reg];
-  assign wr_line  = line_reg[head_reg];
-
-  wire send = wr_valid && wr_ready;
-  wire skip = !empty && !head_live;  // a killed line leaves without a write
-  wire pop = send || skip;
-  wire push = push_valid && !clear;
-  wire spill = push && full && !pop;  // oldest line dropped for the new one
-  wire advance = pop || spill;
-
-  assign drop = (|cut) || spill;
-
-  // POINTERS
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      head_reg  <= {PTR_W{1'b0}};
-      tail_reg  <= {PTR_W{1'b0}};
-      count_reg <= {CNT_W{1'b0}};
-    end else begin
-      if (advance) head_reg <= ptr_inc(head_reg);
-      if (push) tail_reg <= ptr_inc(tail_reg);
-      if (push && !advance) count_reg <= count_reg + CNT_ONE;
-      else if (!push && advance) count_reg <= count_reg - CNT_ONE;
+  always @* begin : head_find
+    integer i;
+    integer j;
+    reg [DEPTH-1:0] ahead;
+    head_ptr = {PTR_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      for (j = 0; j < DEPTH; j = j + 1) ahead[j] = older_reg[j][i];
+      head_sel[i] = live_reg[i] && !(|(ahead & live_reg));
+      if (head_sel[i]) head_ptr = head_ptr | i[PTR_W-1:0];
     end
   end
 
-  // A spill leaves the head and tail on the same slot, so the push is applied last.
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      live_reg <= {DEPTH{1'b0}};
-    end else begin : live_update
-      reg [DEPTH-1:0] live;
-      live = live_reg & ~cut;
-      if (advance) live[head_reg] = 1'b0;
-      if (push) live[tail_reg] = 1'b1;
-      live_reg <= live;
+  assign wr_valid = |(head_sel & ~cut);
+  assign wr_line  = line_reg[head_ptr];
+
+  // PUSH
+  // A push takes the lowest free slot. Only when every line stays does it push out the oldest.
+  wire send = wr_valid && wr_ready;
+  wire [DEPTH-1:0] remain = live_reg & ~cut & ~(head_sel &{DEPTH{send}});
+  wire push = push_valid && !clear;
+  assign spill = push && (&remain);
+
+  reg [DEPTH-1:0] push_sel;
+
+  always @* begin : slot_pick
+    integer i;
+    reg found;
+    push_sel = {DEPTH{1'b0}};
+    found = 1'b0;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (!remain[i] && !found) begin
+        push_sel[i] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    if (spill) push_sel = head_sel;
+  end
+
+  wire [DEPTH-1:0] live_next = remain | (push_sel & {DEPTH{push}});
+
+  assign drop = (|cut) || spill;
+
+  // ORDER
+  reg [CNT_W-1:0] count_next;
+
+  always @* begin : live_count
+    integer i;
+    count_next = {CNT_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      count_next = count_next + (live_next[i] ? CNT_ONE : {CNT_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin : order_update
+    integer i;
+    if (!rst_n) begin
+      live_reg  <= {DEPTH{1'b0}};
+      count_reg <= {CNT_W{1'b0}};
+      for (i = 0; i < DEPTH; i = i + 1) older_reg[i] <= {DEPTH{1'b0}};
+    end else begin
+      live_reg  <= live_next;
+      count_reg <= count_next;
+      if (push) begin
+        for (i = 0; i < DEPTH; i = i + 1) begin
+          older_reg[i] <= push_sel[i] ? {DEPTH{1'b0}} : older_reg[i] | push_sel;
+        end
+      end
     end
   end
 
   // Line payload is read only while its live bit is set, so it is not reset.
-  always @(posedge clk) begin
-    if (push) line_reg[tail_reg] <= push_line;
+  always @(posedge clk) begin : line_write
+    integer i;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (push && push_sel[i]) line_reg[i] <= push_line;
+    end
   end
 
 endmodule

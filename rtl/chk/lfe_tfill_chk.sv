@@ -26,15 +26,20 @@ module lfe_tfill_chk #(
     input logic                  wr_valid,
     input logic                  wr_ready,
     input logic [`LFE_TFL_W-1:0] wr_line,
+    input logic                  drop_event,
 
     // internal state
     input logic [           `LFE_LANES-1:0] grp_valid_reg,
+    input logic [           `LFE_LANES-1:0] grp_exc_reg,
+    input logic                             grp_seen,
     input logic                             be_rep_reg,
     input logic                             line_valid_reg,
+    input logic                             line_done_reg,
     input logic [       `LFE_FTQ_IDX_W-1:0] line_idx_reg,
     input logic [          `LFE_SLOT_W-1:0] line_slot_reg,
     input logic                             push_valid,
     input logic [           `LFE_TFL_W-1:0] push_line,
+    input logic                             queue_spill,
     input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count
 );
 
@@ -242,6 +247,36 @@ module lfe_tfill_chk #(
       |-> !push_valid ##1 !push_valid ##1 !line_valid_reg)
   else $error("open line survives a repair at or before its last micro-op");
 
+  // A decode or trace repair names the newest micro-op, so it drops the line that ends there.
+  logic                      dec_seen;
+  logic [`LFE_FTQ_IDX_W-1:0] dec_idx;
+  logic [   `LFE_SLOT_W-1:0] dec_slot;
+
+  always_ff @(posedge clk) begin
+    dec_seen <= rst_n && rep_valid && !be_rep_reg && !rep_none;
+    dec_idx  <= rep_idx;
+    dec_slot <= rep_slot;
+  end
+
+  wire dec_names_last = dec_seen && line_valid_reg && !line_done_reg &&
+      line_idx_reg == dec_idx && line_slot_reg >= dec_slot;
+
+  a_decode_repair_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_names_last |-> !push_valid && drop_event)
+  else $error("open line survives a decode or trace repair at its last micro-op");
+
+  // A group with an exception lane leaves no line open, and a line that ended inside its own
+  // group is queued in the next cycle unless a back-end redirect holds it or it is dropped.
+  a_exception_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grp_seen && |(grp_valid_reg & grp_exc_reg) |=> !line_valid_reg || line_done_reg)
+  else $error("line left open across an exception lane");
+
+  a_done_line_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_done_reg && !be_flush && !be_rep_reg |-> push_valid || drop_event)
+  else $error("ended line not queued in the next cycle");
+
   // CLEARS
   a_clear_empties :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -263,6 +298,13 @@ module lfe_tfill_chk #(
       wr_line
   ))
   else $error("trace write withdrawn or changed");
+
+  // A push drops the oldest line only when every queued line stays, so a killed line never
+  // holds a place.
+  a_spill_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_spill |-> int'(queue_count) == QUEUE_DEPTH ##1 int'(queue_count) == QUEUE_DEPTH)
+  else $error("line pushed out of a queue with room");
 
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) <= QUEUE_DEPTH)
