@@ -591,9 +591,14 @@ package lfe_tcache_model_pkg;
     longint push_first_seq;
     longint push_last_seq;
 
+    // The specification's rules are the default. Each strict mode can be turned off only to
+    // look past one rule while chasing another fault.
     function new(board_c board, int depth);
       this.board = board;
       this.depth = depth;
+      strict_decode = 1;
+      strict_kill = 1;
+      strict_exception = 1;
       next_id = 1;
       reset();
     endfunction
@@ -685,7 +690,7 @@ package lfe_tcache_model_pkg;
         queue.delete(oldest);
         allow_drop(1);
         board.bump("queue_full_push");
-      end else if (queue.size() >= depth && drop_now) begin
+      end else if (!strict_kill && queue.size() >= depth && drop_now) begin
         // A killed line should leave a cycle after its kill. If it still holds a place, the
         // push goes out on the oldest entry, which the checks count once the case is known.
         if (!queue[0].phantom) begin
@@ -857,10 +862,13 @@ package lfe_tcache_model_pkg;
       end
     endfunction
 
-    // A killed line at the head has left by the next cycle.
+    // A killed line has left its place by the cycle after the kill, and in the lenient mode
+    // at the latest once it reaches the head.
     function void expire_phantoms();
-      while (queue.size() > 0 && queue[0].phantom && queue[0].pushed < board.cycle)
-      void'(queue.pop_front());
+      for (int i = queue.size() - 1; i >= 0; i--) begin
+        if (queue[i].phantom && queue[i].pushed < board.cycle && (strict_kill || i == 0))
+          queue.delete(i);
+      end
     endfunction
 
     function void step(fill_obs_t s, group_c arriving);
