@@ -98,33 +98,79 @@ module lfe_btb #(
   endfunction
 
   // LOOKUP IN CYCLE N
-  wire                lk_bank = lk_pc[`LFE_WIN_OFF_W];
-  wire [   ROW_W-1:0] lk_row = lk_pc[`LFE_WIN_OFF_W+1+:ROW_W];
-  wire [   TAG_W-1:0] lk_tag = tag_hash(lk_pc[44:15]);
+  wire              lk_bank = lk_pc[`LFE_WIN_OFF_W];
+  wire [ ROW_W-1:0] lk_row = lk_pc[`LFE_WIN_OFF_W+1+:ROW_W];
+  wire [ TAG_W-1:0] lk_tag = tag_hash(lk_pc[44:15]);
 
   // TRAINING REQUEST
-  wire [    VA_W-1:1] trn_start = trn_blk[`LFE_BLK_START_LSB+1+:VA_W-1];
-  wire [    VA_W-1:1] trn_next = trn_blk[`LFE_BLK_NEXT_LSB+1+:VA_W-1];
-  wire [  HOFF_W-1:0] trn_end = trn_blk[`LFE_BLK_END_LSB+:HOFF_W];
-  wire [  KIND_W-1:0] trn_kind = trn_blk[`LFE_BLK_KIND_LSB+:KIND_W];
-  wire                trn_taken = trn_blk[`LFE_BLK_TAKEN_BIT];
-  wire                trn_trace = trn_blk[`LFE_BLK_TRACE_BIT];
-  wire                trn_hit = trn_blk[`LFE_META_BTB_LSB+`LFE_BLK_META_LSB];
-  wire [   OFF_W-1:0] trn_off = trn_start[OFF_W:1];
+  // The committed block is registered on entry, because trn_blk arrives late from the FTQ's
+  // read-out. Training sees it one cycle later.
+  reg               req_valid_reg;
+  reg  [  VA_W-1:1] req_start_reg;
+  reg  [  VA_W-1:1] req_next_reg;
+  reg  [HOFF_W-1:0] req_end_reg;
+  reg  [KIND_W-1:0] req_kind_reg;
+  reg               req_taken_reg;
+  reg               req_trace_reg;
+  reg               req_hit_reg;
 
-  wire [REGION_W-1:0] trn_region_diff = trn_next[VA_W-1:REGION_LSB] - trn_start[VA_W-1:REGION_LSB];
-  reg  [   SEL_W-1:0] trn_sel;
+  always @(posedge clk) begin
+    if (!rst_n) req_valid_reg <= 1'b0;
+    else req_valid_reg <= trn_valid;
+  end
+
+  always @(posedge clk) begin
+    if (trn_valid) begin
+      req_start_reg <= trn_blk[`LFE_BLK_START_LSB+1+:VA_W-1];
+      req_next_reg  <= trn_blk[`LFE_BLK_NEXT_LSB+1+:VA_W-1];
+      req_end_reg   <= trn_blk[`LFE_BLK_END_LSB+:HOFF_W];
+      req_kind_reg  <= trn_blk[`LFE_BLK_KIND_LSB+:KIND_W];
+      req_taken_reg <= trn_blk[`LFE_BLK_TAKEN_BIT];
+      req_trace_reg <= trn_blk[`LFE_BLK_TRACE_BIT];
+      req_hit_reg   <= trn_blk[`LFE_META_BTB_LSB+`LFE_BLK_META_LSB];
+    end
+  end
+
+  // TARGET REGION
+  // The region select compares instead of subtracting: b is a + 1 exactly when every bit
+  // where they differ is one at or below the lowest zero of a.
+  function [REGION_W-1:0] ones_below;  // bit i: a[i-1:0] all ones
+    input [REGION_W-2:0] a;
+    integer step;
+    integer k;
+    reg [REGION_W-1:0] run;
+    begin
+      run = {a, 1'b1};
+      for (step = 1; step < REGION_W; step = step * 2) begin
+        for (k = REGION_W - 1; k >= step; k = k - 1) begin
+          run[k] = run[k] & run[k-step];
+        end
+      end
+      ones_below = run;
+    end
+  endfunction
+
+  wire [REGION_W-1:0] req_region = req_start_reg[VA_W-1:REGION_LSB];
+  wire [REGION_W-1:0] req_region_next = req_next_reg[VA_W-1:REGION_LSB];
+  wire [REGION_W-1:0] req_region_diff = req_region ^ req_region_next;
+  wire req_same = req_region_diff == {REGION_W{1'b0}};
+  wire req_ahead = req_region_diff == ones_below(req_region[REGION_W-2:0]);
+  wire req_behind = req_region_diff == ones_below(req_region_next[REGION_W-2:0]);
+
+  reg [SEL_W-1:0] req_sel;
   always @* begin
-    if (trn_region_diff == {REGION_W{1'b0}}) trn_sel = SEL_SAME;
-    else if (trn_region_diff == REGION_ONE) trn_sel = SEL_NEXT;
-    else if (trn_region_diff == {REGION_W{1'b1}}) trn_sel = SEL_PREV;
-    else trn_sel = SEL_FAR;
+    if (req_same) req_sel = SEL_SAME;
+    else if (req_ahead) req_sel = SEL_NEXT;
+    else if (req_behind) req_sel = SEL_PREV;
+    else req_sel = SEL_FAR;
   end
 
   // Trace blocks carry slots, not window positions, so they train nothing here. A window
   // block without an exit transfer and without a P1 hit has nothing to teach.
-  wire trn_sane = (trn_end > {1'b0, trn_off}) && (trn_end <= `LFE_HOFF_STRADDLE);
-  wire trn_useful = trn_valid && !trn_trace && trn_sane && (trn_kind != KIND_NONE || trn_hit);
+  wire [OFF_W-1:0] req_off = req_start_reg[OFF_W:1];
+  wire req_sane = (req_end_reg > {1'b0, req_off}) && (req_end_reg <= `LFE_HOFF_STRADDLE);
+  wire req_useful = req_valid_reg && !req_trace_reg && req_sane &&
+      (req_kind_reg != KIND_NONE || req_hit_reg);
 
   // TRAINING QUEUE
   reg [QCNT_W-1:0] q_count_reg;
@@ -140,10 +186,10 @@ module lfe_btb #(
   reg [LOW_W-1:0] q_low_reg[0:QUEUE-1];
 
   wire q_full = q_count_reg == QUEUE_FULL;
-  wire q_push = trn_useful && !q_full;
+  wire q_push = req_useful && !q_full;
   wire q_pop;
 
-  assign trn_drop_event = trn_useful && q_full;
+  assign trn_drop_event = req_useful && q_full;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -160,14 +206,14 @@ module lfe_btb #(
 
   always @(posedge clk) begin
     if (q_push) begin
-      q_set_reg[q_tail_reg]   <= trn_start[`LFE_WIN_OFF_W+:SET_W];
-      q_tag_reg[q_tail_reg]   <= tag_hash(trn_start[44:15]);
-      q_off_reg[q_tail_reg]   <= trn_off;
-      q_end_reg[q_tail_reg]   <= trn_end;
-      q_kind_reg[q_tail_reg]  <= trn_kind;
-      q_taken_reg[q_tail_reg] <= trn_taken;
-      q_sel_reg[q_tail_reg]   <= trn_sel;
-      q_low_reg[q_tail_reg]   <= trn_next[LOW_W:1];
+      q_set_reg[q_tail_reg]   <= req_start_reg[`LFE_WIN_OFF_W+:SET_W];
+      q_tag_reg[q_tail_reg]   <= tag_hash(req_start_reg[44:15]);
+      q_off_reg[q_tail_reg]   <= req_off;
+      q_end_reg[q_tail_reg]   <= req_end_reg;
+      q_kind_reg[q_tail_reg]  <= req_kind_reg;
+      q_taken_reg[q_tail_reg] <= req_taken_reg;
+      q_sel_reg[q_tail_reg]   <= req_sel;
+      q_low_reg[q_tail_reg]   <= req_next_reg[LOW_W:1];
     end
   end
 
@@ -221,8 +267,10 @@ module lfe_btb #(
   wire wr_lk = lk_valid && (lk_bank == wr_bank);
   wire rd_lk = lk_valid && (lk_bank == rd_bank);
   wire wr_grant = wr_want && !wr_lk && !(p0_holds && p0_bank_reg == wr_bank);
-  wire rd_grant = rd_want && !rd_lk && !(p0_holds && p0_bank_reg == rd_bank) &&
-      !(wr_grant && wr_bank == rd_bank);
+  // A write that wants the read's bank is granted exactly when the read could be, so the read
+  // checks wr_want rather than wr_grant and stays off the late lookup path.
+  wire rd_grant = rd_want && !(wr_want && wr_bank == rd_bank) && !rd_lk &&
+      !(p0_holds && p0_bank_reg == rd_bank);
 
   wire force_valid = !forced_reg && ((wr_want && wr_wait_reg) || (rd_want && rd_wait_reg));
   wire force_bank = (wr_want && wr_wait_reg) ? wr_bank : rd_bank;
@@ -268,12 +316,26 @@ module lfe_btb #(
   endgenerate
 
   // SET INITIALISED SINCE RESET
-  // The rows are never cleared, so a set reads as empty until training first writes it.
+  // The rows are never cleared, so a set reads as empty until training first writes it. The
+  // bit is set one cycle after the write, to keep the late grant off the 1,024 enables. No
+  // read sees the gap, because a lookup of the set reaches P0 and a training read of it
+  // reaches mod two cycles after the write at the earliest.
   reg [SETS-1:0] set_init_reg;
+  reg init_valid_reg;
+  reg [SET_W-1:0] init_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) init_valid_reg <= 1'b0;
+    else init_valid_reg <= wr_grant;
+  end
+
+  always @(posedge clk) begin
+    init_set_reg <= wr_set;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) set_init_reg <= {SETS{1'b0}};
-    else if (wr_grant) set_init_reg[wr_set] <= 1'b1;
+    else if (init_valid_reg) set_init_reg[init_set_reg] <= 1'b1;
   end
 
   // P0 REGISTERS
@@ -475,17 +537,20 @@ module lfe_btb #(
     end
   end
 
+  // The mod fields load in every cycle and are used only with mod_valid_reg, so the late
+  // grant drives no enable.
   always @(posedge clk) begin
-    if (rd_grant) begin
-      mod_set_reg   <= head_set;
-      mod_tag_reg   <= q_tag_reg[q_head_reg];
-      mod_off_reg   <= q_off_reg[q_head_reg];
-      mod_end_reg   <= q_end_reg[q_head_reg];
-      mod_kind_reg  <= q_kind_reg[q_head_reg];
-      mod_taken_reg <= q_taken_reg[q_head_reg];
-      mod_sel_reg   <= q_sel_reg[q_head_reg];
-      mod_low_reg   <= q_low_reg[q_head_reg];
-    end
+    mod_set_reg   <= head_set;
+    mod_tag_reg   <= q_tag_reg[q_head_reg];
+    mod_off_reg   <= q_off_reg[q_head_reg];
+    mod_end_reg   <= q_end_reg[q_head_reg];
+    mod_kind_reg  <= q_kind_reg[q_head_reg];
+    mod_taken_reg <= q_taken_reg[q_head_reg];
+    mod_sel_reg   <= q_sel_reg[q_head_reg];
+    mod_low_reg   <= q_low_reg[q_head_reg];
+  end
+
+  always @(posedge clk) begin
     if (wbuf_push) begin
       wbuf_set_reg[wbuf_tail_reg] <= mod_set_reg;
       wbuf_row_reg[wbuf_tail_reg] <= row_new;

@@ -191,8 +191,10 @@ module lfe_itt (
   wire wr_lk = lk_valid && (lk_bank == wr_bank);
   wire rd_lk = lk_valid && (lk_bank == rd_bank);
   wire wr_grant = wr_want && !wr_lk && !(p0_holds && p0_bank_reg == wr_bank);
-  wire rd_grant = rd_want && !rd_lk && !(p0_holds && p0_bank_reg == rd_bank) &&
-      !(wr_grant && wr_bank == rd_bank);
+  // A write that wants the read's bank is granted exactly when the read could be, so the read
+  // checks wr_want rather than wr_grant and stays off the late lookup path.
+  wire rd_grant = rd_want && !(wr_want && wr_bank == rd_bank) && !rd_lk &&
+      !(p0_holds && p0_bank_reg == rd_bank);
 
   wire force_valid = !forced_reg && ((wr_want && wr_wait_reg) || (rd_want && rd_wait_reg));
   wire force_bank = (wr_want && wr_wait_reg) ? wr_bank : rd_bank;
@@ -238,11 +240,25 @@ module lfe_itt (
   endgenerate
 
   // VALID BITS
+  // A valid bit is set one cycle after its write, to keep the late grant off the 512 enables.
+  // No read sees the gap, because a lookup of the entry reaches P0 and a training read of it
+  // reaches mod two cycles after the write at the earliest.
   reg [ENTRIES-1:0] valid_reg;
+  reg set_valid_reg;
+  reg [ROW_W:0] set_entry_reg;  // {bank, row}
+
+  always @(posedge clk) begin
+    if (!rst_n) set_valid_reg <= 1'b0;
+    else set_valid_reg <= wr_grant;
+  end
+
+  always @(posedge clk) begin
+    set_entry_reg <= {wr_bank, wr_row};
+  end
 
   always @(posedge clk) begin
     if (!rst_n) valid_reg <= {ENTRIES{1'b0}};
-    else if (wr_grant) valid_reg[{wr_bank, wr_row}] <= 1'b1;
+    else if (set_valid_reg) valid_reg[set_entry_reg] <= 1'b1;
   end
 
   // P0 COMPARE
@@ -354,14 +370,17 @@ module lfe_itt (
     end
   end
 
+  // The mod fields load in every cycle and are used only with mod_valid_reg, so the late
+  // grant drives no enable.
   always @(posedge clk) begin
-    if (rd_grant) begin
-      mod_bank_reg   <= head_bank;
-      mod_row_reg    <= head_row;
-      mod_tag_reg    <= q_tag_reg[q_head_reg];
-      mod_target_reg <= q_target_reg[q_head_reg];
-      mod_hit_reg    <= q_hit_reg[q_head_reg];
-    end
+    mod_bank_reg   <= head_bank;
+    mod_row_reg    <= head_row;
+    mod_tag_reg    <= q_tag_reg[q_head_reg];
+    mod_target_reg <= q_target_reg[q_head_reg];
+    mod_hit_reg    <= q_hit_reg[q_head_reg];
+  end
+
+  always @(posedge clk) begin
     if (wbuf_push) begin
       wbuf_bank_reg[wbuf_tail_reg] <= mod_bank_reg;
       wbuf_row_reg[wbuf_tail_reg]  <= mod_row_reg;

@@ -96,28 +96,38 @@ module lfe_ras (
   assign commit_ckpt[CKPT_DEPTH_LSB+:DEPTH_W] = commit_depth_next;
   assign commit_ckpt[CKPT_PTR_LSB+:PTR_W] = commit_ptr_next;
 
-  // BASE STATE
-  // A restore applies first, and the block's action then applies to the restored state.
-  wire [DEPTH_W-1:0] base_depth = restore_valid ? restore_ckpt[CKPT_DEPTH_LSB+:DEPTH_W] : depth_reg;
-  wire [PTR_W-1:0] base_ptr = restore_valid ? restore_ckpt[CKPT_PTR_LSB+:PTR_W] : alloc_ptr_reg;
+  // RESTORED STATE
+  // The override that drives restore_valid settles late in P1, so the restored and the
+  // current state are searched side by side and restore_valid and the action only select.
+  wire [DEPTH_W-1:0] rst_depth = restore_ckpt[CKPT_DEPTH_LSB+:DEPTH_W];
+  wire [PTR_W-1:0] rst_ptr = restore_ckpt[CKPT_PTR_LSB+:PTR_W];
+  wire [DEPTH_W-1:0] base_depth = restore_valid ? rst_depth : depth_reg;
+  wire [PTR_W-1:0] base_ptr = restore_valid ? rst_ptr : alloc_ptr_reg;
 
   // LIVE BUFFER ENTRIES
-  // The live range runs from the commit pointer up to the base allocation pointer. An entry
-  // that the commit frees in this cycle stays in the range, because the commit stack is
-  // written only at the edge.
+  // The live range runs from the commit pointer up to the allocation pointer of the state.
+  // An entry that the commit frees in this cycle stays in the range, because the commit stack
+  // is written only at the edge.
   wire [IDX_W-1:0] live_lo = commit_ptr_reg[IDX_W-1:0];
-  wire [IDX_W-1:0] live_hi = base_ptr[IDX_W-1:0];
-  wire live_wrap = base_ptr[IDX_W] != commit_ptr_reg[IDX_W];
+  wire [IDX_W-1:0] cur_hi = alloc_ptr_reg[IDX_W-1:0];
+  wire [IDX_W-1:0] rst_hi = rst_ptr[IDX_W-1:0];
+  wire cur_wrap = alloc_ptr_reg[IDX_W] != commit_ptr_reg[IDX_W];
+  wire rst_wrap = rst_ptr[IDX_W] != commit_ptr_reg[IDX_W];
 
-  reg [ENTRIES-1:0] live;
-  reg [ENTRIES-1:0] below_alloc;
+  reg [ENTRIES-1:0] cur_live;
+  reg [ENTRIES-1:0] cur_below;
+  reg [ENTRIES-1:0] rst_live;
+  reg [ENTRIES-1:0] rst_below;
   integer i;
 
   always @* begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      below_alloc[i] = i < live_hi;
-      if (live_wrap) live[i] = (i >= live_lo) || (i < live_hi);
-      else live[i] = (i >= live_lo) && (i < live_hi);
+      cur_below[i] = i < cur_hi;
+      rst_below[i] = i < rst_hi;
+      if (cur_wrap) cur_live[i] = (i >= live_lo) || (i < cur_hi);
+      else cur_live[i] = (i >= live_lo) && (i < cur_hi);
+      if (rst_wrap) rst_live[i] = (i >= live_lo) || (i < rst_hi);
+      else rst_live[i] = (i >= live_lo) && (i < rst_hi);
     end
   end
 
@@ -132,64 +142,126 @@ module lfe_ras (
     end
   end
 
-  // SLOT VALUES
-  // keep: the top slot of the base state; popped: the slot below it
-  wire [SLOT_W-1:0] keep_slot = base_depth[SLOT_W-1:0] - SLOT_ONE;
-  wire [SLOT_W-1:0] popped_slot = base_depth[SLOT_W-1:0] - SLOT_TWO;
-  wire              keep_found;
-  wire              popped_found;
-  wire [ADDR_W-1:0] keep_buf_addr;
-  wire [ADDR_W-1:0] popped_buf_addr;
+  // SLOT SEARCH
+  // keep: the top slot of a state; popped: the slot below it. The current state's top is
+  // top_reg itself, so it needs no search.
+  wire [SLOT_W-1:0] cur_popped_slot = depth_reg[SLOT_W-1:0] - SLOT_TWO;
+  wire [SLOT_W-1:0] rst_keep_slot = rst_depth[SLOT_W-1:0] - SLOT_ONE;
+  wire [SLOT_W-1:0] rst_popped_slot = rst_depth[SLOT_W-1:0] - SLOT_TWO;
+  wire              cur_popped_found;
+  wire              rst_keep_found;
+  wire              rst_popped_found;
+  wire [ADDR_W-1:0] cur_popped_buf;
+  wire [ADDR_W-1:0] rst_keep_buf;
+  wire [ADDR_W-1:0] rst_popped_buf;
 
   lfe_ras_find #(
       .ENTRIES(ENTRIES),
       .SLOT_W (SLOT_W),
       .ADDR_W (ADDR_W)
-  ) u_find_keep (
-      .slot       (keep_slot),
-      .live       (live),
-      .below_alloc(below_alloc),
+  ) u_find_cur_popped (
+      .slot       (cur_popped_slot),
+      .live       (cur_live),
+      .below_alloc(cur_below),
       .entry_slot (entry_slot),
       .entry_addr (entry_addr),
-      .found      (keep_found),
-      .addr       (keep_buf_addr)
+      .found      (cur_popped_found),
+      .addr       (cur_popped_buf)
   );
 
   lfe_ras_find #(
       .ENTRIES(ENTRIES),
       .SLOT_W (SLOT_W),
       .ADDR_W (ADDR_W)
-  ) u_find_popped (
-      .slot       (popped_slot),
-      .live       (live),
-      .below_alloc(below_alloc),
+  ) u_find_rst_keep (
+      .slot       (rst_keep_slot),
+      .live       (rst_live),
+      .below_alloc(rst_below),
       .entry_slot (entry_slot),
       .entry_addr (entry_addr),
-      .found      (popped_found),
-      .addr       (popped_buf_addr)
+      .found      (rst_keep_found),
+      .addr       (rst_keep_buf)
+  );
+
+  lfe_ras_find #(
+      .ENTRIES(ENTRIES),
+      .SLOT_W (SLOT_W),
+      .ADDR_W (ADDR_W)
+  ) u_find_rst_popped (
+      .slot       (rst_popped_slot),
+      .live       (rst_live),
+      .below_alloc(rst_below),
+      .entry_slot (entry_slot),
+      .entry_addr (entry_addr),
+      .found      (rst_popped_found),
+      .addr       (rst_popped_buf)
   );
 
   // Without a live writer the slot holds the commit stack's value.
-  wire [ADDR_W-1:0] keep_addr = keep_found ? keep_buf_addr : stack_reg[keep_slot];
-  wire [ADDR_W-1:0] popped_addr = popped_found ? popped_buf_addr : stack_reg[popped_slot];
+  wire [ADDR_W-1:0] cur_popped_addr = cur_popped_found ? cur_popped_buf :
+                                      stack_reg[cur_popped_slot];
+  wire [ADDR_W-1:0] rst_keep_addr = rst_keep_found ? rst_keep_buf : stack_reg[rst_keep_slot];
+  wire [ADDR_W-1:0] rst_popped_addr = rst_popped_found ? rst_popped_buf :
+                                      stack_reg[rst_popped_slot];
 
-  // SPECULATIVE ACTION
+  // RESULTS PER STATE
+  // An empty stack and a stack of one pop to a zero top. A push at depth 63 writes slot 31
+  // and leaves the top at slot 30.
+  wire cur_empty = depth_reg == DEPTH_ZERO;
+  wire cur_single = depth_reg == DEPTH_ONE;
+  wire cur_full = depth_reg == DEPTH_MAX;
+  wire rst_empty = rst_depth == DEPTH_ZERO;
+  wire rst_single = rst_depth == DEPTH_ONE;
+  wire rst_full = rst_depth == DEPTH_MAX;
+
+  wire [DEPTH_W-1:0] cur_depth_dec = cur_empty ? DEPTH_ZERO : depth_reg - DEPTH_ONE;
+  wire [DEPTH_W-1:0] cur_depth_inc = cur_full ? DEPTH_MAX : depth_reg + DEPTH_ONE;
+  wire [DEPTH_W-1:0] cur_depth_swap = cur_empty ? DEPTH_ONE : depth_reg;
+  wire [DEPTH_W-1:0] rst_depth_dec = rst_empty ? DEPTH_ZERO : rst_depth - DEPTH_ONE;
+  wire [DEPTH_W-1:0] rst_depth_inc = rst_full ? DEPTH_MAX : rst_depth + DEPTH_ONE;
+  wire [DEPTH_W-1:0] rst_depth_swap = rst_empty ? DEPTH_ONE : rst_depth;
+
+  wire [ADDR_W-1:0] rst_keep_top = rst_empty ? {ADDR_W{1'b0}} : rst_keep_addr;
+  wire [ADDR_W-1:0] cur_pop_top = (cur_empty || cur_single) ? {ADDR_W{1'b0}} : cur_popped_addr;
+  wire [ADDR_W-1:0] rst_pop_top = (rst_empty || rst_single) ? {ADDR_W{1'b0}} : rst_popped_addr;
+
+  wire [PTR_W-1:0] cur_ptr_inc = alloc_ptr_reg + PTR_ONE;
+  wire [PTR_W-1:0] rst_ptr_inc = rst_ptr + PTR_ONE;
+
+  // LATE SELECT
   wire act_push = act_valid && (act_op == OP_PUSH || act_op == OP_POP_PUSH);
   wire act_pop = act_valid && (act_op == OP_POP || act_op == OP_POP_PUSH);
-  wire [DEPTH_W-1:0] spec_popped = (act_pop && base_depth != DEPTH_ZERO) ?
-                                   base_depth - DEPTH_ONE : base_depth;
-  wire push_moves = act_push && spec_popped != DEPTH_MAX;
-  wire [DEPTH_W-1:0] depth_next = push_moves ? spec_popped + DEPTH_ONE : spec_popped;
-  wire [PTR_W-1:0] alloc_ptr_next = act_push ? base_ptr + PTR_ONE : base_ptr;
+  wire base_full = restore_valid ? rst_full : cur_full;
+  wire push_moves = act_push && (act_pop || !base_full);
 
-  // A push at depth 63 writes slot 31 and leaves the top at slot 30.
+  reg [DEPTH_W-1:0] depth_next;
   reg [ADDR_W-1:0] top_next;
+  reg [SLOT_W-1:0] push_slot;  // depth before the push, after the pop
+
+  always @* begin
+    if (act_push && act_pop) begin
+      depth_next = restore_valid ? rst_depth_swap : cur_depth_swap;
+      push_slot  = restore_valid ? rst_depth_dec[SLOT_W-1:0] : cur_depth_dec[SLOT_W-1:0];
+    end else if (act_push) begin
+      depth_next = restore_valid ? rst_depth_inc : cur_depth_inc;
+      push_slot  = base_depth[SLOT_W-1:0];
+    end else if (act_pop) begin
+      depth_next = restore_valid ? rst_depth_dec : cur_depth_dec;
+      push_slot  = base_depth[SLOT_W-1:0];
+    end else begin
+      depth_next = base_depth;
+      push_slot  = base_depth[SLOT_W-1:0];
+    end
+  end
+
   always @* begin
     if (push_moves) top_next = act_addr[VA_W-1:1];
-    else if (depth_next == DEPTH_ZERO) top_next = {ADDR_W{1'b0}};
-    else if (act_pop) top_next = popped_addr;
-    else top_next = keep_addr;
+    else if (act_pop) top_next = restore_valid ? rst_pop_top : cur_pop_top;
+    else top_next = restore_valid ? rst_keep_top : top_reg;
   end
+
+  wire [PTR_W-1:0] alloc_ptr_next = act_push ? (restore_valid ? rst_ptr_inc : cur_ptr_inc) :
+                                    base_ptr;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -207,7 +279,7 @@ module lfe_ras (
   always @(posedge clk) begin
     if (act_push) begin
       buf_addr_reg[base_ptr[IDX_W-1:0]] <= act_addr[VA_W-1:1];
-      buf_slot_reg[base_ptr[IDX_W-1:0]] <= spec_popped[SLOT_W-1:0];
+      buf_slot_reg[base_ptr[IDX_W-1:0]] <= push_slot;
     end
   end
 
