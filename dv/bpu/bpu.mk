@@ -28,14 +28,21 @@ $(BPU_SIM): $(BPU_TB) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/sim/*
 	  > $(BPU_BUILD)/build.log 2>&1 || (tail -40 $(BPU_BUILD)/build.log; \
 	  echo "bpu: build failed"; exit 1)
 
-# Every run goes ahead after a failure, and the target fails if any run failed.
+# Every run goes ahead after a failure, four at a time, and the target fails if any run
+# failed.
+BPU_JOBS ?= 4
+
 test-bpu: $(BPU_SIM)
+	@printf '%s\n' $(BPU_RUNS) | xargs -P $(BPU_JOBS) -I RUN sh -c '\
+	  test=$${0%%:*}; seed=$${0##*:}; log=$(BPU_BUILD)/$$test.$$seed.log; \
+	  timeout 600 $(BPU_SIM) +test=$$test +seed=$$seed +cycles=$(BPU_CYCLES) \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; \
+	  if grep -q "PASSED" $$log && ! grep -q "TEST FAILED" $$log; then \
+	    echo "pass" > $$log.result; else echo "fail" > $$log.result; fi' RUN
 	@passed=0; failed=0; \
 	for run in $(BPU_RUNS); do \
 	  test=$${run%%:*}; seed=$${run##*:}; log=$(BPU_BUILD)/$$test.$$seed.log; \
-	  if timeout 600 $(BPU_SIM) +test=$$test +seed=$$seed +cycles=$(BPU_CYCLES) \
-	       +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
-	     && grep -q "PASSED" $$log && ! grep -q "TEST FAILED" $$log; then \
+	  if grep -q "^pass" $$log.result 2>/dev/null; then \
 	    passed=$$((passed + 1)); echo "bpu $$test seed $$seed: pass"; \
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL bpu $$test seed $$seed ($$log)"; \
