@@ -88,8 +88,10 @@ module lfe_tcache_chk (
   a_lookup_ready :
   assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> lk_ready);
 
+  // The sampled reset is part of the antecedent, because the disable condition is taken at the
+  // edge itself and lk_ready is still low from reset in the sampled values of the release edge.
   a_ready_only_for_tags :
-  assert property (@(posedge clk) disable iff (!rst_n) !lk_ready |-> tag_busy && !lk_prio);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !lk_ready |-> tag_busy && !lk_prio);
 
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> !lk_ready && !wr_ready);
