@@ -31,7 +31,7 @@ lint-slang:
 # TESTS
 test: test-units test-top test-sim2
 
-test-units: test-ftq test-npc test-icache test-predecode
+test-units: test-ftq test-npc test-icache test-predecode test-bpu test-tcache
 
 # PLANTED FAULTS (deliberate test bugs, each run on a copy of rtl/)
 MUTANT_UNITS ?=

@@ -118,7 +118,7 @@ DV_PROG_sfence_remap48 := sv48remap
 # as the trace cache lands. Each requires the cover that shows, from the ports, that its
 # situation was reached. Every directed run also has a variant that toggles TC_DISABLE at
 # random points.
-DV_TRACE_IN_TOP ?= 0
+DV_TRACE_IN_TOP ?= 1
 DV_TRACE_DIRECTED := tc_partial tc_redirect_fill tc_fencei_fill tc_inval_smc tc_inval_remote \
   tc_sfence_f0 tc_way_rewrite tc_tag_first tc_name_mismatch
 DV_TCTOGGLE_ARGS := +tc_toggle_per_mille=5
@@ -133,8 +133,8 @@ DV_ARGS_tc_inval_smc := +inval_per_mille=40 +inval_cold_pct=0 \
   +require_cover=inval_of_delivering_line
 DV_ARGS_tc_inval_remote := +remote_patch +inval_per_mille=20 +inval_cold_pct=0 \
   +require_cover=remote_patch,inval_of_delivering_line
-DV_ARGS_tc_sfence_f0 := +fence_per_mille=60 +fence_kind=2 +inval_per_mille=20 +inval_cold_pct=0 \
-  +require_cover=sfence_then_fill
+DV_ARGS_tc_sfence_f0 := +fence_per_mille=120 +fence_kind=2 +inval_per_mille=40 \
+  +inval_cold_pct=0 +require_cover=sfence_then_fill
 DV_ARGS_tc_way_rewrite := +ready_pct=100 +stall_every=200 +stall_length=80 \
   +require_cover=alias_start
 DV_ARGS_tc_tag_first := +interrupt_per_mille=40 +require_cover=redirect_after_line_end
