@@ -8,10 +8,13 @@ feeds rename eight lanes wide. One clock and one synchronous active-low reset co
 block. The port-level behaviour is specified in *Larawag-IFU interface specification*
 (``doc/interface.rst``). This note describes how the RTL meets it.
 
-The trace cache, its fill unit, the main BTB, TAGE, the return-address stack, prefetch and the
-I-cache prefetch port are not built yet. The FTQ entry already carries the fields they need
-(folded-history snapshot, RAS checkpoint), and P1 has the place where their results join.
-Where this note describes those units it says so.
+P0 predicts from a 64-entry micro-BTB, so a taken exit costs no bubble. P1 forms the final
+block from the trace cache, the main BTB, TAGE, the indirect target table (ITT) and the return
+stack, and overrides P0 at the cost of one bubble when the two disagree. The trace cache holds
+512 lines of up to eight decoded micro-ops along predicted paths. A trace block is delivered
+with one read of its data array, without the ITLB, the I-cache or predecode, and a fill unit
+builds the lines from the decoded I-cache stream. The I-cache also prefetches the lines of
+window blocks that wait in the FTQ.
 
 Units
 -----
@@ -26,36 +29,76 @@ Units
      - ``rtl/lfe_top.v``
      - ports and wiring
    * - ``lfe_npc``
-     - ``rtl/lfe_npc.v``
-     - P0 and P1: 64-entry micro-BTB, next-PC select, taken-path history ring
+     - ``rtl/lfe_npc.v``, ``rtl/lfe_npc_p1.v``, ``rtl/lfe_npc_trn.v``
+     - P0 and P1: next-PC select, taken-path history ring, P1 block formation and override,
+       repair, training fan-out of a committed entry
+   * - ``lfe_ubtb``
+     - ``rtl/lfe_ubtb.v``
+     - 64-entry fully associative micro-BTB, looked up in P0
+   * - ``lfe_hist``
+     - ``rtl/lfe_hist.v``, ``rtl/lfe_fold.vh``
+     - folded histories of the six tagged TAGE tables
+   * - ``lfe_btb``
+     - ``rtl/lfe_btb.v``, ``rtl/lfe_btb_update.v``
+     - main BTB, 1,024 sets of four ways over 32-byte windows, four transfers per way,
+       training pipeline
+   * - ``lfe_itt``
+     - ``rtl/lfe_itt.v``
+     - 512-entry indirect target table for ``jalr`` exits that are not returns
+   * - ``lfe_tage``
+     - ``rtl/lfe_tage.v``, ``rtl/lfe_tage_hash.v``, ``rtl/lfe_tage_train.v``
+     - TAGE with a bimodal base and six tagged tables, three predictions per block, write
+       queue
+   * - ``lfe_ras``
+     - ``rtl/lfe_ras.v``, ``rtl/lfe_ras_find.v``
+     - return stack: 32-entry commit stack, 64-entry speculative buffer, block checkpoints
    * - ``lfe_ftq``
      - ``rtl/lfe_ftq.v``
-     - 48 entries, redirect register, truncation and repair, ordered commit, training read-out
+     - 48 entries, redirect register, truncation and repair, trace marks, ordered commit,
+       training read-out
    * - ``lfe_fseq``
      - ``rtl/lfe_fseq.v``
      - F0 and F1 control: takes FTQ entries in order, ITLB and I-cache requests, miss retry,
-       fetch buffer
+       fetch buffer, trace block delivery and bypass, trace clear
    * - ``lfe_itlb``
      - ``rtl/lfe_itlb.v``
-     - 48-entry fully associative ITLB, permission checks, walker port, sfence.vma, context
+     - 48-entry fully associative ITLB, permission checks, walker port, sfence.vma, context,
+       second lookup port for prefetch
    * - ``lfe_icache``
-     - ``rtl/lfe_icache.v``, ``rtl/lfe_icache_fill.v``
-     - 64 KB 4-way I-cache, four fill buffers, AXI read master, invalidation, fence.i, kills
+     - ``rtl/lfe_icache.v``, ``rtl/lfe_icache_fill.v``, ``rtl/lfe_pfetch.v``
+     - 64 KB 4-way I-cache, four fill buffers, AXI read master, invalidation, fence.i, kills,
+       FTQ-directed prefetch (``lfe_pfetch``)
    * - ``lfe_predecode``
      - ``rtl/lfe_predecode.v``, ``rtl/lfe_rvc_expand.v``
      - F2: instruction boundaries, RVC expansion, straddle carry, transfer check, decode redirect
    * - ``lfe_decode``
      - ``rtl/lfe_decode.v``, ``rtl/lfe_decode_lane.v``
-     - F3: eight RV64GC decoders, illegal-instruction tagging
+     - F3: eight RV64GC decoders, illegal-instruction tagging (a second instance decodes
+       trace groups)
    * - ``lfe_uopq``
      - ``rtl/lfe_uopq.v``
-     - micro-op queue (32 entries) and the rename interface
+     - micro-op queue (32 entries) with decoded and trace inputs, and the rename interface
+   * - ``lfe_tcache``
+     - ``rtl/lfe_tcache.v``, ``rtl/lfe_tcache_lookup.v``, ``rtl/lfe_tcache_select.v``,
+       ``rtl/lfe_tcache_write.v``, ``rtl/lfe_tcache_desc.vh``
+     - trace cache, 64 sets of eight ways: lookup in P0, selection in P1, fetch read, line
+       writer, kills and clears
+   * - ``lfe_tfill``
+     - ``rtl/lfe_tfill.v``, ``rtl/lfe_tfill_lane.v``, ``rtl/lfe_tfill_queue.v``
+     - trace fill unit: cuts the decoded I-cache stream into lines, four-line write queue
    * - ``lfe_regs``
      - ``rtl/lfe_regs.v``
      - register port, control register, hart ID, performance counters
    * - RAM wrappers
      - ``rtl/lfe_ram_1rw.v``
      - single-port arrays, tiled onto ASAP7 fakeram macros above 4,096 bits, flops below
+   * - shared definitions
+     - ``rtl/lfe_defs.vh``, ``rtl/lfe_hist_hash.vh``
+     - widths, field layouts and encodings, and the history pair of a taken transfer
+
+``lfe_npc`` instantiates ``lfe_ubtb``, ``lfe_hist``, ``lfe_btb``, ``lfe_itt``, ``lfe_tage`` and
+``lfe_ras``, and ``lfe_icache`` instantiates the prefetcher. Every other unit is instantiated by
+``lfe_top``. The files are read in the order of ``rtl/lfe.f``.
 
 Macro simulation models live in ``rtl/sim/`` and are listed only in the simulation file lists.
 Bound checkers live in ``rtl/chk/`` (one per unit, ``lfe_<unit>_chk.sv``, bound from
@@ -67,13 +110,18 @@ Pipeline
 ========  ============================================================================
 Stage     Work
 ========  ============================================================================
-P0        ``pc_reg`` holds block start A. The micro-BTB (keyed by A) gives the block end,
-          exit kind, and next start. The next-PC mux picks, from highest priority:
-          FTQ repair (back-end or decode redirect), P1 override, micro-BTB, sequential.
-P1        Forms the final block for A and writes the FTQ entry at the end of the cycle.
-          In this landing P1 takes the micro-BTB result as it is and never overrides.
-F0        ``lfe_fseq`` takes the oldest unfetched FTQ entry, looks up the ITLB (flops,
-          combinational) and presents the window's PA to the I-cache macros.
+P0        ``pc_reg`` holds block start A. The micro-BTB (keyed by A) gives the next start,
+          the exit kind, the history pairs and the return-stack action that P0 assumes for
+          A. The next-PC mux picks, from highest priority: FTQ repair (back-end, decode or
+          trace name-mismatch redirect), P1 override, micro-BTB, sequential. The BTB, ITT,
+          TAGE and trace tag arrays are read for A in this cycle and their tags compared.
+P1        Forms the final block for A from the trace selection, or from the BTB window
+          with TAGE, the ITT and the return stack, or from the micro-BTB. Writes the FTQ
+          entry at the end of the cycle, and overrides P0 when the final block leaves
+          differently.
+F0        ``lfe_fseq`` takes the oldest unfetched FTQ entry. For a window block it looks up
+          the ITLB (flops, combinational) and presents the window's PA to the I-cache
+          macros. A trace block reads the trace data array instead (`Trace delivery`_).
 F1        I-cache tag and data macros are read for all four ways, compared and selected.
           The 32 bytes enter the fetch buffer (up to four bundles).
 F2        ``lfe_predecode`` aligns up to eight instructions of the head bundle, expands RVC,
@@ -83,13 +131,29 @@ F3        ``lfe_decode`` decodes the registered group combinationally, and the m
           empty).
 ========  ============================================================================
 
+The cycle in which the next-PC mux forms A is cycle N. In N, ``lfe_npc`` presents A and its
+folded histories (the state after the block before A) to every predictor array, and the arrays
+latch them at the edge that loads ``pc_reg``. The units compare tags in P0 and register their
+results for P1 at the edge where A moves from P0 to P1 (``adv``). A block moves to P1 whether or
+not the units can take the next lookup in that cycle, so a training write never delays it. A
+lookup that a unit refuses is issued again from ``pc_reg`` in the next cycle, and the block
+behind waits in P0 until its arrays have been read. The first lookup after a repair always goes
+(``lk_prio``).
+
+When the final block differs from P0's prediction in its next start, its history pairs, its exit
+kind or its push address, P1 overrides: the block in P0 is squashed, the history and the return
+stack are restored to A's start and A's final pairs and action applied, the micro-BTB learns the
+final block, and the final next start is looked up. A itself is written to the FTQ in the same
+cycle when the FTQ has room, so an override costs exactly one bubble.
+
 A back-end redirect is registered in the FTQ at edge 0. In cycle 1 the FTQ truncates the named
 entry and drives the repair, and P0's PC is loaded at edge 1. P0 runs in cycle 2, P1 in cycle 3
 and the FTQ entry is written at edge 3. F0 reads it in cycle 4, F1 in cycle 5, F2 in cycle 6, F3
 in cycle 7, and the first micro-op sits in the queue's output register from edge 7 and
 transfers at edge 8. This is exactly the specification's limit of 8 cycles for an I-cache hit,
-so no stage may be added on this path. The plan's early ITLB start in cycle 1 is not built, and
-it would give one cycle of margin.
+so no stage may be added on this path, and an override of the first block after a repair does
+not delay it. The plan's early ITLB start in cycle 1 is not built, and it would give one cycle
+of margin. The trace-hit path is in `Trace delivery`_.
 
 The raw redirect valid flushes F0 to F3, the fetch buffer, predecode state and the micro-op
 queue at edge 0 itself. Every micro-op in the front end is younger than every micro-op already
@@ -105,13 +169,55 @@ the block holds every instruction that starts at or after A and ends at or befor
 ``W + 2 * end_hoff``. ``end_hoff = 17`` means the last instruction starts at ``W + 30`` and
 straddles into the next window, and then F0 issues two requests for the block (the window and
 the continuation ``W + 32``, whose first two bytes are the upper half). A block has at most 16
-instructions. ``taken`` says the last instruction is a predicted taken transfer of ``kind``, and
-``next_pc`` is the predicted start of the following block (the exit target, or
-``W + 2 * end_hoff`` when not taken).
+instructions and at most three conditional branches. It ends at its first predicted taken
+transfer, at its third conditional branch, or at the window end. ``taken`` says the last
+instruction is a predicted taken transfer of ``kind``, and ``next_pc`` is the predicted start of
+the following block (the exit target, or ``W + 2 * end_hoff`` when not taken).
+
+A trace block is a full or partial hit in the trace cache. It names the line by set and way,
+delivers the line's first ``TLEN`` micro-ops, and carries the line's name (its path and the
+start) so that fetch can check that the line is still the one P1 picked.
 
 Without a micro-BTB hit P0 predicts ``end_hoff = 16``, not taken, ``next_pc = W + 32``.
 
-Instruction positions inside a block are slots, numbered from 0 in program order.
+Instruction positions inside a block are slots, numbered from 0 in program order. In a trace
+block the slot is the line position.
+
+The FTQ entry (``LFE_BLK_*``) holds these fields.
+
+============  ======================================================================
+Field         Meaning
+============  ======================================================================
+``START``     block start A
+``NEXT``      predicted start of the next block
+``END``       window block: ``end_hoff``; trace block: the exit instruction's end
+              address bits [4:1] with a zero bit 4
+``TAKEN``     the exit is a predicted taken transfer
+``KIND``      exit kind (``LFE_XFER_*``), ``NONE`` when the block ends without one
+``HPTR``      history ring pointer at the block start
+``HBITS``     the pairs the block appends, first pair in bits [1:0]
+``HCNT``      number of pairs, 0 to 3
+``FOLD``      folded histories at the block start, six tables of
+              ``{tag fold B (8), tag fold A (9), index fold (10)}``, index fold lowest
+``RAS``       return-stack checkpoint at the block start
+``UHIT``,     the micro-BTB hit in P0 and its entry (information only)
+``UIDX``
+``XREC``      up to three transfer records in program order (below)
+``META``      training metadata of TAGE, the BTB and the ITT
+``TRACE``     trace block
+``TSET``,     the trace line, its number of delivered micro-ops (1 to 8), its path and
+``TWAY``,     whether the hit is partial; zero in a window block
+``TLEN``,
+``TPATH``,
+``TPARTIAL``
+``TMARK``     the named line was killed or rewritten after P1 picked it
+============  ======================================================================
+
+A transfer record holds every predicted transfer of the block, the exit included, in program
+order from record 0: ``valid``, ``pos`` (the end in halfwords from W in a window block, the slot
+in a trace block), ``kind``, ``taken`` (the predicted direction) and ``hbits`` (the pair of the
+taken direction). In a window block only the exit can be taken, so the records before it are
+conditional branches predicted not taken. The exit of a trace block sits at slot ``TLEN - 1``.
 
 Predecode check
 ---------------
@@ -126,8 +232,9 @@ micro-op lanes already carry the corrected prediction.
 
 When the real last instruction straddles and the block has no continuation (``end_hoff`` below
 17), F2 raises a decode redirect of kind *At* at that instruction, with that instruction's PC as
-the target, and trains the block as ``end_hoff = 17``, not taken. Returns that the micro-BTB did
-not predict are left to the back end until the RAS lands.
+the target, and trains the block as ``end_hoff = 17``, not taken. A ``jalr`` of any kind that P1
+did not predict ends no block in F2, because predecode does not know its target. It is left to
+the back end.
 
 A decode redirect leaves predecode as a registered message in the cycle after detection. From
 detection until the FTQ repair, predecode drops every bundle it pops.
@@ -161,6 +268,69 @@ The rules of F2 in detail:
   source. A kill in the current cycle that matches the group held for F3 also makes it unfit,
   because the queue writes that group at the end of the cycle.
 
+Trace delivery
+--------------
+
+A trace block is delivered with one read of the trace data array and no ITLB or I-cache
+access. The fetch sequencer takes it from the FTQ head when the following all hold:
+
+* F0, F1, the fetch buffer and predecode hold no older window block, no continuation is
+  pending, and no fault has stopped fetch. F3 may still hold the last group of the block
+  before, because the queue writes that group one cycle ahead of the trace micro-ops.
+* The queue has room for eight micro-ops, plus eight for a trace group read in the previous
+  cycle and eight for a group in F3.
+* No flush (``be_flush`` or ``rep_valid``) is active.
+
+Micro-ops therefore enter the queue in FTQ order, and a decoded group and a trace group never
+arrive in the same cycle. A window block behind a trace block goes to F0 as usual and reaches
+the queue at least three cycles after the trace group.
+
+**Bypass.** When fetch holds no block and the FTQ has no unfetched entry, the trace block that
+P1 writes in this cycle is read at once, and ``bpu_wr_take`` tells the FTQ that fetch took it.
+Its index is the FTQ's fetch index, which equals the write index when nothing is unfetched.
+After a redirect this gives the trace-hit path below, which meets the specification's limit of
+5 cycles.
+
+==========  ======================================================================
+Edge/cycle  Work
+==========  ======================================================================
+edge 0      back-end redirect sampled, fetch pipeline and queue flushed
+cycle 1     FTQ repair, next-PC select, ``pc_reg`` loaded at edge 1
+cycle 2     P0, trace tag compare
+cycle 3     P1 selects the trace line, writes the FTQ and drives the data-array read
+cycle 4     data out, micro-ops formed and decoded into the queue's output register
+edge 5      first micro-op transfers
+==========  ======================================================================
+
+**Read.** The read (cycle R) sends the entry's set and way, its name ``{TPATH, start[63:1]}``
+and its ``TMARK``. A line changed in cycle R itself fails the read in the trace cache, so a
+block taken by bypass needs no mark of its own. The entry's index, lane masks, exit and
+``TPARTIAL`` are registered for cycle R+1.
+
+**Micro-ops.** In R+1 lane ``i`` below ``TLEN`` becomes a micro-op with the stored PC, instruction
+and ``rvc`` bit, the entry's index, slot ``i`` and no fetch exception. The last lane carries the
+entry's exit (``TAKEN`` and ``NEXT``). Every other lane is followed by lane ``i+1`` on the path
+the line recorded, so its ``pred_target`` is that lane's PC, and ``pred_taken`` is set when an
+``XREC`` record with ``pos = i`` is valid and taken. A second ``lfe_decode`` decodes the group,
+and the queue writes it at the end of R+1 unless ``be_flush`` or ``rep_valid`` is high then.
+
+**Name mismatch.** When ``rd_ok`` is low in R+1 (the valid bit was clear, the name copy differed
+or the entry was marked), no micro-op is written and ``trc_rdr_valid`` with the entry's index
+goes to the FTQ in R+2. The FTQ removes the entry, restarts at its start with trace lookup
+suppressed for one block, and raises ``rep_valid``, which also drops a trace group read in R+1.
+Blocks taken by fetch in R+1 are flushed by that repair.
+
+**Fill stream.** The fill unit sees every decoded group as it enters the queue (``fl_valid``,
+``fl_uop``, the trace-source sideband and ``fl_unfit``). ``fl_gap`` is set by every trace group
+written into the queue and cleared by the next decoded group, so the fill unit never joins the
+micro-ops on both sides of a trace block into one line.
+
+**Trace clear.** ``fence_clear`` (fence.i or sfence.vma accepted) and a rise of ``tc_disable``
+mark everything in F0 to F3 unfit in that cycle: every held bundle of the fetch buffer, the
+bundle pushed from F1, the lookup in F0 (through a one-cycle flag that its push in F1 reads),
+the predecode carry, the group emitted by F2 and the group in F3. A lookup in F0 in that cycle
+may use the translation or the bytes that the fence removes.
+
 Flush and repair signals
 ------------------------
 
@@ -169,15 +339,17 @@ Signal               Meaning
 ===================  ========================================================================
 ``be_flush``         ``s_redirect_valid`` at the port, clears F0 to F3, the fetch buffer,
                      predecode state and the micro-op queue at that edge
-``rep_valid``        from the FTQ, the cycle in which a registered back-end redirect or a
-                     decode redirect is applied; F0, F1 and the fetch buffer clear at its edge
-``rep_*``            target, corrected entry for micro-BTB training, history pointer to
-                     restore, and the bits to shift in
+``rep_valid``        from the FTQ, the cycle in which a registered back-end redirect, decode
+                     redirect or trace name-mismatch redirect is applied. F0, F1, the fetch
+                     buffer and a trace group read in the previous cycle are dropped at its
+                     edge.
+``rep_*``            target, corrected entry, snapshot to restore, history pairs and
+                     return-stack action to apply, trace suppression (see `lfe_npc`_)
 ===================  ========================================================================
 
-A back-end redirect and a decode redirect registered in the same cycle: the back-end redirect
-wins and the decode redirect is dropped, because ``be_flush`` one cycle earlier already cleared
-predecode.
+When a back-end redirect and a decode redirect are registered in the same cycle, the back-end
+redirect wins and the decode redirect is dropped, because ``be_flush`` one cycle earlier already
+cleared predecode. Both win over a trace name mismatch.
 
 Unit interfaces
 ---------------
@@ -189,49 +361,336 @@ Every unit has ``clk`` and ``rst_n``.
 lfe_npc
 ~~~~~~~
 
+``lfe_npc`` holds P0 and P1. It owns the micro-BTB, the history ring, the folded histories and
+the block formation of P1 (``lfe_npc_p1``), and it instantiates ``lfe_btb``, ``lfe_itt``,
+``lfe_tage`` and ``lfe_ras``. The micro-BTB is kept in ``lfe_ubtb``, the folds in ``lfe_hist``
+and the commit fan-out in ``lfe_npc_trn``.
+
 =====================  =====  ===================================================================
 Port                   Dir    Meaning
 =====================  =====  ===================================================================
 ``rep_valid``          in     repair this cycle
-``rep_none``           in     the redirect named no entry (restore the committed history)
+``rep_none``           in     the redirect named no entry
+``rep_snap_valid``     in     ``rep_blk`` and ``rep_hist_ptr`` carry a snapshot to restore
 ``rep_target``         in     next fetch PC
-``rep_train``          in     train the micro-BTB with ``rep_blk``
-``rep_blk``            in     corrected block (start, end, taken, kind, next)
+``rep_train``          in     train the micro-BTB with ``rep_blk`` (window blocks only)
+``rep_blk``            in     corrected block, with the snapshot fields of the named entry
 ``rep_hist_ptr``       in     history pointer to restore
-``rep_hist_push``      in     shift ``rep_hist_bits`` in after restoring
-``rep_hist_bits``      in     two history bits
+``rep_hist_cnt``,      in     pairs to append after restoring, first pair in bits [1:0]
+``rep_hist_bits``
+``rep_ras_op``,        in     return-stack action after restoring (1 push, 2 pop, 3 pop then
+``rep_ras_addr``              push) and the push address
+``rep_tc_suppress``    in     the first block after the repair does not use a trace hit
 ``ftq_wr_valid``       out    P1 block ready
 ``ftq_wr_ready``       in     FTQ not full
 ``ftq_wr_blk``         out    block
-``trn_valid``          in     an entry commits (keeps the committed history pointer)
-``trn_blk``            in     the committed entry
+``ftq_wr_fall``        out    address after the block's exit instruction (push address)
+``trn_valid``,         in     committed entry and its fall-through, for training
+``trn_blk``,
+``trn_fall``
+``tc_lk_*``,           out    trace tag lookup in cycle N and the move to P1, as for the
+``tc_adv``                    other arrays
+``tc_pred``            out    TAGE's predictions for the block in P1
+``tc_hit`` ...         in     trace selection for the block in P1 (hit, partial, way, set, len,
+``tc_exit_end``               path, records, exit kind, direction, next, fall and end)
+``tc_suppress``        out    the block in P1 ignores its trace hit
+``override_event``     out    P1 overrode in this cycle
 =====================  =====  ===================================================================
 
+Micro-BTB
+^^^^^^^^^
+
 The micro-BTB has 64 entries in flops, fully associative and tagged with the block start
-``VA[63:1]``. An entry holds the block's ``end_hoff``, its exit kind, a taken bit, the taken
-target and a 2-bit counter, and only valid bits and the replacement pointer are reset. On a hit
-P0 predicts taken when the kind is conditional and the counter is 2 or 3, or when the kind is
-not conditional and the taken bit is set. The next PC is then the stored target, or else
-``W + 2 * end_hoff``. Without a hit the block is sequential to the window end.
+``VA[63:1]``. An entry holds the exit's end, kind, taken bit, 2-bit counter and target (or a
+trace block's next start), the exit's fall-through, its end address bits [4:1], the pair of the
+taken exit, the pairs before the exit (0 to 3) and a trace bit. Only the valid bits and the
+replacement pointer are reset.
 
-Training takes the corrected block of a repair that trains (``rep_train``). A block whose end
-does not lie after its start is never written. When an entry for the start exists with the same
-end and kind, a conditional exit moves the counter up on taken and down on not taken, saturating
-at 3 and 0, and a not-taken update keeps the stored target. Every other update rewrites the
-entry whole: the counter becomes 2 for a taken conditional exit, 1 for a not-taken one, and 3 or
-0 (taken or not) for other kinds. A start without an entry takes the slot named by a round-robin
-pointer, which is 0 after reset and advances on every new allocation.
+On a hit P0 predicts taken when the kind is conditional and the counter is 2 or 3, or when the
+kind is not conditional and the taken bit is set. The next PC is the return-stack top for a
+taken return (``RET``, ``CORET``), the stored target for another taken exit or any trace block,
+and the stored fall-through otherwise. The pairs are the stored ones before the exit, then the
+exit's when it is taken, whose pair a return hashes from the stored end bits and the stack top.
+A taken call or return applies its action, pushing the fall-through. Without a hit the block is
+sequential to the window end.
 
-P0 hands a block to an empty P1 even while ``ftq_wr_ready`` is low, and ``ftq_wr_ready`` is low
-in every repair cycle. Training written in a repair cycle is seen by P0 in the next cycle. A
-repair that names no entry neither trains nor pushes history bits.
+Repair training takes the corrected block of a repair that trains (``rep_train``) when it is a
+window block. A block whose end does not lie after its start is never written. When a window
+entry for the start exists with the same end and kind, a conditional exit moves the counter up
+on taken and down on not taken, saturating at 3 and 0, and a not-taken update keeps the stored
+target and its pair. Every other update rewrites the entry whole: the counter becomes 2 for a
+taken conditional exit, 1 for a not-taken one, and 3 or 0 (taken or not) for other kinds. A
+start without an entry takes the slot named by a round-robin pointer, which is 0 after reset and
+advances on every new allocation.
+
+A repair that trains a trace block whose exit is a taken ``JALR`` or ``ICALL`` corrects the
+stored trace entry of the same start in place, when the entry holds the same exit kind and the
+same end address bits [4:1]. Only the next start and the exit's pair are written. P1 takes the
+micro-BTB's next start as the target of such an exit when the ITT misses, so without this a
+wrong target written by an override would stay until the ITT learns the exit.
+
+An override writes the final block of P1 into the entry that P0 hit, or into a new one taken as
+above. The counter is set as for a new entry, and a trace block keeps its pairs before the exit,
+so that back-to-back trace hits cost no bubble. Training written in a cycle is seen by P0 in the
+next cycle.
+
+History
+^^^^^^^
 
 The history ring is ``ghist_ring_reg`` (``LFE_GHIST_LEN`` bits) with write pointer
-``ghist_ptr_reg``. A taken transfer writes its two bits at the pointer and advances it by two.
-The observation checker reads the newest ``LFE_GHIST_OBS_W`` bits below the pointer. A
-block's ``hist_ptr`` is the pointer before its own bits, and the ring is written when P0 passes
-the block to P1. The committed pointer is the committed entry's ``hist_ptr``, plus 2 when its
-exit is taken, and a commit in the same cycle as a repair that names no entry applies first.
+``ghist_ptr_reg``. A pair is two bits, written at the pointer (``h[0]`` first), and the pointer
+then advances by two. The observation checker reads the newest ``LFE_GHIST_OBS_W`` bits below
+the pointer. A block's ``HPTR`` is the pointer before its own pairs.
+
+``lfe_hist`` keeps one folded history of each width for each TAGE table t, of length L
+(``LFE_TAGE_HLEN_t``): history bit i, counted from 0 for the newest, is XORed into bit
+``i mod w`` of the w-bit fold, for the 10-bit index fold and the 9-bit and 8-bit tag folds. One
+bit enters by rotating the fold left by one, XORing the new bit into bit 0 and the bit leaving
+the history (written L bits earlier, read from the ring) into bit ``L mod w``. The ring is long
+enough that these bits are never overwritten while a block that needs them is in flight. Reset
+empties the history, and every fold is zero.
+
+One update per cycle applies up to three pairs to a base state with the same logic:
+
+* A repair restores its snapshot (the named entry's, or for a repair that names no entry the
+  oldest uncommitted entry's, then the block in P1's, then the current state) and appends
+  ``rep_hist_cnt`` pairs.
+* An override restores the start of the block in P1 and appends its final pairs.
+* An advance appends P0's pairs for the block moving to P1.
+
+The lookup of cycle N presents the state after this update. The ring is written at the same
+edge. The override's pairs settle late in P1, so ``lfe_hist`` forms the override's folds and
+the folds of a repair or an advance side by side, each with its own read of the ring, and the
+override selects between them last, just ahead of the array hashes.
+
+Return stack
+^^^^^^^^^^^^
+
+The checkpoint of ``lfe_ras`` is taken with every block start into the FTQ entry. An advance
+applies P0's action, an override restores the P1 block's checkpoint and applies its final
+action, and a repair restores the named entry's checkpoint (the committed one, ``commit_ckpt``,
+for a repair that names no entry) and applies ``rep_ras_op``. Commit pushes ``trn_fall``. The
+top at the block start is registered into P1 for the returns that P1 forms.
+
+P1 block
+^^^^^^^^
+
+P1 forms the block from the first of these that applies.
+
+* **Trace hit.** A trace hit, unless the block's lookup was suppressed by the repair before it.
+  The block takes the line's records, length and exit. A ``jalr`` exit takes its target from
+  the return-stack top (returns), else from the ITT, else from P0's next PC, and its pair is
+  hashed from ``tc_exit_end`` and that target. The pairs are those of the taken records in
+  program order.
+* **BTB window.** The BTB's transfers that end after A's offset, in end order. The k-th
+  conditional takes TAGE slot k. The block ends at the first transfer that is unconditional or
+  predicted taken, or at the third conditional. Direct targets come from the BTB, and a target
+  that the BTB cannot reach from its stored low bits is P0's next PC. ``JALR`` and ``ICALL``
+  take the ITT's target when it hits, returns the stack top. The records are the block's
+  transfers up to the exit.
+* **Micro-BTB block.** Without a trace hit and without a BTB transfer for the block, the
+  micro-BTB's window block stands as P0 predicted it, because it may hold an exit learned from a
+  repair that the BTB has not trained on yet.
+* **Sequential.** Otherwise the block runs to the window end. It ends at ``end_hoff = 17``
+  (next ``W + 34``) when a recorded conditional of the block straddles, so that no record lies
+  past the block end, and when P0 predicted a not-taken end of 17, because predecode teaches
+  the micro-BTB a straddling last instruction that the BTB does not record. The kind stays
+  ``NONE`` in both cases.
+
+Every exit address is a register of P1, a BTB target formed from stored low bits, or the window
+base or the window after it (registered from P0), so P1 adds nothing. P1 overrides when the final
+block's next PC, pair count, pairs or exit kind differ from P0's, or when it pushes a different
+address. The override is taken once per block, and the block is written to the FTQ in that cycle
+or later.
+
+Repair and commit
+^^^^^^^^^^^^^^^^^
+
+A repair sets ``pc_reg`` to ``rep_target``, empties P1, restores the history and the return
+stack as above and trains the micro-BTB, all in the repair cycle. With ``rep_tc_suppress`` the
+next block ignores its trace hit, and ``tc_suppress`` shows it while that block is in P1.
+
+Each committed entry trains the units: TAGE with its start, fold snapshot and metadata, and its
+conditional slots in program order (a recorded conditional counts unless it sits at the exit
+while the exit is no longer a conditional; at the exit it resolves as the exit, elsewhere as
+recorded; an unrecorded conditional exit takes a slot predicted not taken), the BTB with the
+entry, the ITT with a taken ``JALR`` or ``ICALL`` exit and its target, and the return stack's
+commit stack with a taken call's or return's action.
+
+The bound checker asserts that blocks written between repairs follow each other in start and
+history pointer, that window ends lie in the window and records are in program order, that a
+lookup without priority goes only when every unit is ready, that an override is followed by a
+bubble, and that the micro-BTB never hits twice.
+
+We synthesized ``lfe_npc`` alone at the slow corner with a 2.5 ns clock and every other port
+given a fifth of the period (``tc_lk_pc`` and ``tc_lk_valid`` must leave by 1.6 ns and 1.75 ns).
+The lookup outputs meet their budget (``tc_lk_valid`` with 27 ps to spare). Still failing are
+the P1 override into the return-stack top (-351 ps, most of it inside ``lfe_ras``), the
+training inputs into the BTB and ITT queues (-505 ps and -101 ps) and the repair snapshot into
+the TAGE row address (-74 ps).
+
+lfe_tage
+~~~~~~~~
+
+TAGE predicts the conditional branches of the block at A with a bimodal base and six tagged
+tables T1 to T6, which see the newest 8, 16, 32, 64, 128 and 256 bits of the taken-path history
+(``LFE_TAGE_HLEN_0`` to ``_5``). ``lfe_npc`` keeps the folded histories and hands them over
+as ``lk_fold`` and ``trn_fold``. One read of every table gives the predictions of all three
+slots, where slot k is the k-th conditional branch of the block, because an entry holds one
+counter per slot. Every table is split into two banks by start bit ``A[5]``, so sequential
+windows alternate between banks and a training write can usually take the bank that the lookup
+leaves free.
+
+========================  =====  ================================================================
+Port                      Dir    Meaning
+========================  =====  ================================================================
+``lk_valid``              in     A is loaded into ``pc_reg`` at the end of this cycle (cycle N)
+``lk_prio``               in     first lookup after a repair, forces ``lk_ready`` high
+``lk_pc``, ``lk_fold``    in     A and its folded histories, combinational in cycle N
+``lk_ready``              out    low when a training write takes the bank of ``lk_pc``
+``adv``                   in     A moves from P0 to P1 at the end of this cycle
+``p1_pred``               out    predicted direction per slot, stable while A is in P1
+``p1_meta``               out    training metadata of A (layout below)
+``trn_valid``             in     one committed block, in order
+``trn_pc``,               in     block start and its fold snapshot
+``trn_fold``
+``trn_cond_valid``        in     slot held a conditional branch
+``trn_cond_taken``        in     resolved direction per slot
+``trn_cond_pred``         in     direction predicted in P1 per slot
+``trn_meta``              in     ``p1_meta`` of the block
+``trn_drop_event``        out    an update was dropped because the queue was full
+========================  =====  ================================================================
+
+The parameter ``AGE_PERIOD_W`` (15) sets the aging period. Everything else is fixed.
+
+Tables
+^^^^^^
+
+==========  ===============  ===========================================  ==========================
+Table       Rows             Entry                                        Macros
+==========  ===============  ===========================================  ==========================
+base        2 x 1,024        three 2-bit counters in bits [5:0] of an     2 per bank, 2 deep
+                             8-bit word, bits [7:6] unused
+T1 to T6    2 x 512 each     three 3-bit counters in bits [8:0] (slot 0   2 per bank, 2 wide
+                             lowest), 7-bit tag in bits [15:9]
+useful      2 x 512 each     one bit per tagged row                       none (flops)
+==========  ===============  ===========================================  ==========================
+
+The arrays are 28 ``fakeram_512x8`` macros behind ``lfe_ram_1rw``. The useful bits are
+6,144 flops, so that aging can clear all of them in one cycle. They are read in P0 with the
+registered rows, in parallel with the tag compare.
+
+The row and tag of a block start A come from XOR folds, in which bit i of an input lands on bit
+(i mod w) of a w-bit result.
+
+* Bank: ``A[5]``.
+* Address bits: R = ``{A[22:6], A[4:1]}`` for rows and G = ``{A[27:6], A[4:1]}`` for tags,
+  with ``A[4:1]`` in the low bits.
+* Base row: R folded to 10 bits.
+* Row of Tt: R folded to 9 bits, XOR the index fold of table t folded to 9 bits.
+* Tag of Tt: G folded to 7 bits, XOR tag fold A folded to 7 bits, XOR tag fold B folded to 7
+  bits with bit i landing on bit ((i + 1) mod 7).
+
+Prediction
+^^^^^^^^^^
+
+In cycle N the rows and tags of A are formed from ``lk_pc`` and ``lk_fold``, the bank of A is
+read, and the tags are registered. In P0 every tagged entry whose tag equals A's tag hits. The
+highest hitting table is the provider and the next lower hitting table is the alternate. Without
+a hit the base provides, and when only one table hits the base is its alternate. A tagged
+counter predicts taken at 4 to 7 and a base counter at 2 and 3. A slot follows the alternate
+when the provider is tagged, its useful bit is 0 and its counter for that slot is 3 or 4 (a
+fresh entry that has not proved itself yet). Otherwise it follows the provider.
+
+The result is registered into ``p1_pred`` and ``p1_meta`` at the edge where ``adv`` is high. It
+is also kept at the end of the first P0 cycle, and a later ``adv`` takes that copy, because a
+training write may reuse A's bank while P0 stalls and the macro's read data is then lost.
+
+===========  ====================================================================
+Meta bits    Field
+===========  ====================================================================
+[2:0]        provider, 0 for the base and t for Tt
+[11:3]       provider counters, three bits per slot from slot 0 (base counters in
+             the low two bits)
+[12]         provider useful bit
+[15:13]      alternate direction per slot
+[21:16]      useful bit read from each of T1 to T6, T1 lowest
+===========  ====================================================================
+
+``LFE_TAGE_META_W`` is 22.
+
+Training
+^^^^^^^^
+
+Training never reads the tables. It forms the writes of a committed block from its metadata in
+the cycle of ``trn_valid``, queues them and writes them when the bank is free. The rules, for
+slots with ``trn_cond_valid`` set, are as follows.
+
+* The provider's counter of each slot moves one step toward the resolved direction, saturating
+  at 0 and 7 (tagged) or 0 and 3 (base). Slots without a branch keep their counter.
+* In the slots where the provider's direction differs from the alternate's, the provider's
+  useful bit is cleared if the provider was wrong in any of them, and otherwise set.
+* A block with a mispredicted slot (``trn_cond_pred`` not equal to ``trn_cond_taken``) whose
+  provider is not T6 allocates one entry. The candidates are the tables above the provider
+  whose useful bit in the metadata is 0. The lowest is taken, or the second lowest when there
+  are two and bit 0 of the allocation register is 1. The new entry gets A's tag, useful bit 0,
+  and counters of 4 (taken) or 3 (not taken) toward the resolved direction of each slot, or
+  toward the provider's direction for a slot without a branch.
+* When there is no candidate, the useful bits of A's rows in every table above the provider
+  are cleared.
+
+The allocation register is a 16-bit Galois LFSR (x^16 + x^14 + x^13 + x^11 + 1), 1 after
+reset, that steps on every ``trn_valid``. An update that changes no counter, useful bit or
+entry is not queued. Because the writes start from the metadata, two copies of a block in
+flight at once can overwrite each other's counter step. This costs accuracy only.
+
+Write queue and lookup priority
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The queue holds four updates. An update that needs a write is dropped when the queue holds four
+at the start of its cycle, and ``trn_drop_event`` is high in that cycle. The oldest update
+writes every array it touches, in its bank, in one cycle.
+
+* It writes in any cycle in which the lookup does not read its bank (``lk_valid`` low, or
+  ``lk_pc[5]`` names the other bank).
+* When it has waited in the previous cycle, ``lk_prio`` is low and ``lk_pc[5]`` names its
+  bank, it takes the bank, ``lk_ready`` is low and the lookup waits.
+
+So ``lk_ready`` depends only on the queue state, ``lk_pc[5]`` and ``lk_prio``. A write that
+takes the bank always completes, and the next update has not waited yet in the following cycle,
+so ``lk_ready`` is never low in two cycles running. It is also never low with ``lk_prio`` and
+never low without a pending write. The BPU is therefore held off for at most one cycle in every
+two, and only while updates keep meeting lookups of their bank.
+
+All useful bits are cleared at once in the cycle after every 2^15-th committed block that holds
+a conditional branch.
+
+Reset, timing and simulation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Reset empties the queue and clears the arbitration state, the aging counter, the allocation
+register and the useful bits. The arrays are not reset and nothing relies on their content, so
+predictions may be anything until the rows are written. The simulation model of the macro
+starts with random content, so that four-state runs see no unknown predictions.
+``trn_drop_event`` is never high during reset. ``lk_ready`` is high and an update is accepted
+in the first cycle after reset.
+
+Synthesis of the unit alone at the slow corner (RVT cells, 2.5 ns clock) and static timing of
+its netlist without wires gave these paths. With its own estimate of wires, synthesis put the
+worst path (the useful-bit read in P0) at 1.96 ns.
+
+=====================================================================  =====  ==========
+Path                                                                   Cycle  Delay (ns)
+=====================================================================  =====  ==========
+``lk_pc``, ``lk_fold``, ``lk_valid`` to the macro pins, with setup     N      0.74
+``lk_pc`` to ``lk_ready``                                              N      0.09
+macro clock to the P1 registers                                        P0     0.96
+registered rows through the useful bits to the P1 registers            P0     1.28
+``trn_*`` to the queue                                                 any    1.28
+=====================================================================  =====  ==========
+
+Cycle N therefore leaves ``lfe_npc`` about 1.75 ns to settle ``lk_valid``, and ``lk_pc``
+must settle about 0.15 ns earlier than that, because ``lk_valid`` depends on ``lk_ready``.
 
 lfe_ftq
 ~~~~~~~
@@ -242,29 +701,41 @@ Port                       Dir    Meaning
 ``s_redirect_*``           in     top-level redirect port, registered here
 ``s_commit_valid``,        in     top-level commit port
 ``s_commit_ftq_idx``
-``bpu_wr_valid/ready/blk`` in     P1 write (ready is low when full or while repairing)
+``bpu_wr_valid/ready``,    in     P1 write (ready is low when full or while repairing)
+``bpu_wr_blk``
+``bpu_wr_fall``            in     the block's exit fall-through, kept for commit
+``bpu_wr_take``            in     fetch takes the block being written (trace bypass)
 ``fetch_valid``            out    an unfetched entry exists
 ``fetch_ready``            in     F0 takes it
-``fetch_idx``, ``fetch_blk`` out  the oldest unfetched entry
-``pf_valid/ready``,        out/in prefetch pointer read port (no consumer yet, ready tied low)
-``pf_idx``, ``pf_blk``
+``fetch_idx``,             out    the oldest unfetched entry
+``fetch_blk``
+``pf_valid``, ``pf_idx``,  out    prefetch pointer read port
+``pf_blk``
+``pf_ready``               in     the prefetcher takes the entry
 ``dec_rdr_*``              in     decode redirect from predecode (valid, idx, slot, at, pc,
                                   target, end_hoff, taken, kind)
-``rep_*``                  out    repair, see above
-``trn_valid/idx/blk``      out    committed entry, one per cycle, for training
+``trc_rdr_valid/idx``      in     trace name-mismatch redirect from fetch
+``tc_chg_vec``             in     trace lines killed, cleared or rewritten in this cycle
+``rep_*``                  out    repair, see ``lfe_npc``
+``rep_idx``,               out    the named entry, slot and whether the slot is squashed, for the
+``rep_slot``, ``rep_at``          fill unit
+``trn_valid/idx/blk``,     out    committed entry, one per cycle, for training
+``trn_fall``
 =========================  =====  ===============================================================
 
 A redirect names an entry by index. Truncation sets the BPU pointer to the entry after it (or to
 the entry itself for *At* at slot 0, which removes the entry), and the fetch and prefetch
-pointers to no further than the BPU pointer. The named entry is rewritten with the corrected end,
-direction, kind and next PC. A redirect that names no entry empties the FTQ. Commit advances
-the commit pointer first, so a redirect may name the entry committing in the same cycle.
+pointers to no further than the BPU pointer. The named entry is rewritten with the corrected exit
+and history pairs. A redirect that names no entry empties the FTQ. Commit advances the commit
+pointer first, so a redirect may name the entry committing in the same cycle. A back-end
+redirect wins over a decode redirect, and both win over a trace name mismatch in the same cycle.
 
-The named entry is rewritten as follows. ``E`` is the instruction's end in halfwords from the
-entry's window base (``pc[4:1]`` plus 1 or 2), and ``P`` its start (``pc[4:1]``).
+The named entry is rewritten as follows. ``E`` is the instruction's end in halfwords from its
+window base (``pc[4:1]`` plus 1 or 2), and ``P`` its start (``pc[4:1]``). For a window entry the
+window is the entry's, because the instruction starts inside it.
 
 ============  ==============  =============  ========  ==================  ==================
-Redirect      ``end_hoff``    ``taken``      kind      ``next_pc``         trains micro-BTB
+Redirect      ``END``         ``TAKEN``      kind      ``NEXT``            trains micro-BTB
 ============  ==============  =============  ========  ==================  ==================
 Branch        ``E``           resolved       resolved  target              yes
 After         ``E``           0              NONE      target              no
@@ -275,31 +746,74 @@ decode At     ``P``           0              NONE      instruction's PC    yes, 
                                                                            ``W + 34``
 ============  ==============  =============  ========  ==================  ==================
 
+``rep_train`` follows this table for trace entries too, and ``lfe_npc`` trains window entries
+only. Records after the redirect point are dropped: in a window entry those that end after the
+new ``END``, in a trace entry those at or after the new ``TLEN``, which is the slot plus one
+(Branch, After) or the slot (At). The kept record of the redirecting instruction keeps its
+predicted direction. ``HBITS`` and ``HCNT`` become the pairs the repair appends: in a trace
+entry the kept taken records before the slot, in program order, then in both kinds the
+resolved pair of a Branch that is kept taken (``rep_hist_cnt``, ``rep_hist_bits``). The entry's
+fall-through becomes the instruction's end address, ``pc`` plus 2 or 4, or for a decode redirect
+the window base plus ``2 * end_hoff``.
+
+A Branch (back-end or decode) of a call or return kind also drives its action on
+``rep_ras_op`` with that end address as the push address. The snapshot fields of the named entry
+(``HPTR``, ``FOLD``, ``RAS``) go out with ``rep_blk`` and ``rep_snap_valid``. A redirect that
+names no entry sends the snapshot of the oldest uncommitted entry, when one is left, which is
+the state after every entry committed before the repair cycle.
+
 Removal (At at slot 0) is decided by the slot. If the entry commits in the same cycle it is not
 removed and stays as an empty committed block. A commit is ignored when the entry was never
-fetched, and a checker flags it. The training read-out (``trn_valid``, ``trn_blk``) comes one
-cycle after the edge at which the commit is sampled, and shows the corrected exit when a redirect
-naming that entry was sampled at the same edge. The prefetch pointer is dragged along with the
-fetch pointer while ``pf_ready`` is low. The undefined redirect kind 3 is treated as Branch.
+fetched, and a checker flags it. The training read-out (``trn_valid``, ``trn_blk``, ``trn_fall``)
+comes one cycle after the edge at which the commit is sampled, and shows the corrected exit when
+a redirect naming that entry was sampled at the same edge. The prefetch pointer is dragged along
+with the fetch pointer while ``pf_ready`` is low. The undefined redirect kind 3 is treated as
+Branch.
+
+**Trace name mismatch.** ``trc_rdr_valid`` names a fetched trace entry whose line no longer
+matches. It is applied as an At at slot 0: the entry is removed, nothing is trained, the
+history and return stack are restored to its start, ``rep_target`` is its start and
+``rep_tc_suppress`` is set, so the block that restarts there does not use a trace hit.
+
+**Marks.** When ``tc_chg_vec`` names the line ``{TSET, TWAY}`` of an unfetched trace entry, or of
+the entry written in that cycle, the entry's ``TMARK`` is set, and fetch then takes the name
+mismatch whatever the line holds.
+
+**Bypass.** ``bpu_wr_take`` with an accepted write moves the fetch pointer past the written entry
+in the same cycle. It is allowed only when no unfetched entry exists, so the written entry is the
+one fetch would take next, and the checker asserts it.
 
 lfe_fseq
 ~~~~~~~~
 
-=========================  =====  ===============================================================
-Port                       Dir    Meaning
-=========================  =====  ===============================================================
-``fetch_*``                in/out FTQ fetch port
-``be_flush``, ``rep_valid`` in    flushes
-``tlb_lk_valid``, ``tlb_lk_va`` out ITLB lookup in F0
-``tlb_lk_hit``, ``tlb_lk_fault``, in combinational result: hit with PA, or fault with code;
-``tlb_lk_exc``, ``tlb_lk_pa``     neither means a walk is pending, retry
-``ic_req_valid/ready``,    out/in F0 window request (``pa[47:5]``)
+==================================  ======  ===============================================================
+Port                                Dir     Meaning
+==================================  ======  ===============================================================
+``fetch_*``                         in/out  FTQ fetch port
+``be_flush``, ``rep_valid``         in      flushes
+``tlb_lk_valid``, ``tlb_lk_va``     out     ITLB lookup in F0
+``tlb_lk_hit``, ``tlb_lk_fault``,   in      combinational result: hit with PA, or fault with code;
+``tlb_lk_exc``, ``tlb_lk_pa``               neither means a walk is pending, retry
+``ic_req_valid/ready``,             out/in  F0 window request (``pa[47:5]``)
 ``ic_req_pa``
-``ic_resp_*``              in     F1 result (valid, hit, err, fwd, data, set, way)
-``kill_valid/set/way``     in     I-cache kill broadcast, marks matching bundles unfit
-``fb_*``                   out    head bundle of the fetch buffer (see below)
-``fb_pop``                 in     predecode consumed the head bundle
-=========================  =====  ===============================================================
+``ic_resp_*``                       in      F1 result (valid, hit, err, fwd, data, set, way)
+``kill_valid/set/way``              in      I-cache kill broadcast, marks matching bundles unfit
+``fb_*``                            out     head bundle of the fetch buffer (see below)
+``fb_pop``                          in      predecode consumed the head bundle
+``bpu_wr_valid/ready/blk``          in      P1 write to the FTQ, for the trace bypass
+``bpu_wr_take``                     out     fetch takes the block that P1 writes in this cycle
+``fence_clear``,                    in      fence.i or sfence.vma accepted, chicken bit
+``tc_disable``
+``tc_clear``                        out     trace clear: fence, or a rise of ``tc_disable``
+``f3_valid``, ``uopq_free``         in      F3 holds a group, free queue entries
+``tc_rd_valid/set/way``,            out     trace data read, with the entry's name and mark
+``tc_rd_name/mark``
+``tc_rd_ok``,                       in      result of the read, one cycle later
+``tc_rd_uops``
+``trace_pd_valid/lane``             out     trace group in the ``LFE_PDI_*`` layout, to its own decoder
+``trc_rdr_valid/idx``               out     name-mismatch redirect to the FTQ, registered
+``fl_gap``                          out     a trace block went to the queue since the last decoded group
+==================================  ======  ===============================================================
 
 A bundle carries ``ftq_idx``, the block fields (``start_pc``, ``end_hoff``, ``taken``,
 ``kind``, ``next_pc``), ``win_va`` (the window base of this request), ``cont`` (this is the
@@ -318,66 +832,153 @@ again and gets the error itself. This costs time and never correctness. A faulti
 window makes a bundle with ``exc`` set and no data, after which F0 issues nothing until the next
 flush. An error on a continuation window marks only the continuation.
 
+A trace block at the FTQ head is never given to F0. It is delivered as described in `Trace
+delivery`_.
+
 lfe_itlb
 ~~~~~~~~
 
-=========================  =====  ===============================================================
-Port                       Dir    Meaning
-=========================  =====  ===============================================================
-``lk_*``                   in/out lookup, see fseq
-``s_redirect_valid``       in     context is sampled from ``s_ctx_*`` on a redirect
-``s_ctx_priv``, ``s_ctx_satp`` in context port
-``ctx_priv``               out    current fetch privilege (for ARPROT)
-``s_sfence_*``             in/out sfence.vma port
-``m_ptw_req_*``,           out/in walker port, one walk outstanding
+==============================  ======  ============================================================
+Port                            Dir     Meaning
+==============================  ======  ============================================================
+``lk_*``                        in/out  lookup, see fseq
+``s_redirect_valid``            in      context is sampled from ``s_ctx_*`` on a redirect
+``s_ctx_priv``,                 in      context port
+``s_ctx_satp``
+``ctx_priv``                    out     current fetch privilege (for ARPROT)
+``ctx``                         out     context register ``{mode, priv, asid}``
+``lk_miss_event``               out     a fetch lookup got neither a translation nor a fault
+``pf_lk_valid``,                in      second lookup port, for the prefetcher
+``pf_lk_va``
+``pf_lk_hit``,                  out     translation usable by fetch as it is, combinational
+``pf_lk_pa``
+``s_sfence_*``                  in/out  sfence.vma port
+``m_ptw_req_*``,                out/in  walker port, one walk outstanding
 ``s_ptw_resp_*``
-``miss_event``             out    a walk was issued
-=========================  =====  ===============================================================
+``miss_event``                  out     a walk was issued
+==============================  ======  ============================================================
 
 lfe_icache
 ~~~~~~~~~~
 
-=========================  =====  ===============================================================
-Port                       Dir    Meaning
-=========================  =====  ===============================================================
-``req_valid/ready/pa``     in/out F0 window read; ready is low in an install cycle and in reset
-``resp_valid``             out    F1 result of the request accepted in the previous cycle
-``resp_hit``               out    data valid (from the arrays, or forwarded when ``resp_fwd``)
-``resp_err``               out    the line's fill ended in SLVERR or DECERR
-``resp_fwd``               out    data came from a fill buffer (never a trace source)
-``resp_data``              out    32 bytes
-``resp_set``, ``resp_way`` out    source location of a hit from the arrays
-``kill_valid/set/way``     out    an install replaced a valid line, or an invalidation hit
-``s_fencei_*``,            in/out fence.i, L2 invalidate, AXI4 read master
+==============================  ======  ============================================================
+Port                            Dir     Meaning
+==============================  ======  ============================================================
+``req_valid/ready/pa``          in/out  F0 window read; ready is low in an install cycle and in reset
+``resp_valid``                  out     F1 result of the request accepted in the previous cycle
+``resp_hit``                    out     data valid (from the arrays, or forwarded when ``resp_fwd``)
+``resp_err``                    out     the line's fill ended in SLVERR or DECERR
+``resp_fwd``                    out     data came from a fill buffer (never a trace source)
+``resp_data``                   out     32 bytes
+``resp_set``, ``resp_way``      out     source location of a hit from the arrays
+``kill_valid/set/way``          out     an install replaced a valid line, or an invalidation hit
+``s_fencei_*``,                 in/out  fence.i, L2 invalidate, AXI4 read master
 ``s_inval_*``, ``m_axi_*``
-``priv``                   in     for ARPROT
-``miss_event``             out    a fill buffer was allocated for a demand miss, in the cycle of
-                                  the miss response
-=========================  =====  ===============================================================
+``priv``                        in      for ARPROT
+``rep_valid``                   in      FTQ repair, drops the prefetch block held
+``pf_valid/ready``,             in/out  FTQ prefetch port
+``pf_idx``, ``pf_blk``
+``fetch_take``,                 in      fetch takes the FTQ entry ``fetch_idx`` in this cycle
+``fetch_idx``
+``pf_tlb_valid/va``,            out/in  second ITLB lookup, combinational
+``pf_tlb_hit/pa``
+``miss_event``                  out     a fill buffer was allocated for a demand miss, in the cycle of
+                                        the miss response
+``access_event``                out     a request was accepted
+``pf_issue_event``              out     AR handshake of a prefetch fill
+``pf_useful_event``             out     first hit on a line brought by a prefetch fill
+==============================  ======  ============================================================
 
 Replacement uses a 3-bit tree per set. The victim, chosen when the buffer is allocated, is an
 invalid way, else the tree's choice, else any way, where a way that a live fill of the same set
-has already claimed is never taken and the lowest index wins among equals. A miss allocates a fill buffer if none holds the line and one is free, and
-reports a miss. The
-requester retries. A retry of a line whose critical half has arrived is a forwarded hit. A fill
-that ended in error answers the next lookup of its line with ``resp_err`` and is then freed (a
-flush also frees it).
+has already claimed is never taken and the lowest index wins among equals. A miss allocates a
+fill buffer if none holds the line and one is free, and reports a miss. The requester retries.
+A retry of a line whose critical half has arrived is a forwarded hit. A demand fill that ended
+in error answers the next lookup of its line with ``resp_err`` and is then freed (a flush also
+frees it).
+
+Prefetch
+^^^^^^^^
+
+The prefetcher (``rtl/lfe_pfetch.v``) walks the FTQ from its prefetch pointer, which the FTQ
+keeps at or ahead of the fetch pointer, and holds at most one block at a time. It takes the entry
+on ``pf_valid`` whenever it holds nothing or decides its block in that cycle. A window block is
+looked up in the ITLB's second port in the cycle it is taken, and the line of its first window
+is then probed in the second tag copy. The half of that window is the fill's critical half. A
+continuation line is not prefetched, because the block that follows a straddling block usually
+starts in it and is prefetched itself.
+
+The block is dropped, with nothing allocated, when:
+
+* it is a trace block;
+* the second ITLB port has no hit for it (a miss, a permission or range fault, or a held walker
+  fault), because prefetch never starts a walk;
+* fetch takes the same entry (``fetch_take`` with its index), in the cycle it is taken or any
+  later cycle before it allocates;
+* ``be_flush`` or ``rep_valid`` is high;
+* the probe hits, or any busy buffer holds the line, stale ones included.
+
+``pf_ready`` is low in reset, in flush and repair cycles, and while a block is held without a
+decision. The FTQ drags the prefetch pointer along with the fetch pointer, so fetch is never
+held up by a waiting block.
+
+**Probe.** The second tag copy has one port, which an install takes first and an accepted
+invalidation second. The prefetch probe gets the port in the remaining cycles. The decision is
+made in the cycle after a probe, from the tags read in that probe, the valid bits of that cycle
+and the buffers of that cycle. A block that cannot decide (no probe, too few free buffers, or a
+demand allocation in the same cycle) probes again in every cycle it waits. We never decide on
+older tags, because the line may have been filled and installed in the meantime and would then
+be read a second time.
+
+**Allocation.** The block allocates a buffer when the probe missed, no busy buffer holds the
+line, at least two buffers are idle and F1 does not allocate in the same cycle, so a demand miss
+always finds a buffer and takes the one allocation of the cycle. The victim way is chosen by the
+demand rules from the block's set. From then on the buffer is an ordinary fill: it issues its
+AR through the same register, forwards halves to a demand lookup that joins it, installs, and
+becomes stale on fence.i or an invalidation of its line. A redirect does not touch it.
+
+**Errors.** A prefetch fill that ends in error is freed one cycle after its last beat. It is
+never installed and never answers ``resp_err``, and it is not taken as a reclaimable error
+buffer. A demand lookup that joined it misses again after the release and allocates its own
+fill, which gets the error itself.
+
+**Events.** ``access_event`` is every accepted request. ``pf_issue_event`` is the AR handshake
+of a buffer allocated by the prefetcher, taken from a bit that travels with the AR register.
+For ``pf_useful_event`` every buffer has an unused bit, set at a prefetch allocation and
+cleared by the first forwarded hit, and every cache location has a mark bit (1,024 flops,
+reset), written with the buffer's unused bit at install and cleared by an array hit. The event
+is a forwarded hit from an unused buffer or an array hit on a marked location, so each prefetch
+fill counts at most once. A forwarded hit in the install cycle installs the line unmarked.
+
+**Timing.** The take cycle runs from the prefetch pointer through the FTQ read mux and the
+second ITLB compare to the tag macro address, the same depth as F0. The decision cycle runs
+from the tag macro through the compare and the buffer checks to the buffer and AR registers, as
+F1's miss path does, plus the gate on F1's own allocation. The decision also reaches
+``pf_ready`` and the FTQ's prefetch pointer in that cycle, as F1's hit reaches ``fetch_ready``.
+None of these paths has been timed.
+
+**Checks.** ``lfe_icache_chk`` asserts that no two live buffers hold one line, that a prefetch
+allocation leaves a buffer idle, names no line a busy buffer holds, and never meets a flush, a
+repair or a demand allocation, that ``resp_err`` always names a failed demand fill, and that
+``pf_issue_event`` is exactly the AR handshake of a prefetch buffer. ``lfe_itlb_chk`` asserts
+that the two ITLB ports agree on a page they look up together.
 
 lfe_predecode
 ~~~~~~~~~~~~~
 
-=========================  =====  ===============================================================
-Port                       Dir    Meaning
-=========================  =====  ===============================================================
-``fb_*``, ``fb_pop``       in/out head bundle
-``uopq_free``              in     free queue entries; a group is emitted only when at least 16
-``pd_valid``               out    registered lane valid mask, packed from lane 0
-``pd_lane``                out    eight ``LFE_PDI_W`` lanes
-``pd_src_*``, ``pd_unfit`` out    trace-source sideband of the group
-``dec_rdr_*``              out    registered decode redirect
-``be_flush``, ``rep_valid`` in    flushes
-``kill_valid/set/way``     in     marks held bytes unfit
-=========================  =====  ===============================================================
+==================================  ======  ===============================================================
+Port                                Dir     Meaning
+==================================  ======  ===============================================================
+``fb_*``, ``fb_pop``                in/out  head bundle
+``uopq_free``                       in      free queue entries; a group is emitted only when at least 16
+``pd_valid``                        out     registered lane valid mask, packed from lane 0
+``pd_lane``                         out     eight ``LFE_PDI_W`` lanes
+``pd_src_*``, ``pd_unfit``          out     trace-source sideband of the group
+``dec_rdr_*``                       out     registered decode redirect
+``be_flush``, ``rep_valid``         in      flushes
+``kill_valid/set/way``              in      marks held bytes unfit
+``tc_clear``                        in      marks the carry, the group emitted and the group in F3 unfit
+==================================  ======  ===============================================================
 
 lfe_decode
 ~~~~~~~~~~
@@ -388,45 +989,652 @@ lanes) out. The predecoded fields pass through unchanged.
 lfe_uopq
 ~~~~~~~~
 
-``in_valid`` (packed from lane 0) and ``in_uop`` from decode; ``free_count``; ``be_flush``;
-``m_uop_valid``, ``m_uop_ready`` and the eight output lanes. The output lanes are registers.
+``in_valid`` (packed from lane 0) and ``in_uop`` from decode; ``trace_valid`` and
+``trace_uop`` from the trace decoder; ``free_count``; ``be_flush``; ``m_uop_valid``,
+``m_uop_ready`` and the eight output lanes. The output lanes are registers.
+
+The two inputs are never valid in the same cycle (the checker asserts it), so the queue takes
+whichever group is present through one input mux. Like a decoded group, a trace group goes
+straight into the output register when the queue is empty or its output is taken.
 
 lfe_regs
 ~~~~~~~~
 
-The register port, ``hart_id``, ``tc_disable`` out, and one event input per counter.
+The register port, ``hart_id``, ``tc_disable`` out, and one event input per counter. The
+events come from these places:
 
-Rules for the units not built yet
----------------------------------
+=====================  ========================================================================
+Counter                Event
+=====================  ========================================================================
+``BLOCKS``             ``lfe_fseq`` takes an FTQ entry for F0, for a trace read, or by bypass
+``TC_HITS``            a trace group is written into the queue, ``TC_PARTIAL`` when the
+                       entry's ``TPARTIAL`` is set
+``P1_OVERRIDES``       ``override_event`` of ``lfe_npc``
+``IC_ACCESSES``        ``access_event`` of ``lfe_icache``, a request of F0 accepted
+``ITLB_LK_MISSES``     ``lk_miss_event`` of ``lfe_itlb``, a fetch lookup without translation or
+                       fault
+``TC_FILLS``,          ``fill_event`` and ``kill_event`` of ``lfe_tcache``
+``TC_KILLS``
+``TC_DROPS``           ``drop_event`` of ``lfe_tfill``
+``UOPQ_EMPTY``,        ``m_uop_valid[0]`` low, and high with ``m_uop_ready`` low
+``RENAME_STALLS``
+``PF_ISSUED``,         ``pf_issue_event`` and ``pf_useful_event`` of ``lfe_icache``
+``PF_USEFUL``
+=====================  ========================================================================
 
-The trace cache, its fill unit, the main BTB, TAGE and the return stack are not built. Their
-rules below are fixed now, because the review of the plan and the protocol models depend on
-them. Each has a planned test in *Larawag-IFU test plan*.
+lfe_btb
+~~~~~~~
 
-* A trace line ends at eight micro-ops, after its third transfer, after any ``jalr``, after a
-  direct call, before a faulting or illegal instruction, and before a fourth source I-cache
-  line. Every block therefore has at most one return-stack action, at its exit.
+The main BTB has 4,096 entries in 1,024 sets of four ways. An entry describes one 32-byte
+window and holds up to four transfers, which is enough for three conditional branches and a
+taken exit after any start in the window. The set index is ``VA[14:5]``, so consecutive
+windows alternate between the two banks (bank ``VA[5]``). The tag is ``VA[29:15] ^ VA[44:30]``.
+A partial tag can alias, which costs time and never correctness, because predecode and the
+back end check every prediction.
+
+============  =====  ==========================================================================
+Field         Bits   Meaning
+============  =====  ==========================================================================
+``kind``      3      ``LFE_XFER_*`` kind, ``NONE`` marks an empty slot
+``end``       5      instruction end in halfwords from the window base, 1 to 17 (17 straddles)
+``sel``       2      target region: 0 the window's, 1 the next, 2 the previous, 3 out of reach
+``low``       18     target ``VA[18:1]``
+============  =====  ==========================================================================
+
+A way is ``{recent, tag, four transfers}`` (128 bits) and a set row is four ways (512 bits).
+Each bank is a 512 x 512 array on four ``fakeram7_256x256`` macros, eight macros in all. The
+transfers of a way are packed from slot 0 in rising ``end`` order, and no two share an end.
+
+**Targets.** A region is 512 KB (``VA[63:19]``). A conditional branch reaches 4 KB and ``jal``
+reaches 1 MB, so every direct target within 512 KB of its window lies in the window's region
+or a neighbouring one. A longer ``jal`` may be out of reach (``sel = 3``), and then its
+``p1_xfer_target_ok`` is low. Region arithmetic wraps at the top of the address space, as the
+PC does. P0 computes the region plus and minus one and the next window base from the
+registered block start, so P1 forms every target and fall-through address with multiplexers
+only.
+
+============================  =====  ============================================================
+Port                          Dir    Meaning
+============================  =====  ============================================================
+``lk_valid``, ``lk_prio``,    in     lookup of block start A in the cycle in which next-PC select
+``lk_pc``                            forms it; the array is read at the edge that starts P0
+``lk_ready``                  out    low when training takes the bank of ``lk_pc``
+``adv``, ``flush``,           in     A moves to P1, repair cycle, P1 override squashes P0
+``p1_kill``
+``p1_hit``                    out    the window's tag matched, even when no transfer follows A
+``p1_xfer_valid[k]``          out    transfer k ends after A's offset (``end > A[4:1]``)
+``p1_xfer_end/kind[k]``       out    its end and kind
+``p1_xfer_target[k]``         out    its target, valid with ``p1_xfer_target_ok[k]``
+``p1_xfer_fall[k]``           out    the address after it, window base plus ``2 * end``
+``p1_seq``                    out    window base plus 32
+``p1_meta``                   out    ``p1_hit`` (``LFE_BTB_META_W`` is 1)
+``trn_valid``, ``trn_blk``    in     committed FTQ block
+``trn_drop_event``            out    a training request found the queue full
+============================  =====  ============================================================
+
+P1 gives the transfers at or after A in end order, packed from slot 0, and the caller takes
+them in slot order. The outputs hold while A is in P1 and change only at ``adv``.
+
+**Training.** The committed block is registered on entry, because ``trn_blk`` comes late from the
+FTQ's read-out, so a request reaches the queue one cycle after ``trn_valid``. Every committed
+window block becomes a request, except a trace block (its records hold slots, not window
+positions), a block whose end does not lie after its start or lies past 17, and a block that
+has no exit transfer and missed in P1. The target region select is found by comparison, not by
+subtraction. The queue holds four requests, and a request that finds it full is dropped with
+``trn_drop_event`` (one cycle after its ``trn_valid``). Training is a three-step
+pipeline. The queue head reads its set, the new row is computed in the next cycle (mod), and a
+changed row waits in a two-row write buffer until its bank is free. A read can issue in every
+cycle, and a read and a write can go to the two banks in one cycle. A read waits while an update
+of the same set is in mod or in the write buffer, so updates of one set apply in commit order,
+and while the buffer could not take its row. The rules for the new row are:
+
+#. A way matches when the set was written since reset, the way holds a transfer and its tag
+   is equal.
+#. In the block's span (ends after the start offset, up to and including the block end), the
+   stored transfers that are not conditional, and the one at the block end, are removed. A
+   committed block holds only not-taken conditionals before its exit, so the others are stale.
+   Transfers outside the span stay.
+#. A taken exit is stored at the block end with its kind and target. A not-taken exit is kept
+   only when a conditional was stored at that end, and it keeps that target.
+#. When four transfers stay and the exit is added, the stored one with the highest end leaves.
+#. Without a matching way only a taken exit allocates, and the new way holds the exit alone.
+   The victim is the lowest empty way, else the lowest way whose recent bit is clear.
+#. The matching or allocated way has its recent bit set. When all four would be set, the other
+   three are cleared.
+#. The other ways of a set not written since reset are written empty.
+
+**Bank sharing.** A lookup reads one bank. A training read or write takes a bank in a cycle in
+which no lookup uses it, and a write goes before a read of the same bank. When a training
+access has waited one cycle, ``lk_ready`` goes low for lookups in its bank unless ``lk_prio`` is
+high, but never in two cycles running, so training refuses lookups at most one cycle in two.
+``lk_ready`` depends only on the training state, ``lk_pc[5]`` and ``lk_prio``. A P0 that stalls
+(no ``adv``, ``flush`` or ``p1_kill``) keeps its bank, because the macro holds its read data only
+until the next access.
+
+**Reset.** The arrays are never cleared. A 1,024-bit register of sets written since reset is
+cleared instead, so the BTB is empty after reset and no array content is read before it is
+written. The queue and the training pipeline are reset. A set's bit is set one cycle after its
+row write, to keep the bank grant off the 1,024 enables. No read sees the gap, because a lookup
+of the set reaches P0, and a training read of it reaches mod, two cycles after the write at the
+earliest.
+
+lfe_itt
+~~~~~~~
+
+The indirect target table has 512 direct-mapped entries in two banks of 256, for ``jalr`` exits
+that are not returns (``JALR``, ``ICALL``). It is keyed on the block start A, because a block has
+at most one indirect exit, and on the path history through the folds of TAGE table 2 (32
+history bits). With ``fi``, ``fa`` and ``fb`` that table's index fold and tag folds A and B:
+
+* bank ``A[5]`` (the BTB's bank bit, so ``lk_ready`` depends on ``lk_pc`` alone)
+* row ``A[13:6] ^ A[21:14] ^ fi[7:0] ^ fi[9:8]``
+* tag ``A[39:22] ^ {fa, fb, 0} ^ A[4:1]`` (18 bits)
+
+An entry is ``{confidence (2), tag (18), target VA[48:1]}`` (68 bits), and each bank sits on two
+``fakeram7_256x34`` macros. The target is sign-extended from ``VA[48]``, which gives back every
+Sv39 and Sv48 address and every bare address below 2^48. Valid bits are 512 flops, cleared at
+reset, and a bit is set one cycle after its entry is written, as in ``lfe_btb``.
+
+The ports follow ``lfe_btb`` for the lookup, with ``lk_fold`` added. ``p1_hit`` is a tag match at
+any confidence, ``p1_target`` the stored target and ``p1_meta`` equals ``p1_hit``
+(``LFE_ITT_META_W`` is 1). ``trn_pc`` is the block start, not the ``jalr``'s own PC, and
+``trn_fold`` the block's fold snapshot. The table cannot see the exit kind, so ``trn_valid``
+must be high only for a committed block whose exit is a ``JALR`` or ``ICALL``.
+
+============================================  ================================================
+Entry at training                             Update
+============================================  ================================================
+tag match, same target                        confidence up by one, saturating at 3
+tag match, other target, confidence 1 to 3    confidence down by one
+tag match, other target, confidence 0         target replaced, confidence 0
+no match, P1 hit (``trn_meta`` is 1)          none, the entry was replaced since the lookup
+no match, valid, confidence 1 to 3            confidence down by one
+no match, empty or confidence 0               allocated with the new tag and target,
+                                              confidence 0
+============================================  ================================================
+
+Training uses a two-request queue, and a request that finds it full is dropped. The training
+pipeline and the bank rules are those of ``lfe_btb``, with entries in place of set rows.
+
+lfe_ras
+~~~~~~~
+
+The return stack behaves as the 32-entry circular stack of *History and return stack* in the
+interface specification. It is built from a 32-entry commit stack, written only at commit, and
+a 64-entry speculative buffer in allocation order. Every speculative push allocates the next
+buffer entry and records its address (``VA[63:1]``) and its slot (the depth before the push,
+mod 32). Pointers carry a generation bit. The live entries run from the commit pointer to the
+allocation pointer, and a commit of a push frees the oldest one.
+
+Slot k of the speculative stack holds the youngest live buffer entry whose slot is k, and the
+commit stack's slot k when there is none. The top is slot ``(depth - 1) mod 32`` and is held in
+a register. A freed entry resolves to the commit stack, which holds the same address.
+
+An override raises ``restore_valid`` late in P1, so the unit does not wait for it. In every
+cycle it prepares the results of both candidate states side by side. For the current state it
+searches the slot below the top (the top is the register). For the checkpoint on
+``restore_ckpt`` it searches the top slot and the slot below. It also forms the depth and the
+allocation pointer after each action for both states. ``restore_valid`` and the action then
+only select among the prepared values. ``restore_ckpt`` itself must not depend on the
+override.
+
+The plan linked every buffer entry to the one below it. We search by slot instead, because a
+chain deeper than 32 overwrites slots that older links still name. With the search the rule
+holds exactly:
+
+* After 40 calls and 33 returns the depth is 7 and the top is slot 6, which holds the 39th
+  call's address (the 7th call wrote it first).
+* A push at depth 63 writes slot 31 and leaves depth 63 and the top at slot 30.
+* A pop at depth 0 leaves depth 0 and a zero top.
+
+============================  =====  ============================================================
+Port                          Dir    Meaning
+============================  =====  ============================================================
+``top_addr``, ``top_depth``   out    speculative top and depth, from registers
+``ckpt``                      out    ``{allocation pointer (7), depth (6)}`` (``LFE_RAS_CKPT_W``
+                                     is 13)
+``commit_ckpt``               out    the committed state after this cycle's commit, to restore
+                                     for a repair that names no entry
+``restore_valid``,            in     restore a checkpoint; entries past its pointer are freed
+``restore_ckpt``
+``act_valid``, ``act_op``,    in     action of the block, applied after a restore in the same
+``act_addr``                         cycle (1 push, 2 pop, 3 pop then push)
+``commit_valid``,             in     committed action, in block order
+``commit_op``,
+``commit_addr``
+============================  =====  ============================================================
+
+Every committed push must have been applied speculatively with the same address, so that the
+commit pointer frees the matching entry. A block has at most one action, and fewer than 64
+blocks are in flight (48 FTQ entries, P0 and P1), so the buffer never fills (the checker
+asserts it). Address bit 0 is not stored and reads as zero. The control registers are reset,
+and the address arrays are not, because a slot is read only after a push wrote it.
+
+lfe_tcache
+~~~~~~~~~~
+
+The trace cache holds 512 lines of up to eight micro-ops in 64 sets of 8 ways. The BPU looks it
+up through a tag/descriptor array (cycle N to P1), fetch reads the micro-ops of a trace block
+from a data array, and the fill unit writes whole lines. Valid bits, source records and
+replacement state are flops. The unit is split into ``rtl/lfe_tcache.v`` (arrays, line state,
+kills, fetch read), ``rtl/lfe_tcache_lookup.v`` (P0 compare and the candidates held to P1),
+``rtl/lfe_tcache_select.v`` (P1 selection) and ``rtl/lfe_tcache_write.v`` (the writer). The
+descriptor, candidate and data-word layouts are in ``rtl/lfe_tcache_desc.vh``.
+
+================================  =====  =========================================================
+Port                              Dir    Meaning
+================================  =====  =========================================================
+``ctx``                           in     context register of the ITLB, ``{mode, priv, asid}``
+``tc_disable``                    in     chicken bit (level), a rise clears every line
+``fence_clear``                   in     fence.i or sfence.vma accepted this cycle
+``lk_valid``, ``lk_pc``           in     lookup of block start A in cycle N
+``lk_prio``                       in     first lookup after a repair, forces ``lk_ready`` high
+``lk_ready``                      out    low while the writer takes the tag port
+``adv``                           in     A moves from P0 to P1 at the end of this cycle
+``p1_pred``                       in     TAGE's directions for A, slot k for branch k
+``p1_*``                          out    selected line and block for A, as npc's ``tc_*`` list
+``rd_valid``, ``rd_set``,         in     data-array read in cycle R
+``rd_way``, ``rd_name``,
+``rd_mark``
+``rd_ok``, ``rd_uops``            out    result in R+1
+``wr_valid``, ``wr_line``         in     fill line in the ``LFE_TFL_*`` layout
+``wr_ready``                      out    the line is taken at this edge
+``wr_abort``                      out    the line taken earlier was cancelled in this cycle
+``kill_valid/set/way``            in     I-cache kill broadcast
+``chg_vec``                       out    lines killed, cleared or rewritten (one bit per
+                                         ``{set, way}``)
+``hit_event``, ``partial_event``  out    a full or partial hit in the first P1 cycle of a block
+``fill_event``                    out    a line became valid
+``kill_event``                    out    a kill cleared at least one valid line
+================================  =====  =========================================================
+
+Arrays and naming
+^^^^^^^^^^^^^^^^^
+
+A line is named by its start ``VA[63:1]``, its path (``LFE_TC_PATH_W``) and its context. The
+set is ``VA[6:1] ^ VA[12:7]`` and the tag is ``VA[63:7]``. Both arrays sit behind
+``lfe_ram_1rw``.
+
+=================  =============================  =============================================
+Array              Organization                   Macros
+=================  =============================  =============================================
+tag/descriptor     64 sets x 8 ways x 384 bits    12 x ``fakeram7_64x256``, all ways in one word
+data               512 lines x 1,024 bits         8 x ``fakeram7_256x256``, address ``{set, way}``
+=================  =============================  =============================================
+
+The data word holds the eight stored micro-ops (``LFE_TCU_W`` each, slot 0 lowest) in bits
+[767:0] and the copy of the name ``{path, start[63:1]}`` in bits [834:768]. The remaining bits
+are written as zero.
+
+The descriptor is built by the writer from the fill line. The exit record is the record whose
+slot is ``len - 1``. Every other record is embedded, and branch k is the k-th embedded
+conditional record (there are ``path[3:2]`` of them).
+
+===========  ================================================================================
+Bits         Field
+===========  ================================================================================
+[56:0]       tag ``VA[63:7]``
+[78:57]      context
+[82:79]      path
+[86:83]      length, 1 to 8
+[116:87]     three records of 10 bits from record 0: valid, slot (3), kind (3), taken, hbits (2)
+[120:117]    ``end`` of the exit record, zero without one
+[183:121]    ``fall`` of the exit record, or the line's ``next`` without one (``VA[63:1]``)
+[246:184]    ``target`` of the exit record, zero without one
+[309:247]    other direction of branch 0: its ``target`` when stored not taken, else its
+             ``fall``
+[372:310]    the same for branch 1
+[374:373]    index of the exit record, 3 for none
+[375]        branch 0 is record 1 (record 0 is an embedded ``jal``)
+[379:376]    length through branch 0 (its slot plus 1)
+[383:380]    length through branch 1
+===========  ================================================================================
+
+Every address of a block's exit is stored whole, so P1 forms ``p1_exit_next`` and
+``p1_exit_fall`` with multiplexers only.
+
+Lookup
+^^^^^^
+
+In cycle N ``lk_valid`` reads the set of ``lk_pc``, and the tag and ``ctx`` are registered. In
+P0 a way matches when its valid bit is set, its tag and context equal A's and ``tc_disable`` is
+low. The valid bits are read in P0, so a line cleared up to the end of cycle N never matches. The
+writer keeps at most two lines with one start and context in a set (the checker asserts it). The
+lowest matching way becomes candidate 0 and the highest candidate 1. A candidate is dropped when
+its line is killed, cleared or has its tag rewritten in any cycle from P0 up to and including
+the ``adv`` cycle, because A's FTQ entry does not exist yet to be marked.
+
+The candidates are kept in registers from the first P0 cycle on, because the writer may use
+the tag port while A waits in P0 and the array output is then lost. ``adv`` loads them into the
+P1 registers, so ``p1_*`` change only at an ``adv`` edge and with ``p1_pred``.
+
+**Selection.** A line diverges at the first branch k whose stored direction (``path[k]``)
+differs from ``p1_pred[k]``, and agrees through k branches then. A line that does not diverge is
+a full hit and agrees through ``path[3:2]`` branches. Of two candidates the one with more
+agreement wins, then the one that delivers more micro-ops, then the lower way. A full hit gives
+the whole line and a divergence at branch k a partial hit that ends at that branch. The exit
+branch of a full hit is the ``path[3:2]``-th conditional branch of the block, so it takes
+``p1_pred[path[3:2]]``.
+
+====================  ===========================================  ==============================
+Output                Full hit                                     Partial hit at branch k
+====================  ===========================================  ==============================
+``p1_len``            line length                                  slot of branch k plus 1
+``p1_path``           the line's path                              the line's path
+``p1_xrec``           every record (``pos`` = slot, stored         the records up to branch k,
+                      ``taken`` and ``hbits``), a conditional      branch k taken as
+                      exit taken as ``p1_pred[path[3:2]]``         ``p1_pred[k]``
+``p1_exit_kind``      kind of the exit record, ``NONE`` without    ``COND``
+``p1_exit_taken``     the exit's prediction for a conditional      ``p1_pred[k]``
+                      exit, 1 for other kinds, 0 without
+``p1_exit_next``      ``target`` when taken, else ``fall``         ``target`` of branch k when
+                      (``next`` without an exit record)            taken, else its ``fall``
+``p1_exit_fall``      ``fall`` of the exit (``next`` without)      0
+``p1_exit_end``       ``end`` of the exit, 0 without               0
+====================  ===========================================  ==============================
+
+``p1_set`` is A's set and ``p1_way`` the winner's way. Without ``p1_hit`` the other outputs
+carry no meaning, and ``p1_partial`` is low. For a ``jalr`` kind ``p1_exit_next`` is the target
+recorded by the fill unit, which npc replaces with the RAS or ITT target.
+
+**Changes in P1.** A candidate whose line is killed, cleared or rewritten while A is in P1
+stays in ``chg_vec`` in every cycle from the next one until the following ``adv`` edge. The FTQ
+therefore marks A's entry in the cycle it is written, however long P1 waits. The extra bits
+can only mark entries that name the old content of that line. ``hit_event`` and
+``partial_event`` are high in the first cycle after ``adv`` when the selection gives a full or
+a partial hit, whether the block is later written or not.
+
+Writes
+^^^^^^
+
+``wr_ready`` is high outside reset when no write is in progress, and always while
+``tc_disable`` is set. The writer takes the line at that edge and the fill unit forgets it. A
+line taken while ``tc_disable`` is set, in a ``fence_clear`` cycle, in a cycle where
+``tc_disable`` rises, or in a cycle whose kill names one of its sources is dropped without
+``wr_abort``. A taken line then goes through these steps, one cycle each at best.
+
+#. **Read.** The tag set is read. ``lk_ready`` is low unless ``lk_prio`` is high. A lookup or
+   a write hold (below) in this cycle takes the port and the read waits.
+#. **Write.** ``lk_ready`` is low as in the read. The way is chosen from the array output and
+   the valid bits, and the whole set is written back with the new descriptor in that way. A
+   lookup or a write hold in this cycle takes the port and sends the line back to the read,
+   because the array output of the read is then lost. The written way's valid bit is cleared and its bit is set
+   in ``chg_vec``.
+#. **Data.** The data word is written in the first cycle without ``rd_valid``. The valid bit is
+   set and the sources are recorded when ``kill_valid``, ``fence_clear`` and a rise of
+   ``tc_disable`` are all low in that cycle. A write in a kill cycle sets no valid bit and is
+   repeated in the next free cycle, unless the kill names one of the line's sources.
+
+The way is chosen in this order.
+
+* A valid way with the same start, context and path (the line is rewritten in place).
+* With two valid ways of the same start and context, the older one. The younger is the one
+  written later, kept in one flop per line.
+* The lowest invalid way.
+* The tree's victim. When that way holds the one line of the same start and context, the other
+  way of its pair is taken instead, so that both paths stay.
+
+Every tree has 7 bits that point at the victim. Bit 0 picks the half (1 for ways 4 to 7), bits 1
+and 2 the pair inside the lower and the upper half, and bits 3 to 6 the odd way of pairs 0 to 3.
+A use sets the bits on its path to point away from the used way. A tag write uses its way in
+its cycle. A hit uses the winner's way in the cycle after the first P1 cycle, to keep the
+selection off the path into the 64 trees.
+
+**Write hold after a repair.** The priority of ``lk_prio`` covers only its own lookup cycle,
+and a tag write in the next cycles could rewrite the line selected for that block before fetch
+reads it (the bypass read in the block's first P1 cycle). The read would then fail and fetch
+would restart through a name-mismatch redirect, well past the specification's bound on the
+first micro-op after a redirect. We therefore hold the writer off the tag port after every
+lookup with ``lk_prio``. The hold starts in the next cycle and lasts up to and including the
+first of these cycles.
+
+* The block's first P1 cycle, when it has no ``p1_hit``.
+* The cycle of a read (``rd_valid``) of ``{p1_set, p1_way}`` as selected in that first P1
+  cycle, from that cycle on.
+* The eighth cycle after the lookup.
+
+Another lookup with ``lk_prio`` restarts the hold. While it holds, the writer neither reads
+nor writes the tag set, ``lk_ready`` stays high and a write step in progress goes back to the
+read. Data writes, kills, clears and cancels are not held. A hold ended by the eight-cycle
+limit (for example after a suppressed lookup, which is never read) leaves the selected line
+open to a rewrite, and the FTQ's mark then keeps the read safe.
+
+A kill that names one of the sources of the line in progress, ``fence_clear`` or a rise of
+``tc_disable`` cancels it in any step, and ``wr_abort`` is high in that cycle. A tag write in a
+cancelled cycle still happens and leaves its way invalid. The writer takes a line every four
+cycles at best, and each line costs the BPU two lookup cycles.
+
+Kills, clears and fetch reads
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A kill clears, at the end of its cycle, every valid line that has a source record equal to
+``(kill_set, kill_way)``. ``fence_clear`` and a rise of ``tc_disable`` clear every valid bit.
+``chg_vec`` is the or of the lines cleared in this cycle, the way whose tag is written, and the
+candidates held stale in P1. While ``tc_disable`` is set nothing matches and every offered line
+is dropped, so the fill queue drains.
+
+A read in cycle R addresses ``{rd_set, rd_way}`` and registers the name, ``rd_mark`` and the
+line's ``chg_vec`` bit. In R+1 ``rd_ok`` is high when the line's valid bit is set in R+1, the
+name copy equals ``rd_name``, ``rd_mark`` was low and the line was not in ``chg_vec`` in R.
+Reading the valid bit in R+1 makes a kill, a clear or a tag write in R fail the read.
+``rd_uops`` is the stored word, whatever ``rd_ok``.
+
+Reset, timing and checks
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Reset clears the valid bits, the source records, the younger bits, the trees, the writer, the
+write hold and the lookup state. The arrays and the payload registers of the candidates and of the line in progress
+are not reset, because they are read only behind a valid bit. ``lk_ready`` and ``wr_ready`` are
+low during reset and high in the first cycle after it.
+
+Synthesis of the unit alone at the slow corner (RVT cells, 2.5 ns clock, a fifth of the period
+at each port) and static timing of its netlist without wires gave these paths.
+
+=================================================================  ======  ==========
+Path                                                               Cycle   Delay (ns)
+=================================================================  ======  ==========
+``lk_pc``, ``lk_valid`` to the tag macro pins, with setup          N       0.75
+``lk_prio`` to ``lk_ready``                                        N       0.04
+tag macro clock to the P1 registers                                P0      1.94
+P1 registers to ``p1_*``                                           P1      1.03
+``p1_pred`` to ``p1_*``                                            P1      0.92
+tag macro clock to its write data                                  write   1.83
+writer registers to the younger bits                               write   2.35
+kill inputs to the line state                                      any     1.13
+``rd_*`` to the data macro pins, with setup                        R       0.67
+data macro clock to ``rd_ok``                                      R+1     0.76
+=================================================================  ======  ==========
+
+The bound checker ``lfe_tcache_chk`` asserts the port rules above (``lk_ready`` with
+``lk_prio`` and ``lk_valid``, no transfer in reset, ``wr_ready`` while disabled, ``wr_abort``
+only with a write in progress, no data write beside a fetch read, no tag access during a
+write hold and a hold of at most eight cycles), the shape of every line
+taken, that a valid bit falls only with its ``chg_vec`` bit and rises only by a data write, that
+at most two ways match a lookup, that a hit names A's start and context, that ``p1_*`` hold
+while A waits in P1, that no two valid lines of a set share a name, and that every source of a
+valid line and of the line in progress is valid in the I-cache (``ic_valid``, the I-cache's
+valid bits by ``{set, way}``).
+
+lfe_tfill
+~~~~~~~~~
+
+The fill unit cuts the decoded I-cache stream into trace lines in the ``LFE_TFL_*`` layout and
+hands them to the trace cache through a write queue. It sees every group of window-block
+micro-ops that enters the micro-op queue from F3. Decode delivers the group late in the cycle,
+so we register it on arrival and scan its eight lanes against the open line in the next cycle.
+One lane's records are formed in ``rtl/lfe_tfill_lane.v`` and the queue is
+``rtl/lfe_tfill_queue.v``.
+
+==============================  =====  ==============================================================
+Port                            Dir    Meaning
+==============================  =====  ==============================================================
+``tc_disable``                  in     chicken bit (level), no line is built while it is set
+``fence_clear``                 in     fence.i or sfence.vma accepted this cycle
+``ctx``                         in     context register of the ITLB, recorded by each line
+``fl_valid``, ``fl_uop``        in     group entering the micro-op queue, packed from lane 0
+``fl_src_valid/set/way``        in     the group's I-cache location (valid low for forwarded data)
+``fl_unfit``                    in     the group must not be used for filling
+``fl_gap``                      in     an FTQ block was delivered between this group and the last
+``rep_valid``                   in     FTQ repair this cycle
+``rep_none``, ``rep_idx``,      in     the repair names no entry, or the FTQ index and slot of the
+``rep_slot``                           micro-op it names (``rep_at`` is not used)
+``be_flush``                    in     raw back-end redirect
+``kill_valid/set/way``          in     I-cache kill broadcast
+``wr_valid``, ``wr_line``       out    oldest queued line
+``wr_ready``                    in     the trace cache takes ``wr_line`` at this edge
+``wr_abort``                    in     the trace cache cancelled the line it had taken
+``drop_event``                  out    a line was dropped in this cycle
+==============================  =====  ==============================================================
+
+The queue depth is the parameter ``QUEUE_DEPTH`` (4 lines).
+
+**Building lines.** Every conditional branch, ``jal``, call and ``jalr`` kind is a transfer
+and gets a transfer record.
+
+* A line ends after its eighth micro-op, after its third transfer, after a call and after any
+  ``jalr`` kind. A ``jal`` and a conditional branch in either direction are embedded, and the
+  line goes on at the lane's predicted next PC.
+* A line is closed before a micro-op whose PC is not its predecessor's predicted next PC,
+  before a group with ``fl_gap``, before an unfit group (``fl_unfit``, ``fl_src_valid`` low,
+  or a kill of its location while it arrives or waits for the scan), before a micro-op with an
+  exception (fetch fault or illegal instruction), and before a group whose location would be
+  the line's fourth.
+* A new line starts at lane 0 of a group with slot 0 (a window block's start), or at a
+  micro-op that follows the last micro-op taken into a line. The second case is where the
+  previous line ended inside a block or closed before a fourth location. After an exception,
+  an unfit group, a gap or a dropped line, the next line waits for a block start.
+* A group can end or close the open line and start one new line. A new line that ends inside
+  its own group, or is closed before an exception lane of its own group, is queued in the next
+  cycle, and the lanes after it start no line. Ending inside the group needs a group that goes
+  on after its third transfer, so a block holding conditional branches that the predictors did
+  not see.
+* A line stays open until a group, a repair, a kill or a clear ends it.
+
+=====================  =========================================================================
+Line field             Value
+=====================  =========================================================================
+name                   ``{path, start VA[63:1]}``. The path is the number of embedded
+                       conditional branches and their directions, the first in bit 0. A
+                       conditional branch that is the last micro-op is not in the path.
+ctx                    ``ctx`` in the cycle the line starts
+len                    1 to 8
+next                   ``VA[63:1]`` after the last micro-op, whatever its kind
+transfer records       in program order from record 0, unused records zero
+``slot``               position in the line
+``taken``              predicted direction of a conditional branch, 1 for every other kind
+``hbits``              ``hist_hash`` of ``end`` and ``target[4:1]``
+``end``                ``VA[4:1]`` after the instruction
+``target``             PC plus immediate for a conditional branch, ``jal`` and call, the lane's
+                       predicted target for a ``jalr`` kind
+``fall``               PC plus 2 or 4
+sources                distinct I-cache locations from record 0, unused records zero
+micro-ops              ``{rvc, instruction, VA[63:1]}`` from slot 0, unused slots zero. The
+                       instruction is the expanded 32-bit one.
+=====================  =========================================================================
+
+**Repairs.** A repair of any kind drops the open line when it names a point at or before the
+line's last micro-op. We wait for ``rep_idx`` and ``rep_slot`` rather than dropping the open
+line on ``be_flush`` alone, because the compare is then exact in every case but one. Two facts
+at the ports decide the rules. A micro-op named by the back end has transferred before the edge
+at which the redirect is sampled, so it left F3 at least two cycles before ``be_flush``. A
+decode or trace repair names the youngest micro-op that has reached F2 or a younger one, so it
+never lies before the line's first micro-op.
+
+* In the ``be_flush`` cycle the group in the scan entered the queue one edge earlier and is
+  younger than the named micro-op, so it is dropped. No line is queued in that cycle or in the
+  repair cycle that follows.
+* The back-end repair keeps the open line, complete or not, only when it names the FTQ entry
+  of the line's last micro-op at a later slot. ``rep_none`` and every other entry drop the
+  line in the cycle after the repair. The fill unit sees neither the commit pointer nor trace
+  deliveries, so it takes every other entry as older than the line. The one wrong case is a
+  repair inside a trace block delivered after the line, where a good line is lost.
+* A decode or trace-mismatch repair is registered and compared in the next cycle with the
+  open line as the scan of the repair cycle left it. The line records the FTQ entries it holds
+  micro-ops of (one bit per entry). The line is dropped when the repair names no entry, or when
+  the named entry is one of them, unless it is the last micro-op's entry at a later slot. Any
+  other entry is younger than the line and keeps it. A decode repair that names the last
+  micro-op of the open line therefore drops it, even though that micro-op carries the
+  corrected exit.
+* A line queued in the repair cycle of a decode or trace-mismatch repair, or one that ended
+  inside its own group, is kept. Its path ends at the named micro-op at the latest, and that
+  micro-op is correct.
+* Queued lines are not touched by repairs. Each one is a consistent path under its own name.
+
+**Kills, clears and contexts.**
+
+* A kill drops the open line when it records the location, clears every queued line that
+  records it, and makes a registered group from that location unfit. A line is never offered
+  on ``wr_valid`` in a cycle that kills or clears it.
+* ``fence_clear`` and ``tc_disable`` drop the open line, empty the queue and make the
+  registered group unfit.
+* A group that arrives under another ``ctx`` drops the open line. ``ctx`` changes only at a
+  redirect, so this needs a repair that kept the line.
+* The scan decides from registers alone, to keep the kill and repair inputs off its path. A
+  line dropped in the cycle of a group therefore loses the lanes it would have taken.
+
+**Write queue.** The queue holds ``QUEUE_DEPTH`` lines in flops and offers the oldest. A line
+stays in the slot it was pushed into, and an age matrix of ``QUEUE_DEPTH`` x ``QUEUE_DEPTH``
+bits keeps the order. A line moves to the trace cache at an edge where ``wr_valid`` and
+``wr_ready`` are both high. A push takes a free slot, or a slot freed at the same edge by a
+write, a kill or a clear. Only when every queued line stays does a push drop the oldest one,
+even while it is offered. So ``wr_valid`` can fall, or ``wr_line`` change, without
+``wr_ready`` after a push into a full queue, a kill or a clear, and at no other time. A killed
+line frees its slot at the edge that ends the kill cycle, without a write. At most one line is
+queued per cycle. A group in F3 in cycle c is scanned in c + 1, and a line it ends is offered
+from c + 2 (c + 3 for a new line that ends inside its own group or is closed before an
+exception lane in it).
+
+``drop_event`` is high in a cycle in which the open line or a queued line is dropped, or
+``wr_abort`` is high, so drops in the same cycle count once. The checker asserts the shape of
+every queued and offered line (length, records, path, sources, and that each micro-op starts
+where its predecessor's record leads), the write handshake, the repair and clear rules, that
+no line stays open across an exception lane, and that a push drops a line only when the queue
+stays full.
+
+Trace-cache and predictor rules
+-------------------------------
+
+These rules span several units. The design review and the protocol models depend on them, and
+each is stated in detail in the unit section named.
+
+* A trace line ends after its eighth micro-op, after its third transfer, after a call and after
+  any ``jalr`` kind. It is closed before a micro-op with a fetch fault or an illegal
+  instruction, and before a group that would bring a fourth I-cache location (`lfe_tfill`_).
+  Every block therefore has at most one return-stack action, at its exit.
 * The fill unit closes the open line before any micro-op that does not follow its
-  predecessor's recorded next PC, and drops the line when a redirect of any kind names a point
-  at or before its last micro-op, including a redirect in the cycle in which the line
-  completes. Micro-ops from a forwarded fill half, and groups marked unfit, are never trace
-  sources.
-* An I-cache kill (set, way) kills every trace line that records it, the open line, every
-  queued line, and the write in progress (tag read-modify-write and data write); a data write
-  in a kill cycle sets no valid bit. fence.i, every sfence.vma and setting ``TC_DISABLE`` clear
-  every trace valid bit, empty the write queue, cancel the write in progress, drop the open line
-  and mark F0 to F3 unfit. F0 is included because a block in F0 can hold the old translation
-  when sfence.vma is accepted.
-* When a trace way is rewritten or killed, every unfetched FTQ entry that names it is marked,
-  and a marked entry takes the name-mismatch redirect whatever name it finds.
-* The first prediction read after a redirect has priority over trace-tag writes and
-  training. An interrupted tag read-modify-write restarts, and a training update waits or is
-  dropped, so the trace-hit redirect limit of 5 cycles holds.
-* The return stack is a 32-entry commit stack and a 64-entry linked speculative buffer whose
-  entries carry their depth and a generation bit in every link. A top or link that names a
-  freed entry resolves to the commit stack at that depth.
-* A bound checker will assert that every I-cache location recorded by a valid trace line, the
-  open line, the write queue or the write in progress is valid in the I-cache.
+  predecessor's predicted next PC. A back-end repair drops the open line unless it names a
+  later slot of the FTQ entry that holds the line's last micro-op, and a line completing in
+  the cycle of the redirect is dropped with the group in the scan. A decode or name-mismatch
+  repair drops the open line when it names no entry or an entry that the line holds, unless it
+  names a later slot of the line's last entry (`lfe_tfill`_). Forwarded fill data and groups
+  marked unfit are never trace sources.
+* An I-cache kill (set, way) clears every valid trace line that records the location, drops the
+  open line and every queued line that record it, and cancels the write in progress when the
+  line records it. A data write in a kill cycle sets no valid bit. fence.i, every sfence.vma
+  and setting ``TC_DISABLE`` clear every trace valid bit, empty the write queue, cancel the
+  write in progress, drop the open line and mark F0 to F3 unfit. F0 is included because a
+  block in F0 can hold the old translation when sfence.vma is accepted (`lfe_tcache`_,
+  `Trace delivery`_).
+* When a trace line is rewritten, killed or cleared, every unfetched FTQ entry that names it is
+  marked, and a marked entry takes the name-mismatch redirect whatever name it finds
+  (`lfe_ftq`_). A line changed while its block waits in P0 or P1 is dropped from the selection
+  or kept in ``chg_vec`` until the block is written.
+* The first prediction read after a redirect (``lk_prio``) has priority over trace-tag writes
+  and training. An interrupted tag read-modify-write goes back to its read, a training write
+  waits or is dropped, and the trace writer is held off the tag port for up to eight cycles,
+  until fetch has read the line selected for that block. This keeps the trace-hit redirect
+  limit of 5 cycles (`Trace delivery`_). A kill or clear in the read cycle cannot be held off,
+  and the block then restarts through the I-cache by a name-mismatch repair, past the
+  I-cache-hit limit (*Larawag-IFU interface specification*, section Redirect bound).
+* The return stack is a 32-entry commit stack and a 64-entry speculative buffer. Slot k of the
+  speculative stack is the youngest live buffer entry that wrote slot k, or the commit stack's
+  slot k when there is none, so an entry freed by commit resolves to the commit stack
+  (`lfe_ras`_). Fewer than 64 blocks are in flight and each has at most one action, so the
+  buffer never fills.
+* ``lfe_tcache_chk`` asserts that every I-cache location recorded by a valid trace line or by
+  the write in progress is valid in the I-cache. The open line and the write queue are not
+  checked against the I-cache's valid bits. ``lfe_tfill_chk`` asserts only that no line is
+  offered in a cycle whose kill names one of its locations.
 
 The fill, invalidation, fence.i and kill protocol, with these trace-side rules, is model-checked
 as described in *Model checking of the fill and kill protocol* (``doc/model_results.rst``).
@@ -439,12 +1647,22 @@ RAMs
 access. At or under 4,096 bits it is flops. Above that it tiles the fakeram shape named by its
 ``MACRO`` parameter and refuses (``$error`` at elaboration) a shape that does not tile.
 
-===================  ============================  =============================
-Array                Organization                  Macros
-===================  ============================  =============================
-I-cache data         4 ways x 2 halves x 256 x 256  8 x ``fakeram7_256x256``
-I-cache tags         2 copies x 4 ways x 256 x 34   8 x ``fakeram7_256x34``
-===================  ============================  =============================
+==========================  ==========================================  ================================
+Array                       Organization                                Macros
+==========================  ==========================================  ================================
+I-cache data                4 ways x 2 halves x 256 x 256               8 x ``fakeram7_256x256``
+I-cache tags                2 copies x 4 ways x 256 x 34                8 x ``fakeram7_256x34``
+BTB                         2 banks x 512 x 512 (a set row of 4 ways)   8 x ``fakeram7_256x256``
+ITT                         2 banks x 256 x 68                          4 x ``fakeram7_256x34``
+TAGE base                   2 banks x 1,024 x 8                         4 x ``fakeram_512x8``
+TAGE T1 to T6               6 tables x 2 banks x 512 x 16               24 x ``fakeram_512x8``
+trace tag/descriptor        64 x 3,072 (8 ways of 384 bits)             12 x ``fakeram7_64x256``
+trace data                  512 x 1,024                                 8 x ``fakeram7_256x256``
+==========================  ==========================================  ================================
 
-Valid bits, replacement state, the micro-BTB, the ITLB, the FTQ and the history ring are
-flops and are reset.
+These are 76 macros in all. Every other array is flops: the micro-BTB, the ITLB, the FTQ, the
+history ring, the return stack, the fill unit's write queue, TAGE's useful bits, and the valid
+bits, source records and replacement state of the caches and predictors. Valid bits, pointers,
+useful bits and replacement state are reset. Payloads that are read only behind a valid bit or
+after a write (the micro-BTB entries, the return stack's addresses, the trace candidates) are
+not.

@@ -6,6 +6,11 @@ it and worked only from the requirements and the plan. Each row below is a fault
 with a concrete failing case, the fix taken into the plan, and the test or run that covers it.
 A second set of cases (rows R1 to R6) came from a later reading of the plan, with nothing run.
 
+The last column names the unit test, run or program that drives each case, with the model
+check that would catch it. It does not say whether the run passes, which the known issues in
+the README record. ``test-bpu``, ``test-tcache`` and ``test-trace`` are targets of their own
+and are not part of ``make test`` yet.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 40 8 28 20
@@ -23,7 +28,9 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - The fill unit closes the open line before any micro-op that does not follow its
        predecessor's recorded next PC, and drops the line when a redirect names a point at or
        before its last micro-op.
-     - not built yet (trace fill unit)
+     - ``redirect_positions`` (``test-tcache``, redirects at every position of an open line
+       and on a line completing in the repair cycle, each line compared with the model's),
+       ``tc_partial`` (``test-trace``)
    * - 2
      - A branch the BTB never saw resolves taken. The redirect names only the FTQ index and
        slot, so history repair cannot hash its PC, the RAS cannot push ``PC + 2`` or
@@ -31,23 +38,30 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - high
      - The redirect port carries the instruction's PC, length and transfer kind. Each FTQ entry
        keeps the history bits of its predicted taken exit.
-     - ``test-top``: history check after every named redirect, on branches the micro-BTB never
-       saw; the return-stack part waits for the return stack
+     - ``test-top``, history and return-stack check after every named redirect, on branches
+       that no predictor has seen yet, and ``random`` (``test-bpu``) with the same check after
+       every repair
    * - 3
      - A call commits and frees its speculative RAS entry while the top still names it. After
        32 more pushes the entry is reused and linked to itself, and a later return predicts the
        wrong address.
      - high
-     - RAS buffer entries carry their depth and a generation bit in every link. A top or link
-       that names a freed entry resolves to the commit stack at that depth.
-     - not built yet (return stack)
+     - The return stack keeps no links. Slot k of the speculative stack is the youngest live
+       buffer entry that wrote slot k, found by a search of the buffer in every cycle, or the
+       commit stack's slot k when there is none. An entry freed by commit is never found, and
+       the commit stack holds the same address.
+     - ``deep_calls`` and ``ras_wrap`` (``test-bpu``, restores with 33 or more live pushes and
+       after the buffer wrapped), ``recursion`` and ``callloop`` (``test-top``, return-stack
+       check)
    * - 4
      - A trace line embeds a direct call and ends inside the callee. No return address is
        pushed, so the callee's return mispredicts and repair restores a stack one entry short.
      - high
      - A trace line ends after a direct call, so every block has at most one RAS action, at its
        exit. P1 also overrides when the exit kind differs from the micro-BTB's.
-     - not built yet (trace cache, return stack)
+     - ``test-tcache`` (every line cut after a call, compared with the model's),
+       ``callloop`` and ``recursion`` (``test-top``, return-stack check with the trace cache
+       on)
    * - 5
      - F1 reads line Q from (set, way). An install then replaces Q in that slot and broadcasts
        the kill, but Q's micro-ops, still in F2, reach the fill unit later and build a trace
@@ -56,8 +70,10 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - high
      - The kill is also compared with the source locations of bundles in F1 to F3, which marks
        them unfit for filling. Forwarded fill data is never a trace source.
-     - ``test-icache`` (kill broadcasts), ``test-predecode`` (unfit marking); the trace fill
-       side waits for the fill unit
+     - ``test-icache`` (kill broadcasts), ``test-predecode`` (unfit marking),
+       ``kill_fence_storm`` (``test-tcache``, kills of recorded locations, forwarded and unfit
+       groups, the source check of ``lfe_tcache_chk``), ``tc_inval_smc`` and
+       ``tc_inval_remote`` (``test-trace``)
    * - 6
      - A completed trace line waits in the write queue; the program stores new code and
        executes fence.i; the queued line is then written and hits with the old code. The same
@@ -65,15 +81,18 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - high
      - fence.i, sfence.vma and setting the chicken bit also empty the write queue, cancel a
        write in progress and mark F1 to F3 unfit.
-     - not built yet (trace cache)
+     - ``kill_fence_storm`` and ``prio_backpressure`` (``test-tcache``, fences with lines
+       queued, every line handed over compared with the model's), ``tc_fencei_fill`` and
+       ``tc_inval_smc`` (``test-trace``)
    * - 7
      - With the FTQ full of blocks of three taken transfers, the blocks in P0 and P1 overwrite
        history bits behind the oldest snapshot, and repair of the oldest entry folds wrong bits.
      - high
      - The history ring holds at least the longest history plus 52 x 6 bits (1,024 bits are
        built).
-     - ``test-npc`` (ring writes and repair); the FTQ-full case with three taken transfers per
-       block waits for blocks that can hold them (test plan)
+     - ``test-npc`` (ring writes, three pairs in one repair across the ring end, FTQ-full
+       stalls). No test yet fills the FTQ with trace blocks of three taken transfers and then
+       repairs the oldest entry.
    * - 8
      - Fill buffer 0 has a read in flight and the block alone is reset. After reset buffer 0
        reuses ID 0 and takes the old line's beats as the new line. The walker port has the same
@@ -89,8 +108,8 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - P1 drives the trace data-array address directly when the fetch path holds no older
        block. The I-cache-hit count is redone as transfer at edge 8 (no early ITLB start is
        built), which meets its limit of 8.
-     - ``make measure`` (I-cache hit, 8 cycles at most); the trace-hit count waits for the
-       trace cache
+     - ``make measure`` (I-cache hit at most 8 cycles, trace hit at most 5, judged from the
+       quiet redirects that each path delivered first), ``tc_tag_first`` (``test-trace``)
    * - 10
      - Deep recursion with commit delayed fills a 32-entry speculative RAS, and after a
        mispredict the first call stalls on commit while the FTQ has room, so the redirect bound
@@ -98,14 +117,17 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - medium
      - With one RAS action per block the speculative buffer has 64 entries, more than the
        blocks in flight. The bound's preconditions are stated.
-     - not built yet (return stack)
+     - ``deep_calls`` and ``ras_wrap`` (``test-bpu``, recursion up to 96 deep with commit
+       delayed up to 150 cycles, where the return-stack checker asserts that the buffer never
+       fills), ``recursion`` (``test-top``, redirect bound)
    * - R1
      - Window block X is in F0 and gets the old page from the ITLB while an sfence.vma is
        accepted. Only F1 to F3 are marked unfit, so X builds a trace line with the old
        translation, and the After redirect squashes only the micro-ops.
      - high
      - sfence.vma also marks the bundle in F0 (and a lookup made for a redirect target) unfit.
-     - not built yet (trace cache); rule in the plan for the fill unit
+     - ``tc_sfence_f0`` (``test-trace``, fresh-translation check, cover of a fill within 4
+       cycles of an accepted sfence.vma)
    * - R2
      - A trace line is rewritten with the same name but fewer micro-ops while an older FTQ
        entry still names it with a count of eight. The entry passes the name check and reads
@@ -113,7 +135,9 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - high
      - When a trace way is rewritten or killed, every unfetched FTQ entry that names it is
        marked and takes the mismatch redirect whatever name it finds.
-     - not built yet (trace cache)
+     - ``test-ftq`` (marks of unfetched and newly written trace entries), ``test-tcache``
+       (``rd_ok`` of every read), ``tc_way_rewrite`` (``test-trace``, whose cover shows only
+       aliasing starts close together)
    * - R3
      - A sequential block ends with a 32-bit instruction that straddles its window. The next
        block is predicted at the window end, in the middle of that instruction, and nothing
@@ -143,4 +167,6 @@ A second set of cases (rows R1 to R6) came from a later reading of the plan, wit
      - The first prediction read after a redirect has priority over trace-tag writes and
        training. An interrupted tag write is restarted, and training updates wait or are
        dropped.
-     - not built yet (trace cache, training)
+     - ``prio_backpressure`` (``test-tcache``), ``backpressure`` (``test-bpu``, a monitor
+       asserts ``lk_ready`` is never low with ``lk_prio``), ``tc_tag_first`` (``test-trace``),
+       ``make measure`` (trace hit at most 5 cycles)

@@ -23,9 +23,11 @@ While ``rst_n`` is low:
   ``s_ptw_resp_valid``, ``m_axi_rvalid``).
 
 Reset clears the FTQ, the fetch pipeline, the micro-op queue, every valid bit (I-cache, ITLB,
-micro-BTB), the fill buffers, the walker state, the history ring and pointer, the control
-register and the counters. SRAM contents are not cleared and are never used before they are
-written. In the first cycle after reset every ready output may be high and every input is
+micro-BTB, main BTB, ITT, trace cache), TAGE's useful bits, the fill buffers, the trace fill
+unit and its write queue, the walker state, the history ring and pointer, the return stack, the
+control register and the counters. SRAM contents are not cleared. They are never used before
+they are written, except TAGE's counters and tags, which can give any direction until their
+rows are written, and a direction only affects performance. In the first cycle after reset every ready output may be high and every input is
 sampled normally. The front end stays idle until the first redirect, which must name no entry
 (``s_redirect_ftq_valid = 0``).
 
@@ -463,8 +465,10 @@ the fall-through address (a ``jr`` to the next instruction), because the history
 direction. It also sends Branch with ``s_redirect_taken = 0`` for a non-transfer that the front
 end predicted taken. Branch is never sent for any other instruction. After is
 never sent for a transfer. A redirect that names nothing drops every uncommitted FTQ entry and
-restores the history of the last committed entry. It is used after reset, and by a back end
-that has discarded everything it received.
+restores the history and the return stack of the last committed entry, where the entries
+committed up to the cycle in which the redirect is sampled count as committed. It is used after
+reset, and by a back end that has discarded everything it received, which then commits nothing
+until it has received micro-ops of the new path.
 
 Every micro-op in the front end is younger than every micro-op it has delivered, so a redirect
 removes all of them. From the cycle after the redirect is sampled, ``m_uop_valid`` is low until
@@ -494,9 +498,21 @@ first micro-op of the new path transfers, with ``m_uop_ready`` high throughout.
 * A first instruction that starts at window offset 30 and is 32 bits long adds at most one more
   window, so at most one more ITLB miss and one more I-cache miss, plus 10 cycles.
 
+When the first block of the new path hits in the trace cache instead, and its first micro-op is
+written from the trace cache (``u_obs.trace_wr``), that micro-op transfers within 5 cycles (the
+specification's limit for a trace hit). A P1 override of that block does not delay it, and
+neither do training and trace-line writes, because the first lookup after a redirect has
+priority and the trace writer is held off until the selected line has been read.
+
+A kill or clear of the selected line between its selection and the read (an invalidation that
+hits one of its sources, fence.i, sfence.vma, or setting ``TC_DISABLE``) cannot be held off.
+The read then fails, and fetch restarts the block through the I-cache with a name-mismatch
+repair, whose block does no trace lookup. Each of the limits above then grows by 4 cycles, so
+an ITLB and I-cache hit gives the first micro-op within 12 cycles. The testbench allows the 4
+cycles whenever such an event is accepted between the redirect and the first micro-op.
+
 The bound holds when the FTQ is not full of entries older than the redirect point and the
-walker and L2 answer within bounded time. The trace-cache-hit limit of 5 cycles applies once
-the trace cache is built.
+walker and L2 answer within bounded time.
 
 Commit port
 -----------
@@ -566,6 +582,27 @@ fetches it again. A buffer allocated in the same cycle in which fence.i, or an i
 its line, is accepted starts stale. A stale fill that ends in error is retired without an
 answer.
 
+The I-cache also reads lines ahead of fetch for blocks waiting in the FTQ (prefetch fills).
+A prefetch fill uses the same buffers, IDs and burst as a demand fill, and the rules below hold
+for both kinds together.
+
+* No line is read twice at once. A second read of a line is issued only when every earlier
+  read of it still in flight is stale. A demand miss on a line that a prefetch fill holds waits
+  for that fill, as for any live fill.
+* A prefetch fill is issued only while at least two buffers are free, so one buffer is always
+  left for a demand miss.
+* A prefetch fill is stale under exactly the rules of a demand fill (fence.i, or an
+  invalidation of its line, accepted in or after its allocation cycle). A redirect does not
+  cancel a prefetch fill, which completes and installs.
+* A prefetch fill that ends in error installs nothing and answers no lookup. Its buffer is freed
+  after its last beat, and the next lookup of the line misses and issues a demand read.
+* ``ARVALID`` is low in a cycle only when every buffer allocated in an earlier cycle has issued
+  its read.
+
+``PF_ISSUED`` counts the AR handshakes of prefetch fills. ``PF_USEFUL`` counts the first fetch
+lookup that hits a line brought by a prefetch fill, whether the half was forwarded from the
+buffer or read from the arrays after the install. Later hits on that line are not counted.
+
 L2 invalidate port
 ------------------
 
@@ -575,8 +612,7 @@ before it when the previous cycle accepted an invalidation. An install is held f
 which a probe result is used, because both need the one kill broadcast. Without the second rule
 back-to-back invalidations could hold an install back forever. An accepted invalidation removes the line
 from the I-cache (every lookup that starts after the cycle of acceptance misses the old bytes),
-marks a fill in flight for the same line stale, and (once the trace cache is built) kills every
-trace line built from it. If the line is being filled, the fill ends with the line invalid. An
+marks a fill in flight for the same line stale, and kills every trace line built from it. If the line is being filled, the fill ends with the line invalid. An
 invalidation of a line that is not cached has no effect.
 
 Page-walker port
@@ -597,7 +633,8 @@ Registers
 The register port takes one request per accepted cycle. Every accepted request, read or write,
 gets one response with ``m_reg_rvalid`` high in the next cycle, carrying the read data (zero for
 a write). ``s_reg_ready`` is low in reset and may be high every cycle otherwise. Addresses are
-byte offsets of 64-bit registers. The C header ``sw/lfe_regs.h`` gives the same map.
+byte offsets of 64-bit registers. The C header ``sw/lfe_regs.h`` and the ``LFE_REG_*`` macros give
+the same map.
 
 .. list-table::
    :header-rows: 1
@@ -627,7 +664,7 @@ byte offsets of 64-bit registers. The C header ``sw/lfe_regs.h`` gives the same 
    * - 0x50
      - ``BLOCKS``
      - RO
-     - FTQ entries taken by the fetch pipeline
+     - FTQ entries taken by the fetch pipeline, window and trace blocks
    * - 0x58
      - ``REDIRECTS``
      - RO
@@ -647,15 +684,68 @@ byte offsets of 64-bit registers. The C header ``sw/lfe_regs.h`` gives the same 
    * - 0x78
      - ``TC_HITS``
      - RO
-     - blocks delivered from the trace cache (always 0 until the trace cache is built)
+     - trace blocks whose micro-ops were written into the micro-op queue, full and partial
+   * - 0x80
+     - ``P1_OVERRIDES``
+     - RO
+     - P1 predictions that overrode the micro-BTB's (each costs one bubble)
+   * - 0x88
+     - ``IC_ACCESSES``
+     - RO
+     - I-cache read requests of the fetch pipeline that were accepted, a request repeated
+       while a miss is retried included
+   * - 0x90
+     - ``PF_ISSUED``
+     - RO
+     - AR reads issued for prefetch
+   * - 0x98
+     - ``PF_USEFUL``
+     - RO
+     - prefetched lines later hit by a fetch lookup, each line counted once
+   * - 0xA0
+     - ``ITLB_LK_MISSES``
+     - RO
+     - cycles in which the fetch pipeline looked up the ITLB and got neither a translation
+       nor a fault, so a lookup that waits for a walk counts in every cycle
+   * - 0xA8
+     - ``TC_PARTIAL``
+     - RO
+     - the partial hits among ``TC_HITS``
+   * - 0xB0
+     - ``TC_FILLS``
+     - RO
+     - trace lines written into the trace cache
+   * - 0xB8
+     - ``TC_DROPS``
+     - RO
+     - cycles in which the fill unit dropped its open line or a queued line, or a trace write
+       in progress was cancelled (several drops in one cycle count once)
+   * - 0xC0
+     - ``TC_KILLS``
+     - RO
+     - cycles in which at least one valid trace line was killed
+   * - 0xC8
+     - ``UOPQ_EMPTY``
+     - RO
+     - cycles with ``m_uop_valid[0]`` low
+   * - 0xD0
+     - ``RENAME_STALLS``
+     - RO
+     - cycles with ``m_uop_valid[0]`` high and ``m_uop_ready`` low
 
 Writes to read-only registers and reads of undefined offsets are ignored and return zero. A read
 returns the value held in the cycle in which the request is accepted, before that cycle's events
-are counted.
-Counters are 64 bits, count from reset and wrap. ``TC_DISABLE`` will make every trace lookup miss
-and stop trace fills. Setting it will clear every trace line, empty the trace write queue,
-cancel a write in progress and drop the open fill line. Until the trace cache is built it
-changes nothing but the register.
+are counted. Counters are 64 bits, count from reset and wrap, and count in every cycle outside
+reset (``UOPQ_EMPTY`` included).
+
+``TC_DISABLE`` makes every trace lookup miss and stops trace fills, so every block is fetched
+through the I-cache. A write that sets it takes effect in the next cycle, in which every trace
+line is cleared, the trace write queue is emptied, a write in progress is cancelled, the open
+fill line is dropped and the micro-ops in the fetch pipeline are marked unfit for filling, as
+for fence.i. A trace block that was predicted before the clear and not yet read is fetched
+again through the I-cache. Clearing the bit lets the trace cache fill again from empty. The bit
+never changes the correct-path micro-op stream, only the path and timing of its delivery and
+the trace counters.
 
 History and return stack
 ------------------------
@@ -668,10 +758,21 @@ transfer whose instruction ends at address ``E`` (``pc + 2`` or ``pc + 4``) and 
     h = E[2:1] ^ E[4:3] ^ T[2:1] ^ T[4:3]
 
 ``h[0]`` is appended first, then ``h[1]``. After reset the history is empty and reads as zeros.
+A trace block that holds several taken transfers appends their bits in program order, so the
+history does not depend on how the path was cut into blocks.
 
 The return stack follows the link-register rules of the transfer kinds. ``CALL`` and ``ICALL``
-push ``E``. ``RET`` pops. ``CORET`` pops, then pushes ``E``. The return stack is not built yet,
-so there is no observation point for it.
+push ``E``. ``RET`` pops. ``CORET`` pops, then pushes ``E``. It behaves as a circular stack of
+32 slots with a depth from 0 to 63:
+
+* A push writes slot ``depth mod 32`` and increments the depth, which stays at 63 once there.
+* A pop decrements the depth, which stays at 0 once there.
+* The top is slot ``(depth - 1) mod 32`` while the depth is above 0, and 0 at depth 0.
+
+A call chain deeper than 32 therefore overwrites the slots of its oldest calls. Once the returns
+have unwound the newest 32 levels, a return gets the address of the call 32 levels above its own,
+and the back end's redirect corrects it. A push at depth 63 changes neither the depth nor the
+top. After reset the depth is 0.
 
 Observation points
 ~~~~~~~~~~~~~~~~~~
@@ -692,11 +793,33 @@ testbench the following signals without opening unit bodies.
    * - ``u_obs.hist_check``
      - 1
      - high in the second cycle after a redirect that names an entry is sampled
+   * - ``u_obs.ras_top``
+     - 64
+     - the speculative return-stack top, 0 while the depth is 0
+   * - ``u_obs.ras_depth``
+     - 6
+     - the speculative return-stack depth, 0 to 63
+   * - ``u_obs.trace_wr``
+     - 1
+     - trace micro-ops enter the micro-op queue at the end of this cycle
+   * - ``u_obs.decode_wr``
+     - 1
+     - decoded micro-ops enter the micro-op queue at the end of this cycle, unless
+       ``s_redirect_valid`` is high in it
+
+``trace_wr`` and ``decode_wr`` are never high together. The first of them to rise after a
+redirect tells which path delivers the first micro-op of the new path, and so which redirect
+limit applies.
 
 When ``hist_check`` is high, ``hist_newest`` equals the newest 64 bits of the history of the
 correct path up to the redirect point. That history holds every taken transfer that retires
 before the named instruction, and the named instruction itself when the redirect is Branch with
 ``s_redirect_taken = 1``.
+
+When ``hist_check`` is high, ``ras_top`` and ``ras_depth`` also equal the top and depth of the
+correct path's return stack, under the rule of `History and return stack`_, after every
+instruction that retires before the named one, and after the named one itself when the redirect
+is Branch or After.
 
 Requests that meet
 ------------------
@@ -726,11 +849,24 @@ Requests that meet
      - the walk is stale if the request could cover it, else it installs as usual
    * - a miss on a line whose only fill buffer is stale
      - a new buffer is allocated; both reads may be in flight at once on different IDs
-   * - ``TC_DISABLE`` written in mid-traffic
-     - the register changes at once; the trace cache will clear itself then
-   * - redirect and a completing trace fill, kill and a queued trace write
-     - the trace cache is not built yet; the fill line is dropped, and the queued line is
-       killed
+   * - ``TC_DISABLE`` set in mid-traffic
+     - The register changes at the end of the write cycle, and the trace cache is cleared in
+       the next cycle as described under `Registers`_.
+   * - redirect and a trace line that the fill unit completes in the same cycle
+     - A back-end redirect drops the group being scanned, so the line does not complete, and
+       no line is queued in that cycle or in the repair cycle. The open line is then kept only
+       when the redirect names a later slot of the FTQ entry that holds its last micro-op.
+       A decode or trace name-mismatch redirect drops it when it names no entry or an entry
+       that the line holds, unless it names a later slot of the line's last entry. Lines
+       already queued are kept.
+   * - invalidation or install and a trace line that records the killed I-cache location
+     - Every valid trace line, open line and queued line that records the location is
+       dropped, a queued line is not offered in that cycle, and a write in progress of such a
+       line is cancelled. A trace data write of another line in that cycle sets no valid bit
+       and is repeated.
+   * - fence.i or sfence.vma and trace lines queued, open or being written
+     - All of them are dropped and every trace line is cleared, as for setting
+       ``TC_DISABLE``.
 
 Model checking
 --------------

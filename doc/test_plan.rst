@@ -34,6 +34,143 @@ Target              Unit                What it drives
                                         faults, credit stalls, flushes and kills
 ==================  ==================  ============================================================
 
+Predictor unit testbench
+------------------------
+
+``test-bpu`` (``dv/bpu/``) runs ``lfe_npc``, with TAGE, the BTB, the ITT and the return stack
+inside it, and ``lfe_ftq`` as its queue. The trace-cache inputs are tied to no hit. A model of
+fetch and the back end takes FTQ entries, applies the predecode check of each block, executes a
+synthetic program on the correct path and drives the redirect and commit ports. The model is
+written from the specification and knows nothing of the predictors' internals. Prediction
+quality is measured in every run, and only the learning runs put a limit on it.
+
+The program is generated from the seed. It has functions of compressed and 32-bit
+instructions, biased, patterned and counted branches, calls, indirect calls, jump tables,
+returns, coroutine returns, and a recursive function whose depth is drawn again at each
+outermost call. It crosses a 512 KB region boundary. Away from the laid-out code every
+halfword decodes as a 16-bit non-transfer, so wrong paths always decode.
+
+The checks are these:
+
+* In the cycle after every repair, the newest 64 bits of ``ghist_ring_reg`` below
+  ``ghist_ptr_reg``, and ``top_addr`` and ``top_depth`` of the return stack, equal the model's.
+  For a back-end redirect that names an entry the model holds the correct path up to the
+  redirect point, for one that names nothing the committed path, and for a decode redirect the
+  speculative state at the named block's start with the corrected exit applied. The return
+  stack model is the circular stack of *History and return stack*.
+* Every block written to the FTQ starts where the one before ends and continues its history
+  pointer. It ends after its start, and when not taken it has the sequential next PC and kind
+  ``NONE`` or ``COND``. It carries the exit's history pair, and its records lie inside the block
+  in program order with the exit last. A predicted return takes the stack top.
+* Two blocks whose newest 256 history bits are equal have equal fold snapshots.
+* The FTQ hands out entries in write order with the block as written, refuses writes when full
+  and in repair cycles, and reads out commits in order.
+* The delivered correct-path stream follows the program.
+* TAGE, the BTB and the ITT never hold ``lk_ready`` low in two cycles running or with
+  ``lk_prio``, as seen by a monitor bound into each unit. The BTB, ITT and return-stack
+  checkers are bound as well. The TAGE checker takes internal names and runs only in the full
+  design.
+
+Inputs are random while reset is asserted, and unit outputs in reset are only counted, as in
+``test-ftq``. A mispredicted block is a committed block that a back-end Branch or a decode
+redirect corrected, counted after the first quarter of the run.
+
+==================  ==========================================  ====================================
+Run                 What it drives                              Required
+==================  ==========================================  ====================================
+``random``          the mixed program, random fetch stalls,     every redirect kind at the port, a
+                    replays, After restarts, redirects naming   redirect naming nothing, decode
+                    nothing, commit stalls that fill the FTQ    Branch and At, a commit meeting a
+                                                                redirect of its own entry, a full
+                                                                FTQ, a predicted return
+``slots``           runs of compressed code, so that blocks     At and After repairs at every slot
+                    reach 16 instructions, with At and After    from 0 to 15
+                    at a high rate from slot 11
+``deep_calls``      recursion 20 to 90 deep, commit 40 to 120   a restore with 33 or more live
+                    cycles after delivery, replays of returns   pushes, a restore after the buffer
+                                                                wrapped, a repaired top that a
+                                                                deeper chain overwrote
+``ras_wrap``        recursion 32, 33, 40, 41, 64, 70 and 96     the same, and a repair at depth 63
+                    deep in turn, commit 60 to 150 cycles
+                    after delivery
+``backpressure``    commit in the first cycle allowed, fetch    a commit together with a block write
+                    always ready, many branches                 in a quarter of the cycles, TAGE
+                                                                refusing a lookup at least once
+``reset_traffic``   reset every 1,500 to 5,000 cycles, the      a reset in traffic, a redirect in
+                    first redirect in the first cycle after     the first cycle after reset
+                    reset
+``learn_biased``    one loop with branches 99.5 % biased        at most 30 mispredicted blocks per
+                                                                thousand
+``learn_calls``     calls and returns in a loop                 at most 30 mispredicted blocks per
+                                                                thousand
+==================  ==========================================  ====================================
+
+Trace cache unit testbench
+--------------------------
+
+``test-tcache`` (``dv/tcache/``) runs ``lfe_tfill`` and ``lfe_tcache`` together, with the fill
+unit's write port wired to the trace cache as in ``lfe_top``. The testbench plays next-PC
+select, the FTQ, the fetch sequencer, the I-cache and the back end. Its model is written from
+the contract of the two units and from their sections of *Larawag-IFU microarchitecture*, and
+it knows nothing of their internals. The bound checkers of both units run, with the I-cache
+valid bits taken from the testbench's I-cache.
+
+The stimulus is a program generated from the seed: regions of compressed and 32-bit code in a
+low and a high cluster of the address space, with biased conditional branches, ``jal``, calls,
+every ``jalr`` kind and illegal instructions. The regions share I-cache sets, so installs
+replace valid lines. A walker follows the predicted path and cuts it into FTQ window blocks
+and groups of up to eight micro-ops, each with its I-cache location, some of them forwarded or
+unfit, and some blocks become trace blocks (``fl_gap``) or fetch faults.
+
+The checks are these:
+
+* Every line the fill unit hands over is compared field by field with the model's line, in
+  queue order. The model cuts lines by the rules of ``lfe_tfill`` and keeps the write queue
+  with its push-outs, so a line that is missing must have been dropped by a rule, and
+  ``drop_event`` must match the drops.
+* ``lk_ready``, ``wr_ready``, ``wr_abort``, ``fill_event``, ``kill_event`` and ``chg_vec`` are
+  compared in every cycle with a model of the writer, the valid bits, the replacement trees and
+  the candidates held in P0 and P1.
+* For every block in P1 the selection is compared with the one computed from the model's lines
+  and ``p1_pred`` (miss, full hit, partial hit with its prefix and exit), in every P1 cycle,
+  with ``hit_event`` and ``partial_event`` in the first.
+* Every data read is checked for ``rd_ok``, and ``rd_uops`` must equal the line written there
+  when ``rd_ok`` is high. Reads come from P1 selections marked by ``chg_vec`` as the FTQ does,
+  and from random sets, ways, names and marks.
+
+Where the unit sections leave an outcome open the model accepts both. A read of a line changed
+in the read cycle may follow the contract's rule (valid bit in R) or the unit's (valid bit in
+R + 1), and ``kill_event`` may stay low when a clear meets the kill.
+
+==========================  ===============================================================
+Run                         What it drives
+==========================  ===============================================================
+seeds 1 to 6                random traffic in busy and calm phases: back-end redirects of
+                            every kind at random points, decode and trace-mismatch repairs,
+                            kills from installs and invalidations, fence.i and sfence.vma,
+                            ``TC_DISABLE`` changes, lookups with random TAGE predictions,
+                            reads, and resets in mid-traffic with random inputs during reset
+                            and every port used in the first cycle after it
+``redirect_positions``      dense redirects, required at every position of an open line,
+                            before it, and on a line completing in the cycle of the repair
+``prio_backpressure``       runs of lookups with ``lk_prio`` that hold the tag port, dense
+                            reads, no gaps between groups, so the write queue overflows
+``kill_fence_storm``        dense kills aimed at recorded locations, fences and
+                            ``TC_DISABLE`` changes
+``reset_traffic``           a reset every 300 to 900 cycles
+``decode_repair_drop``      the rule that a decode repair at or before the last micro-op of
+                            the open line drops it
+``queue_strict``            the unit section's queue timing: a line closed before an
+                            exception lane is queued in the next cycle, and a killed line
+                            frees its place a cycle after the kill
+==========================  ===============================================================
+
+Every run holds the fill unit to the same rules (decode repairs drop the open line, a line
+closed before an exception lane is queued in the next cycle, a killed queued line frees its
+place a cycle after the kill). The last two runs raise the rate of the events that exercise
+those rules. The ``lfe_ram_1rw`` macros and the top-level wiring are not exercised beyond
+what the two units use.
+
 Top level
 ---------
 
@@ -112,9 +249,9 @@ Run                   Program       What it drives                          Requ
 ``tc_inval_remote``   ``tcremote``  the same store handed to the L2 model   a patch, and the same
                                     as another core's write, with no        invalidation cover
                                     fence.i
-``tc_sfence_f0``      ``sv39``      random sfence.vma and invalidations of  an AR within 4 cycles of
-                                    hot lines, so that fetch misses around  an accepted sfence.vma
-                                    each sfence.vma
+``tc_sfence_f0``      ``sv39``      dense random sfence.vma and             an AR within 4 cycles of
+                                    invalidations of hot lines, so that     an accepted sfence.vma
+                                    fetch misses around each sfence.vma
 ``tc_way_rewrite``    ``tcalias``   sixteen callees at one 4 KB page        block starts sharing their
                                     offset, rename held 80 cycles in every  page offset within 16
                                     200 to fill the FTQ                     blocks
@@ -191,6 +328,84 @@ flight, or up to 32 cycles before its AR handshake, because a fill buffer can be
 before its AR goes out. The check is on in every run and did not fire in the directed, trace
 and sample random runs on the design without prefetch. Every run prints the number of AR
 reads and how many of their lines were later delivered on the correct path.
+
+Planted faults
+--------------
+
+We plant 30 one-line faults in copies of the RTL to show that the tests see a broken design.
+They are listed in ``dv/mutants/mutants.tsv``, one row each, with the unit, the file and line
+as drawn, the old and new text of the line, and the test that must catch it. Rows are numbered
+from 0 in table order. They are test bugs and never reach ``rtl/``.
+
+``dv/mutants/mutants.py draw`` splits the 30 rows across the units by their planned size in
+lines of logic and draws each unit's lines with ``shuf``. Half of a unit's rows, rounded up,
+come from control logic, which here means a line with a condition or a valid, ready, pointer,
+state, flush, count, stall, busy, full, empty, hit, kill or stale term. The fault is the first
+operator, in a shuffled order, that applies to the line. A line that guards an elaboration
+check (``$error`` in a generate block) is not drawn, because its fault can only stop the build.
+
+The table is committed before its rows are run. A row leaves it only when the mutated copy does
+not build or the line is gone, and a later draw only adds rows, to bring a unit back to its
+share. A row is run at the drawn line if the text is still there, otherwise at the nearest line
+of the same file with that text, otherwise at the only such line in the unit's other files,
+which follows a unit that was split. A row whose text is common (a reset branch, for example)
+can therefore land in another block of its file after an edit, and the run prints the line it
+used.
+
+``mutants.py run`` copies the tree once, runs each row's test on the unmutated copy and then on
+one copy per row. A row is killed when a testbench check, a bound assertion or a cycle watchdog
+fires in a run that passes on the unmutated copy. A build error, a wall-clock time-out, or a
+failure that the unmutated copy shows as well, is no kill. A survivor gets a test that kills it
+or is proved equivalent with eqy or mcy. At most two survivors are waived, each with its reason
+in ``dv/mutants/waived.tsv``. A survivor listed as ``mutant-NN`` in the README's known issues
+does not fail the run. A unit's rows join ``make mutants`` when its own tests first pass.
+
+Rows 14 to 29 were run as below, each against a copy of the tree on which its test passed
+unmutated (``test-predecode`` 6 runs, ``test-bpu`` 12, ``test-tcache`` 12, ``test-top`` 45).
+Rows 0 to 13 were not run again.
+
+===  =========  ======================================================  ==================  ========
+Row  Unit       Fault                                                   Test                Result
+===  =========  ======================================================  ==================  ========
+14   predecode  group valid bits set by reset                           ``test-predecode``  killed
+15   predecode  group trace-source valid bit set by reset               ``test-top``        survives
+16   predecode  group unfit bit set by reset                            ``test-top``        survives
+17   btb        reset branch of the P1 hit registers inverted           ``test-bpu``        killed
+18   btb        P0 valid bit kept when the block advances               ``test-bpu``        killed
+19   btb        ITT write-buffer tail pointer never advances            ``test-bpu``        survives
+20   tage       reset branch of the training queue pointers inverted    ``test-bpu``        killed
+21   tage       provider counter falls to its minimum on a not-taken    ``test-bpu``        survives
+                branch, and wraps at the minimum
+22   ras        allocation pointer reset to all ones                    ``test-bpu``        killed
+23   tcache     P1 candidate 0 valid after reset                        ``test-tcache``     killed
+24   tcache     hit event on every first P1 cycle                       ``test-tcache``     killed
+25   tcache     P1 set register reset to all ones                       ``test-tcache``     survives
+26   tcache     replacement tree bit 1 touched with the wrong polarity  ``test-tcache``     killed
+27   tfill      queued-line kill matches every set but the killed one   ``test-tcache``     killed
+28   tfill      conditional-branch count of a line starts at all ones   ``test-tcache``     killed
+29   tage       useful bits cleared neither by reset nor by aging       ``test-bpu``        survives
+===  =========  ======================================================  ==================  ========
+
+Row 17 was drawn in the BTB's write-buffer block, and after edits to the file its text is
+nearest to the reset branch of the P1 hit registers, where it ran.
+
+Rows 15, 16 and 25 change the reset value of a register that is loaded together with its valid
+bit and read only while that bit is set, so we expect no output to differ. The fill unit is
+the only reader of the predecode sideband, and it uses the sideband only with a valid group. An
+eqy proof of rows 15 and 16 over predecode, decode and the fill unit did not get through
+partitioning in 10 minutes, so it is a failed proof. Rows 19, 21 and 29 only lower prediction
+quality, which only the learning runs limit. These tests would kill them:
+
+* Row 19. A checker assertion that the oldest write-buffer entry of the BTB and the ITT is the
+  one at the head pointer whenever any entry is valid, or a learning run with an indirect
+  jump whose target follows the path history, limited in its mispredicted blocks.
+* Row 21. A learning run with a branch of fixed period (taken three times, then not taken),
+  which TAGE learns exactly. Under the fault every table entry that only sees not-taken swings
+  between its two extremes and mispredicts every second time. The ``learn_biased`` run reached
+  29.4 mispredicted blocks per thousand against its limit of 30 (3.4 unmutated).
+* Row 29. A learning run in two phases, where the second phase needs new entries after the
+  first has set useful bits across the tables, limited in the second phase. A checker
+  assertion that every useful bit is clear in the cycle after reset would catch the reset half.
 
 Planned cases
 -------------
