@@ -1,0 +1,141 @@
+# ARGUMENTS
+array set arg {
+  -top ""
+  -filelist ""
+  -sdc ""
+  -out ""
+  -cell_libs ""
+  -macro_libs ""
+  -dont_use ""
+  -units ""
+  -memory_max_bits 4096
+  -threads 1
+}
+if {[llength $argv] % 2 != 0} {
+  error "synth.tcl: arguments come in name value pairs: $argv"
+}
+foreach {name value} $argv {
+  if {![info exists arg($name)]} {
+    error "synth.tcl: unknown argument $name"
+  }
+  set arg($name) $value
+}
+foreach name {-top -filelist -sdc -out -cell_libs -macro_libs -units} {
+  if {$arg($name) eq ""} {
+    error "synth.tcl: $name is missing"
+  }
+}
+set out $arg(-out)
+file mkdir $out/paths
+
+# FILE LIST
+# Paths in the list count from its own folder, as with -F.
+set list_dir [file dirname [file normalize $arg(-filelist)]]
+set sources {}
+set include_dirs {}
+set list_file [open $arg(-filelist) r]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  if {[regexp {^\+incdir\+(.+)$} $line -> dir]} {
+    lappend include_dirs [file normalize [file join $list_dir $dir]]
+  } elseif {[regexp {^[^+-]\S*\.s?v$} $line]} {
+    lappend sources [file normalize [file join $list_dir $line]]
+  } else {
+    error "synth.tcl: cannot read the file list line '$line'"
+  }
+}
+close $list_file
+
+# LIBRARIES
+# The standard cells come first, because the first library sets the time unit, and the
+# macros (in nanoseconds) come last.
+read_liberty {*}$arg(-cell_libs) {*}$arg(-macro_libs)
+if {$arg(-dont_use) ne ""} {
+  set_dont_use $arg(-dont_use)
+}
+
+# SETTINGS
+set_thread_count $arg(-threads)
+set_memory_limit $arg(-memory_max_bits)
+
+# Registers keep the polarity of the text, so that the netlist can be proved against the RTL.
+set_design_rules -same_polarity
+
+# Buffer trees are built into the netlist rather than left to layout, so that the path reports
+# time the netlist as it is written.
+set_layout_estimate -figures {hand_over 0 pin_trees 4}
+
+# The units stay whole modules, so that every path can be given to its units. A unit is
+# given as instance:module.
+set unit_instances {}
+set unit_modules {}
+foreach unit $arg(-units) {
+  if {![regexp {^(\w+):(\w+)$} $unit -> instance module]} {
+    error "synth.tcl: a unit is instance:module, not '$unit'"
+  }
+  lappend unit_instances $instance
+  if {[lsearch -exact $unit_modules $module] < 0} {
+    lappend unit_modules $module
+  }
+}
+set_keep_hierarchy {*}$unit_modules
+
+# DESIGN
+set include_args {}
+foreach dir $include_dirs {
+  lappend include_args -include $dir
+}
+read_rtl -top $arg(-top) {*}$include_args {*}$sources
+read_sdc $arg(-sdc)
+synthesize
+write_netlist $out/$arg(-top).v
+
+# REPORTS
+report_results > $out/results.txt
+report_estimate -path_count 1 > $out/estimate.txt
+report_cell_usage > $out/cells.txt
+report_memories > $out/memories.txt
+report_check_types > $out/design_rules.txt
+
+set clock_file [open $out/clocks.txt w]
+foreach clock [all_clocks] {
+  puts $clock_file "clock [get_name $clock] period [get_property $clock period]"
+}
+close $clock_file
+
+# ports that no timed path reaches, such as a port that the constraints leave out
+set untimed_file [open $out/untimed_ports.txt w]
+foreach port [concat [all_inputs] [all_outputs]] {
+  if {[get_property $port slack_max] >= 1e29} {
+    puts $untimed_file "port [get_full_name $port]"
+  }
+}
+close $untimed_file
+
+set registers_in [all_registers -data_pins]
+set registers_out [all_registers -clock_pins]
+report_checks -from $registers_out -to $registers_in > $out/paths/reg2reg.txt
+report_checks -from [all_inputs] -to $registers_in > $out/paths/in2reg.txt
+report_checks -from $registers_out -to [all_outputs] > $out/paths/reg2out.txt
+report_checks -from [all_inputs] -to [all_outputs] > $out/paths/in2out.txt
+
+# A path belongs to every unit that it starts in, passes or ends in. The unit's own
+# registers and macros are startpoints; its logic and capture pins are taken by -through.
+set unit_file [open $out/units.txt w]
+foreach instance $unit_instances {
+  set cells [get_cells $instance/*]
+  if {[llength $cells] == 0} {
+    error "synth.tcl: no cells under $instance"
+  }
+  set area 0.0
+  foreach cell $cells {
+    set area [expr {$area + [get_property $cell area]}]
+  }
+  puts $unit_file [format "unit %s cells %d area %.3f" $instance [llength $cells] $area]
+  report_checks -from $cells > $out/paths/${instance}_from.txt
+  report_checks -through $cells > $out/paths/${instance}_through.txt
+}
+close $unit_file
