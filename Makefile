@@ -49,5 +49,6 @@ include dv/icache/icache.mk
 include dv/predecode/predecode.mk
 include dv/bpu/bpu.mk
 include dv/tcache/tcache.mk
+include dv/mutants/equiv.mk
 include model/model.mk
 include tools/tools.mk
