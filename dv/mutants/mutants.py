@@ -17,22 +17,24 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
 WAIVED = os.path.join(HERE, "waived.tsv")
+PROVED = os.path.join(HERE, "equiv", "proofs.tsv")
 TOTAL = 30
 MAX_WAIVED = 2
 
 # Planned size of every unit in lines of logic, and its files.
 UNITS = {
-    "npc": (700, ["lfe_npc.v"]),
-    "btb": (900, ["lfe_btb.v"]),
-    "tage": (1200, ["lfe_tage.v"]),
-    "ras": (500, ["lfe_ras.v"]),
+    "npc": (700, ["lfe_npc.v", "lfe_npc_p1.v", "lfe_npc_trn.v", "lfe_hist.v", "lfe_ubtb.v"]),
+    "btb": (900, ["lfe_btb.v", "lfe_btb_update.v", "lfe_itt.v"]),
+    "tage": (1200, ["lfe_tage.v", "lfe_tage_hash.v", "lfe_tage_train.v"]),
+    "ras": (500, ["lfe_ras.v", "lfe_ras_find.v"]),
     "ftq": (900, ["lfe_ftq.v"]),
     "itlb": (700, ["lfe_itlb.v"]),
-    "icache": (1500, ["lfe_icache.v", "lfe_icache_fill.v"]),
+    "icache": (1500, ["lfe_icache.v", "lfe_icache_fill.v", "lfe_pfetch.v"]),
     "predecode": (1000, ["lfe_predecode.v", "lfe_rvc_expand.v"]),
     "decode": (900, ["lfe_decode.v", "lfe_decode_lane.v"]),
-    "tcache": (1400, ["lfe_tcache.v"]),
-    "tfill": (900, ["lfe_tfill.v"]),
+    "tcache": (1400, ["lfe_tcache.v", "lfe_tcache_lookup.v", "lfe_tcache_select.v",
+                      "lfe_tcache_write.v"]),
+    "tfill": (900, ["lfe_tfill.v", "lfe_tfill_lane.v", "lfe_tfill_queue.v"]),
     "uopq": (500, ["lfe_uopq.v", "lfe_fseq.v"]),
     "regs": (300, ["lfe_regs.v"]),
 }
@@ -57,7 +59,12 @@ CONTROL_WORDS = re.compile(
     r"\b(if|case)\b|valid|ready|_ptr|state|flush|count|stall|busy|full|empty|hit|kill|stale"
 )
 
-CHECK_FIRED = re.compile(r"TEST FAILED|Assertion failed")
+# A testbench check, a bound assertion or a cycle watchdog. The top-level testbench prints
+# "ERROR n @cycle" for each failed check and for its watchdog, and stops with a bare $fatal.
+CHECK_FIRED = re.compile(r"TEST FAILED|Assertion failed|^ERROR\b", re.MULTILINE)
+
+# An elaboration check, whose fault can only stop the build.
+ELAB_TASK = re.compile(r"^\s*\$(error|fatal|warning|info)\b")
 
 HEADER = ("# Deliberate test bugs: each row is applied to a copy of rtl/ and run against its test.\n"
           "# unit\tfile\tline\tclass\toperator\told\tnew\ttest\n")
@@ -112,6 +119,19 @@ def read_waived():
     return waived
 
 
+def read_proved():
+    """Survivors proved equivalent to the design by `make mutants-equiv`: file, old text, proof."""
+    proved = {}
+    if os.path.exists(PROVED):
+        with open(PROVED) as table:
+            for line in table:
+                if line.startswith("#") or not line.strip():
+                    continue
+                config, name, old = line.rstrip("\n").split("\t")
+                proved[(name, old)] = config
+    return proved
+
+
 def logic_lines(path):
     """Candidate lines: code that an operator can change, outside comments and declarations."""
     with open(path) as source:
@@ -122,6 +142,8 @@ def logic_lines(path):
         stripped = code.strip()
         if not stripped or stripped.startswith(("`", "input", "output", "wire", "reg", "localparam",
                                                "parameter", "module", "endmodule", "genvar", "integer")):
+            continue
+        if number < len(lines) and ELAB_TASK.match(lines[number]):
             continue
         if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
             kind = "control" if CONTROL_WORDS.search(code) else "data"
@@ -148,19 +170,25 @@ def mutate(text, order):
 
 
 def draw(unit, test):
+    """Draw a unit's share, or only the rows it lacks after a row left the table."""
     share = split_share()[unit]
     rows = read_table()
-    if any(row[0] == unit for row in rows):
-        sys.exit(f"{unit}: already drawn; later draws only add rows for other units")
+    held = [row for row in rows if row[0] == unit]
+    wanted = share - len(held)
+    if wanted <= 0:
+        sys.exit(f"{unit}: its share of {share} is drawn; later draws only add rows")
+    taken = {(row[1], row[5]) for row in held}
     candidates = {"control": [], "data": []}
     for name in UNITS[unit][1]:
         for number, kind, text in logic_lines(os.path.join(ROOT, "rtl", name)):
-            candidates[kind].append((name, number, kind, text))
-    control_count = (share + 1) // 2
+            if (name, text) not in taken:
+                candidates[kind].append((name, number, kind, text))
+    held_control = sum(1 for row in held if row[3] == "control")
+    control_count = min(wanted, max(0, (share + 1) // 2 - held_control))
     picked = shuf(candidates["control"], control_count)
-    picked += shuf(candidates["data"], share - len(picked))
-    if len(picked) < share:
-        picked += shuf([c for c in candidates["control"] if c not in picked], share - len(picked))
+    picked += shuf(candidates["data"], wanted - len(picked))
+    if len(picked) < wanted:
+        picked += shuf([c for c in candidates["control"] if c not in picked], wanted - len(picked))
     new_rows = []
     for name, number, kind, text in picked:
         order = shuf(OPERATORS, len(OPERATORS))
@@ -171,66 +199,136 @@ def draw(unit, test):
             table.write(HEADER)
         for row in new_rows:
             table.write("\t".join(row) + "\n")
-    print(f"{unit}: drew {len(new_rows)} of its share {share}")
+    print(f"{unit}: drew {len(new_rows)}, {len(held) + len(new_rows)} of its share {share}")
 
 
-def run_one(index, row, build):
-    unit, name, number, _kind, _operator, old, new, test = row
-    copy = os.path.join(build, f"m{index:02d}_{unit}")
-    shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(copy, "rtl"))
-    target = os.path.join(copy, "rtl", name)
-    with open(target) as source:
-        lines = source.readlines()
-    line_no = int(number)
-    if line_no > len(lines) or lines[line_no - 1].rstrip("\n") != old:
-        # the line may have moved since the draw: take its nearest copy
-        places = [i + 1 for i, text in enumerate(lines) if text.rstrip("\n") == old]
-        if not places:
-            return "LINE-GONE"
-        line_no = min(places, key=lambda place: abs(place - line_no))
-    lines[line_no - 1] = new + "\n"
-    with open(target, "w") as source:
-        source.writelines(lines)
-    cmd = ["make", "--no-print-directory", "-C", ROOT, test, f"RTL_DIR={copy}/rtl",
+def find_line(tree, unit, name, number, old):
+    """The file and line of a row's text in tree/rtl: the drawn line, else its nearest copy in
+    the drawn file, else its only copy in another file of the unit (a file that was split)."""
+    def places(file_name):
+        with open(os.path.join(tree, "rtl", file_name)) as source:
+            return [i + 1 for i, text in enumerate(source.read().split("\n")) if text == old]
+
+    here = places(name) if os.path.exists(os.path.join(tree, "rtl", name)) else []
+    if here:
+        return name, min(here, key=lambda place: abs(place - int(number)))
+    elsewhere = [(other, place) for other in UNITS[unit][1] if other != name
+                 and os.path.exists(os.path.join(tree, "rtl", other)) for place in places(other)]
+    if len(elsewhere) == 1:
+        return elsewhere[0]
+    return None, None
+
+
+def run_test(copy, tree, test):
+    cmd = ["make", "--no-print-directory", "-C", tree, test, f"RTL_DIR={copy}/rtl",
            f"BUILD={copy}/build"]
     with open(os.path.join(copy, "test.log"), "w") as log:
         proc = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT)
-    if proc.returncode == 0:
-        return "SURVIVED"
-    # a build error or a wall-clock time-out is no kill; a testbench check, a bound assertion
-    # or the cycle watchdog is
-    for folder, _dirs, files in os.walk(copy):
+    return proc.returncode
+
+
+def fired_logs(copy):
+    """Run logs, by path below the copy's build folder, in which a check fired."""
+    fired = set()
+    top = os.path.join(copy, "build")
+    for folder, _dirs, files in os.walk(top):
         for name in files:
             if name.endswith(".log") and name != "build.log":
-                with open(os.path.join(folder, name), errors="replace") as log:
+                path = os.path.join(folder, name)
+                with open(path, errors="replace") as log:
                     if CHECK_FIRED.search(log.read()):
-                        return "killed"
-    return "NO-KILL"
+                        fired.add(os.path.relpath(path, top))
+    return fired
 
 
-def run(units, build, jobs):
-    rows = [(index, row) for index, row in enumerate(read_table()) if not units or row[0] in units]
+def run_base(test, build, tree):
+    """The test on the unmutated snapshot: its return code and the logs that fail there."""
+    copy = os.path.join(build, f"base_{test}")
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(os.path.join(tree, "rtl"), os.path.join(copy, "rtl"))
+    return run_test(copy, tree, test), fired_logs(copy)
+
+
+def run_one(index, row, build, tree):
+    unit, name, number, _kind, _operator, old, new, test = row
+    copy = os.path.join(build, f"m{index:02d}_{unit}")
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(os.path.join(tree, "rtl"), os.path.join(copy, "rtl"))
+    name, line_no = find_line(copy, unit, name, number, old)
+    if name is None:
+        return "LINE-GONE", set(), "-"
+    place = f"{name}:{line_no}"
+    target = os.path.join(copy, "rtl", name)
+    with open(target) as source:
+        lines = source.read().split("\n")
+    lines[line_no - 1] = new
+    with open(target, "w") as source:
+        source.write("\n".join(lines))
+    if run_test(copy, tree, test) == 0:
+        return "SURVIVED", set(), place
+    return "failed", fired_logs(copy), place
+
+
+def snapshot(build):
+    """Copy the tree once, so that every run sees the same RTL and testbench while the work
+    tree changes."""
+    tree = os.path.join(build, "tree")
+    shutil.rmtree(tree, ignore_errors=True)
+    skip = {".git", "build"}
+    shutil.copytree(ROOT, tree, ignore=lambda folder, names: [
+        n for n in names if folder == ROOT and n in skip])
+    return tree
+
+
+def run(units, build, jobs, only):
+    rows = [(index, row) for index, row in enumerate(read_table())
+            if (not units or row[0] in units) and (not only or index in only)]
     if not rows:
         sys.exit("no mutant rows to run")
+    build = os.path.abspath(build)
+    os.makedirs(build, exist_ok=True)
+    tree = snapshot(build)
+    tests = sorted({row[7] for _, row in rows})
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        verdicts = list(pool.map(lambda item: run_one(item[0], item[1], build), rows))
+        base_jobs = {test: pool.submit(run_base, test, build, tree) for test in tests}
+        row_jobs = [pool.submit(run_one, index, row, build, tree) for index, row in rows]
+        bases = {test: job.result() for test, job in base_jobs.items()}
+        results = [job.result() for job in row_jobs]
+    # A kill is a check that fires in a run that passes on the unmutated tree. A build error or
+    # a wall-clock time-out is no kill.
+    verdicts = []
+    for (_index, row), (verdict, fired, _place) in zip(rows, results):
+        base_code, base_fired = bases[row[7]]
+        if verdict == "failed":
+            verdict = "killed" if fired - base_fired else "NO-KILL"
+        if verdict in ("SURVIVED", "NO-KILL") and base_code != 0:
+            verdict = f"{verdict}, BASE-FAILED"
+        verdicts.append(verdict)
+    for test in tests:
+        base_code, base_fired = bases[test]
+        if base_code != 0:
+            print(f"base {test}: FAILED on the unmutated tree ({len(base_fired)} runs with a "
+                  f"failed check), so only other runs can kill its rows")
     waived = read_waived()
     if len(waived) > MAX_WAIVED:
         sys.exit(f"waived.tsv: {len(waived)} waivers, at most {MAX_WAIVED} are allowed")
+    proved = read_proved()
     known = read_known()
     failed = 0
     listed = 0
-    for (index, row), verdict in zip(rows, verdicts):
+    for (index, row), verdict, (_verdict, _fired, place) in zip(rows, verdicts, results):
         key = (row[1], row[2], row[5])
         if verdict == "SURVIVED" and key in waived:
             verdict = f"survived, waived: {waived[key]}"
+        elif verdict == "SURVIVED" and (row[1], row[5]) in proved:
+            verdict = f"survived, equiv: proved equivalent by {proved[(row[1], row[5])]}"
         elif verdict != "killed" and index in known:
             verdict = f"{verdict}, on the known-issues list"
             listed += 1
         elif verdict != "killed":
             failed += 1
-        print(f"mutant {index:02d} {row[0]:10s} {row[1]}:{row[2]} {row[7]} {verdict}")
+        print(f"mutant {index:02d} {row[0]:10s} {row[1]}:{row[2]} (run at {place}) {row[7]} "
+              f"{verdict}")
     print(f"mutants: {len(rows) - failed - listed} passed, {failed} failed")
     if listed:
         print(f"({listed} surviving on the known-issues list)")
@@ -246,13 +344,14 @@ def main():
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_cmd.add_argument("--rows", default="", help="run only these row numbers, as 3,15,16")
     run_cmd.add_argument("units", nargs="*")
     sub.add_parser("shares")
     args = parser.parse_args()
     if args.cmd == "draw":
         draw(args.unit, args.test)
     elif args.cmd == "run":
-        sys.exit(run(args.units, args.build, args.jobs))
+        sys.exit(run(args.units, args.build, args.jobs, {int(row) for row in args.rows.split(",") if row}))
     else:
         for unit, count in split_share().items():
             print(f"{unit}\t{count}")
