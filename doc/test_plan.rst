@@ -111,7 +111,7 @@ Trace cache unit testbench
 ``test-tcache`` (``dv/tcache/``) runs ``lfe_tfill`` and ``lfe_tcache`` together, with the fill
 unit's write port wired to the trace cache as in ``lfe_top``. The testbench plays next-PC
 select, the FTQ, the fetch sequencer, the I-cache and the back end. Its model is written from
-the contract of the two units and from their sections of *Larawag-IFU microarchitecture*, and
+the port rules of the two units and their sections of *Larawag-IFU microarchitecture*, and
 it knows nothing of their internals. The bound checkers of both units run, with the I-cache
 valid bits taken from the testbench's I-cache.
 
@@ -139,8 +139,8 @@ The checks are these:
   and from random sets, ways, names and marks.
 
 Where the unit sections leave an outcome open the model accepts both. A read of a line changed
-in the read cycle may follow the contract's rule (valid bit in R) or the unit's (valid bit in
-R + 1), and ``kill_event`` may stay low when a clear meets the kill.
+in the read cycle may follow the port rule (valid bit in R) or the unit's section (valid bit
+in R + 1), and ``kill_event`` may stay low when a clear meets the kill.
 
 ==========================  ===============================================================
 Run                         What it drives

@@ -549,7 +549,7 @@ package lfe_tcache_model_pkg;
   class fill_model_c;
     int depth;
     board_c board;
-    bit strict_decode;  // decode repairs drop the line as the contract says
+    bit strict_decode;  // decode repairs drop the line as the specification says
 
     // registered group, scanned in the cycle after it arrives
     group_c scan_group;
@@ -1018,7 +1018,7 @@ package lfe_tcache_model_pkg;
           if (!s.rep_none && s.rep_idx == last.idx && s.rep_slot > last.slot) begin
             board.bump("repair_keeps_held_line");
           end else if (s.rep_none || s.rep_seq > last.seq) begin
-            // The contract leaves these free, and the unit drops them.
+            // The port rules leave these free, and the unit drops them.
             board.bump("repair_younger_held_line");
             pend_valid = 0;
             allow_drop(1);
@@ -1033,7 +1033,7 @@ package lfe_tcache_model_pkg;
           if (!s.rep_none && s.rep_idx == last.idx && s.rep_slot > last.slot) begin
             board.bump("repair_keeps_line");
           end else if (s.rep_none || s.rep_seq > last.seq) begin
-            // The contract leaves these free, and the unit drops them.
+            // The port rules leave these free, and the unit drops them.
             board.bump(s.rep_none ? "repair_none_open" : "repair_younger_open");
             drop_open(1, "repair_free");
           end else begin
@@ -1381,7 +1381,7 @@ package lfe_tcache_model_pkg;
     int use_set[$];
     int use_way[$];
     bit tc_disable_last;
-    bit strict_read;  // the contract's rd_ok rule only
+    bit strict_read;  // the port rule for rd_ok only
     // previous read
     bit rd_last;
     int rd_line;
@@ -1768,7 +1768,7 @@ package lfe_tcache_model_pkg;
       if (rd_last) begin
         bit want = valid[rd_line] && rd_has && rd_word.name == rd_name && !rd_mark && !rd_chg;
         bit contract = rd_valid_before && rd_has && rd_word.name == rd_name && !rd_mark;
-        // ok in R+1 follows the valid bit after R's edge; the contract names the bit in R
+        // ok in R+1 follows the valid bit after R's edge; the port rule names the bit in R
         board.check(o.rd_ok == want || (!strict_read && o.rd_ok == contract), $sformatf(
                     "tcache: rd_ok %0d for line %0d/%0d, expected %0d",
                     o.rd_ok,

@@ -1086,7 +1086,7 @@ module lfe_tcache_tb;
         need_covers.push_back($sformatf("cover_decode_repair_open_pos%0d", i));
       end
       "decode_repair_drop": begin
-        // The contract drops the open line on every repair at or before its last micro-op.
+        // The specification drops the open line on every repair at or before its last micro-op.
         fill.strict_decode = 1;
         decode_pm = 150;
         redirect_pm = 2;
