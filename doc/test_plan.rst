@@ -356,8 +356,10 @@ used.
 one copy per row. A row is killed when a testbench check, a bound assertion or a cycle watchdog
 fires in a run that passes on the unmutated copy. A build error, a wall-clock time-out, or a
 failure that the unmutated copy shows as well, is no kill. A survivor gets a test that kills it
-or is proved equivalent with eqy or mcy. At most two survivors are waived, each with its reason
-in ``dv/mutants/waived.tsv``. A survivor listed as ``mutant-NN`` in the README's known issues
+or a proof that no output can differ. The proofs are SymbiYosys miters of the original and the
+planted copy, listed in ``dv/mutants/equiv/proofs.tsv`` and run by ``make mutants-equiv`` with
+10 minutes each, and an undecided proof fails. At most two survivors are waived, each with its
+reason in ``dv/mutants/waived.tsv``. A survivor listed as ``mutant-NN`` in the README's known issues
 does not fail the run. A unit's rows join ``make mutants`` when its own tests first pass.
 
 Rows 14 to 29 were run as below, each against a copy of the tree on which its test passed
@@ -368,8 +370,8 @@ Rows 0 to 13 were not run again.
 Row  Unit       Fault                                                   Test                Result
 ===  =========  ======================================================  ==================  ========
 14   predecode  group valid bits set by reset                           ``test-predecode``  killed
-15   predecode  group trace-source valid bit set by reset               ``test-top``        survives
-16   predecode  group unfit bit set by reset                            ``test-top``        survives
+15   predecode  group trace-source valid bit set by reset               ``test-top``        proved
+16   predecode  group unfit bit set by reset                            ``test-top``        proved
 17   btb        reset branch of the P1 hit registers inverted           ``test-bpu``        killed
 18   btb        P0 valid bit kept when the block advances               ``test-bpu``        killed
 19   btb        ITT write-buffer tail pointer never advances            ``test-bpu``        survives
@@ -379,7 +381,7 @@ Row  Unit       Fault                                                   Test    
 22   ras        allocation pointer reset to all ones                    ``test-bpu``        killed
 23   tcache     P1 candidate 0 valid after reset                        ``test-tcache``     killed
 24   tcache     hit event on every first P1 cycle                       ``test-tcache``     killed
-25   tcache     P1 set register reset to all ones                       ``test-tcache``     survives
+25   tcache     P1 set register reset to all ones                       ``test-tcache``     waived
 26   tcache     replacement tree bit 1 touched with the wrong polarity  ``test-tcache``     killed
 27   tfill      queued-line kill matches every set but the killed one   ``test-tcache``     killed
 28   tfill      conditional-branch count of a line starts at all ones   ``test-tcache``     killed
@@ -389,12 +391,14 @@ Row  Unit       Fault                                                   Test    
 Row 17 was drawn in the BTB's write-buffer block, and after edits to the file its text is
 nearest to the reset branch of the P1 hit registers, where it ran.
 
-Rows 15, 16 and 25 change the reset value of a register that is loaded together with its valid
-bit and read only while that bit is set, so we expect no output to differ. The fill unit is
-the only reader of the predecode sideband, and it uses the sideband only with a valid group. An
-eqy proof of rows 15 and 16 over predecode, decode and the fill unit did not get through
-partitioning in 10 minutes, so it is a failed proof. Rows 19, 21 and 29 only lower prediction
-quality, which only the learning runs limit. These tests would kill them:
+Rows 15, 16 and 25 survive their tests. Each changes the reset value of a register that is
+loaded together with a valid bit and read only while that bit is set. The fill unit is the only
+reader of the predecode sideband of rows 15 and 16, and it uses the sideband only with a valid
+group. ``make mutants-equiv`` proves both rows unobservable on predecode, decode and the fill
+unit wired as in ``lfe_top``, with the configuration ``predecode_sideband_reset.sby`` (about
+three minutes each). Row 25 is waived, because its register also reaches next-PC select, and a
+proof would need that unit as well. Rows 19, 21 and 29 only lower prediction quality, which only
+the learning runs limit. These tests would kill them:
 
 * Row 19. A checker assertion that the oldest write-buffer entry of the BTB and the ITT is the
   one at the head pointer whenever any entry is valid, or a learning run with an indirect

@@ -129,9 +129,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `btb-training-drops`: the main BTB drops 17 to 38 % of its training updates when a block commits every cycle (seen in `test-bpu`); the specification sets no bound, and this costs prediction accuracy only.
 - `itt-recursion-miss`: on recursion the indirect target table never hits the trace block that ends in the indirect call at 0x8000009c although it was trained with that target; the micro-BTB's correction hides most of the cost, and the cause is not found.
 - `tfill-trace-repair`: a back-end repair inside a trace block delivered after the open fill line drops that line although it is correct, because the fill unit does not see trace deliveries; this costs fills only.
-- `mutant-15`: the planted fault on the reset value of the predecode group's trace-source valid bit survives `test-top`; the bit is read by the fill unit only together with a group valid bit that is reset, and an equivalence proof has not finished.
-- `mutant-16`: the same for the reset value of the group's unfit bit.
 - `mutant-19`: the planted fault that freezes the ITT's write-buffer tail survives `test-bpu`, because no test checks the ITT's targets and a wrong target costs only a misprediction.
 - `mutant-21`: the planted fault that inverts TAGE's counter saturation on a not-taken update survives `test-bpu`, whose learning thresholds are loose enough to pass with weaker counters.
-- `mutant-25`: the planted fault on the reset value of the trace cache's P1 set register survives `test-tcache`; the register is read only behind a reset valid bit, and no equivalence proof has been run.
 - `mutant-29`: the planted fault that stops TAGE's useful bits from clearing at reset survives `test-bpu`, because useful bits change only which entry is replaced.
