@@ -364,7 +364,9 @@ does not fail the run. A unit's rows join ``make mutants`` when its own tests fi
 
 Rows 14 to 29 were run as below, each against a copy of the tree on which its test passed
 unmutated (``test-predecode`` 6 runs, ``test-bpu`` 12, ``test-tcache`` 12, ``test-top`` 45).
-Rows 0 to 13 were not run again.
+Rows 15, 16 and 25 were run again on a later tree, where ``test-top`` has 72 runs, with the
+same result. Row 3 was run at its new place in ``lfe_ubtb.v`` and ``test-npc`` killed it. A
+later ``make mutants`` ran all 30 rows on one tree and gave the same verdict for every row.
 
 ===  =========  ======================================================  ==================  ========
 Row  Unit       Fault                                                   Test                Result
