@@ -1022,6 +1022,16 @@ Counter                Event
 ``PF_USEFUL``
 =====================  ========================================================================
 
+Several events come from ports (``m_uop_ready``, ``m_axi_arready``, ``m_ptw_req_ready``) or
+from late unit logic, so every event is registered before it counts. A counter is a 32-bit low
+half, a 32-bit high half and a flag that marks the upper 28 bits of the low half all ones. The
+low half adds the registered event (up to 8 for ``UOPS``) to its low four bits, and the high
+half increments when that add carries out while the flag is set, so no carry chain is longer
+than 32 bits and the two halves always agree. The value a read takes is the counter plus its
+registered event, which is the counter's next state, so software sees the counts as if the
+events were added in their own cycle. ``lfe_regs_chk`` keeps a plain 64-bit sum of every event
+and asserts that each counter's read value equals it in every cycle.
+
 lfe_btb
 ~~~~~~~
 

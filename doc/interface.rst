@@ -733,10 +733,19 @@ the same map.
      - RO
      - cycles with ``m_uop_valid[0]`` high and ``m_uop_ready`` low
 
-Writes to read-only registers and reads of undefined offsets are ignored and return zero. A read
-returns the value held in the cycle in which the request is accepted, before that cycle's events
-are counted. Counters are 64 bits, count from reset and wrap, and count in every cycle outside
-reset (``UOPQ_EMPTY`` included).
+Writes to read-only registers and reads of undefined offsets are ignored and return zero. A
+write to a counter leaves its count unchanged. Counters are 64 bits, count from reset and wrap,
+and count in every cycle outside reset (``UOPQ_EMPTY`` included). Events in reset cycles are
+not counted.
+
+Every event is registered for one cycle before it is added to its counter. A read adds the
+registered events back in, so the lag is not visible at the port:
+
+* A read returns the events of every cycle before the one in which it is accepted.
+* An event in the cycle in which a read is accepted is not in that read. The next read
+  includes it, even when it is accepted in the very next cycle.
+* A read accepted in the first cycle after reset returns zero from every counter, ``CYCLES``
+  included. A read accepted ``n`` cycles later returns ``n`` from ``CYCLES``.
 
 ``TC_DISABLE`` makes every trace lookup miss and stops trace fills, so every block is fetched
 through the I-cache. A write that sets it takes effect in the next cycle, in which every trace

@@ -2,7 +2,8 @@
 `include "lfe_defs.vh"
 
 module lfe_regs #(
-    parameter UOP_COUNT_W = 4  // 0 to LFE_LANES
+    parameter UOP_COUNT_W = 4,  // 0 to LFE_LANES
+    parameter LOW_W       = 32  // counter bits below the registered carry
 ) (
     input wire clk,
     input wire rst_n,
@@ -67,98 +68,99 @@ module lfe_regs #(
 
   assign tc_disable = tc_disable_reg;
 
-  // COUNTERS
-  reg [COUNT_W-1:0] cycles_reg;
-  reg [COUNT_W-1:0] uops_reg;
-  reg [COUNT_W-1:0] blocks_reg;
-  reg [COUNT_W-1:0] redirects_reg;
-  reg [COUNT_W-1:0] dredirects_reg;
-  reg [COUNT_W-1:0] ic_misses_reg;
-  reg [COUNT_W-1:0] itlb_misses_reg;
-  reg [COUNT_W-1:0] tc_hits_reg;
-  reg [COUNT_W-1:0] overrides_reg;
-  reg [COUNT_W-1:0] ic_accesses_reg;
-  reg [COUNT_W-1:0] pf_issued_reg;
-  reg [COUNT_W-1:0] pf_useful_reg;
-  reg [COUNT_W-1:0] itlb_lk_misses_reg;
-  reg [COUNT_W-1:0] tc_partial_reg;
-  reg [COUNT_W-1:0] tc_fills_reg;
-  reg [COUNT_W-1:0] tc_drops_reg;
-  reg [COUNT_W-1:0] tc_kills_reg;
-  reg [COUNT_W-1:0] uopq_empty_reg;
-  reg [COUNT_W-1:0] rename_stalls_reg;
+  // EVENT STAGE
+  // Every event is registered before it counts, so no port or unit path reaches a counter. The
+  // read value adds the registered event back in, so software sees no lag.
+  localparam COUNTERS = 19;
+  localparam STEP_W = UOP_COUNT_W;
+  localparam HIGH_W = COUNT_W - LOW_W;
+
+  wire [COUNTERS*STEP_W-1:0] step = {
+    {{(STEP_W - 1) {1'b0}}, rename_stall_event},
+    {{(STEP_W - 1) {1'b0}}, uopq_empty_event},
+    {{(STEP_W - 1) {1'b0}}, tc_kill_event},
+    {{(STEP_W - 1) {1'b0}}, tc_drop_event},
+    {{(STEP_W - 1) {1'b0}}, tc_fill_event},
+    {{(STEP_W - 1) {1'b0}}, tc_partial_event},
+    {{(STEP_W - 1) {1'b0}}, itlb_lk_miss_event},
+    {{(STEP_W - 1) {1'b0}}, pf_useful_event},
+    {{(STEP_W - 1) {1'b0}}, pf_issue_event},
+    {{(STEP_W - 1) {1'b0}}, ic_access_event},
+    {{(STEP_W - 1) {1'b0}}, override_event},
+    {{(STEP_W - 1) {1'b0}}, tc_hit_event},
+    {{(STEP_W - 1) {1'b0}}, itlb_miss_event},
+    {{(STEP_W - 1) {1'b0}}, ic_miss_event},
+    {{(STEP_W - 1) {1'b0}}, dredirect_event},
+    {{(STEP_W - 1) {1'b0}}, redirect_event},
+    {{(STEP_W - 1) {1'b0}}, block_event},
+    uop_count,
+    {{(STEP_W - 1) {1'b0}}, 1'b1}
+  };
+
+  reg [COUNTERS*STEP_W-1:0] step_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cycles_reg <= {COUNT_W{1'b0}};
-      uops_reg <= {COUNT_W{1'b0}};
-      blocks_reg <= {COUNT_W{1'b0}};
-      redirects_reg <= {COUNT_W{1'b0}};
-      dredirects_reg <= {COUNT_W{1'b0}};
-      ic_misses_reg <= {COUNT_W{1'b0}};
-      itlb_misses_reg <= {COUNT_W{1'b0}};
-      tc_hits_reg <= {COUNT_W{1'b0}};
-      overrides_reg <= {COUNT_W{1'b0}};
-      ic_accesses_reg <= {COUNT_W{1'b0}};
-      pf_issued_reg <= {COUNT_W{1'b0}};
-      pf_useful_reg <= {COUNT_W{1'b0}};
-      itlb_lk_misses_reg <= {COUNT_W{1'b0}};
-      tc_partial_reg <= {COUNT_W{1'b0}};
-      tc_fills_reg <= {COUNT_W{1'b0}};
-      tc_drops_reg <= {COUNT_W{1'b0}};
-      tc_kills_reg <= {COUNT_W{1'b0}};
-      uopq_empty_reg <= {COUNT_W{1'b0}};
-      rename_stalls_reg <= {COUNT_W{1'b0}};
+      step_reg <= {(COUNTERS * STEP_W) {1'b0}};
     end else begin
-      cycles_reg <= cycles_reg + 1'b1;
-      uops_reg <= uops_reg + {{(COUNT_W - UOP_COUNT_W) {1'b0}}, uop_count};
-      blocks_reg <= blocks_reg + {{(COUNT_W - 1) {1'b0}}, block_event};
-      redirects_reg <= redirects_reg + {{(COUNT_W - 1) {1'b0}}, redirect_event};
-      dredirects_reg <= dredirects_reg + {{(COUNT_W - 1) {1'b0}}, dredirect_event};
-      ic_misses_reg <= ic_misses_reg + {{(COUNT_W - 1) {1'b0}}, ic_miss_event};
-      itlb_misses_reg <= itlb_misses_reg + {{(COUNT_W - 1) {1'b0}}, itlb_miss_event};
-      tc_hits_reg <= tc_hits_reg + {{(COUNT_W - 1) {1'b0}}, tc_hit_event};
-      overrides_reg <= overrides_reg + {{(COUNT_W - 1) {1'b0}}, override_event};
-      ic_accesses_reg <= ic_accesses_reg + {{(COUNT_W - 1) {1'b0}}, ic_access_event};
-      pf_issued_reg <= pf_issued_reg + {{(COUNT_W - 1) {1'b0}}, pf_issue_event};
-      pf_useful_reg <= pf_useful_reg + {{(COUNT_W - 1) {1'b0}}, pf_useful_event};
-      itlb_lk_misses_reg <= itlb_lk_misses_reg + {{(COUNT_W - 1) {1'b0}}, itlb_lk_miss_event};
-      tc_partial_reg <= tc_partial_reg + {{(COUNT_W - 1) {1'b0}}, tc_partial_event};
-      tc_fills_reg <= tc_fills_reg + {{(COUNT_W - 1) {1'b0}}, tc_fill_event};
-      tc_drops_reg <= tc_drops_reg + {{(COUNT_W - 1) {1'b0}}, tc_drop_event};
-      tc_kills_reg <= tc_kills_reg + {{(COUNT_W - 1) {1'b0}}, tc_kill_event};
-      uopq_empty_reg <= uopq_empty_reg + {{(COUNT_W - 1) {1'b0}}, uopq_empty_event};
-      rename_stalls_reg <= rename_stalls_reg + {{(COUNT_W - 1) {1'b0}}, rename_stall_event};
+      step_reg <= step;
     end
   end
 
+  // COUNTERS
+  // Counter n sits at offset CYCLES + 8n. The low half carries into the high half through a
+  // registered flag that marks its upper bits all ones, so no carry runs over half a counter.
+  wire [COUNTERS*COUNT_W-1:0] count_value;
+
+  genvar counter;
+  generate
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
+      reg [LOW_W-1:0] low_reg;
+      reg low_ones_reg;  // low_reg[LOW_W-1:STEP_W] all ones
+      reg [HIGH_W-1:0] high_reg;
+
+      wire [STEP_W-1:0] step_now = step_reg[counter*STEP_W+:STEP_W];
+      wire [STEP_W:0] low_part = {1'b0, low_reg[STEP_W-1:0]} + {1'b0, step_now};
+      wire carry = low_ones_reg & low_part[STEP_W];
+      wire [LOW_W-1:0] low_next = {
+        low_reg[LOW_W-1:STEP_W] + {{(LOW_W - STEP_W - 1) {1'b0}}, low_part[STEP_W]},
+        low_part[STEP_W-1:0]
+      };
+      wire [HIGH_W-1:0] high_inc = high_reg + 1'b1;
+      wire [HIGH_W-1:0] high_next = carry ? high_inc : high_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          low_reg      <= {LOW_W{1'b0}};
+          low_ones_reg <= 1'b0;
+          high_reg     <= {HIGH_W{1'b0}};
+        end else begin
+          low_reg      <= low_next;
+          low_ones_reg <= &low_next[LOW_W-1:STEP_W];
+          high_reg     <= high_next;
+        end
+      end
+
+      assign count_value[counter*COUNT_W+:COUNT_W] = {high_next, low_next};
+    end
+  endgenerate
+
   // READ DATA
+  localparam [`LFE_REG_ADDR_W-1:0] COUNTER_BASE = `LFE_REG_CYCLES;
+
   reg [DATA_W-1:0] read_mux;
-  always @(*) begin
+  always @(*) begin : read_proc
+    integer index;
     case (s_reg_addr)
-      `LFE_REG_CTRL:           read_mux = {{(DATA_W - 1) {1'b0}}, tc_disable_reg};
-      `LFE_REG_HART_ID:        read_mux = {{(DATA_W - `LFE_HART_ID_W) {1'b0}}, hart_id};
-      `LFE_REG_CYCLES:         read_mux = cycles_reg;
-      `LFE_REG_UOPS:           read_mux = uops_reg;
-      `LFE_REG_BLOCKS:         read_mux = blocks_reg;
-      `LFE_REG_REDIRECTS:      read_mux = redirects_reg;
-      `LFE_REG_DREDIRECTS:     read_mux = dredirects_reg;
-      `LFE_REG_IC_MISSES:      read_mux = ic_misses_reg;
-      `LFE_REG_ITLB_MISSES:    read_mux = itlb_misses_reg;
-      `LFE_REG_TC_HITS:        read_mux = tc_hits_reg;
-      `LFE_REG_P1_OVERRIDES:   read_mux = overrides_reg;
-      `LFE_REG_IC_ACCESSES:    read_mux = ic_accesses_reg;
-      `LFE_REG_PF_ISSUED:      read_mux = pf_issued_reg;
-      `LFE_REG_PF_USEFUL:      read_mux = pf_useful_reg;
-      `LFE_REG_ITLB_LK_MISSES: read_mux = itlb_lk_misses_reg;
-      `LFE_REG_TC_PARTIAL:     read_mux = tc_partial_reg;
-      `LFE_REG_TC_FILLS:       read_mux = tc_fills_reg;
-      `LFE_REG_TC_DROPS:       read_mux = tc_drops_reg;
-      `LFE_REG_TC_KILLS:       read_mux = tc_kills_reg;
-      `LFE_REG_UOPQ_EMPTY:     read_mux = uopq_empty_reg;
-      `LFE_REG_RENAME_STALLS:  read_mux = rename_stalls_reg;
-      default:                 read_mux = {DATA_W{1'b0}};
+      `LFE_REG_CTRL:    read_mux = {{(DATA_W - 1) {1'b0}}, tc_disable_reg};
+      `LFE_REG_HART_ID: read_mux = {{(DATA_W - `LFE_HART_ID_W) {1'b0}}, hart_id};
+      default:          read_mux = {DATA_W{1'b0}};
     endcase
+    for (index = 0; index < COUNTERS; index = index + 1) begin
+      if (s_reg_addr == COUNTER_BASE + {index[`LFE_REG_ADDR_W-4:0], 3'b000}) begin
+        read_mux = count_value[index*COUNT_W+:COUNT_W];
+      end
+    end
   end
 
   reg rvalid_reg;

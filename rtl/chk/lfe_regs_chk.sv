@@ -1,4 +1,4 @@
-// Assertions for the register port, the control register and the cycle counter.
+// Assertions for the register port, the control register and the counters.
 `include "lfe_defs.vh"
 
 module lfe_regs_chk #(
@@ -16,10 +16,29 @@ module lfe_regs_chk #(
     input wire [      `LFE_XLEN-1:0] m_reg_rdata,
     input wire                       tc_disable,
     input wire [    UOP_COUNT_W-1:0] uop_count,
+    input wire                       block_event,
+    input wire                       redirect_event,
+    input wire                       dredirect_event,
+    input wire                       ic_miss_event,
+    input wire                       itlb_miss_event,
+    input wire                       tc_hit_event,
+    input wire                       override_event,
+    input wire                       ic_access_event,
+    input wire                       pf_issue_event,
+    input wire                       pf_useful_event,
+    input wire                       itlb_lk_miss_event,
+    input wire                       tc_partial_event,
+    input wire                       tc_fill_event,
+    input wire                       tc_drop_event,
+    input wire                       tc_kill_event,
+    input wire                       uopq_empty_event,
+    input wire                       rename_stall_event,
 
     // internal state
-    input wire [`LFE_XLEN-1:0] cycles_reg
+    input wire [19*64-1:0] count_value
 );
+
+  localparam int Counters = 19;
 
   wire reg_accept = s_reg_valid && s_reg_ready;
   wire ctrl_write = reg_accept && s_reg_write && (s_reg_addr == `LFE_REG_CTRL);
@@ -64,9 +83,49 @@ module lfe_regs_chk #(
   a_uop_count :
   assert property (@(posedge clk) disable iff (!rst_n) uop_count <= `LFE_LANES);
 
+  // COUNTER MODEL
+  // Plain 64-bit sums of the events, in offset order from CYCLES. The value a read would
+  // return must equal the events of every earlier cycle since reset.
+  logic [63:0] events  [Counters];
+  logic [63:0] expected[Counters];
+
+  always_comb begin
+    events[0]  = 64'd1;
+    events[1]  = 64'(uop_count);
+    events[2]  = 64'(block_event);
+    events[3]  = 64'(redirect_event);
+    events[4]  = 64'(dredirect_event);
+    events[5]  = 64'(ic_miss_event);
+    events[6]  = 64'(itlb_miss_event);
+    events[7]  = 64'(tc_hit_event);
+    events[8]  = 64'(override_event);
+    events[9]  = 64'(ic_access_event);
+    events[10] = 64'(pf_issue_event);
+    events[11] = 64'(pf_useful_event);
+    events[12] = 64'(itlb_lk_miss_event);
+    events[13] = 64'(tc_partial_event);
+    events[14] = 64'(tc_fill_event);
+    events[15] = 64'(tc_drop_event);
+    events[16] = 64'(tc_kill_event);
+    events[17] = 64'(uopq_empty_event);
+    events[18] = 64'(rename_stall_event);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int counter = 0; counter < Counters; counter++) begin
+      expected[counter] <= rst_n ? expected[counter] + events[counter] : 64'd0;
+    end
+  end
+
+  for (genvar counter = 0; counter < Counters; counter++) begin : g_counter
+    a_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_value[counter*64+:64] == expected[counter]);
+  end
+
   a_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> cycles_reg == $past(
-      cycles_reg
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> count_value[63:0] == $past(
+      count_value[63:0]
   ) + 1);
 
 endmodule
