@@ -950,6 +950,18 @@ reset), written with the buffer's unused bit at install and cleared by an array 
 is a forwarded hit from an unused buffer or an array hit on a marked location, so each prefetch
 fill counts at most once. A forwarded hit in the install cycle installs the line unmarked.
 
+**Kill broadcast.** The kill must leave the cache early in its cycle, because the trace cache
+compares it with every source record and the FTQ marks its trace entries from that compare in
+the same cycle. Neither kind of kill reads the valid-bit array through a set mux:
+
+* Each fill buffer keeps the valid bit of the way it claimed. The bit is taken at allocation
+  and cleared by fence.i or by a probe hit on that way, and the install's kill uses it. No
+  other install can set it meanwhile, because the way stays claimed while the buffer is live.
+* An accepted invalidation registers the valid bits of its set from the next state of that
+  cycle, which are the bits of the probe cycle, and the probe compares its tags under them.
+
+``lfe_icache_chk`` asserts that both copies equal the array whenever they are used.
+
 **Timing.** The take cycle runs from the prefetch pointer through the FTQ read mux and the
 second ITLB compare to the tag macro address, the same depth as F0. The decision cycle runs
 from the tag macro through the compare and the buffer checks to the buffer and AR registers, as

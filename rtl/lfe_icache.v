@@ -112,6 +112,7 @@ module lfe_icache (
   wire [     WAY_W-1:0] inst_way;
   wire [  2*HALF_W-1:0] inst_data;
   wire                  inst_fresh;
+  wire                  inst_victim;
   wire [     SET_W-1:0] inst_set = inst_line[TAG_LSB-1:SET_LSB];
   wire [     TAG_W-1:0] inst_tag = inst_line[PA_W-1:TAG_LSB];
 
@@ -173,6 +174,7 @@ module lfe_icache (
   reg [PA_W-1:HALF_BIT] f1_pa_reg;
   reg                   probe_valid_reg;
   reg [ PA_W-1:SET_LSB] probe_line_reg;
+  reg [       WAYS-1:0] probe_ways_reg;  // valid bits of the probed set in the probe cycle
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -262,9 +264,7 @@ module lfe_icache (
   reg  [SETS*PLRU_W-1:0] plru_next;
 
   wire [       WAYS-1:0] f1_valid_ways = valid_reg[f1_set*WAYS+:WAYS];
-  wire [       WAYS-1:0] probe_valid_ways = valid_reg[probe_set*WAYS+:WAYS];
   wire [     PLRU_W-1:0] f1_plru = plru_reg[f1_set*PLRU_W+:PLRU_W];
-  wire                   victim_valid = valid_reg[{inst_set, inst_way}];
 
   // Lines installed by a prefetch and not yet hit, for the useful-prefetch count.
   reg  [  SETS*WAYS-1:0] mark_reg;
@@ -383,6 +383,9 @@ module lfe_icache (
   assign alloc_way = demand_alloc ? demand_way : pf_way;
   assign alloc_prefetch = !demand_alloc;
 
+  // valid bit of the chosen way, which the fill unit keeps until it installs
+  wire alloc_victim = demand_alloc ? f1_valid_ways[demand_way] : pf_valid_ways[pf_way];
+
   // USEFUL PREFETCH
   wire f1_mark = mark_reg[{f1_set, hit_way}];
 
@@ -397,7 +400,7 @@ module lfe_icache (
     probe_hits = {WAYS{1'b0}};
     probe_way  = {WAY_W{1'b0}};
     for (probe_index = 0; probe_index < WAYS; probe_index = probe_index + 1) begin
-      if (probe_valid_reg && probe_valid_ways[probe_index] &&
+      if (probe_valid_reg && probe_ways_reg[probe_index] &&
           (tag_probe_rdata[probe_index*TAG_W+:TAG_W] == probe_tag)) begin
         probe_hits[probe_index] = 1'b1;
         probe_way = probe_index[WAY_W-1:0];
@@ -406,7 +409,7 @@ module lfe_icache (
   end
 
   wire probe_kill = rst_n && (|probe_hits);
-  wire install_kill = inst_valid && victim_valid;
+  wire install_kill = inst_valid && inst_victim;
 
   // An install never meets a probe result, because inst_hold keeps it back for that cycle.
   assign kill_valid = install_kill || probe_kill;
@@ -459,6 +462,17 @@ module lfe_icache (
     end
   end
 
+  // PROBED SET
+  // The probe reads the valid bits of its set from the next state of the accepting cycle, which
+  // are the bits of the probe cycle, so no set mux sits behind the tag compare on the kill path.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_ways_reg <= {WAYS{1'b0}};
+    end else if (inval_fire) begin
+      probe_ways_reg <= valid_next[inval_set*WAYS+:WAYS];
+    end
+  end
+
   // FILL BUFFERS
   lfe_icache_fill u_fill (
       .clk           (clk),
@@ -485,9 +499,13 @@ module lfe_icache (
       .alloc_half    (alloc_half),
       .alloc_way     (alloc_way),
       .alloc_prefetch(alloc_prefetch),
+      .alloc_victim  (alloc_victim),
       .fencei_fire   (fencei_fire),
       .inval_fire    (inval_fire),
       .inval_line    (s_inval_addr[PA_W-1:SET_LSB]),
+      .probe_kill    (probe_kill),
+      .probe_set     (probe_set),
+      .probe_hits    (probe_hits),
       .inst_hold     (probe_valid_reg),
       .inst_pending  (inst_pending),
       .inst_valid    (inst_valid),
@@ -495,6 +513,7 @@ module lfe_icache (
       .inst_way      (inst_way),
       .inst_data     (inst_data),
       .inst_fresh    (inst_fresh),
+      .inst_victim   (inst_victim),
       .m_axi_arvalid (m_axi_arvalid),
       .m_axi_arready (m_axi_arready),
       .m_axi_arid    (m_axi_arid),

@@ -32,11 +32,15 @@ module lfe_icache_fill (
     input wire                                  alloc_half,
     input wire [             `LFE_IC_WAY_W-1:0] alloc_way,
     input wire                                  alloc_prefetch,
+    input wire                                  alloc_victim,    // the way holds a valid line
 
     // coherence
     input wire                                  fencei_fire,
     input wire                                  inval_fire,
     input wire [`LFE_PA_W-1:`LFE_IC_LINE_OFF_W] inval_line,
+    input wire                                  probe_kill,
+    input wire [             `LFE_IC_SET_W-1:0] probe_set,
+    input wire [              `LFE_IC_WAYS-1:0] probe_hits,
 
     // install
     input  wire                                  inst_hold,
@@ -46,6 +50,7 @@ module lfe_icache_fill (
     output wire [             `LFE_IC_WAY_W-1:0] inst_way,
     output wire [          2*`LFE_IC_HALF_W-1:0] inst_data,
     output wire                                  inst_fresh,    // unused prefetch
+    output wire                                  inst_victim,   // the install replaces a line
 
     // AXI4 read master
     output wire                       m_axi_arvalid,
@@ -95,6 +100,7 @@ module lfe_icache_fill (
   reg  [         BUFS-1:0] privileged_reg;
   reg  [         BUFS-1:0] prefetch_reg;  // allocated by the prefetcher
   reg  [         BUFS-1:0] fresh_reg;  // prefetched and not yet used by a lookup
+  reg  [         BUFS-1:0] victim_reg;  // the claimed way holds a valid line
   reg  [       2*BUFS-1:0] got_reg;  // halves arrived, by PA[5]
   reg  [   BUFS*WAY_W-1:0] way_reg;
   reg  [  BUFS*LINE_W-1:0] line_reg;
@@ -108,6 +114,7 @@ module lfe_icache_fill (
   reg  [         BUFS-1:0] privileged_next;
   reg  [         BUFS-1:0] prefetch_next;
   reg  [         BUFS-1:0] fresh_next;
+  reg  [         BUFS-1:0] victim_next;
   reg  [       2*BUFS-1:0] got_next;
   reg  [   BUFS*WAY_W-1:0] way_next;
   reg  [  BUFS*LINE_W-1:0] line_next;
@@ -136,6 +143,7 @@ module lfe_icache_fill (
   wire [         BUFS-1:0] beat_here;
   wire [         BUFS-1:0] beat_half;
   wire [         BUFS-1:0] reclaim;
+  wire [         BUFS-1:0] victim_cleared;
 
   genvar buf_index;
   generate
@@ -150,6 +158,8 @@ module lfe_icache_fill (
       assign inval_match[buf_index] = busy_reg[buf_index] && (line == inval_line);
       assign inst_cand[buf_index] = live[buf_index] && done[buf_index] && !err_reg[buf_index];
       assign beat_here[buf_index] = m_axi_rvalid && (m_axi_rid == buf_index) && busy_reg[buf_index];
+      assign victim_cleared[buf_index] = fencei_fire || (probe_kill &&
+          (line[SET_W-1:0] == probe_set) && probe_hits[way_reg[buf_index*WAY_W+:WAY_W]]);
 
       // The WRAP burst returns the critical half first.
       assign beat_half[buf_index] = got[crit_reg[buf_index]] ? !crit_reg[buf_index] :
@@ -251,6 +261,7 @@ module lfe_icache_fill (
   assign inst_data = data_reg[inst_id*2*HALF_W+:2*HALF_W];
   // A forwarded hit in the install cycle is the first use, so the line is installed as used.
   assign inst_fresh = fresh_reg[inst_id] && !(fwd_take && fwd_hit[inst_id]);
+  assign inst_victim = victim_reg[inst_id];
 
   // AR REGISTER
   wire ar_open = !ar_valid_reg || m_axi_arready;
@@ -298,6 +309,7 @@ module lfe_icache_fill (
     privileged_next = privileged_reg;
     prefetch_next   = prefetch_reg;
     fresh_next      = fresh_reg;
+    victim_next     = victim_reg & ~victim_cleared;
     got_next        = got_reg;
     way_next        = way_reg;
     line_next       = line_reg;
@@ -341,6 +353,9 @@ module lfe_icache_fill (
       end
 
       // allocation
+      // The victim bit follows the claimed way from here to the install, so the install's kill
+      // needs no set mux. A probe or fence.i can clear that way meanwhile, and no other install
+      // can set it, because the way stays claimed while this buffer is live.
       if (alloc_valid && (alloc_id == next_index[ID_W-1:0])) begin
         busy_next[next_index] = 1'b1;
         ar_wait_next[next_index] = !ar_from_alloc || !ar_open;
@@ -350,6 +365,8 @@ module lfe_icache_fill (
         privileged_next[next_index] = (priv != `LFE_PRIV_U);
         prefetch_next[next_index] = alloc_prefetch;
         fresh_next[next_index] = alloc_prefetch;
+        victim_next[next_index] = alloc_victim && !fencei_fire && !(probe_kill &&
+            (alloc_line[LINE_LSB+:SET_W] == probe_set) && probe_hits[alloc_way]);
         got_next[2*next_index+:2] = 2'b00;
         way_next[next_index*WAY_W+:WAY_W] = alloc_way;
         line_next[next_index*LINE_W+:LINE_W] = alloc_line;
@@ -368,6 +385,7 @@ module lfe_icache_fill (
       privileged_reg    <= {BUFS{1'b0}};
       prefetch_reg      <= {BUFS{1'b0}};
       fresh_reg         <= {BUFS{1'b0}};
+      victim_reg        <= {BUFS{1'b0}};
       got_reg           <= {2 * BUFS{1'b0}};
       way_reg           <= {BUFS * WAY_W{1'b0}};
       line_reg          <= {BUFS * LINE_W{1'b0}};
@@ -386,6 +404,7 @@ module lfe_icache_fill (
       privileged_reg    <= privileged_next;
       prefetch_reg      <= prefetch_next;
       fresh_reg         <= fresh_next;
+      victim_reg        <= victim_next;
       got_reg           <= got_next;
       way_reg           <= way_next;
       line_reg          <= line_next;

@@ -67,6 +67,10 @@ module lfe_icache_chk (
     input wire                                  probe_valid_reg,
     input wire [              `LFE_IC_WAYS-1:0] hit_ways,
     input wire [              `LFE_IC_WAYS-1:0] probe_hits,
+    input wire                                  inst_victim,
+    input wire [              `LFE_IC_WAYS-1:0] probe_ways_reg,
+    input wire [`LFE_PA_W-1:`LFE_IC_LINE_OFF_W] probe_line_reg,
+    input wire [ `LFE_IC_SETS*`LFE_IC_WAYS-1:0] valid_reg,
 
     // fill buffer internals
     input wire [                               `LFE_IC_FILL_BUFS-1:0] fill_busy,
@@ -362,6 +366,22 @@ module lfe_icache_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       kill_valid && inst_valid |-> (kill_set == inst_set) && (kill_way == inst_way))
   else $error("icache: install kill at the wrong location");
+
+  // Both kill terms come from copies of the valid bits, which must match the array.
+  a_inst_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inst_valid |-> inst_victim == valid_reg[{inst_set, inst_way}])
+  else
+    $error(
+        "icache: tracked victim bit differs from the valid bit of set %0d way %0d",
+        inst_set,
+        inst_way
+    );
+
+  a_probe_ways :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_valid_reg |-> probe_ways_reg == valid_reg[probe_line_reg[TAG_LSB-1:LINE_LSB]*WAYS+:WAYS])
+  else $error("icache: probed valid bits differ from the array");
 
   // FILL BUFFER LIMITS
   a_live_unique :
