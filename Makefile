@@ -43,6 +43,7 @@ clean:
 	rm -rf $(BUILD)
 
 include dv/dv.mk
+include dv/suite.mk
 include dv/ftq/ftq.mk
 include dv/npc/npc.mk
 include dv/icache/icache.mk

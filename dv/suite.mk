@@ -1,0 +1,74 @@
+# INTEGER KERNEL SUITE
+# Each kernel builds twice from the same source: the full form for make measure and a short
+# form, with a smaller INPUT_SIZE, for test-top.
+
+DV_SUITE := list matmul lexer crc sort strings hash interp tree bits
+
+DV_SUITE_CFLAGS := -O2 -march=rv64gc -mabi=lp64d -mcmodel=medany -mno-relax -ffreestanding \
+  -nostdlib -nostartfiles -Wall -Wextra
+DV_SUITE_DEPS := $(DV_CASES)/kernel_start.S $(DV_CASES)/kernel.h $(DV_CASES)/common.h \
+  $(DV_CASES)/kernel_link.ld
+
+DV_SUITE_SHORT_list := 96
+DV_SUITE_SHORT_matmul := 14
+DV_SUITE_SHORT_lexer := 768
+DV_SUITE_SHORT_crc := 400
+DV_SUITE_SHORT_sort := 400
+DV_SUITE_SHORT_strings := 30
+DV_SUITE_SHORT_hash := 120
+DV_SUITE_SHORT_interp := 1
+DV_SUITE_SHORT_tree := 120
+DV_SUITE_SHORT_bits := 40
+
+# The full forms run for a million cycles or more with the trace cache off, past the
+# testbench's default cycle budget.
+DV_SUITE_MEASURE_ARGS := $(DV_MEASURE_ARGS) +budget=5000000
+
+# PROGRAMS
+define dv_suite_program
+$(DV_OUT)/prog/kernel_$(1).elf: $(DV_CASES)/kernel_$(1).c $(DV_SUITE_DEPS)
+	@mkdir -p $$(@D)
+	$(RISCV_CC) $(DV_SUITE_CFLAGS) -T $(DV_CASES)/kernel_link.ld -I$(DV_CASES) \
+	  $(DV_CASES)/kernel_start.S $$< -lgcc -o $$@
+
+$(DV_OUT)/prog/kernel_$(1)_short.elf: $(DV_CASES)/kernel_$(1).c $(DV_SUITE_DEPS)
+	@mkdir -p $$(@D)
+	$(RISCV_CC) $(DV_SUITE_CFLAGS) -DINPUT_SIZE=$(DV_SUITE_SHORT_$(1)) \
+	  -T $(DV_CASES)/kernel_link.ld -I$(DV_CASES) $(DV_CASES)/kernel_start.S $$< -lgcc -o $$@
+endef
+
+$(foreach k,$(DV_SUITE),$(eval $(call dv_suite_program,$(k))))
+
+DV_SUITE_GOLDEN := $(foreach k,$(DV_SUITE),$(DV_OUT)/prog/kernel_$(k).gold \
+  $(DV_OUT)/prog/kernel_$(k)_short.gold)
+
+# RUNS
+$(foreach k,$(DV_SUITE),$(eval $(call dv_run,measure_$(k),kernel_$(k),1,$(DV_SUITE_MEASURE_ARGS))))
+$(foreach k,$(DV_SUITE),$(eval $(call dv_run,measure_$(k)_tcoff,kernel_$(k),1,$(DV_SUITE_MEASURE_ARGS) +tc_disable)))
+$(foreach k,$(DV_SUITE),$(eval $(call dv_run,suite_$(k),kernel_$(k)_short,1,)))
+$(foreach k,$(DV_SUITE),$(eval $(call dv_run,suite_$(k)_tctoggle,kernel_$(k)_short,1,$(DV_TCTOGGLE_ARGS))))
+
+DV_SUITE_MEASURE_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/measure_$(k).result \
+  $(DV_OUT)/runs/measure_$(k)_tcoff.result)
+DV_SUITE_TEST_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/suite_$(k).result \
+  $(DV_OUT)/runs/suite_$(k)_tctoggle.result)
+
+# The targets of dv/dv.mk took their prerequisites when they were read, so the suite's
+# results are added to them here as well as to the lists their recipes print.
+DV_MEASURE_RESULTS += $(DV_SUITE_MEASURE_RESULTS)
+DV_TEST_RESULTS += $(DV_SUITE_TEST_RESULTS)
+
+measure: $(DV_SUITE_MEASURE_RESULTS)
+test-top: $(DV_SUITE_TEST_RESULTS)
+
+# SUITE ALONE
+.PHONY: test-suite measure-suite dv-suite-golden
+
+dv-suite-golden: $(DV_SUITE_GOLDEN)
+
+test-suite: $(DV_SUITE_TEST_RESULTS)
+	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(DV_SUITE_TEST_RESULTS)
+
+measure-suite: $(DV_SUITE_MEASURE_RESULTS)
+	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
+	  --measure $(DV_OUT)/runs $(DV_SUITE_MEASURE_RESULTS)
