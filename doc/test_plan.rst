@@ -335,6 +335,47 @@ form's ``INPUT_SIZE`` in parentheses. A kernel is never changed or dropped to ra
 Every change to a kernel after this table was first committed is listed here with its reason.
 There has been none.
 
+What each kernel's branches allow
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some kernels cannot reach the targets whatever the front end does, because their own branches
+cannot be predicted well enough. We work this out from the full form's Spike commit log with
+``dv/scripts/kernel_bound.py`` (``make suite-bound``). The method below was fixed before the
+script was first run on the suite and is never changed to move a figure. One instruction is one
+micro-op.
+
+* ``r`` is the delivery rate with the trace cache. The committed stream is cut into trace lines
+  by the specification's end rules, and one line is taken per cycle. A line ends after its
+  eighth micro-op, after its third transfer (a conditional branch in either direction, a
+  ``jal`` or a direct call) and after any ``jalr`` kind. It is closed before a micro-op that
+  would bring in a fourth 64-byte source line. Direct calls and jumps are embedded.
+* ``r_window`` is the rate in chicken-bit mode. The stream is cut into window blocks, one per
+  cycle. A block ends at a taken transfer, at its third conditional branch, or at the end of its
+  32-byte window, and an instruction that straddles the window end belongs to the block.
+* ``m`` is the mispredictions per 1,000 micro-ops of a predictor model without capacity limits
+  or aliasing, meant to be stronger than the block's own predictors, so that ``m`` is a lower
+  estimate. The history is a list of events: the PC and outcome of every conditional branch
+  and the target of every taken jump, call, ``jalr`` and return.
+
+  - Conditional branches use a bimodal table and tagged tables on the newest 4, 8, 16, 32, 64,
+    128 and 256 events, with exact keys and 3-bit counters. The longest table holding the
+    branch provides the prediction, or the next longest when the provider's counter is weak. A
+    misprediction allocates an entry in every longer table.
+  - Indirect jumps and calls (``jalr`` kinds other than returns) use the last target seen for
+    the PC with each of the newest 0, 4, 8, 16, 32 and 64 events. The longest entry that was
+    right on its last use provides, else the longest entry.
+  - Returns are predicted by a perfect return stack, and direct targets are taken as known.
+
+* ``c`` is the cold-start share, 20 cycles for every distinct 64-byte code line fetched, per
+  1,000 micro-ops. The kernels run in M-mode without translation, so no walk is counted.
+
+With these, 1,000 micro-ops take ``T = 1000 / r + 15 m + c`` cycles with the trace cache (10 to
+resolve, 5 to the first trace micro-op) and ``T_window = 1000 / r_window + 18 m + c`` in
+chicken-bit mode (8 to the first micro-op on an I-cache hit). The bound on micro-ops per cycle
+is ``1000 / T``. The ratio over chicken-bit mode is ``T_window / T``, which is an estimate rather
+than a bound, because both times are lower estimates. A kernel whose bound is under 4.5, or
+whose ratio is under 1.4, is listed as a known risk in the README (``risk-<kernel>``).
+
 Checks that wait for a unit
 ---------------------------
 

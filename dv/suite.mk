@@ -72,3 +72,10 @@ test-suite: $(DV_SUITE_TEST_RESULTS)
 measure-suite: $(DV_SUITE_MEASURE_RESULTS)
 	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
 	  --measure $(DV_OUT)/runs $(DV_SUITE_MEASURE_RESULTS)
+
+# BRANCH BOUNDS FROM THE COMMIT LOGS
+.PHONY: suite-bound
+
+suite-bound: $(foreach k,$(DV_SUITE),$(DV_OUT)/prog/kernel_$(k).gold)
+	$(PYTHON) $(DV_DIR)/scripts/kernel_bound.py \
+	  $(foreach k,$(DV_SUITE),$(DV_OUT)/prog/kernel_$(k).elf)
