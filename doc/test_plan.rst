@@ -290,8 +290,8 @@ golden-stream check at seed 1 with the default knobs (``suite_<kernel>``), and a
 ``dv/suite.mk``, and ``make test-suite`` and ``make measure-suite`` run the suite alone.
 
 The kernels are built with ``riscv64-unknown-elf-gcc (14.2.0+19) 14.2.0`` (Debian's
-``gcc-riscv64-unknown-elf``) at ``-O2 -march=rv64gc -mabi=lp64d -mcmodel=medany -mno-relax
--ffreestanding -nostdlib -nostartfiles``, linked with libgcc, ``kernel_start.S`` and
+``gcc-riscv64-unknown-elf``) at ``-O2 -march=rv64gc -mabi=lp64d -mcmodel=medany -ffreestanding
+-nostdlib -nostartfiles``, linked with libgcc, ``kernel_start.S`` and
 ``kernel_link.ld``. The start-up file sets the stack, calls ``main`` and writes its result to
 ``tohost``, and it holds the ``memcpy`` and ``memset`` that the compiler may call. Instructions
 are counted in the golden stream, from the entry to the ``tohost`` store.
@@ -299,33 +299,33 @@ are counted in the golden stream, from the entry to the ``tohost`` store.
 ===========  ===========================================  ======================  ==================  ========  ===============
 Kernel       What it does                                 Input (full form)       Seed                Full      Short
 ===========  ===========================================  ======================  ==================  ========  ===============
-``list``     sorted singly linked list of records: 60 %   640 keys and nodes,     0x5DEECE66D         901,247   27,311 (96)
+``list``     sorted singly linked list of records: 60 %   640 keys and nodes,     0x5DEECE66D         900,690   27,222 (96)
              lookups that update the record found, 20 %   1,280 operations after
              inserts, 20 % deletes                        320 random inserts
-``matmul``   product of two int16 matrices into int32 by  44 x 44, entries        0x2545F4914F6CDD1D  700,469   30,132 (14)
+``matmul``   product of two int16 matrices into int32 by  44 x 44, entries        0x2545F4914F6CDD1D  700,464   30,127 (14)
              the i-j-k loop, two rows checked again       uniform in -128..127
-``lexer``    tokenizer of source-like text through a      16,384 bytes, lines up  0x9E3779B97F4A7C15  655,939   31,335 (768)
+``lexer``    tokenizer of source-like text through a      16,384 bytes, lines up  0x9E3779B97F4A7C15  653,766   31,232 (768)
              256-entry character-class table and a        to 72 columns
              switch on six states
-``crc``      bitwise reflected CRC-32 (0xEDB88320) of     10,240 random bytes     0xD1B54A32D192ED03  717,728   28,618 (400)
+``crc``      bitwise reflected CRC-32 (0xEDB88320) of     10,240 random bytes     0xD1B54A32D192ED03  717,727   28,617 (400)
              frames of 64 to 1,518 bytes, checked
              against the standard check value
-``sort``     quicksort with median of three and           5,000 random 32-bit     0xA0761D6478BD642F  604,195   36,568 (400)
+``sort``     quicksort with median of three and           5,000 random 32-bit     0xA0761D6478BD642F  603,685   36,527 (400)
              insertion sort below 16 elements             keys
-``strings``  parser of a key = value configuration file   800 lines, 24 known     0xBF58476D1CE4E5B9  735,828   37,373 (30)
+``strings``  parser of a key = value configuration file   800 lines, 24 known     0xBF58476D1CE4E5B9  735,827   37,372 (30)
              with comments and blank lines, on byte-loop  keys
              strlen, strcmp, strchr, strcpy, memcpy,
              memset and memcmp
-``hash``     word count in a 2,048-slot open-addressing   3,200 words drawn with  0x94D049BB133111EB  955,812   35,807 (120)
+``hash``     word count in a 2,048-slot open-addressing   3,200 words drawn with  0x94D049BB133111EB  951,811   35,656 (120)
              table with FNV-1a hashes, then a lookup of   power-law ranks from
              every vocabulary word                        800 random words
-``interp``   stack bytecode interpreter, 21 opcodes       24 inputs uniform in    0xFF51AFD7ED558CCD  897,808   35,357 (1)
+``interp``   stack bytecode interpreter, 21 opcodes       24 inputs uniform in    0xFF51AFD7ED558CCD  897,807   35,356 (1)
              dispatched through a jump table, running     1..100,000
              Collatz step counts and peaks
-``tree``     unbalanced binary search tree: recursive     2,000 keys below 2^20,  0xC2B2AE3D27D4EB4F  868,120   32,215 (120)
+``tree``     unbalanced binary search tree: recursive     2,000 keys below 2^20,  0xC2B2AE3D27D4EB4F  836,613   31,206 (120)
              insert, find, height, size, range sums,      1,000 finds, a range
              in-order check and mirror                    sum every 32
-``bits``     three population counts, bit reversal,       1,200 words of mixed    0x8CB92BA72F3D8DD7  807,273   27,400 (40)
+``bits``     three population counts, bit reversal,       1,200 words of mixed    0x8CB92BA72F3D8DD7  804,872   27,319 (40)
              zero scans, parity, Gray decoding and next   density (plain, ANDed,
              power of two, cross-checked                  ORed, shifted)
 ===========  ===========================================  ======================  ==================  ========  ===============
@@ -333,7 +333,15 @@ Kernel       What it does                                 Input (full form)     
 The last two columns give the instructions of the full and of the short form, with the short
 form's ``INPUT_SIZE`` in parentheses. A kernel is never changed or dropped to raise a figure.
 Every change to a kernel after this table was first committed is listed here with its reason.
-There has been none.
+
+* ``-mno-relax`` was dropped from the flags, which removes one instruction from every call
+  (31,507 in tree, 4,001 in hash, fewer elsewhere). It had been copied from the assembly tests
+  and kept every call as an ``auipc`` and ``jalr`` pair, which the front end must treat as an
+  indirect call. A normal link relaxes such a call to ``jal``, and the flags fixed for the suite
+  are ``-O2 -march=rv64gc -mabi=lp64d``. The change was made before any measurement of the RTL,
+  but after the branch bounds below had first been worked out with the old flags. Those gave
+  the same risks except ``hash``'s ratio (1.44 then, 1.36 now), because a call that ends a
+  window block then ended a trace line too.
 
 What each kernel's branches allow
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
