@@ -384,6 +384,30 @@ is ``1000 / T``. The ratio over chicken-bit mode is ``T_window / T``, which is a
 than a bound, because both times are lower estimates. A kernel whose bound is under 4.5, or
 whose ratio is under 1.4, is listed as a known risk in the README (``risk-<kernel>``).
 
+The table gives the suite's figures. Branches are counted per 1,000 micro-ops, and returns are
+not mispredicted in the model, so ``m`` is the sum of its two columns.
+
+===========  ============  ======  ========  =====  ==========  ==========  ==========  ====  =========  =====
+Kernel       Instructions  Cond.   Indirect  r      r_window    m (cond.)   m (ind.)    c     Bound      Ratio
+===========  ============  ======  ========  =====  ==========  ==========  ==========  ====  =========  =====
+``list``     900,690       430.1   0.0       6.73   4.48        3.62        0.00        0.22  4.92       1.42
+``matmul``   700,464       138.7   0.0       8.00   3.69        0.11        0.00        0.26  7.88       2.15
+``lexer``    653,766       117.2   6.6       7.54   5.07        20.16       4.65        0.86  1.98       1.28
+``crc``      717,727       142.8   0.0       8.00   3.89        0.04        0.00        0.20  7.94       2.05
+``sort``     603,685       189.9   0.0       7.69   4.83        43.80       0.00        0.33  1.27       1.26
+``strings``  735,827       234.7   0.0       7.64   4.09        18.99       0.00        0.63  2.40       1.41
+``hash``     951,811       200.0   0.0       7.70   4.90        11.34       0.00        0.36  3.33       1.36
+``interp``   897,807       75.2    63.7      6.56   4.47        1.96        0.08        0.78  5.44       1.42
+``tree``     836,613       194.2   0.0       6.63   3.67        35.88       0.00        1.36  1.45       1.33
+``bits``     804,872       179.6   0.0       7.79   4.83        5.87        0.00        0.45  4.61       1.44
+===========  ============  ======  ========  =====  ==========  ==========  ==========  ====  =========  =====
+
+Five kernels are at risk: ``lexer``, ``sort`` and ``tree`` on both targets, ``hash`` on both and
+``strings`` on micro-ops per cycle. In ``lexer``, ``sort``, ``strings`` and ``tree`` the
+model's mispredictions alone cost more than the 222 cycles per 1,000 micro-ops that 4.5 allows.
+In ``hash`` they leave 52 cycles for delivery, where 130 are needed. ``list``, ``interp`` and
+``bits`` clear the ratio by 0.04 or less.
+
 Checks that wait for a unit
 ---------------------------
 

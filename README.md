@@ -132,3 +132,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `mutant-19`: the planted fault that freezes the ITT's write-buffer tail survives `test-bpu`, because no test checks the ITT's targets and a wrong target costs only a misprediction.
 - `mutant-21`: the planted fault that inverts TAGE's counter saturation on a not-taken update survives `test-bpu`, whose learning thresholds are loose enough to pass with weaker counters.
 - `mutant-29`: the planted fault that stops TAGE's useful bits from clearing at reset survives `test-bpu`, because useful bits change only which entry is replaced.
+- `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle), and 645 cycles in chicken-bit mode (1.28 times).
+- `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle), and 996 cycles in chicken-bit mode (1.26 times).
+- `risk-strings`: the parser's byte loops over random keys and values mispredict 19.0 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.64 + 15 x 19.0 + 0.6 = 416 cycles (at most 2.40 per cycle).
+- `risk-hash`: hashing and comparing random words mispredicts 11.3 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.70 + 15 x 11.3 + 0.4 = 300 cycles (at most 3.33 per cycle), and 409 cycles in chicken-bit mode (1.36 times).
+- `risk-tree`: walks of a random search tree mispredict 35.9 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 6.63 + 15 x 35.9 + 1.4 = 690 cycles (at most 1.45 per cycle), and 920 cycles in chicken-bit mode (1.33 times).
