@@ -6,7 +6,7 @@ DV_SUITE := list matmul lexer crc sort strings hash interp tree bits
 
 DV_SUITE_CFLAGS := -O2 -march=rv64gc -mabi=lp64d -mcmodel=medany -ffreestanding \
   -nostdlib -nostartfiles -Wall -Wextra
-DV_SUITE_DEPS := $(DV_CASES)/kernel_start.S $(DV_CASES)/kernel.h $(DV_CASES)/common.h \
+DV_SUITE_DEPS := $(DV_CASES)/kernel_start.S $(DV_CASES)/kernel_common.h $(DV_CASES)/common.h \
   $(DV_CASES)/kernel_link.ld
 
 DV_SUITE_SHORT_list := 96

@@ -1,4 +1,4 @@
-#include "kernel.h"
+#include "kernel_common.h"
 
 #ifndef INPUT_SIZE
 #define INPUT_SIZE 24
