@@ -1,6 +1,4 @@
 # INTEGER KERNEL SUITE
-# Each kernel builds twice from the same source: the full form for make measure and a short
-# form, with a smaller INPUT_SIZE, for test-top.
 
 DV_SUITE := list matmul lexer crc sort strings hash interp tree bits
 
@@ -9,6 +7,7 @@ DV_SUITE_CFLAGS := -O2 -march=rv64gc -mabi=lp64d -mcmodel=medany -ffreestanding 
 DV_SUITE_DEPS := $(DV_CASES)/kernel_start.S $(DV_CASES)/kernel_common.h $(DV_CASES)/common.h \
   $(DV_CASES)/kernel_link.ld
 
+# INPUT_SIZE of the short forms that test-top runs
 DV_SUITE_SHORT_list := 96
 DV_SUITE_SHORT_matmul := 14
 DV_SUITE_SHORT_lexer := 768
@@ -43,10 +42,13 @@ DV_SUITE_GOLDEN := $(foreach k,$(DV_SUITE),$(DV_OUT)/prog/kernel_$(k).gold \
   $(DV_OUT)/prog/kernel_$(k)_short.gold)
 
 # RUNS
-$(foreach k,$(DV_SUITE),$(eval $(call dv_run,measure_$(k),kernel_$(k),1,$(DV_SUITE_MEASURE_ARGS))))
-$(foreach k,$(DV_SUITE),$(eval $(call dv_run,measure_$(k)_tcoff,kernel_$(k),1,$(DV_SUITE_MEASURE_ARGS) +tc_disable)))
+$(foreach k,$(DV_SUITE),$(eval $(call dv_run,measure_$(k),kernel_$(k),1, \
+  $(DV_SUITE_MEASURE_ARGS))))
+$(foreach k,$(DV_SUITE),$(eval $(call dv_run,measure_$(k)_tcoff,kernel_$(k),1, \
+  $(DV_SUITE_MEASURE_ARGS) +tc_disable)))
 $(foreach k,$(DV_SUITE),$(eval $(call dv_run,suite_$(k),kernel_$(k)_short,1,)))
-$(foreach k,$(DV_SUITE),$(eval $(call dv_run,suite_$(k)_tctoggle,kernel_$(k)_short,1,$(DV_TCTOGGLE_ARGS))))
+$(foreach k,$(DV_SUITE),$(eval $(call dv_run,suite_$(k)_tctoggle,kernel_$(k)_short,1, \
+  $(DV_TCTOGGLE_ARGS))))
 
 DV_SUITE_MEASURE_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/measure_$(k).result \
   $(DV_OUT)/runs/measure_$(k)_tcoff.result)

@@ -1,8 +1,4 @@
 #!/usr/bin/env python3
-"""Work out from a kernel's Spike commit log what its own branches allow the front end.
-
-Usage: kernel_bound.py ELF... (the commit log is read from NAME.spike.log beside NAME.elf)
-"""
 
 import argparse
 import pathlib
@@ -240,7 +236,8 @@ def budget(counts, translated):
     cold = MISS_CYCLES * (counts["code_lines"] + walks) * per_mille
 
     trace_cycles = 1000.0 / rate + (RESOLVE_CYCLES + TRACE_REDIRECT_CYCLES) * misses + cold
-    window_cycles = 1000.0 / window_rate + (RESOLVE_CYCLES + WINDOW_REDIRECT_CYCLES) * misses + cold
+    window_cycles = (1000.0 / window_rate + (RESOLVE_CYCLES + WINDOW_REDIRECT_CYCLES) * misses
+                     + cold)
     return dict(
         conditionals=counts["conditionals"] * per_mille,
         indirects=counts["indirects"] * per_mille,
@@ -250,7 +247,9 @@ def budget(counts, translated):
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(
+        description="What a kernel's own branches allow the front end, from its Spike commit "
+                    "log (NAME.spike.log beside NAME.elf).")
     parser.add_argument("--translated", action="store_true",
                         help="count a walk for every code page touched")
     parser.add_argument("elf", nargs="+")
@@ -268,16 +267,17 @@ def main():
         except (golden.GoldenError, OSError, KeyError) as error:
             sys.exit(f"kernel_bound: {elf}: {error}")
         counts = analyse(records)
-        b = budget(counts, args.translated)
+        figures = budget(counts, args.translated)
         risks = []
-        if b["upc"] < TARGET_UOPS_PER_CYCLE:
+        if figures["upc"] < TARGET_UOPS_PER_CYCLE:
             risks.append("upc")
-        if b["ratio"] < TARGET_RATIO:
+        if figures["ratio"] < TARGET_RATIO:
             risks.append("ratio")
-        print(f"{name:<10} {counts['instructions']:>8} {b['conditionals']:>7.1f} "
-              f"{b['indirects']:>6.1f} {b['rate']:>5.2f} {b['window_rate']:>6.2f} "
-              f"{b['conditional_m']:>7.2f} {b['indirect_m']:>6.2f} {0.0:>6.2f} {b['cold']:>6.2f} "
-              f"{b['upc']:>6.2f} {b['ratio']:>6.2f}  {' '.join(risks) or '-'}")
+        print(f"{name:<10} {counts['instructions']:>8} {figures['conditionals']:>7.1f} "
+              f"{figures['indirects']:>6.1f} {figures['rate']:>5.2f} "
+              f"{figures['window_rate']:>6.2f} {figures['conditional_m']:>7.2f} "
+              f"{figures['indirect_m']:>6.2f} {0.0:>6.2f} {figures['cold']:>6.2f} "
+              f"{figures['upc']:>6.2f} {figures['ratio']:>6.2f}  {' '.join(risks) or '-'}")
 
 
 if __name__ == "__main__":
