@@ -19,6 +19,10 @@ DV_SUITE_SHORT_interp := 1
 DV_SUITE_SHORT_tree := 120
 DV_SUITE_SHORT_bits := 40
 
+# Logging a full form's commits takes Spike up to two minutes on a loaded machine, so the
+# suite's golden streams get a longer time-out than the other programs.
+DV_SUITE_SPIKE_TIMEOUT := 600
+
 # The full forms run for a million cycles or more with the trace cache off, past the
 # testbench's default cycle budget.
 DV_SUITE_MEASURE_ARGS := $(DV_MEASURE_ARGS) +budget=5000000
@@ -36,7 +40,18 @@ $(DV_OUT)/prog/kernel_$(1)_short.elf: $(DV_CASES)/kernel_$(1).c $(DV_SUITE_DEPS)
 	  -T $(DV_CASES)/kernel_link.ld -I$(DV_CASES) $(DV_CASES)/kernel_start.S $$< -lgcc -o $$@
 endef
 
+define dv_suite_golden
+$(DV_OUT)/prog/$(1).gold: $(DV_OUT)/prog/$(1).elf $(DV_DIR)/scripts/golden.py
+	timeout $(DV_SUITE_SPIKE_TIMEOUT) $(SPIKE) --log-commits -l --isa=rv64gc \
+	  --instructions=2000000 $$< 2> $(DV_OUT)/prog/$(1).spike.log
+	$(PYTHON) $(DV_DIR)/scripts/golden.py --elf $$< --log $(DV_OUT)/prog/$(1).spike.log \
+	  --stream $$@.tmp --image $(DV_OUT)/prog/$(1).img
+	mv $$@.tmp $$@
+endef
+
 $(foreach k,$(DV_SUITE),$(eval $(call dv_suite_program,$(k))))
+$(foreach k,$(DV_SUITE),$(eval $(call dv_suite_golden,kernel_$(k))))
+$(foreach k,$(DV_SUITE),$(eval $(call dv_suite_golden,kernel_$(k)_short)))
 
 DV_SUITE_GOLDEN := $(foreach k,$(DV_SUITE),$(DV_OUT)/prog/kernel_$(k).gold \
   $(DV_OUT)/prog/kernel_$(k)_short.gold)
