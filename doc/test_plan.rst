@@ -273,6 +273,141 @@ in ``DV_TRACE_RUNS`` that writes ``CTRL`` at random points (``+tc_toggle_per_mil
 fails unless ``TC_DISABLE`` was set at least once. It expects the last value written when
 ``CTRL`` is read at the end.
 
+Integer kernel suite
+--------------------
+
+The bandwidth targets are judged on ten C programs, one of each kind a core team measures
+(``dv/tests/cases/kernel_*.c``). Each kernel takes its input size from the define
+``INPUT_SIZE``, draws its data from an xorshift64 generator whose seed is written in its source,
+and checks its own result. A kernel that goes wrong ends with a non-zero ``tohost`` code, and
+Spike then fails the golden-stream build.
+
+The full form is measured by ``make measure`` over the whole run (``measure_<kernel>`` and
+``measure_<kernel>_tcoff``, seed 1, the measurement conditions of the specification). The short
+form is the same code with a smaller ``INPUT_SIZE``. It runs in ``test-top`` under the full
+golden-stream check at seed 1 with the default knobs (``suite_<kernel>``), and again with
+``TC_DISABLE`` toggled at random points (``suite_<kernel>_tctoggle``). The rules are in
+``dv/suite.mk``, and ``make test-suite`` and ``make measure-suite`` run the suite alone.
+
+The kernels are built with ``riscv64-unknown-elf-gcc (14.2.0+19) 14.2.0`` (Debian's
+``gcc-riscv64-unknown-elf``) at ``-O2 -march=rv64gc -mabi=lp64d -mcmodel=medany -ffreestanding
+-nostdlib -nostartfiles``, linked with libgcc, ``kernel_start.S`` and
+``kernel_link.ld``. The start-up file sets the stack, calls ``main`` and writes its result to
+``tohost``, and it holds the ``memcpy`` and ``memset`` that the compiler may call. Instructions
+are counted in the golden stream, from the entry to the ``tohost`` store.
+
+===========  ===========================================  ======================  ==================  ========  ===============
+Kernel       What it does                                 Input (full form)       Seed                Full      Short
+===========  ===========================================  ======================  ==================  ========  ===============
+``list``     sorted singly linked list of records: 60 %   640 keys and nodes,     0x5DEECE66D         900,690   27,222 (96)
+             lookups that update the record found, 20 %   1,280 operations after
+             inserts, 20 % deletes                        320 random inserts
+``matmul``   product of two int16 matrices into int32 by  44 x 44, entries        0x2545F4914F6CDD1D  700,464   30,127 (14)
+             the i-j-k loop, two rows checked again       uniform in -128..127
+``lexer``    tokenizer of source-like text through a      16,384 bytes, lines up  0x9E3779B97F4A7C15  653,766   31,232 (768)
+             256-entry character-class table and a        to 72 columns
+             switch on six states
+``crc``      bitwise reflected CRC-32 (0xEDB88320) of     10,240 random bytes     0xD1B54A32D192ED03  717,727   28,617 (400)
+             frames of 64 to 1,518 bytes, checked
+             against the standard check value
+``sort``     quicksort with median of three and           5,000 random 32-bit     0xA0761D6478BD642F  603,685   36,527 (400)
+             insertion sort below 16 elements             keys
+``strings``  parser of a key = value configuration file   800 lines, 24 known     0xBF58476D1CE4E5B9  735,827   37,372 (30)
+             with comments and blank lines, on byte-loop  keys
+             strlen, strcmp, strchr, strcpy, memcpy,
+             memset and memcmp
+``hash``     word count in a 2,048-slot open-addressing   3,200 words drawn with  0x94D049BB133111EB  951,811   35,656 (120)
+             table with FNV-1a hashes, then a lookup of   power-law ranks from
+             every vocabulary word                        800 random words
+``interp``   stack bytecode interpreter, 21 opcodes       24 inputs uniform in    0xFF51AFD7ED558CCD  897,807   35,356 (1)
+             dispatched through a jump table, running     1..100,000
+             Collatz step counts and peaks
+``tree``     unbalanced binary search tree: recursive     2,000 keys below 2^20,  0xC2B2AE3D27D4EB4F  836,613   31,206 (120)
+             insert, find, height, size, range sums,      1,000 finds, a range
+             in-order check and mirror                    sum every 32
+``bits``     three population counts, bit reversal,       1,200 words of mixed    0x8CB92BA72F3D8DD7  804,872   27,319 (40)
+             zero scans, parity, Gray decoding and next   density (plain, ANDed,
+             power of two, cross-checked                  ORed, shifted)
+===========  ===========================================  ======================  ==================  ========  ===============
+
+The last two columns give the instructions of the full and of the short form, with the short
+form's ``INPUT_SIZE`` in parentheses. A kernel is never changed or dropped to raise a figure.
+Every change to a kernel after this table was first committed is listed here with its reason.
+
+* ``-mno-relax`` was dropped from the flags, which removes one instruction from every call
+  (31,507 in tree, 4,001 in hash, fewer elsewhere). It had been copied from the assembly tests
+  and kept every call as an ``auipc`` and ``jalr`` pair, which the front end must treat as an
+  indirect call. A normal link relaxes such a call to ``jal``, and the flags fixed for the suite
+  are ``-O2 -march=rv64gc -mabi=lp64d``. The change was made before any measurement of the RTL,
+  but after the branch bounds below had first been worked out with the old flags. Those gave
+  the same risks except ``hash``'s ratio (1.44 then, 1.36 now), because a call that ends a
+  window block then ended a trace line too.
+
+What each kernel's branches allow
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some kernels cannot reach the targets whatever the front end does, because their own branches
+cannot be predicted well enough. We work this out from the full form's Spike commit log with
+``dv/scripts/kernel_bound.py`` (``make suite-bound``). The method below was fixed before the
+script was first run on the suite and is never changed to move a figure. One instruction is one
+micro-op.
+
+* ``r`` is the delivery rate with the trace cache. The committed stream is cut into trace lines
+  by the specification's end rules, and one line is taken per cycle. A line ends after its
+  eighth micro-op, after its third transfer (a conditional branch in either direction, a
+  ``jal`` or a direct call) and after any ``jalr`` kind. It is closed before a micro-op that
+  would bring in a fourth 64-byte source line. Direct calls and jumps are embedded.
+* ``r_window`` is the rate in chicken-bit mode. The stream is cut into window blocks, one per
+  cycle. A block ends at a taken transfer, at its third conditional branch, or at the end of its
+  32-byte window, and an instruction that straddles the window end belongs to the block.
+* ``m`` is the mispredictions per 1,000 micro-ops of a predictor model without capacity limits
+  or aliasing, meant to be stronger than the block's own predictors, so that ``m`` is a lower
+  estimate. The history is a list of events: the PC and outcome of every conditional branch
+  and the target of every taken jump, call, ``jalr`` and return.
+
+  - Conditional branches use a bimodal table and tagged tables on the newest 4, 8, 16, 32, 64,
+    128 and 256 events, with exact keys and 3-bit counters. The longest table holding the
+    branch provides the prediction, or the next longest when the provider's counter is weak. A
+    misprediction allocates an entry in every longer table.
+  - Indirect jumps and calls (``jalr`` kinds other than returns) use the last target seen for
+    the PC with each of the newest 0, 4, 8, 16, 32 and 64 events. The longest entry that was
+    right on its last use provides, else the longest entry.
+  - Returns are predicted by a perfect return stack, and direct targets are taken as known.
+
+* ``c`` is the cold-start share, 20 cycles for every distinct 64-byte code line fetched, per
+  1,000 micro-ops. The kernels run in M-mode without translation, so no walk is counted.
+
+With these, 1,000 micro-ops take ``T = 1000 / r + 15 m + c`` cycles with the trace cache (10 to
+resolve, 5 to the first trace micro-op) and ``T_window = 1000 / r_window + 18 m + c`` in
+chicken-bit mode (8 to the first micro-op on an I-cache hit). The bound on micro-ops per cycle
+is ``1000 / T``. The ratio over chicken-bit mode is ``T_window / T``, which is an estimate rather
+than a bound, because both times are lower estimates. A kernel whose bound is under 4.5, or
+whose ratio is under 1.4, is listed as a known risk in the README (``risk-<kernel>``).
+
+The table gives the suite's figures. Branches are counted per 1,000 micro-ops, and returns are
+not mispredicted in the model, so ``m`` is the sum of its two columns.
+
+===========  ============  ======  ========  =====  ==========  ==========  ==========  ====  =========  =====
+Kernel       Instructions  Cond.   Indirect  r      r_window    m (cond.)   m (ind.)    c     Bound      Ratio
+===========  ============  ======  ========  =====  ==========  ==========  ==========  ====  =========  =====
+``list``     900,690       430.1   0.0       6.73   4.48        3.62        0.00        0.22  4.92       1.42
+``matmul``   700,464       138.7   0.0       8.00   3.69        0.11        0.00        0.26  7.88       2.15
+``lexer``    653,766       117.2   6.6       7.54   5.07        20.16       4.65        0.86  1.98       1.28
+``crc``      717,727       142.8   0.0       8.00   3.89        0.04        0.00        0.20  7.94       2.05
+``sort``     603,685       189.9   0.0       7.69   4.83        43.80       0.00        0.33  1.27       1.26
+``strings``  735,827       234.7   0.0       7.64   4.09        18.99       0.00        0.63  2.40       1.41
+``hash``     951,811       200.0   0.0       7.70   4.90        11.34       0.00        0.36  3.33       1.36
+``interp``   897,807       75.2    63.7      6.56   4.47        1.96        0.08        0.78  5.44       1.42
+``tree``     836,613       194.2   0.0       6.63   3.67        35.88       0.00        1.36  1.45       1.33
+``bits``     804,872       179.6   0.0       7.79   4.83        5.87        0.00        0.45  4.61       1.44
+===========  ============  ======  ========  =====  ==========  ==========  ==========  ====  =========  =====
+
+Five kernels are at risk: ``lexer``, ``sort`` and ``tree`` on both targets, ``hash`` on both and
+``strings`` on micro-ops per cycle. In ``lexer``, ``sort``, ``strings`` and ``tree`` the
+model's mispredictions alone cost more than the 222 cycles per 1,000 micro-ops that 4.5 allows.
+In ``hash`` they leave 52 cycles for delivery, where 130 are needed. ``list``, ``interp`` and
+``bits`` clear the ratio by 0.04 or less.
+
 Checks that wait for a unit
 ---------------------------
 
