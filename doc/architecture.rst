@@ -992,6 +992,11 @@ Port                                Dir     Meaning
 ``tc_clear``                        in      marks the carry, the group emitted and the group in F3 unfit
 ==================================  ======  ===============================================================
 
+The decode-redirect fields other than ``dec_rdr_valid`` load with every bundle rather than on
+the redirect itself, because the redirect decision comes late from the target compare. They
+hold meaning only in the cycle in which ``dec_rdr_valid`` is high, and the FTQ reads them only
+then.
+
 lfe_decode
 ~~~~~~~~~~
 

@@ -111,6 +111,24 @@ module lfe_predecode (
     end
   endfunction
 
+  // SUM CHECK
+  // Tests a + b == c from the carry that each bit of c needs, so the predecode check compares a
+  // target without waiting for its carry chain.
+  function sum_equal;
+    input [`LFE_VA_W-1:0] a;
+    input [`LFE_VA_W-1:0] b;
+    input [`LFE_VA_W-1:0] c;
+    reg [`LFE_VA_W-1:0] carry;
+    begin
+      carry = {
+        (a[`LFE_VA_W-2:0] & b[`LFE_VA_W-2:0]) | ((a[`LFE_VA_W-2:0] ^ b[`LFE_VA_W-2:0]) &
+                                                 ~c[`LFE_VA_W-2:0]),
+        1'b0
+      };
+      sum_equal = (a ^ b ^ c) == carry;
+    end
+  endfunction
+
   // STATE
   reg phase_reg;  // second half of a block over eight instructions
   reg phase_next;
@@ -169,6 +187,8 @@ module lfe_predecode (
   wire [`LFE_XFER_W-1:0] pos_kind[0:HALVES-1];
   wire [NEAR_W-1:0] pos_near[0:HALVES-1];
   wire [1:0] pos_far[0:HALVES-1];
+  wire [HALVES-1:0] pos_jump_ok;  // direct target equals fb_next_pc
+  wire [HALVES-1:0] pos_fall_ok;  // fall-through equals fb_next_pc
 
   genvar pos;
   generate
@@ -210,6 +230,16 @@ module lfe_predecode (
       assign pos_near[pos] = sum[NEAR_W-1:0];
       assign pos_far[pos] = (sum[NEAR_W] == offset[NEAR_W-1]) ? FAR_SAME :
           sum[NEAR_W] ? FAR_UP : FAR_DOWN;
+
+      wire [`LFE_VA_W-1:0] window_base = {win, {`LFE_WIN_OFF_W{1'b0}}};
+      wire [`LFE_VA_W-1:0] start_pc = {win, POS_ID, 1'b0};
+      wire [`LFE_VA_W-1:0] jump_offset = {{FAR_W{offset[NEAR_W-1]}}, offset};
+      wire [`LFE_VA_W-1:0] end_offset = {
+        {(`LFE_VA_W - `LFE_HOFF_W - 1) {1'b0}}, pos_end[pos], 1'b0
+      };
+
+      assign pos_jump_ok[pos] = sum_equal(start_pc, jump_offset, fb_next_pc);
+      assign pos_fall_ok[pos] = sum_equal(window_base, end_offset, fb_next_pc);
     end
   endgenerate
 
@@ -284,27 +314,33 @@ module lfe_predecode (
   reg  [            1:0] end_far;
   reg                    end_jal;
   reg                    end_pred;
+  reg                    end_jump_ok;
+  reg                    end_fall_ok;
 
   always @* begin : last_fields
     integer h;
-    end_pos  = {POS_W{1'b0}};
-    end_rel  = {POS_W{1'b0}};
+    end_pos = {POS_W{1'b0}};
+    end_rel = {POS_W{1'b0}};
     end_hoff = {`LFE_HOFF_W{1'b0}};
     end_kind = `LFE_XFER_NONE;
     end_near = {NEAR_W{1'b0}};
-    end_far  = FAR_SAME;
-    end_jal  = 1'b0;
+    end_far = FAR_SAME;
+    end_jal = 1'b0;
     end_pred = 1'b0;
+    end_jump_ok = 1'b0;
+    end_fall_ok = 1'b0;
     for (h = 0; h < HALVES; h = h + 1) begin
       if (end_sel[h]) begin
-        end_pos  = end_pos | h[POS_W-1:0];
-        end_rel  = end_rel | pos_rel[h];
+        end_pos = end_pos | h[POS_W-1:0];
+        end_rel = end_rel | pos_rel[h];
         end_hoff = end_hoff | pos_end[h];
         end_kind = end_kind | pos_kind[h];
         end_near = end_near | pos_near[h];
-        end_far  = end_far | pos_far[h];
-        end_jal  = end_jal | pos_jal[h];
+        end_far = end_far | pos_far[h];
+        end_jal = end_jal | pos_jal[h];
         end_pred = end_pred | pos_pred[h];
+        end_jump_ok = end_jump_ok | pos_jump_ok[h];
+        end_fall_ok = end_fall_ok | pos_fall_ok[h];
       end
     end
   end
@@ -322,8 +358,10 @@ module lfe_predecode (
   wire [  `LFE_VA_W-1:0] real_target = ~real_taken ? fall_through :
                                         end_indirect ? fb_next_pc : {direct_far, end_near};
 
+  // real_target == fb_next_pc, formed without the target adders
+  wire target_ok = ~real_taken ? end_fall_ok : (end_indirect | end_jump_ok);
   wire mismatch = (end_hoff != fb_end_hoff) | (real_taken != fb_taken) | (real_kind != fb_kind) |
-      (real_target != fb_next_pc);
+      ~target_ok;
 
   // BUNDLE CONTROL
   wire exc_mode = fb_exc != `LFE_EXC_NONE;
@@ -510,7 +548,9 @@ module lfe_predecode (
       pd_src_set_reg <= fb_src_set;
       pd_src_way_reg <= fb_src_way;
     end
-    if (raise) begin
+    // The redirect fields are read only with dec_rdr_valid, so they load with every bundle
+    // rather than behind raise, which comes late from the target compare.
+    if (fb_valid) begin
       rdr_idx_reg      <= fb_ftq_idx;
       rdr_slot_reg     <= fb_cont ? carry_slot_reg : end_rel;
       rdr_at_reg       <= end_straddle;
