@@ -952,15 +952,21 @@ fill counts at most once. A forwarded hit in the install cycle installs the line
 
 **Kill broadcast.** The kill must leave the cache early in its cycle, because the trace cache
 compares it with every source record and the FTQ marks its trace entries from that compare in
-the same cycle. Neither kind of kill reads the valid-bit array through a set mux:
+the same cycle. So the kill starts at flops and never reads the valid-bit array through a set
+mux:
 
+* The install candidates (live, complete and error-free buffers) are registered from the
+  buffers' next state, and the lowest candidate installs.
 * Each fill buffer keeps the valid bit of the way it claimed. The bit is taken at allocation
   and cleared by fence.i or by a probe hit on that way, and the install's kill uses it. No
   other install can set it meanwhile, because the way stays claimed while the buffer is live.
 * An accepted invalidation registers the valid bits of its set from the next state of that
   cycle, which are the bits of the probe cycle, and the probe compares its tags under them.
+* ``kill_set`` and ``kill_way`` are the probe's location in a probe cycle and the first
+  candidate's otherwise. They have meaning only with ``kill_valid``.
 
-``lfe_icache_chk`` asserts that both copies equal the array whenever they are used.
+``lfe_icache_chk`` asserts that the install kill and the probed valid bits equal the array
+whenever they are used.
 
 **Timing.** The take cycle runs from the prefetch pointer through the FTQ read mux and the
 second ITLB compare to the tag macro address, the same depth as F0. The decision cycle runs

@@ -112,7 +112,7 @@ module lfe_icache (
   wire [     WAY_W-1:0] inst_way;
   wire [  2*HALF_W-1:0] inst_data;
   wire                  inst_fresh;
-  wire                  inst_victim;
+  wire                  inst_kill;
   wire [     SET_W-1:0] inst_set = inst_line[TAG_LSB-1:SET_LSB];
   wire [     TAG_W-1:0] inst_tag = inst_line[PA_W-1:TAG_LSB];
 
@@ -409,12 +409,12 @@ module lfe_icache (
   end
 
   wire probe_kill = rst_n && (|probe_hits);
-  wire install_kill = inst_valid && inst_victim;
 
-  // An install never meets a probe result, because inst_hold keeps it back for that cycle.
-  assign kill_valid = install_kill || probe_kill;
-  assign kill_set   = inst_valid ? inst_set : probe_set;
-  assign kill_way   = inst_valid ? inst_way : probe_way;
+  // An install never meets a probe result, because inst_hold keeps it back for that cycle, so
+  // the probe register picks the location. Both are meant only with kill_valid.
+  assign kill_valid = inst_kill || probe_kill;
+  assign kill_set   = probe_valid_reg ? probe_set : inst_set;
+  assign kill_way   = probe_valid_reg ? probe_way : inst_way;
 
   // STATE UPDATE
   integer clear_index;
@@ -513,7 +513,7 @@ module lfe_icache (
       .inst_way      (inst_way),
       .inst_data     (inst_data),
       .inst_fresh    (inst_fresh),
-      .inst_victim   (inst_victim),
+      .inst_kill     (inst_kill),
       .m_axi_arvalid (m_axi_arvalid),
       .m_axi_arready (m_axi_arready),
       .m_axi_arid    (m_axi_arid),

@@ -50,7 +50,7 @@ module lfe_icache_fill (
     output wire [             `LFE_IC_WAY_W-1:0] inst_way,
     output wire [          2*`LFE_IC_HALF_W-1:0] inst_data,
     output wire                                  inst_fresh,    // unused prefetch
-    output wire                                  inst_victim,   // the install replaces a line
+    output wire                                  inst_kill,     // the install replaces a line
 
     // AXI4 read master
     output wire                       m_axi_arvalid,
@@ -156,7 +156,6 @@ module lfe_icache_fill (
       assign lk_match[buf_index] = live[buf_index] && (line == lk_line);
       assign pf_match[buf_index] = busy_reg[buf_index] && (line == pf_line);
       assign inval_match[buf_index] = busy_reg[buf_index] && (line == inval_line);
-      assign inst_cand[buf_index] = live[buf_index] && done[buf_index] && !err_reg[buf_index];
       assign beat_here[buf_index] = m_axi_rvalid && (m_axi_rid == buf_index) && busy_reg[buf_index];
       assign victim_cleared[buf_index] = fencei_fire || (probe_kill &&
           (line[SET_W-1:0] == probe_set) && probe_hits[way_reg[buf_index*WAY_W+:WAY_W]]);
@@ -261,7 +260,11 @@ module lfe_icache_fill (
   assign inst_data = data_reg[inst_id*2*HALF_W+:2*HALF_W];
   // A forwarded hit in the install cycle is the first use, so the line is installed as used.
   assign inst_fresh = fresh_reg[inst_id] && !(fwd_take && fwd_hit[inst_id]);
-  assign inst_victim = victim_reg[inst_id];
+
+  // The kill takes the first candidate as a one-hot, apart from inst_valid and its many readers.
+  wire [BUFS-1:0] inst_first = inst_cand & ~(inst_cand - 1'b1);
+
+  assign inst_kill = rst_n && !inst_hold && |(inst_first & victim_reg);
 
   // AR REGISTER
   wire ar_open = !ar_valid_reg || m_axi_arready;
@@ -374,6 +377,21 @@ module lfe_icache_fill (
     end
   end
 
+  // INSTALL CANDIDATES
+  // Registered from the next state, so the install choice and the kill start at flops.
+  reg [BUFS-1:0] inst_cand_reg;
+  reg [BUFS-1:0] inst_cand_next;
+  integer cand_index;
+
+  always @* begin
+    for (cand_index = 0; cand_index < BUFS; cand_index = cand_index + 1) begin
+      inst_cand_next[cand_index] = busy_next[cand_index] && !stale_next[cand_index] &&
+          (&got_next[2*cand_index+:2]) && !err_next[cand_index];
+    end
+  end
+
+  assign inst_cand = inst_cand_reg;
+
   // REGISTERS
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -386,6 +404,7 @@ module lfe_icache_fill (
       prefetch_reg      <= {BUFS{1'b0}};
       fresh_reg         <= {BUFS{1'b0}};
       victim_reg        <= {BUFS{1'b0}};
+      inst_cand_reg     <= {BUFS{1'b0}};
       got_reg           <= {2 * BUFS{1'b0}};
       way_reg           <= {BUFS * WAY_W{1'b0}};
       line_reg          <= {BUFS * LINE_W{1'b0}};
@@ -405,6 +424,7 @@ module lfe_icache_fill (
       prefetch_reg      <= prefetch_next;
       fresh_reg         <= fresh_next;
       victim_reg        <= victim_next;
+      inst_cand_reg     <= inst_cand_next;
       got_reg           <= got_next;
       way_reg           <= way_next;
       line_reg          <= line_next;

@@ -67,7 +67,7 @@ module lfe_icache_chk (
     input wire                                  probe_valid_reg,
     input wire [              `LFE_IC_WAYS-1:0] hit_ways,
     input wire [              `LFE_IC_WAYS-1:0] probe_hits,
-    input wire                                  inst_victim,
+    input wire                                  inst_kill,
     input wire [              `LFE_IC_WAYS-1:0] probe_ways_reg,
     input wire [`LFE_PA_W-1:`LFE_IC_LINE_OFF_W] probe_line_reg,
     input wire [ `LFE_IC_SETS*`LFE_IC_WAYS-1:0] valid_reg,
@@ -368,14 +368,12 @@ module lfe_icache_chk (
   else $error("icache: install kill at the wrong location");
 
   // Both kill terms come from copies of the valid bits, which must match the array.
-  a_inst_victim :
+  a_inst_kill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      inst_valid |-> inst_victim == valid_reg[{inst_set, inst_way}])
+      inst_kill == (inst_valid && valid_reg[{inst_set, inst_way}]))
   else
     $error(
-        "icache: tracked victim bit differs from the valid bit of set %0d way %0d",
-        inst_set,
-        inst_way
+        "icache: install kill differs from the valid bit of set %0d way %0d", inst_set, inst_way
     );
 
   a_probe_ways :
