@@ -1017,7 +1017,8 @@ lfe_uopq
 ``m_uop_ready`` and the eight output lanes. The output lanes are registers.
 
 The two inputs are never valid in the same cycle (the checker asserts it), so the queue takes
-whichever group is present through one input mux. Like a decoded group, a trace group goes
+whichever group is present through one input mux per lane, selected by that lane's bit of
+``in_valid``. The bit comes from a register, and a lane with neither valid bit is not written. Like a decoded group, a trace group goes
 straight into the output register when the queue is empty or its output is taken.
 
 lfe_regs

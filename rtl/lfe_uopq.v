@@ -45,12 +45,22 @@ module lfe_uopq (
 
   // INPUT SELECT
   // The two sources are never valid together. The decoded group's valid comes from a register,
-  // so it selects the source, and the late trace valid drives only the counts.
+  // so each lane's own valid bit selects that lane's source, and the late trace valid drives
+  // only the counts. A lane with neither valid bit is never written, so no single select needs
+  // to fan out to every lane.
   wire [      LANES-1:0] group_valid = in_valid | trace_valid;
-  wire [LANES*UOP_W-1:0] group_uop = in_valid[0] ? in_uop : trace_uop;
+  reg  [LANES*UOP_W-1:0] group_uop;
+
+  always @* begin : select_proc
+    integer lane;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      group_uop[lane*UOP_W+:UOP_W] = in_valid[lane] ? in_uop[lane*UOP_W+:UOP_W] :
+          trace_uop[lane*UOP_W+:UOP_W];
+    end
+  end
 
   // INPUT COUNT
-  reg  [      NUM_W-1:0] in_count;
+  reg [NUM_W-1:0] in_count;
   always @* begin : count_proc
     integer lane;
     in_count = {NUM_W{1'b0}};
