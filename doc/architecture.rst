@@ -783,6 +783,22 @@ mismatch whatever the line holds.
 in the same cycle. It is allowed only when no unfetched entry exists, so the written entry is the
 one fetch would take next, and the checker asserts it.
 
+**Storage.** The entries are flops (``entry_reg``, 48 x 417 = 20,016 bits, beside the
+fall-through array of 48 x 63 bits), although ``entry_reg`` is over the layout flow's
+4,096-bit memory limit. We keep them in flops because of their read ports:
+
+* fetch, prefetch, commit and repair read entries in the same cycle, and a redirect rewrites
+  the named entry while P1 writes a new one;
+* repair needs the named entry's snapshot and transfer records in the cycle after the redirect
+  is sampled;
+* the trace marks compare ``tc_chg_vec`` with the ``TSET`` and ``TWAY`` of every entry in every
+  cycle.
+
+The training metadata (``META``, 24 bits of an entry) is the only field that commit alone reads.
+Moving it into 1R1W register-file macros would still leave over 18,000 bits of ``entry_reg`` in
+flops, so the memory limit (``SYNTH_MEMORY_MAX_BITS``) is raised to 32,768 bits in synthesis
+and in the layout config instead. No other array of the design is over 4,096 bits in flops.
+
 lfe_fseq
 ~~~~~~~~
 
@@ -1700,3 +1716,8 @@ bits, source records and replacement state of the caches and predictors. Valid b
 useful bits and replacement state are reset. Payloads that are read only behind a valid bit or
 after a write (the micro-BTB entries, the return stack's addresses, the trace candidates) are
 not.
+
+The FTQ's ``entry_reg`` (20,016 bits) is the one flop array over the flow's 4,096-bit memory
+limit. It stays in flops because fetch, prefetch, commit and repair read it in the same cycle
+and repair reads the named entry in the cycle after the redirect (see `lfe_ftq`_), so
+synthesis and the layout config raise ``SYNTH_MEMORY_MAX_BITS`` to 32,768 bits.
