@@ -95,10 +95,11 @@ write_netlist $out/$arg(-top).v
 
 # REPORTS
 report_results > $out/results.txt
-report_estimate -path_count 1 > $out/estimate.txt
+report_estimate -path_count 10 > $out/estimate.txt
 report_cell_usage > $out/cells.txt
 report_memories > $out/memories.txt
 report_check_types > $out/design_rules.txt
+report_check_types -max_slew -max_capacitance -violators > $out/design_rule_nets.txt
 
 set clock_file [open $out/clocks.txt w]
 foreach clock [all_clocks] {
@@ -121,6 +122,9 @@ report_checks -from $registers_out -to $registers_in > $out/paths/reg2reg.txt
 report_checks -from [all_inputs] -to $registers_in > $out/paths/in2reg.txt
 report_checks -from $registers_out -to [all_outputs] > $out/paths/reg2out.txt
 report_checks -from [all_inputs] -to [all_outputs] > $out/paths/in2out.txt
+
+# every endpoint with a negative slack, one line each with its worst startpoint
+report_checks -path_count 1000000 -slack_max 0 -format end > $out/paths/failing.txt
 
 # A path belongs to every unit that it starts in, passes or ends in. The unit's own
 # registers and macros are startpoints; its logic and capture pins are taken by -through.

@@ -233,6 +233,25 @@ def parse_path(path):
     return found
 
 
+# FAILING ENDPOINTS
+FAILING_LINE = re.compile(rf"^Endpoint (\S+), slack ({NUMBER}), from (\S+)$")
+
+
+def parse_failing(path):
+    """Endpoints with a negative slack, as (endpoint, slack, startpoint)."""
+    if not os.path.isfile(path):
+        raise ReportError(f"{path}: missing")
+    failing = []
+    with open(path) as report:
+        for number, line in enumerate(report.read().splitlines(), start=1):
+            match = FAILING_LINE.match(line)
+            if match:
+                failing.append((match.group(1), float(match.group(2)), match.group(3)))
+            elif line.strip() and line.strip() != "no path is found":
+                raise unparsed(path, number, line)
+    return failing
+
+
 def bus_text(ports):
     """Port bits grouped by bus, as name (bits)."""
     if not ports:
@@ -269,6 +288,12 @@ def summarize(out, units):
     untimed = parse_untimed(os.path.join(out, "untimed_ports.txt"))
     sizes = parse_units(os.path.join(out, "units.txt"))
     kinds = {kind: parse_path(os.path.join(out, "paths", f"{kind}.txt")) for kind in KINDS}
+    failing = parse_failing(os.path.join(out, "paths", "failing.txt"))
+    failing_in = {unit: 0 for unit in units}
+    for endpoint, _slack, _start in failing:
+        unit = endpoint.split("/", 1)[0]
+        if unit in failing_in:
+            failing_in[unit] += 1
     unit_paths = {}
     for unit in units:
         if unit not in sizes:
@@ -297,13 +322,17 @@ def summarize(out, units):
         f"design rules   nets over max_slew {rules['max_slew']}, max_capacitance "
         f"{rules['max_capacitance']}, max_fanout {rules['max_fanout']}",
         f"untimed ports  {bus_text(untimed)} (constant, unread, or behind the reset)",
+        f"failing        {len(failing)} endpoints with a negative slack (paths/failing.txt)",
         "",
-        "Worst path of each unit (starting in, passing or ending in it), netlist timing:",
-        f"{'unit':15s} {'cells':>7s} {'area':>9s}  {'slack':>9s}  {'levels':>6s}  start -> end",
+        "Worst path of each unit (starting in, passing or ending in it), netlist timing, and the",
+        "failing endpoints inside the unit:",
+        f"{'unit':15s} {'cells':>7s} {'area':>9s} {'failing':>7s}  {'slack':>9s}  {'levels':>6s}  "
+        "start -> end",
     ]
     for unit in units:
         cells, area = sizes[unit]
-        lines.append(f"{unit:15s} {cells:7d} {area:9.1f}  {path_text(unit_paths[unit])}")
+        lines.append(f"{unit:15s} {cells:7d} {area:9.1f} {failing_in[unit]:7d}  "
+                     f"{path_text(unit_paths[unit])}")
     lines += ["", f"{'kind':25s}  {'slack':>9s}  {'levels':>6s}  start -> end"]
     for kind in KINDS:
         lines.append(f"{kind:25s}  {path_text(kinds[kind])}")

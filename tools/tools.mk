@@ -66,7 +66,7 @@ SYNTH_UNITS := u_npc:lfe_npc u_ftq:lfe_ftq u_fseq:lfe_fseq u_itlb:lfe_itlb u_ica
   u_trace_decode:lfe_decode u_uopq:lfe_uopq u_regs:lfe_regs
 SYNTH_THREADS ?= 4
 SYNTH_TIMEOUT ?= 1800
-# The FTQ's entries (48 x 461 bits) are flops by design and lie over the flow's 4,096-bit
+# The FTQ's entries (48 x 417 bits) are flops by design and lie over the flow's 4,096-bit
 # memory limit, so this run raises the limit to build them.
 SYNTH_MEMORY_MAX_BITS ?= 32768
 
