@@ -989,7 +989,8 @@ second ITLB compare to the tag macro address, the same depth as F0. The decision
 from the tag macro through the compare and the buffer checks to the buffer and AR registers, as
 F1's miss path does, plus the gate on F1's own allocation. The decision also reaches
 ``pf_ready`` and the FTQ's prefetch pointer in that cycle, as F1's hit reaches ``fetch_ready``.
-None of these paths has been timed.
+In ``make synth`` the take cycle misses 2.5 ns by 84 ps at the tag macro address, and the
+decision cycle meets it.
 
 **Checks.** ``lfe_icache_chk`` asserts that no two live buffers hold one line, that a prefetch
 allocation leaves a buffer idle, names no line a busy buffer holds, and never meets a flush, a

@@ -102,7 +102,7 @@ A redirect counts as a trace hit when its first micro-op is written from the tra
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
-(`syn/lfe_top.sdc`). It gives 640,437 cells (110,517 registers) and 179,983 um2 with the macros.
+(`syn/lfe_top.sdc`). It gives 649,478 cells (110,806 registers) and 181,090 um2 with the macros.
 
 | Target (specification) | Figure | Result | Measured by |
 | --- | --- | --- | --- |
@@ -110,7 +110,7 @@ the slow corner, with a 2.5 ns clock and every port given a fifth of the period
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
 | Correct-path micro-ops per cycle | at least 4.5 | missed, 2.120 at best, 0.538 at worst | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times | missed, 1.21 at best, 0.86 at worst | `make measure` |
-| Stage logic at the slow corner | 2.5 ns | missed by 352 ps on the netlist with an ideal clock, by 56 ps in synthesis's estimate with layout wires | `make synth` |
+| Stage logic at the slow corner | 2.5 ns | missed by 209 ps on the netlist with an ideal clock, by 98 ps in synthesis's estimate with layout wires | `make synth` |
 
 The kernels are short (420 to 3,100 instructions), so cold misses and predictor training weigh
 heavily in the bandwidth figures. A profile of these runs shows the front end bound by
@@ -125,7 +125,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `flow`: the formal proofs, the coverage target and `make pnr` are not built, so nothing is proved in SymbiYosys, line and branch coverage is not measured, and no layout has been run.
 - `target-bandwidth`: the 4.5 micro-ops per cycle target is missed on every kernel after two attempts (best 2.120 on recursion, worst 0.538 on switch), because prediction limits the front end: one block per cycle, short trace lines that end after every call and `jalr`, about 15 cycles per misprediction, and short kernels dominated by cold misses and training.
 - `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is missed after two attempts (best 1.21, worst 0.86 on rvc), because trace blocks are short, half of the trace hits on loops are partial, and tag read-modify-writes refuse up to 13 % of lookups on rvc.
-- `target-timing`: `make synth` misses 2.5 ns at the slow corner after two attempts by 352 ps (netlist, ideal clock); the worst paths are the AXI `arready` input to the 64-bit prefetch counter (-352 ps with a 500 ps input budget), the return stack's depth to its top register (-300 ps), the commit port to the return stack through the FTQ (-240 ps), `m_uop_ready` to the micro-op counter (-258 ps) and the ITLB walker handshake to its counter (-173 ps).
+- `target-timing`: `make synth` misses 2.5 ns at the slow corner after two attempts by 209 ps (netlist, ideal clock) and 98 ps (layout estimate); the worst paths are the return stack's depth to its top register (-209 ps), the prefetch take cycle from the FTQ's prefetch pointer through the second ITLB port to the tag macro address (-84 ps), the FTQ's fetch pointer to its prefetch pointer (-52 ps), the commit port to the return stack (-30 ps) and the BTB write buffer (-25 ps), and in the estimate P1 to the trace cache's read stop (-98 ps).
 - `btb-training-drops`: the main BTB drops 17 to 38 % of its training updates when a block commits every cycle (seen in `test-bpu`); the specification sets no bound, and this costs prediction accuracy only.
 - `itt-recursion-miss`: on recursion the indirect target table never hits the trace block that ends in the indirect call at 0x8000009c although it was trained with that target; the micro-BTB's correction hides most of the cost, and the cause is not found.
 - `tfill-trace-repair`: a back-end repair inside a trace block delivered after the open fill line drops that line although it is correct, because the fill unit does not see trace deliveries; this costs fills only.
