@@ -137,5 +137,22 @@ bind lfe_top lfe_obs u_obs (
     .ras_top             (u_npc.u_ras.top_addr),
     .ras_depth           (u_npc.u_ras.top_depth),
     .trace_wr            (|trace_uop_valid),
-    .decode_wr           (|uop_valid)
+    .decode_wr           (|uop_valid),
+    .trace_lanes         (trace_uop_valid),
+    .decode_lanes        (uop_valid),
+    .block_taken         (block_event),
+    .trace_hit           (tc_hit_event),
+    .trace_partial       (tc_partial_event),
+    .override            (override_event),
+    .decode_redirect     (dec_rdr_valid),
+    .name_restart        (trc_rdr_valid),
+    .tag_lookup          (tc_lk_valid),
+    .tag_ready           (tc_lk_ready),
+    .fetch_miss          (ic_resp_valid && !ic_resp_hit && !ic_resp_err),
+    .itlb_wait           (itlb_lk_miss_event),
+    .ftq_unfetched       (fetch_valid),
+    .ftq_full            (ftq_wr_valid && !ftq_wr_ready),
+    .train               (trn_valid),
+    .btb_train_drop      (u_npc.u_btb.trn_drop_event),
+    .tage_train_drop     (u_npc.u_tage.trn_drop_event)
 );

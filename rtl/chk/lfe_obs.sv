@@ -1,4 +1,4 @@
-// Observation points for the testbench: speculative history and return stack after a redirect.
+// Observation points for the testbench: speculative history, return stack and the events of the cycle accounting.
 `include "lfe_defs.vh"
 
 module lfe_obs (
@@ -11,13 +11,35 @@ module lfe_obs (
     input wire [       `LFE_VA_W-1:0] ras_top,
     input wire [`LFE_RAS_DEPTH_W-1:0] ras_depth,
     input wire                        trace_wr,
-    input wire                        decode_wr
+    input wire                        decode_wr,
+
+    // ACCOUNTING EVENTS
+    input wire [`LFE_LANES-1:0] trace_lanes,
+    input wire [`LFE_LANES-1:0] decode_lanes,
+    input wire                  block_taken,
+    input wire                  trace_hit,
+    input wire                  trace_partial,
+    input wire                  override,
+    input wire                  decode_redirect,
+    input wire                  name_restart,
+    input wire                  tag_lookup,
+    input wire                  tag_ready,
+    input wire                  fetch_miss,
+    input wire                  itlb_wait,
+    input wire                  ftq_unfetched,
+    input wire                  ftq_full,
+    input wire                  train,
+    input wire                  btb_train_drop,
+    input wire                  tage_train_drop
 );
 
   logic                        named_q1;
   logic                        named_q2;
   logic [`LFE_GHIST_OBS_W-1:0] hist_newest;
   logic                        hist_check;
+  logic [                 3:0] trace_uops;
+  logic [                 3:0] decode_uops;
+  logic                        tag_refused;
 
   // NEWEST BITS BELOW THE POINTER
   always_comb begin
@@ -38,6 +60,13 @@ module lfe_obs (
     end
   end
 
-  assign hist_check = named_q2;
+  assign hist_check  = named_q2;
+
+  // QUEUE WRITES AND REFUSED TAG LOOKUPS
+  // The trace tag lookup is valid only in a cycle in which it goes, so a refused lookup shows
+  // as the port not ready with no lookup.
+  assign trace_uops  = trace_wr ? 4'($countones(trace_lanes)) : 4'd0;
+  assign decode_uops = decode_wr && !s_redirect_valid ? 4'($countones(decode_lanes)) : 4'd0;
+  assign tag_refused = !tag_lookup && !tag_ready;
 
 endmodule
