@@ -125,6 +125,7 @@ module lfe_tb_top;
   bit tc_disable = 0;
   bit first_cycle_access = 1;
   bit measure_run = 0;
+  bit require_ras_checks = 0;
   int value;
   int force_error_first = 0;
   bit first_reg = 0;
@@ -405,7 +406,56 @@ module lfe_tb_top;
       .transfer(m_uop_valid[0] && m_uop_ready)
   );
 
-  lfe_tb_measure measure ();
+  lfe_tb_measure measure (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .uop_valid         (m_uop_valid),
+      .uop_ready         (m_uop_ready),
+      .uop_pc            (m_uop_pc),
+      .uop_slot          (m_uop_slot),
+      .redirect_valid    (s_redirect_valid),
+      .redirect_ftq_valid(s_redirect_ftq_valid),
+      .redirect_kind     (s_redirect_kind),
+      .redirect_xfer     (s_redirect_xfer),
+      .tc_disable        (tc_disable),
+      .off_path          (backend.pending),
+      .next_record       (backend.g_next),
+`ifdef LFE_TB_NO_OBS
+      .trace_uops        ('0),
+      .decode_uops       ('0),
+      .block_taken       (1'b0),
+      .trace_hit         (1'b0),
+      .trace_partial     (1'b0),
+      .override          (1'b0),
+      .decode_redirect   (1'b0),
+      .name_restart      (1'b0),
+      .tag_refused       (1'b0),
+      .fetch_miss        (1'b0),
+      .itlb_wait         (1'b0),
+      .ftq_unfetched     (1'b1),
+      .ftq_full          (1'b0),
+      .train             (1'b0),
+      .btb_train_drop    (1'b0),
+      .tage_train_drop   (1'b0)
+`else
+      .trace_uops        (dut.u_obs.trace_uops),
+      .decode_uops       (dut.u_obs.decode_uops),
+      .block_taken       (dut.u_obs.block_taken),
+      .trace_hit         (dut.u_obs.trace_hit),
+      .trace_partial     (dut.u_obs.trace_partial),
+      .override          (dut.u_obs.override),
+      .decode_redirect   (dut.u_obs.decode_redirect),
+      .name_restart      (dut.u_obs.name_restart),
+      .tag_refused       (dut.u_obs.tag_refused),
+      .fetch_miss        (dut.u_obs.fetch_miss),
+      .itlb_wait         (dut.u_obs.itlb_wait),
+      .ftq_unfetched     (dut.u_obs.ftq_unfetched),
+      .ftq_full          (dut.u_obs.ftq_full),
+      .train             (dut.u_obs.train),
+      .btb_train_drop    (dut.u_obs.btb_train_drop),
+      .tage_train_drop   (dut.u_obs.tage_train_drop)
+`endif
+  );
 
   lfe_tb_counters counters (
       .clk           (clk),
@@ -665,6 +715,7 @@ module lfe_tb_top;
     if ($test$plusargs("no_direction_check")) backend.direction_check = 0;
     if ($test$plusargs("no_first_cycle_access")) first_cycle_access = 0;
     if ($test$plusargs("measure")) measure_run = 1;
+    if ($test$plusargs("require_ras_checks")) require_ras_checks = 1;
     backend.first_cycle_access = first_cycle_access;
 `ifdef LFE_TB_NO_OBS
     check.check_history = 0;
@@ -681,6 +732,13 @@ module lfe_tb_top;
     $display("%s: %0d golden instructions, seed %0d", name, gold.size(), $urandom);
 
     wait (finished === 1'b1);
+
+    // Rename is held after the program ends, so the stall count of a measurement is read
+    // before the hold.
+    if (measure_run) begin
+      reg_push(0, `LFE_REG_RENAME_STALLS, 0, EXPECT_VALUE, 0, "RENAME_STALLS at the program end");
+      wait (reg_queue.size() == 0 && !reg_busy && !reg_wait);
+    end
     hold = 1'b1;
     repeat (400) @(posedge clk);
 
@@ -741,6 +799,14 @@ module lfe_tb_top;
       if (board.reached(required_covers[i]) == 0)
         board.fail($sformatf("cover %s was never reached", required_covers[i]));
     end
+    if (require_ras_checks) begin
+`ifdef LFE_TB_RAS_OBS
+      if (board.ras_checked == 0) board.fail("no return-stack check ran");
+`else
+      board.fail("the return-stack check is not built in");
+`endif
+    end
+    measure.check_overrides(name);
     if (board.bound_checked == 0) board.fail("no redirect bound was checked");
     if (check.check_history && board.redirect_count[`LFE_RDR_BRANCH] + board.redirect_count[`LFE_RDR_AFTER] +
         board.redirect_count[`LFE_RDR_AT] != 0 && board.hist_checked == 0) begin
