@@ -46,43 +46,161 @@ def judge(name, ok, known, counts):
         print(f"FAIL  {name}")
 
 
-def measurements(directory, known, counts):
-    runs = {}
-    for log in sorted(pathlib.Path(directory).glob("measure_*.log")):
+FEATURES = ["loops", "switch", "recursion", "callloop", "rvc"]
+CAUSES = ["backend", "miss", "decode", "mismatch", "override", "refusal", "partial", "ftq",
+          "queue"]
+KINDS = ["cond", "indirect", "return", "other"]
+
+
+def read_account(line):
+    fields = line.split()
+    run = {"name": fields[1]}
+    for field in fields[2:]:
+        key, _, value = field.partition("=")
+        run[key] = [int(v) for v in value.split(",")] if "," in value else int(value)
+    # the rename column leads the cause list and must stay empty under the measurement conditions
+    run["rename"], run["causes"] = run["causes"][0], dict(zip(CAUSES, run["causes"][1:]))
+    run["slots"] = dict(zip(CAUSES, run["slots"][1:]))
+    run["mispredicts"] = dict(zip(KINDS, run["mispredicts"]))
+    return run
+
+
+def read_runs(directory, results):
+    runs, accounts = {}, {}
+    for result in results:
+        name = pathlib.Path(result).stem
+        if not name.startswith("measure_"):
+            continue
+        log = pathlib.Path(directory) / f"{name}.log"
+        if not log.exists():
+            continue
         for line in log.read_text(errors="replace").splitlines():
             match = MEASURE.match(line)
+            key = (name.removeprefix("measure_").removesuffix("_tcoff"), name.endswith("_tcoff"))
             if match:
-                runs[(match.group(1).removeprefix("measure_").removesuffix("_tcoff"),
-                      int(match.group(2)))] = match
-    kernels = sorted({kernel for kernel, _ in runs})
+                runs[key] = match
+            elif line.startswith("ACCOUNT "):
+                accounts[key] = read_account(line)
+    return runs, accounts
+
+
+def percent(part, whole):
+    return f"{100.0 * part / whole:.1f}" if whole else "-"
+
+
+def ratio_text(part, whole, digits=2):
+    return f"{part / whole:.{digits}f}" if whole else "-"
+
+
+def bandwidth_table(title, kernels, runs, totals):
+    print()
+    print(title)
+    print(f"{'kernel':<20} {'uops/cycle':>10} {'TC off':>8} {'ratio':>6} {'>=4.5':>6} {'>=1.4':>6} "
+          f"{'I-cache hits':>13} {'mean':>6} {'max':>4} {'trace hits':>11} {'mean':>6} {'max':>4}")
+    sums = [0, 0, 0, 0]
+    for kernel in kernels:
+        on, off = runs[(kernel, False)], runs[(kernel, True)]
+        upc_on, upc_off = float(on.group(5)), float(off.group(5))
+        ratio = upc_on / upc_off if upc_off else 0.0
+        print(f"{kernel:<20} {upc_on:>10.3f} {upc_off:>8.3f} {ratio:>6.2f} "
+              f"{'yes' if upc_on >= TARGET_UOPS_PER_CYCLE else 'no':>6} "
+              f"{'yes' if ratio >= TARGET_RATIO else 'no':>6} {on.group(6):>13} "
+              f"{float(on.group(8)):>6.2f} {on.group(9):>4} {on.group(10):>11} "
+              f"{float(on.group(11)):>6.2f} {on.group(12):>4}")
+        sums[0] += int(on.group(3))
+        sums[1] += int(on.group(4))
+        sums[2] += int(off.group(3))
+        sums[3] += int(off.group(4))
+    if totals:
+        upc_on = sums[0] / sums[1] if sums[1] else 0.0
+        upc_off = sums[2] / sums[3] if sums[3] else 0.0
+        print(f"{'total':<20} {upc_on:>10.3f} {upc_off:>8.3f} "
+              f"{ratio_text(upc_on, upc_off):>6}")
+
+
+def accounting_tables(kernels, accounts):
+    names = [(k, off) for k in kernels for off in (False, True) if (k, off) in accounts]
+    label = {key: key[0] + ("_tcoff" if key[1] else "") for key in names}
+
+    print()
+    print("Cycles by cause at the rename interface, % of cycles")
+    print(f"{'run':<26} {'cycles':>8} {'8 uops':>7} " + " ".join(f"{c:>8}" for c in CAUSES))
+    for key in names:
+        run = accounts[key]
+        print(f"{label[key]:<26} {run['cycles']:>8} {percent(run['histogram'][8], run['cycles']):>7} "
+              + " ".join(f"{percent(run['causes'][c], run['cycles']):>8}" for c in CAUSES))
+
+    print()
+    print("Correct-path micro-ops per cycle, % of cycles")
+    print(f"{'run':<26} " + " ".join(f"{n:>5}" for n in range(9)))
+    for key in names:
+        run = accounts[key]
+        print(f"{label[key]:<26} "
+              + " ".join(f"{percent(v, run['cycles']):>5}" for v in run["histogram"]))
+
+    print()
+    print("Mispredictions per 1,000 micro-ops, micro-ops per block, trace hits, training drops")
+    print(f"{'run':<26} " + " ".join(f"{k:>8}" for k in KINDS)
+          + f" {'trace':>6} {'window':>6} {'hit %':>6} {'part %':>6} {'updates':>8} "
+          f"{'BTB':>5} {'TAGE':>5}")
+    for key in names:
+        run = accounts[key]
+        mpki = " ".join(f"{1000.0 * run['mispredicts'][k] / run['uops']:>8.2f}"
+                        if run["uops"] else f"{'-':>8}" for k in KINDS)
+        window_blocks = run["blocks"] - run["trace_blocks"]
+        print(f"{label[key]:<26} {mpki} "
+              f"{ratio_text(run['trace_uops'], run['trace_blocks'], 1):>6} "
+              f"{ratio_text(run['window_uops'], window_blocks, 1):>6} "
+              f"{percent(run['trace_blocks'], run['blocks']):>6} "
+              f"{percent(run['partials'], run['trace_blocks']):>6} {run['trains']:>8} "
+              f"{run['btb_drops']:>5} {run['tage_drops']:>5}")
+
+
+def measurements(directory, results, features, known, counts):
+    runs, accounts = read_runs(directory, results)
+    kernels = sorted({kernel for kernel, _ in runs} | {kernel for kernel, _ in accounts})
     if not kernels:
         print("FAIL  measurement: no MEASURE line found")
         counts["failed"] += 1
         return
-
-    print()
-    print(f"{'kernel':<20} {'uops/cycle':>10} {'TC off':>8} {'ratio':>6} {'I-cache hits':>13} "
-          f"{'mean':>6} {'max':>4} {'trace hits':>11} {'mean':>6} {'max':>4}")
-    worst_hit, worst_trace, trace_seen, worst_upc, worst_ratio = 0, 0, 0, None, None
+    complete = []
     for kernel in kernels:
-        on, off = runs.get((kernel, 0)), runs.get((kernel, 1))
-        if on is None or off is None:
-            print(f"FAIL  measurement of {kernel}: a mode is missing")
+        missing = [mode for mode in (False, True)
+                   if (kernel, mode) not in runs or (kernel, mode) not in accounts]
+        if missing:
+            print(f"FAIL  measurement of {kernel}: a mode or its accounting is missing")
             counts["failed"] += 1
-            continue
-        upc_on, upc_off = float(on.group(5)), float(off.group(5))
-        ratio = upc_on / upc_off if upc_off else 0.0
-        print(f"{kernel:<20} {upc_on:>10.3f} {upc_off:>8.3f} {ratio:>6.2f} {on.group(6):>13} "
-              f"{float(on.group(8)):>6.2f} {on.group(9):>4} {on.group(10):>11} "
-              f"{float(on.group(11)):>6.2f} {on.group(12):>4}")
+        else:
+            complete.append(kernel)
+    suite = [k for k in complete if k not in features]
+    programs = [k for k in complete if k in features]
+
+    if suite:
+        bandwidth_table("Kernel suite", suite, runs, True)
+        accounting_tables(suite, accounts)
+    if programs:
+        bandwidth_table("Feature programs", programs, runs, False)
+        accounting_tables(programs, accounts)
+
+    worst_hit, worst_trace, trace_seen = 0, 0, 0
+    for kernel in complete:
+        on = runs[(kernel, False)]
         if int(on.group(6)) == 0:
             print(f"FAIL  measurement of {kernel}: no redirect on an I-cache hit")
             counts["failed"] += 1
         worst_hit = max(worst_hit, int(on.group(9)))
         worst_trace = max(worst_trace, int(on.group(12)))
         trace_seen += int(on.group(10))
-        worst_upc = upc_on if worst_upc is None else min(worst_upc, upc_on)
-        worst_ratio = ratio if worst_ratio is None else min(worst_ratio, ratio)
+    for key, run in accounts.items():
+        if run["rename"] != 0:
+            print(f"FAIL  measurement of {run['name']}: {run['rename']} cycles with rename not ready")
+            counts["failed"] += 1
+
+    # The bandwidth targets are judged on the suite once it exists.
+    judged = suite or programs
+    worst_upc = min((float(runs[(k, False)].group(5)) for k in judged), default=None)
+    worst_ratio = min((float(runs[(k, False)].group(5)) / float(runs[(k, True)].group(5))
+                       if float(runs[(k, True)].group(5)) else 0.0 for k in judged), default=None)
     print()
     judge_target("target-icache-redirect", worst_hit <= TARGET_HIT_CYCLES,
                  f"max {worst_hit} <= {TARGET_HIT_CYCLES}", known, counts)
@@ -90,9 +208,9 @@ def measurements(directory, known, counts):
                  f"max {worst_trace} <= {TARGET_TRACE_CYCLES} over {trace_seen} redirects",
                  known, counts)
     judge_target("target-bandwidth", worst_upc is not None and worst_upc >= TARGET_UOPS_PER_CYCLE,
-                 f"min {worst_upc:.3f} >= {TARGET_UOPS_PER_CYCLE}", known, counts)
+                 f"min {worst_upc or 0.0:.3f} >= {TARGET_UOPS_PER_CYCLE}", known, counts)
     judge_target("target-ratio", worst_ratio is not None and worst_ratio >= TARGET_RATIO,
-                 f"min {worst_ratio:.2f} >= {TARGET_RATIO}", known, counts)
+                 f"min {worst_ratio or 0.0:.2f} >= {TARGET_RATIO}", known, counts)
 
 
 def judge_target(name, ok, text, known, counts):
@@ -110,7 +228,9 @@ def judge_target(name, ok, text, known, counts):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--known", required=True)
-    parser.add_argument("--measure")
+    parser.add_argument("--measure", help="folder of the measurement logs")
+    parser.add_argument("--features", default=" ".join(FEATURES),
+                        help="feature programs, tabled apart from the suite")
     parser.add_argument("results", nargs="+")
     args = parser.parse_args()
 
@@ -131,7 +251,7 @@ def main():
             else:
                 print(f"      {name}: no check fired (build error, crash or time-out)")
     if args.measure:
-        measurements(args.measure, known, counts)
+        measurements(args.measure, args.results, args.features.split(), known, counts)
 
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     if counts["known"]:
