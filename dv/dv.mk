@@ -120,10 +120,14 @@ DV_PROG_sfence_remap48 := sv48remap
 # random points.
 DV_TRACE_IN_TOP ?= 1
 DV_TRACE_DIRECTED := tc_partial tc_redirect_fill tc_fencei_fill tc_inval_smc tc_inval_remote \
-  tc_sfence_f0 tc_way_rewrite tc_tag_first tc_name_mismatch
+  tc_sfence_f0 tc_way_rewrite tc_tag_first tc_name_mismatch tc_callloop tc_ras_recursion \
+  tc_ras_callloop
 DV_TCTOGGLE_ARGS := +tc_toggle_per_mille=5
+# The call-heavy runs also go with the trace cache off throughout.
+DV_TRACE_TCOFF := tc_callloop tc_ras_recursion tc_ras_callloop
 DV_TRACE_RUNS := $(DV_TRACE_DIRECTED) \
-  $(addsuffix _tctoggle,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED))
+  $(addsuffix _tctoggle,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED)) \
+  $(addsuffix _tcoff,$(DV_TRACE_TCOFF))
 
 DV_ARGS_tc_partial := +interrupt_per_mille=0 +require_cover=second_branch_redirect
 DV_ARGS_tc_redirect_fill := +redirect_meet_pct=100 +require_cover=redirect_meets_line_end
@@ -141,6 +145,11 @@ DV_ARGS_tc_tag_first := +interrupt_per_mille=40 +require_cover=redirect_after_li
 DV_ARGS_tc_name_mismatch := +ready_pct=100 +stall_every=150 +stall_length=100 \
   +inval_per_mille=40 +inval_cold_pct=0 \
   +require_cover=alias_start,inval_of_delivering_line
+# Random fences stay off in tc_callloop, because a fence clears every trace line and the
+# override limit of its hot phase counts each line once.
+DV_ARGS_tc_callloop := +fence_per_mille=0 +require_ras_checks +override_check
+DV_ARGS_tc_ras_recursion := +require_ras_checks
+DV_ARGS_tc_ras_callloop := +require_ras_checks
 DV_PROG_tc_partial := tcbranch
 DV_PROG_tc_redirect_fill := tcbranch
 DV_PROG_tc_fencei_fill := tcbranch
@@ -150,6 +159,9 @@ DV_PROG_tc_sfence_f0 := sv39
 DV_PROG_tc_way_rewrite := tcalias
 DV_PROG_tc_tag_first := tcbranch
 DV_PROG_tc_name_mismatch := tcalias
+DV_PROG_tc_callloop := tccall
+DV_PROG_tc_ras_recursion := recursion
+DV_PROG_tc_ras_callloop := callloop
 
 DV_MEASURE_ARGS := +measure +ready_pct=100 +resolve_min=10 +resolve_max=10 +commit_min=20 \
   +commit_max=20 +l2_min=20 +l2_max=20 +ar_ready_pct=100 +beat_gap_pct=0 +ptw_min=20 \
@@ -170,6 +182,7 @@ $(foreach r,$(DV_RANDOM_RUNS),$(eval $(call dv_run,$(r),$(call dv_program,$(r)),
 $(foreach r,$(DV_DIRECTED_RUNS),$(eval $(call dv_run,$(r),$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)))))
 $(foreach r,$(DV_TRACE_DIRECTED),$(eval $(call dv_run,$(r),$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)))))
 $(foreach r,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED),$(eval $(call dv_run,$(r)_tctoggle,$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)) $(DV_TCTOGGLE_ARGS))))
+$(foreach r,$(DV_TRACE_TCOFF),$(eval $(call dv_run,$(r)_tcoff,$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)) +tc_disable)))
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k),$(k),1,$(DV_MEASURE_ARGS))))
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_tcoff,$(k),1,$(DV_MEASURE_ARGS) +tc_disable)))
 
@@ -207,4 +220,5 @@ test-tb: $(DV_SELFTEST)
 
 measure: $(DV_MEASURE_RESULTS)
 	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
-	  --measure $(DV_OUT)/runs $(DV_MEASURE_RESULTS)
+	  --measure $(DV_OUT)/runs --features "$(DV_KERNELS)" \
+	  $(DV_MEASURE_RESULTS)
