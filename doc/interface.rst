@@ -807,6 +807,66 @@ testbench the following signals without opening unit bodies.
      - decoded micro-ops enter the micro-op queue at the end of this cycle, unless
        ``s_redirect_valid`` is high in it
 
+The cycle accounting of the measurements also reads the following event signals. Each is high
+in the cycle whose edge the event belongs to, as the counter it feeds would count it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``u_obs.trace_uops``
+     - 4
+     - micro-ops that the trace path writes into the micro-op queue at the end of this cycle
+   * - ``u_obs.decode_uops``
+     - 4
+     - micro-ops that the decode path writes into the micro-op queue at the end of this cycle, 0
+       when ``s_redirect_valid`` is high
+   * - ``u_obs.block_taken``
+     - 1
+     - an FTQ entry is taken by the fetch pipeline (``BLOCKS``)
+   * - ``u_obs.trace_hit``
+     - 1
+     - a trace block is written into the micro-op queue (``TC_HITS``)
+   * - ``u_obs.trace_partial``
+     - 1
+     - that trace block is a partial hit (``TC_PARTIAL``)
+   * - ``u_obs.override``
+     - 1
+     - P1 overrides the micro-BTB (``P1_OVERRIDES``)
+   * - ``u_obs.decode_redirect``
+     - 1
+     - predecode raises a decode redirect (``DREDIRECTS``)
+   * - ``u_obs.name_restart``
+     - 1
+     - fetch raises a trace name-mismatch redirect (``trc_rdr_valid``)
+   * - ``u_obs.tag_refused``
+     - 1
+     - the trace tag port is not ready and no lookup goes, so P0 waits
+   * - ``u_obs.fetch_miss``
+     - 1
+     - the I-cache answers a fetch request with neither data nor an error, first try or retry
+   * - ``u_obs.itlb_wait``
+     - 1
+     - a fetch lookup gets neither a translation nor a fault (``ITLB_LK_MISSES``)
+   * - ``u_obs.ftq_unfetched``
+     - 1
+     - the FTQ holds an entry that the fetch pipeline has not taken (``fetch_valid``)
+   * - ``u_obs.ftq_full``
+     - 1
+     - P1 holds a block and the FTQ is full
+   * - ``u_obs.train``
+     - 1
+     - a committed entry is sent to the predictors for training (``trn_valid``)
+   * - ``u_obs.btb_train_drop``
+     - 1
+     - the main BTB drops a training update (its ``trn_drop_event``)
+   * - ``u_obs.tage_train_drop``
+     - 1
+     - TAGE drops a training update (its ``trn_drop_event``)
+
 ``trace_wr`` and ``decode_wr`` are never high together. The first of them to rise after a
 redirect tells which path delivers the first micro-op of the new path, and so which redirect
 limit applies.
@@ -886,4 +946,7 @@ Measurement conditions
 Bandwidth is committed correct-path micro-ops divided by the cycles from the first redirect to
 the last commit. It is measured with rename always ready, branch resolution 10 cycles after
 delivery, commit 20 cycles after delivery, L2 fill latency 20 cycles and walk latency 20
-cycles, the same for runs with and without ``TC_DISABLE``.
+cycles, the same for runs with and without ``TC_DISABLE``. Because rename is always ready,
+``RENAME_STALLS`` must read 0 at the end of a measured program. Every cycle of the measured
+window is also assigned to one cause at the rename interface, by the rule in "Cycle
+accounting" of the test plan (``doc/test_plan.rst``).

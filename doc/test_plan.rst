@@ -210,7 +210,8 @@ Program or run      Case
 ``inval_race``      invalidations racing fills of the same line
 ``reset_traffic``   reset of the block and the models with a fill and a walk outstanding, then
                     every input port in the first cycle after reset
-``measure_*``       the measurement conditions of the specification (``make measure``)
+``measure_*``       the measurement conditions of the specification, with the cycle accounting
+                    (``make measure``)
 ==================  ============================================================================
 
 Trace-cache runs
@@ -230,43 +231,65 @@ completing, because the fill unit takes its micro-ops where they enter the micro
 way rewrite, a name mismatch and a tag write are not visible at the ports at all, so their
 covers show only that aliasing lines and redirects were close together.
 
-====================  ============  ======================================  ==========================
-Run                   Program       What it drives                          Required cover
-====================  ============  ======================================  ==========================
-``tc_partial``        ``tcbranch``  three conditional branches in one       a Branch redirect at the
-                                    window and trace line, the second       second or later branch of
-                                    random, so a line is partly right       its FTQ entry
-``tc_redirect_fill``  ``tcbranch``  every redirect waits for a held group   a redirect in the cycle of
-                                    with a call or ``jalr`` and goes out    such a transfer
-                                    with it
-``tc_fencei_fill``    ``tcbranch``  random fence.i held until a fill is in  fence.i with a fill in
-                                    flight, dense invalidations of hot      flight after a line was
-                                    lines to keep fills going               delivered twice
-``tc_inval_smc``      ``tcsmc``     a store into the line of a running      an invalidation of a line
-                                    spin loop, fence.i later, and dense     delivered twice, the last
-                                    invalidations of hot lines              time at most 16 cycles
-                                                                            before
-``tc_inval_remote``   ``tcremote``  the same store handed to the L2 model   a patch, and the same
-                                    as another core's write, with no        invalidation cover
-                                    fence.i
-``tc_sfence_f0``      ``sv39``      dense random sfence.vma and             an AR within 4 cycles of
-                                    invalidations of hot lines, so that     an accepted sfence.vma
-                                    fetch misses around each sfence.vma
-``tc_way_rewrite``    ``tcalias``   sixteen callees at one 4 KB page        block starts sharing their
-                                    offset, rename held 80 cycles in every  page offset within 16
-                                    200 to fill the FTQ                     blocks
-``tc_tag_first``      ``tcbranch``  random replays of 4 % of the            a redirect 1 to 4 cycles
-                                    micro-ops, between short lines          after a line end
-``tc_name_mismatch``  ``tcalias``   the aliasing callees, rename held 100   aliasing starts, and
-                                    cycles in every 150, dense              invalidations of lines
-                                    invalidations of hot lines              being delivered
-====================  ============  ======================================  ==========================
+====================  =============  ======================================  ==========================
+Run                   Program        What it drives                          Required cover
+====================  =============  ======================================  ==========================
+``tc_partial``        ``tcbranch``   three conditional branches in one       a Branch redirect at the
+                                     window and trace line, the second       second or later branch of
+                                     random, so a line is partly right       its FTQ entry
+``tc_redirect_fill``  ``tcbranch``   every redirect waits for a held group   a redirect in the cycle of
+                                     with a call or ``jalr`` and goes out    such a transfer
+                                     with it
+``tc_fencei_fill``    ``tcbranch``   random fence.i held until a fill is in  fence.i with a fill in
+                                     flight, dense invalidations of hot      flight after a line was
+                                     lines to keep fills going               delivered twice
+``tc_inval_smc``      ``tcsmc``      a store into the line of a running      an invalidation of a line
+                                     spin loop, fence.i later, and dense     delivered twice, the last
+                                     invalidations of hot lines              time at most 16 cycles
+                                                                             before
+``tc_inval_remote``   ``tcremote``   the same store handed to the L2 model   a patch, and the same
+                                     as another core's write, with no        invalidation cover
+                                     fence.i
+``tc_sfence_f0``      ``sv39``       dense random sfence.vma and             an AR within 4 cycles of
+                                     invalidations of hot lines, so that     an accepted sfence.vma
+                                     fetch misses around each sfence.vma
+``tc_way_rewrite``    ``tcalias``    sixteen callees at one 4 KB page        block starts sharing their
+                                     offset, rename held 80 cycles in every  page offset within 16
+                                     200 to fill the FTQ                     blocks
+``tc_tag_first``      ``tcbranch``   random replays of 4 % of the            a redirect 1 to 4 cycles
+                                     micro-ops, between short lines          after a line end
+``tc_name_mismatch``  ``tcalias``    the aliasing callees, rename held 100   aliasing starts, and
+                                     cycles in every 150, dense              invalidations of lines
+                                     invalidations of hot lines              being delivered
+``tc_callloop``       ``tccall``     hot loops that call leaf functions      return-stack checks, and
+                                     with ``jal ra``: the return in the      the P1 override limit of
+                                     call's own line, in the next line, a    the hot phase
+                                     chain two deep in one line, two calls
+                                     in one line, with random fences off
+``tc_ras_recursion``  ``recursion``  the random back end                     return-stack checks
+``tc_ras_callloop``   ``callloop``   the random back end                     return-stack checks
+====================  =============  ======================================  ==========================
 
 In ``tc_inval_remote`` Spike runs the program's own store without fence.i and fetches the new
 bytes at once. The testbench applies that store through the L2 model (image written, then the
 line invalidated) and restarts fetch after the store with an After redirect once the
 invalidation is accepted. The redirect is the testbench's way of ordering the patch against
 Spike's stream, and the invalidation alone must make the new bytes reach the micro-ops.
+
+The return-stack runs fail unless the return-stack comparison of ``DV_RAS_CHECK`` is built in
+and ran at least once (``+require_ras_checks``). The three call-heavy runs also have a
+``_tcoff`` variant with ``TC_DISABLE`` set throughout, so that the comparison runs with the trace
+cache on, off and toggled.
+
+``tccall`` runs its four loops eight times each as a warm-up, then 200 times each between two
+markers, ``csrwi mscratch, 1`` and ``csrwi mscratch, 0``. The hot phase lasts while the correct
+path is between the markers. After the warm-up the micro-BTB holds every block of the loops, so
+P0 and P1 agree in steady state. A start may still override once for each of the two paths that
+the trace cache keeps, and once after each back-end redirect, whose repair can leave a block of
+the wrong path in the micro-BTB. The limit on the ``override`` events of ``u_obs`` in the hot
+phase is therefore twice the number of distinct block starts delivered on the correct path, plus
+the back-end redirects of the hot phase. Every ``TC_DISABLE`` change clears the trace cache, so
+the starts are counted again after it and the limit grows by twice the starts counted before it.
 
 Every directed run, the ones above and those of ``test-top``, also has a ``_tctoggle`` variant
 in ``DV_TRACE_RUNS`` that writes ``CTRL`` at random points (``+tc_toggle_per_mille=5``) and
@@ -300,7 +323,8 @@ Counter                              Check
 ``ITLB_MISSES``                      exact, walk handshakes (one more while a request waits)
 ``IC_MISSES`` + ``PF_ISSUED``        exact, AR handshakes
 ``UOPQ_EMPTY``                       exact, cycles with ``m_uop_valid[0]`` low
-``RENAME_STALLS``                    exact, cycles with ``m_uop_valid[0]`` high and ready low
+``RENAME_STALLS``                    exact, cycles with ``m_uop_valid[0]`` high and ready low,
+                                     and 0 when read at the end of a measured program
 ``BLOCKS``                           at least the slot-0 micro-ops transferred, and at least the
                                      commits
 ``TC_HITS``                          at most ``BLOCKS``, 0 when ``TC_DISABLE`` was set throughout
@@ -315,9 +339,74 @@ Counter                              Check
 ``TC_DROPS``                         read and printed only
 ===================================  ==============================================================
 
+The testbench holds rename for 400 cycles after the program ends and then reads the counters,
+so ``RENAME_STALLS`` counts those cycles whenever the micro-op queue holds micro-ops past the
+end (417 on ``measure_loops``). A measured run therefore also reads it as soon as the program
+ends, before the hold, and requires 0.
+
 On the design as committed, the exact checks of ``CYCLES``, ``UOPS``, ``REDIRECTS``,
 ``ITLB_MISSES`` and ``IC_MISSES`` with ``PF_ISSUED`` pass on ``loops`` and ``sv39``, and the
 counters that are not built yet read zero and fail.
+
+Cycle accounting
+----------------
+
+``make measure`` assigns every cycle of the measured window (from the first redirect to the last
+commit, the cycles of the bandwidth figure) to exactly one cause at the rename interface. The
+testbench counts the correct-path micro-ops transferred at each edge, 0 to 8, from its compare
+with the golden stream. A cycle that transfers eight is full. Any other cycle goes to the first
+cause in the table that holds.
+
+A rename stall holds in its own cycle, and a wrong path from the transfer of a mispredicted
+micro-op until its redirect is sampled. Every other cause holds from the cycle of its event up to
+and including the next cycle that transfers a correct-path micro-op. A back-end redirect clears
+the events of the path that it removes. An override or a refused tag lookup costs exactly one
+bubble, so each accounts for one cycle at most.
+
+========  ===========================  =========  ===============================================
+Priority  Cause                        Column     Holds after
+========  ===========================  =========  ===============================================
+1         rename not ready             rename     ``m_uop_valid[0]`` high, ``m_uop_ready`` low
+2         back-end misprediction       backend    a mispredicted micro-op transferred, redirect
+          recovery, wrong path                    not yet sampled
+3         I-cache and ITLB miss        miss       ``fetch_miss`` or ``itlb_wait``
+4         back-end misprediction       backend    a back-end redirect that names an entry
+          recovery, refetch
+5         decode-redirect recovery     decode     ``decode_redirect``
+6         name-mismatch restart        mismatch   ``name_restart``
+7         P1 override bubble           override   ``override``
+8         tag-port refusal             refusal    ``tag_refused``
+9         partial-hit truncation       partial    ``trace_partial``
+10        FTQ empty or full            ftq        ``ftq_unfetched`` low, or ``ftq_full``
+11        micro-op queue short for     queue      none of the above
+          any other reason
+========  ===========================  =========  ===============================================
+
+The event names are the signals of ``u_obs`` (*Larawag-IFU interface specification*,
+"Observation points"). We put the wrong path first because nothing on it reaches the committed
+stream, and misses ahead of the refetch after a redirect so that a miss on the corrected path is
+not hidden in the cost of the misprediction. The rename column must stay empty under the
+measurement conditions, and the summary fails a run where it does not.
+
+For each run the testbench also prints these figures over the same window:
+
+* micro-ops per cycle, a histogram of the correct-path micro-ops transferred, 0 to 8;
+* mispredictions per thousand committed micro-ops, from the back end's Branch redirects by
+  ``s_redirect_xfer``: conditional, indirect (``JALR``, ``ICALL``), return (``RET``, ``CORET``)
+  and other;
+* micro-ops per block on the trace path (``trace_uops`` over ``trace_hit``) and on the window
+  path (``decode_uops`` over ``block_taken`` less ``trace_hit``), wrong-path blocks included;
+* the trace hit rate (``trace_hit`` over ``block_taken``) and partial rate (``trace_partial``
+  over ``trace_hit``);
+* the training updates and the updates dropped by the main BTB and by TAGE.
+
+The testbench fails the run unless the cycles add up to the window and the correct-path
+micro-ops transferred equal those committed. ``+trace_account`` prints the cause of every cycle.
+
+``dv/scripts/summary.py`` prints one table for the integer kernel suite, each kernel against
+4.5 micro-ops per cycle and 1.4 times its ``_tcoff`` figure with the suite's totals, and one for
+the feature programs (``DV_KERNELS``), each followed by its accounting tables. The bandwidth
+targets are judged on the suite, or on the feature programs while no suite run exists.
 
 Prefetch checks
 ---------------
