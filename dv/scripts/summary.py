@@ -10,6 +10,11 @@ TARGET_TRACE_CYCLES = 5
 TARGET_UOPS_PER_CYCLE = 4.5
 TARGET_RATIO = 1.4
 
+FEATURES = ["loops", "switch", "recursion", "callloop", "rvc"]
+CAUSES = ["backend", "miss", "decode", "mismatch", "override", "refusal", "partial", "ftq",
+          "queue"]
+KINDS = ["cond", "indirect", "return", "other"]
+
 MEASURE = re.compile(r"^MEASURE (\S+) tc_disable=(\d) uops=(\d+) cycles=(\d+) upc=([\d.]+) "
                      r"hit_redirects=(\d+) hit_min=(\d+) hit_mean=([\d.]+) hit_max=(\d+) "
                      r"trace_redirects=(\d+) trace_mean=([\d.]+) trace_max=(\d+)$")
@@ -46,12 +51,6 @@ def judge(name, ok, known, counts):
         print(f"FAIL  {name}")
 
 
-FEATURES = ["loops", "switch", "recursion", "callloop", "rvc"]
-CAUSES = ["backend", "miss", "decode", "mismatch", "override", "refusal", "partial", "ftq",
-          "queue"]
-KINDS = ["cond", "indirect", "return", "other"]
-
-
 def read_account(line):
     fields = line.split()
     run = {"name": fields[1]}
@@ -60,7 +59,6 @@ def read_account(line):
         run[key] = [int(v) for v in value.split(",")] if "," in value else int(value)
     # the rename column leads the cause list and must stay empty under the measurement conditions
     run["rename"], run["causes"] = run["causes"][0], dict(zip(CAUSES, run["causes"][1:]))
-    run["slots"] = dict(zip(CAUSES, run["slots"][1:]))
     run["mispredicts"] = dict(zip(KINDS, run["mispredicts"]))
     return run
 
