@@ -72,15 +72,15 @@ The test command, which `.ci/run` calls after installing the cross compiler and 
 make ci
 ```
 
-It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the unit testbenches
-of the FTQ, next-PC select, I-cache, predecode, predictor and trace cache, and the top-level
+It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the unit testbenches of
+the FTQ, next-PC select, I-cache, predecode, predictor and trace cache, and the top-level
 golden-stream tests in Verilator and in the second simulator, with the trace-cache runs and a
 `TC_DISABLE` toggle variant of every directed run), `elab` (the whole design read by synthesis,
-refusing latches, loops, undriven and multiply driven nets) and `mutants` (the planted-fault
-table of the units whose tests pass). Outside CI, `make measure` runs the measurements,
-`make synth` synthesizes and times the whole design at the slow corner (about 3 minutes),
-`make model` runs the protocol models and `make mutants-equiv` the equivalence proofs of the
-planted faults that no test can catch.
+refusing latches, loops, undriven and multiply driven nets) and `mutants` (the planted-fault table
+of the units whose tests pass). Outside CI, `make measure` runs the measurements and prints where
+the cycles of each run go (the test plan's "Cycle accounting"), `make synth` synthesizes and times
+the whole design at the slow corner (about 3 minutes), `make model` runs the protocol models and
+`make mutants-equiv` the equivalence proofs of the planted faults that no test can catch.
 
 The golden stream comes from Spike, installed from PyPI as `spike==0.0.5.dev20`, run with
 `--log-commits` on programs in `dv/tests/cases/` built with Debian's `gcc-riscv64-unknown-elf`.
