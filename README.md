@@ -129,7 +129,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `btb-training-drops`: the main BTB drops 17 to 38 % of its training updates when a block commits every cycle (seen in `test-bpu`); the specification sets no bound, and this costs prediction accuracy only.
 - `itt-recursion-miss`: on recursion the indirect target table never hits the trace block that ends in the indirect call at 0x8000009c although it was trained with that target; the micro-BTB's correction hides most of the cost, and the cause is not found.
 - `tfill-trace-repair`: a back-end repair inside a trace block delivered after the open fill line drops that line although it is correct, because the fill unit does not see trace deliveries; this costs fills only.
-- `tc_callloop_tcoff`: the hot phase of `tccall` takes 236 P1 overrides against its limit of 129, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row (`jal ra, leaf_tiny` twice, then the loop branch) overrides once in every iteration, and the cause is not yet found.
+- `tc_callloop_tcoff`: the hot phase of `tccall` takes 236 P1 overrides against its limit of 129, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls, and its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, where the highest end leaves first.
 - `mutant-19`: the planted fault that freezes the ITT's write-buffer tail survives `test-bpu`, because no test checks the ITT's targets and a wrong target costs only a misprediction.
 - `mutant-21`: the planted fault that inverts TAGE's counter saturation on a not-taken update survives `test-bpu`, whose learning thresholds are loose enough to pass with weaker counters.
 - `mutant-29`: the planted fault that stops TAGE's useful bits from clearing at reset survives `test-bpu`, because useful bits change only which entry is replaced.
