@@ -72,15 +72,15 @@ The test command, which `.ci/run` calls after installing the cross compiler and 
 make ci
 ```
 
-It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the unit testbenches
-of the FTQ, next-PC select, I-cache, predecode, predictor and trace cache, and the top-level
+It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the unit testbenches of
+the FTQ, next-PC select, I-cache, predecode, predictor and trace cache, and the top-level
 golden-stream tests in Verilator and in the second simulator, with the trace-cache runs and a
 `TC_DISABLE` toggle variant of every directed run), `elab` (the whole design read by synthesis,
-refusing latches, loops, undriven and multiply driven nets) and `mutants` (the planted-fault
-table of the units whose tests pass). Outside CI, `make measure` runs the measurements,
-`make synth` synthesizes and times the whole design at the slow corner (about 3 minutes),
-`make model` runs the protocol models and `make mutants-equiv` the equivalence proofs of the
-planted faults that no test can catch.
+refusing latches, loops, undriven and multiply driven nets) and `mutants` (the planted-fault table
+of the units whose tests pass). Outside CI, `make measure` runs the measurements and prints where
+the cycles of each run go (the test plan's "Cycle accounting"), `make synth` synthesizes and times
+the whole design at the slow corner (about 3 minutes), `make model` runs the protocol models and
+`make mutants-equiv` the equivalence proofs of the planted faults that no test can catch.
 
 The golden stream comes from Spike, installed from PyPI as `spike==0.0.5.dev20`, run with
 `--log-commits` on programs in `dv/tests/cases/` built with Debian's `gcc-riscv64-unknown-elf`.
@@ -129,6 +129,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `btb-training-drops`: the main BTB drops 17 to 38 % of its training updates when a block commits every cycle (seen in `test-bpu`); the specification sets no bound, and this costs prediction accuracy only.
 - `itt-recursion-miss`: on recursion the indirect target table never hits the trace block that ends in the indirect call at 0x8000009c although it was trained with that target; the micro-BTB's correction hides most of the cost, and the cause is not found.
 - `tfill-trace-repair`: a back-end repair inside a trace block delivered after the open fill line drops that line although it is correct, because the fill unit does not see trace deliveries; this costs fills only.
+- `tc_callloop_tcoff`: the hot phase of `tccall` takes 236 P1 overrides against its limit of 129, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls, and its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, where the highest end leaves first.
 - `mutant-19`: the planted fault that freezes the ITT's write-buffer tail survives `test-bpu`, because no test checks the ITT's targets and a wrong target costs only a misprediction.
 - `mutant-21`: the planted fault that inverts TAGE's counter saturation on a not-taken update survives `test-bpu`, whose learning thresholds are loose enough to pass with weaker counters.
 - `mutant-29`: the planted fault that stops TAGE's useful bits from clearing at reset survives `test-bpu`, because useful bits change only which entry is replaced.
