@@ -378,8 +378,10 @@ Port                   Dir    Meaning
 ``rep_hist_ptr``       in     history pointer to restore
 ``rep_hist_cnt``,      in     pairs to append after restoring, first pair in bits [1:0]
 ``rep_hist_bits``
-``rep_ras_op``,        in     return-stack action after restoring (1 push, 2 pop, 3 pop then
+``rep_ras_op``,        in     return-stack action at the redirect slot (1 push, 2 pop, 3 pop then
 ``rep_ras_addr``              push) and the push address
+``rep_ras_pcnt``       in     embedded pushes of the named block to apply before it (0 to 3)
+``rep_kept``           in     the named entry stays in the FTQ and keeps its buffer entry
 ``rep_tc_suppress``    in     the first block after the repair does not use a trace hit
 ``ftq_wr_valid``       out    P1 block ready
 ``ftq_wr_ready``       in     FTQ not full
@@ -393,6 +395,7 @@ Port                   Dir    Meaning
 ``tc_pred``            out    TAGE's predictions for the block in P1
 ``tc_hit`` ...         in     trace selection for the block in P1 (hit, partial, way, set, len,
 ``tc_exit_end``               path, records, exit kind, direction, next, fall and end)
+``tc_xret``            in     return address of each record of kind ``CALL``, zero for others
 ``tc_suppress``        out    the block in P1 ignores its trace hit
 ``override_event``     out    P1 overrode in this cycle
 =====================  =====  ===================================================================
@@ -403,15 +406,28 @@ Micro-BTB
 The micro-BTB has 64 entries in flops, fully associative and tagged with the block start
 ``VA[63:1]``. An entry holds the exit's end, kind, taken bit, 2-bit counter and target (or a
 trace block's next start), the exit's fall-through, its end address bits [4:1], the pair of the
-taken exit, the pairs before the exit (0 to 3) and a trace bit. Only the valid bits and the
-replacement pointer are reset.
+taken exit, the pairs before the exit (0 to 3), a trace bit and the block's return-stack
+summary. Only the valid bits and the replacement pointer are reset.
+
+The summary describes the embedded calls of a trace block (`Return stack`_). It has two fields.
+
+* ``PCNT``, the number of embedded pushes (0 to 3). Window entries hold 0.
+* ``PTOP``, the address left on top by the block's own embedded pushes. It is the last embedded
+  push when the exit has no stack action, the second-to-last when the exit is a ``RET`` after
+  two or more embedded pushes, and zero in every other case.
+
+A taken ``RET`` or ``CORET`` exit of an entry with ``PCNT`` above 0 is a *return to own push*.
+Its target is the block's last embedded push, which the entry stores as its next PC.
 
 On a hit P0 predicts taken when the kind is conditional and the counter is 2 or 3, or when the
 kind is not conditional and the taken bit is set. The next PC is the return-stack top for a
-taken return (``RET``, ``CORET``), the stored target for another taken exit or any trace block,
-and the stored fall-through otherwise. The pairs are the stored ones before the exit, then the
-exit's when it is taken, whose pair a return hashes from the stored end bits and the stack top.
-A taken call or return applies its action, pushing the fall-through. Without a hit the block is
+taken return (``RET``, ``CORET``) that is not a return to own push, the stored target for
+another taken exit or any trace block, and the stored fall-through otherwise. The pairs are the
+stored ones before the exit, then the exit's when it is taken. A return that takes the stack
+top hashes its pair from the stored end bits and the top, and every other exit uses the stored
+pair. P0 applies the summary to the return stack: ``PCNT`` pushes, then the exit's action when
+the exit is taken, which pushes the stored fall-through for a call. Every embedded push other
+than the one left on top takes a zero address in P0, and P1 writes the real ones. Without a hit the block is
 sequential to the window end.
 
 Repair training takes the corrected block of a repair that trains (``rep_train``) when it is a
@@ -419,8 +435,8 @@ window block. A block whose end does not lie after its start is never written. W
 entry for the start exists with the same end and kind, a conditional exit moves the counter up
 on taken and down on not taken, saturating at 3 and 0, and a not-taken update keeps the stored
 target and its pair. Every other update rewrites the entry whole: the counter becomes 2 for a
-taken conditional exit, 1 for a not-taken one, and 3 or 0 (taken or not) for other kinds. A
-start without an entry takes the slot named by a round-robin pointer, which is 0 after reset and
+taken conditional exit, 1 for a not-taken one, and 3 or 0 (taken or not) for other kinds, and
+the summary becomes zero. A start without an entry takes the slot named by a round-robin pointer, which is 0 after reset and
 advances on every new allocation.
 
 A repair that trains a trace block whose exit is a taken ``JALR`` or ``ICALL`` corrects the
@@ -430,8 +446,8 @@ micro-BTB's next start as the target of such an exit when the ITT misses, so wit
 wrong target written by an override would stay until the ITT learns the exit.
 
 An override writes the final block of P1 into the entry that P0 hit, or into a new one taken as
-above. The counter is set as for a new entry, and a trace block keeps its pairs before the exit,
-so that back-to-back trace hits cost no bubble. Training written in a cycle is seen by P0 in the
+above. The counter is set as for a new entry, a trace block keeps its pairs before the exit and
+the entry takes the block's summary, so that back-to-back trace hits cost no bubble. Training written in a cycle is seen by P0 in the
 next cycle.
 
 History
@@ -466,11 +482,35 @@ override selects between them last, just ahead of the array hashes.
 Return stack
 ^^^^^^^^^^^^
 
-The checkpoint of ``lfe_ras`` is taken with every block start into the FTQ entry. An advance
-applies P0's action, an override restores the P1 block's checkpoint and applies its final
-action, and a repair restores the named entry's checkpoint (the committed one, ``commit_ckpt``,
-for a repair that names no entry) and applies ``rep_ras_op``. Commit pushes ``trn_fall``. The
-top at the block start is registered into P1 for the returns that P1 forms.
+A block's return-stack actions are taken in slot order. Every embedded call (a valid transfer
+record of kind ``CALL`` at a slot before the block's last micro-op) pushes its return address,
+and the exit then applies its own action when it is taken: ``CALL`` and ``ICALL`` push the exit
+fall-through, ``RET`` pops, ``CORET`` pops and then pushes the fall-through. Each action follows
+the stack rule of *History and return stack* in the interface specification on its own, so the
+saturation at depth 0 and 63 applies between the actions of one block too. Only trace blocks
+have embedded calls. A block pushes at most three addresses, because a line has at most three
+records.
+
+The return address of embedded call record i is field i of ``tc_xret``, taken from the trace
+descriptor, so P1 forms no address. A partial hit delivers only the records of its prefix, so
+it applies only the prefix's actions. A ``RET`` or ``CORET`` exit after an embedded call pops
+the block's own last push, and P1 takes that push as the exit's target instead of the stack top.
+
+The checkpoint of ``lfe_ras`` is taken with every block start into the FTQ entry. The stack is
+changed by one of these per cycle.
+
+* **Advance.** The block moving from P0 to P1 applies the micro-BTB summary to the current
+  state. P0 knows the depth after the block and the top exactly, and the addresses of pushes
+  that are not left on top are written by P1 in the block's first P1 cycle.
+* **Override.** The P1 block's checkpoint is restored and its full actions are applied.
+* **Repair.** The named entry's checkpoint is restored and the block's actions up to the
+  redirect point are applied again (`Repair and commit`_).
+
+P0 holds a block in two cases, for one cycle each. A block that pops waits while the block in
+P1 is in its first cycle and has left two or more of its own embedded pushes on the stack,
+because the address below the top is still being written. Every block waits in the cycle after
+an override whose block pops an address pushed before its start, because the address below the
+new top is then read from the buffer in that cycle. Neither case can follow a repair directly, so the redirect bounds hold.
 
 P1 block
 ^^^^^^^^
@@ -479,8 +519,9 @@ P1 forms the block from the first of these that applies.
 
 * **Trace hit.** A trace hit, unless the block's lookup was suppressed by the repair before it.
   The block takes the line's records, length and exit. A ``jalr`` exit takes its target from
-  the return-stack top (returns), else from the ITT, else from P0's next PC, and its pair is
-  hashed from ``tc_exit_end`` and that target. The pairs are those of the taken records in
+  the block's last embedded push (a return to own push), else the return-stack top (returns),
+  else from the ITT, else from P0's next PC, and its pair is hashed from ``tc_exit_end`` and
+  that target. The pairs are those of the taken records in
   program order.
 * **BTB window.** The BTB's transfers that end after A's offset, in end order. The k-th
   conditional takes TAGE slot k. The block ends at the first transfer that is unconditional or
@@ -498,24 +539,61 @@ P1 forms the block from the first of these that applies.
   ``NONE`` in both cases.
 
 Every exit address is a register of P1, a BTB target formed from stored low bits, or the window
-base or the window after it (registered from P0), so P1 adds nothing. P1 overrides when the final
-block's next PC, pair count, pairs or exit kind differ from P0's, or when it pushes a different
-address. The override is taken once per block, and the block is written to the FTQ in that cycle
-or later.
+base or the window after it (registered from P0), so P1 adds nothing.
+
+P1 forms the block's summary as the micro-BTB stores it and overrides when any of these differ
+from P0's prediction:
+
+* the next PC, the pair count or the pairs,
+* the exit kind,
+* the exit's push address, when the exit is a taken ``CALL``, ``ICALL`` or ``CORET``,
+* the depth or the top that the block's full actions leave, against those its summary left.
+
+The addresses of embedded pushes below the top therefore never cause an override, and a block
+whose summary matches its actions leaves the same depth and top. The one exception is a push
+at depth 63, which does not move the top, so P0 may leave a zero top where P1 leaves an
+embedded push, and the block then overrides. P1 writes all of the block's push
+addresses into its buffer entry in its first cycle, whether it overrides or not. The override is
+taken in the block's first P1 cycle, and the block is written to the FTQ in that cycle or later.
 
 Repair and commit
 ^^^^^^^^^^^^^^^^^
 
 A repair sets ``pc_reg`` to ``rep_target``, empties P1, restores the history and the return
-stack as above and trains the micro-BTB, all in the repair cycle. With ``rep_tc_suppress`` the
-next block ignores its trace hit, and ``tc_suppress`` shows it while that block is in P1.
+stack and trains the micro-BTB, all in the repair cycle. With ``rep_tc_suppress`` the next block
+ignores its trace hit, and ``tc_suppress`` shows it while that block is in P1.
+
+The return stack is restored to the named entry's checkpoint and the block's actions up to the
+redirect point are applied again, so the stack is exact at every slot. Slot s is the redirect
+slot, and the embedded pushes before s are those of the entry's records, in slot order.
+
+===================  ======================================================================
+Repair               Actions applied after the restore
+===================  ======================================================================
+Branch, After at s   the embedded pushes before s, then the action of the redirecting
+                     instruction's kind (``rep_ras_op``), which pushes its end address
+At at s              the embedded pushes before s
+decode redirect      the action of predecode's kind (window blocks have no embedded calls)
+decode At            none
+name mismatch        none
+naming no entry      none, after restoring the checkpoint of the oldest uncommitted entry,
+                     or of the block in P1 when the FTQ holds none, or the current state
+                     when neither exists
+===================  ======================================================================
+
+The FTQ counts the embedded pushes before s (``rep_ras_pcnt``). Their addresses are the first
+pushes of the named block's own buffer entry, which the restore leaves intact, so the repair
+needs no stored return addresses in the FTQ. The named block keeps its buffer entry unless the
+FTQ removes it (``rep_kept`` low), and every younger entry is freed.
 
 Each committed entry trains the units: TAGE with its start, fold snapshot and metadata, and its
 conditional slots in program order (a recorded conditional counts unless it sits at the exit
 while the exit is no longer a conditional; at the exit it resolves as the exit, elsewhere as
 recorded; an unrecorded conditional exit takes a slot predicted not taken), the BTB with the
-entry, the ITT with a taken ``JALR`` or ``ICALL`` exit and its target, and the return stack's
-commit stack with a taken call's or return's action.
+entry, and the ITT with a taken ``JALR`` or ``ICALL`` exit and its target. The return stack
+needs no fields of the entry. In the cycle after ``trn_valid`` it frees the oldest buffer entry,
+which belongs to the committed block, and writes the entry's pushes into the commit stack in
+push order.
 
 The bound checker asserts that blocks written between repairs follow each other in start and
 history pointer, that window ends lie in the window and records are in program order, that a
@@ -756,8 +834,12 @@ resolved pair of a Branch that is kept taken (``rep_hist_cnt``, ``rep_hist_bits`
 fall-through becomes the instruction's end address, ``pc`` plus 2 or 4, or for a decode redirect
 the window base plus ``2 * end_hoff``.
 
-A Branch (back-end or decode) of a call or return kind also drives its action on
-``rep_ras_op`` with that end address as the push address. The snapshot fields of the named entry
+A Branch or After (back-end) or a decode redirect that is not At, of a call or return kind,
+also drives the kind's action on ``rep_ras_op`` with that end address as the push address. For
+a trace entry ``rep_ras_pcnt`` counts the recorded ``CALL`` records at slots before the
+redirect slot and before the last micro-op, and it is 0 for window entries, At at slot 0, name
+mismatches and repairs that name no entry. ``rep_kept`` is high when the named entry is
+rewritten rather than removed. The snapshot fields of the named entry
 (``HPTR``, ``FOLD``, ``RAS``) go out with ``rep_blk`` and ``rep_snap_valid``. A redirect that
 names no entry sends the snapshot of the oldest uncommitted entry, when one is left, which is
 the state after every entry committed before the repair cycle.
@@ -1161,22 +1243,24 @@ lfe_ras
 
 The return stack behaves as the 32-entry circular stack of *History and return stack* in the
 interface specification. It is built from a 32-entry commit stack, written only at commit, and
-a 64-entry speculative buffer in allocation order. Every speculative push allocates the next
-buffer entry and records its address (``VA[63:1]``) and its slot (the depth before the push,
-mod 32). Pointers carry a generation bit. The live entries run from the commit pointer to the
-allocation pointer, and a commit of a push frees the oldest one.
+a 64-entry speculative buffer in allocation order. Every block allocates the next buffer entry
+when it advances from P0 (or when it overrides), and the entry records the block's pushes in
+order, up to three, each with its address (``VA[63:1]``) and its slot (the depth before the
+push, mod 32). Pointers carry a generation bit. The live entries run from the commit pointer to
+the allocation pointer, and each committed block frees the oldest one.
 
-Slot k of the speculative stack holds the youngest live buffer entry whose slot is k, and the
-commit stack's slot k when there is none. The top is slot ``(depth - 1) mod 32`` and is held in
-a register. A freed entry resolves to the commit stack, which holds the same address.
+Slot k of the speculative stack holds the youngest push to slot k in the live entries, and the
+commit stack's slot k when there is none. A freed entry resolves to the commit stack, which
+holds the same address. The top (slot ``(depth - 1) mod 32``) and the slot below it are held in
+registers, so an advance or an override never searches the buffer in the cycle that uses the
+result. The unit searches in these cases only, each from registers.
 
-An override raises ``restore_valid`` late in P1, so the unit does not wait for it. In every
-cycle it prepares the results of both candidate states side by side. For the current state it
-searches the slot below the top (the top is the register). For the checkpoint on
-``restore_ckpt`` it searches the top slot and the slot below. It also forms the depth and the
-allocation pointer after each action for both states. ``restore_valid`` and the action then
-only select among the prepared values. ``restore_ckpt`` itself must not depend on the
-override.
+* In every cycle it searches the current state for the slot two below the top and registers the
+  result. A pop in that cycle takes its new top from the register below the top, and the
+  registered search result becomes the new slot below in the next cycle.
+* An advance saves the top and the slot below for the block's override in P1.
+* A repair searches the restored checkpoint for the top and the two slots below it, then reads
+  the named block's own buffer entry for the pushes it applies again.
 
 The plan linked every buffer entry to the one below it. We search by slot instead, because a
 chain deeper than 32 overwrites slots that older links still name. With the search the rule
@@ -1187,28 +1271,36 @@ holds exactly:
 * A push at depth 63 writes slot 31 and leaves depth 63 and the top at slot 30.
 * A pop at depth 0 leaves depth 0 and a zero top.
 
-============================  =====  ============================================================
-Port                          Dir    Meaning
-============================  =====  ============================================================
-``top_addr``, ``top_depth``   out    speculative top and depth, from registers
-``ckpt``                      out    ``{allocation pointer (7), depth (6)}`` (``LFE_RAS_CKPT_W``
-                                     is 13)
-``commit_ckpt``               out    the committed state after this cycle's commit, to restore
-                                     for a repair that names no entry
-``restore_valid``,            in     restore a checkpoint; entries past its pointer are freed
-``restore_ckpt``
-``act_valid``, ``act_op``,    in     action of the block, applied after a restore in the same
-``act_addr``                         cycle (1 push, 2 pop, 3 pop then push)
-``commit_valid``,             in     committed action, in block order
-``commit_op``,
-``commit_addr``
-============================  =====  ============================================================
+=============================  =====  ===========================================================
+Port                           Dir    Meaning
+=============================  =====  ===========================================================
+``top_addr``, ``top_depth``    out    speculative top and depth, from registers
+``ckpt``                       out    ``{allocation pointer (7), depth (6)}`` (``LFE_RAS_CKPT_W``
+                                      is 13)
+``adv_valid``                  in     the block in P0 advances and applies its summary
+``adv_pcnt``, ``adv_ptop``,    in     the summary (``PCNT``, ``PTOP``), the exit's action and its
+``adv_op``, ``adv_addr``              push address
+``adv_hold``                   out    the block in P0 must wait this cycle
+``p1_pcnt``, ``p1_push``,      in     the full actions of the block in P1: embedded pushes and
+``p1_op``, ``p1_addr``                their addresses, the exit's action and push address
+``p1_differs``                 out    in the block's first P1 cycle, its full actions leave
+                                      another depth or top than its summary did
+``ovr_valid``                  in     override: restore the P1 block's start, apply its full actions
+``rep_valid``, ``rep_ckpt``    in     repair: restore a checkpoint; entries past its pointer are
+                                      freed
+``rep_kept``, ``rep_pcnt``,    in     the named block keeps its entry, the number of its own
+``rep_op``, ``rep_addr``              pushes applied again, then the action at the redirect slot
+``commit_valid``               in     a block committed (``trn_valid``), in block order
+=============================  =====  ===========================================================
 
-Every committed push must have been applied speculatively with the same address, so that the
-commit pointer frees the matching entry. A block has at most one action, and fewer than 64
-blocks are in flight (48 FTQ entries, P0 and P1), so the buffer never fills (the checker
-asserts it). Address bit 0 is not stored and reads as zero. The control registers are reset,
-and the address arrays are not, because a slot is read only after a push wrote it.
+Fewer than 52 blocks hold a buffer entry at any time: 48 FTQ entries, the block in P1, and up
+to two committed blocks whose commit has not reached the commit stack (one cycle in the FTQ's
+training read-out and one in the unit). The buffer therefore never overwrites a live entry, and
+the checker asserts it. Every committed block was applied speculatively with the same actions,
+so its entry holds exactly the pushes that the commit stack takes. The commit is registered for
+one cycle so that it reads an entry that a repair rewrote in the same cycle. Address bit 0 is
+not stored and reads as zero. The control registers are reset, and the address arrays are not,
+because a slot is read only after a push wrote it.
 
 lfe_tcache
 ~~~~~~~~~~
@@ -1626,11 +1718,11 @@ each is stated in detail in the unit section named.
   limit of 5 cycles (`Trace delivery`_). A kill or clear in the read cycle cannot be held off,
   and the block then restarts through the I-cache by a name-mismatch repair, past the
   I-cache-hit limit (*Larawag-IFU interface specification*, section Redirect bound).
-* The return stack is a 32-entry commit stack and a 64-entry speculative buffer. Slot k of the
-  speculative stack is the youngest live buffer entry that wrote slot k, or the commit stack's
-  slot k when there is none, so an entry freed by commit resolves to the commit stack
-  (`lfe_ras`_). Fewer than 64 blocks are in flight and each has at most one action, so the
-  buffer never fills.
+* The return stack is a 32-entry commit stack and a 64-entry speculative buffer with one entry
+  per block, which holds up to three pushes. Slot k of the speculative stack is the youngest
+  live push to slot k, or the commit stack's slot k when there is none, so an entry freed by
+  commit resolves to the commit stack (`lfe_ras`_). Fewer than 52 blocks hold an entry, so the
+  buffer never fills and the redirect bound needs no condition on it.
 * ``lfe_tcache_chk`` asserts that every I-cache location recorded by a valid trace line or by
   the write in progress is valid in the I-cache. The open line and the write queue are not
   checked against the I-cache's valid bits. ``lfe_tfill_chk`` asserts only that no line is

@@ -57,11 +57,11 @@ and are not part of ``make test`` yet.
      - A trace line embeds a direct call and ends inside the callee. No return address is
        pushed, so the callee's return mispredicts and repair restores a stack one entry short.
      - high
-     - A trace line ends after a direct call, so every block has at most one RAS action, at its
-       exit. P1 also overrides when the exit kind differs from the micro-BTB's.
-     - ``test-tcache`` (every line cut after a call, compared with the model's),
-       ``callloop`` and ``recursion`` (``test-top``, return-stack check with the trace cache
-       on)
+     - Superseded by rows 11 and 12. Trace lines embed direct calls. A block applies a push
+       for each embedded call and then its exit's action, and repair applies them again up to
+       the redirect slot.
+     - ``embedded_calls`` (``test-bpu``), ``tc_callloop``, ``callloop`` and ``recursion``
+       (``test-top``, return-stack check with the trace cache on)
    * - 5
      - F1 reads line Q from (set, way). An install then replaces Q in that slot and broadcasts
        the kill, but Q's micro-ops, still in F2, reach the fill unit later and build a trace
@@ -170,3 +170,28 @@ and are not part of ``make test`` yet.
      - ``prio_backpressure`` (``test-tcache``), ``backpressure`` (``test-bpu``, a monitor
        asserts ``lk_ready`` is never low with ``lk_prio``), ``tc_tag_first`` (``test-trace``),
        ``make measure`` (trace hit at most 5 cycles)
+   * - 11
+     - Line L = ``i0; jal ra,f; f0..f5`` ends at eight micro-ops with exit kind "none", and the
+       next line is ``f6; f7; ret``. P0 updates the return stack from the micro-BTB's exit kind
+       and never pushes L's return address, and P1 sees no difference. The return pops the
+       caller's address, and repair from the return's checkpoint leaves the stack one entry
+       short on every iteration.
+     - high
+     - Each micro-BTB entry carries the block's summary (``PCNT``, ``PTOP``), which P0
+       applies. P1 applies the full actions from the descriptor's return addresses and
+       overrides when the depth or top left by the block differ. Repair restores the checkpoint
+       and applies the block's actions again up to the redirect slot, with the push addresses
+       from the block's own buffer entry.
+     - ``embedded_calls`` (``test-bpu``, repair at every slot of blocks with one to three
+       embedded calls, with the buffer full of live entries and at a return to own push),
+       ``tc_callloop`` (``test-top``, hot loops with calls whose return falls in the same line
+       or the next, return-stack check after every redirect)
+   * - 12
+     - Line ``i0; jal ra,g; g0; g1; ret`` returns to its own push. Its micro-BTB exit kind is a
+       return, so P0 takes the caller's address from the stack top. P1 corrects it and writes
+       the same entry back, so the block overrides on every execution.
+     - medium
+     - A return exit of an entry with ``PCNT`` above 0 is a return to own push, and P0 takes
+       the stored next PC instead of the stack top.
+     - ``tc_callloop`` (``test-top``, override count on loops with leaf calls inside lines),
+       ``embedded_calls`` (``test-bpu``)

@@ -762,8 +762,9 @@ A trace block that holds several taken transfers appends their bits in program o
 history does not depend on how the path was cut into blocks.
 
 The return stack follows the link-register rules of the transfer kinds. ``CALL`` and ``ICALL``
-push ``E``. ``RET`` pops. ``CORET`` pops, then pushes ``E``. It behaves as a circular stack of
-32 slots with a depth from 0 to 63:
+push ``E``. ``RET`` pops. ``CORET`` pops, then pushes ``E``. The rules apply to every transfer
+one at a time in program order, also to calls inside one trace block. It behaves as a circular
+stack of 32 slots with a depth from 0 to 63:
 
 * A push writes slot ``depth mod 32`` and increments the depth, which stays at 63 once there.
 * A pop decrements the depth, which stays at 0 once there.
