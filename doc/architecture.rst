@@ -380,8 +380,6 @@ Port                   Dir    Meaning
 ``rep_hist_bits``
 ``rep_ras_op``,        in     return-stack action at the redirect slot (1 push, 2 pop, 3 pop then
 ``rep_ras_addr``              push) and the push address
-``rep_ras_pcnt``       in     embedded pushes of the named block to apply before it (0 to 3)
-``rep_kept``           in     the named entry stays in the FTQ and keeps its buffer entry
 ``rep_tc_suppress``    in     the first block after the repair does not use a trace hit
 ``ftq_wr_valid``       out    P1 block ready
 ``ftq_wr_ready``       in     FTQ not full
@@ -563,17 +561,30 @@ A repair sets ``pc_reg`` to ``rep_target``, empties P1, restores the history and
 stack and trains the micro-BTB, all in the repair cycle. With ``rep_tc_suppress`` the next block
 ignores its trace hit, and ``tc_suppress`` shows it while that block is in P1.
 
-The return stack is restored to the named entry's checkpoint and the block's actions up to the
-redirect point are applied again, so the stack is exact at every slot. Slot s is the redirect
-slot, and the embedded pushes before s are those of the entry's records, in slot order.
+The return stack is restored to the named entry's checkpoint, and the actions of the corrected
+entry (``rep_blk``) are applied again, so the stack is exact at every slot. The FTQ cuts the
+entry's records at the redirect slot, so these are the block's actions up to the redirect
+point. The actions of an entry in its FTQ form are:
+
+* a push for every valid ``CALL`` record before its last micro-op (trace entries only),
+* then, when ``KIND`` is not ``NONE`` and ``TAKEN`` is set, the action of ``KIND``,
+* or, when ``KIND`` is ``NONE``, the action of a valid record at the last micro-op (the entry's
+  last slot in a trace entry, ``END`` in a window entry).
+
+The last rule covers an After at a call or return, and an At just behind an embedded call,
+where the FTQ rewrites the exit as ``NONE`` although the instruction executed. The action of a
+Branch (``rep_ras_op``) pushes ``rep_ras_addr``, its end address. Every other push takes its
+address from the named block's own buffer entry in push order, which the restore leaves
+intact, so the FTQ stores no return addresses. A repair that names no entry, and a name
+mismatch or At at slot 0 (which leave no records and no exit), apply nothing.
 
 ===================  ======================================================================
 Repair               Actions applied after the restore
 ===================  ======================================================================
-Branch, After at s   the embedded pushes before s, then the action of the redirecting
-                     instruction's kind (``rep_ras_op``), which pushes its end address
-At at s              the embedded pushes before s
-decode redirect      the action of predecode's kind (window blocks have no embedded calls)
+Branch at s          the embedded pushes before s, then the action of the resolved kind
+After at s           the embedded pushes before s, then the recorded action at s
+At at s              the embedded pushes before s, including one at slot s - 1
+decode redirect      the action of predecode's kind (window entries have no embedded calls)
 decode At            none
 name mismatch        none
 naming no entry      none, after restoring the checkpoint of the oldest uncommitted entry,
@@ -581,19 +592,14 @@ naming no entry      none, after restoring the checkpoint of the oldest uncommit
                      when neither exists
 ===================  ======================================================================
 
-The FTQ counts the embedded pushes before s (``rep_ras_pcnt``). Their addresses are the first
-pushes of the named block's own buffer entry, which the restore leaves intact, so the repair
-needs no stored return addresses in the FTQ. The named block keeps its buffer entry unless the
-FTQ removes it (``rep_kept`` low), and every younger entry is freed.
-
 Each committed entry trains the units: TAGE with its start, fold snapshot and metadata, and its
 conditional slots in program order (a recorded conditional counts unless it sits at the exit
 while the exit is no longer a conditional; at the exit it resolves as the exit, elsewhere as
 recorded; an unrecorded conditional exit takes a slot predicted not taken), the BTB with the
 entry, and the ITT with a taken ``JALR`` or ``ICALL`` exit and its target. The return stack
-needs no fields of the entry. In the cycle after ``trn_valid`` it frees the oldest buffer entry,
-which belongs to the committed block, and writes the entry's pushes into the commit stack in
-push order.
+takes the committed entry's actions by the same rules. When the entry pushes, the unit frees the
+oldest buffer entry, which belongs to the committed block, and writes the entry's pushes into
+the commit stack in push order, one cycle after ``trn_valid``.
 
 The bound checker asserts that blocks written between repairs follow each other in start and
 history pointer, that window ends lie in the window and records are in program order, that a
@@ -834,12 +840,9 @@ resolved pair of a Branch that is kept taken (``rep_hist_cnt``, ``rep_hist_bits`
 fall-through becomes the instruction's end address, ``pc`` plus 2 or 4, or for a decode redirect
 the window base plus ``2 * end_hoff``.
 
-A Branch or After (back-end) or a decode redirect that is not At, of a call or return kind,
-also drives the kind's action on ``rep_ras_op`` with that end address as the push address. For
-a trace entry ``rep_ras_pcnt`` counts the recorded ``CALL`` records at slots before the
-redirect slot and before the last micro-op, and it is 0 for window entries, At at slot 0, name
-mismatches and repairs that name no entry. ``rep_kept`` is high when the named entry is
-rewritten rather than removed. The snapshot fields of the named entry
+A Branch (back-end or decode) of a call or return kind also drives its action on
+``rep_ras_op`` with that end address as the push address. The return stack takes every other
+action of the rewritten entry from ``rep_blk`` (`Repair and commit`_). The snapshot fields of the named entry
 (``HPTR``, ``FOLD``, ``RAS``) go out with ``rep_blk`` and ``rep_snap_valid``. A redirect that
 names no entry sends the snapshot of the oldest uncommitted entry, when one is left, which is
 the state after every entry committed before the repair cycle.
@@ -1243,11 +1246,12 @@ lfe_ras
 
 The return stack behaves as the 32-entry circular stack of *History and return stack* in the
 interface specification. It is built from a 32-entry commit stack, written only at commit, and
-a 64-entry speculative buffer in allocation order. Every block allocates the next buffer entry
-when it advances from P0 (or when it overrides), and the entry records the block's pushes in
-order, up to three, each with its address (``VA[63:1]``) and its slot (the depth before the
-push, mod 32). Pointers carry a generation bit. The live entries run from the commit pointer to
-the allocation pointer, and each committed block frees the oldest one.
+a 64-entry speculative buffer in allocation order. Every block that pushes allocates the next
+buffer entry when its actions are applied, and the entry records the block's pushes in order,
+up to three, each with its address (``VA[63:1]``) and its slot (the depth before the push, mod
+32). A block without a push allocates nothing, so an entry that the FTQ removes (At at slot 0)
+never holds one. Pointers carry a generation bit. The live entries run from the commit pointer
+to the allocation pointer, and each committed block that pushed frees the oldest one.
 
 Slot k of the speculative stack holds the youngest push to slot k in the live entries, and the
 commit stack's slot k when there is none. A freed entry resolves to the commit stack, which
@@ -1288,12 +1292,13 @@ Port                           Dir    Meaning
 ``ovr_valid``                  in     override: restore the P1 block's start, apply its full actions
 ``rep_valid``, ``rep_ckpt``    in     repair: restore a checkpoint; entries past its pointer are
                                       freed
-``rep_kept``, ``rep_pcnt``,    in     the named block keeps its entry, the number of its own
-``rep_op``, ``rep_addr``              pushes applied again, then the action at the redirect slot
-``commit_valid``               in     a block committed (``trn_valid``), in block order
+``rep_pcnt``, ``rep_op``,      in     the number of the named block's own pushes applied again,
+``rep_addr``                          then the action at the redirect slot and its push address
+``commit_valid``               in     a committed block pushed (from ``trn_valid`` and
+                                      ``trn_blk``), in block order
 =============================  =====  ===========================================================
 
-Fewer than 52 blocks hold a buffer entry at any time: 48 FTQ entries, the block in P1, and up
+Fewer than 52 blocks can hold a buffer entry at any time: 48 FTQ entries, the block in P1, and up
 to two committed blocks whose commit has not reached the commit stack (one cycle in the FTQ's
 training read-out and one in the unit). The buffer therefore never overwrites a live entry, and
 the checker asserts it. Every committed block was applied speculatively with the same actions,
