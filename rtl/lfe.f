@@ -7,6 +7,8 @@ lfe_itt.v
 lfe_btb_update.v
 lfe_btb.v
 lfe_ras_find.v
+lfe_ras_acts.v
+lfe_ras_apply.v
 lfe_ras.v
 lfe_hist.v
 lfe_npc_p1.v

@@ -165,6 +165,15 @@
 `define LFE_UBTB_ENTRIES    64
 `define LFE_UBTB_IDX_W      6
 
+// RETURN-STACK ACTIONS OF A BLOCK
+`define LFE_RAS_OP_W        2
+`define LFE_RAS_NONE        2'd0
+`define LFE_RAS_PUSH        2'd1
+`define LFE_RAS_POP         2'd2
+`define LFE_RAS_POP_PUSH    2'd3
+`define LFE_RAS_PUSHES      3       // pushes of one block, embedded calls and exit
+`define LFE_RAS_PCNT_W      2       // embedded pushes of one block, 0..3
+
 // PREDICTOR METADATA (P1 to FTQ, read back at commit for training)
 `define LFE_TAGE_SLOTS      3       // conditional predictions per block
 `define LFE_TAGE_TABLES     6

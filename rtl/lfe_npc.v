@@ -19,7 +19,10 @@ module lfe_npc (
     input wire [ `LFE_BLK_HCNT_W-1:0] rep_hist_cnt,
     input wire [`LFE_BLK_HBITS_W-1:0] rep_hist_bits,
     input wire [                 1:0] rep_ras_op,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // return addresses are even
     input wire [       `LFE_VA_W-1:0] rep_ras_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire                        rep_tc_suppress,
 
     // P1 block to the FTQ
@@ -34,7 +37,10 @@ module lfe_npc (
     // the units take the fields they train on
     input wire [`LFE_BLK_W-1:0] trn_blk,
     /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the return stack takes committed addresses from its own buffer
     input wire [ `LFE_VA_W-1:0] trn_fall,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // trace-cache lookup and P1 selection
     output wire                              tc_lk_valid,
@@ -50,6 +56,7 @@ module lfe_npc (
     input  wire [         `LFE_TC_LEN_W-1:0] tc_len,
     input  wire [        `LFE_TC_PATH_W-1:0] tc_path,
     input  wire [`LFE_XRECS*`LFE_XREC_W-1:0] tc_xrec,
+    input  wire [  `LFE_XRECS*`LFE_VA_W-1:0] tc_xret,
     input  wire [           `LFE_XFER_W-1:0] tc_exit_kind,
     input  wire                              tc_exit_taken,
     input  wire [             `LFE_VA_W-1:0] tc_exit_next,
@@ -166,11 +173,14 @@ module lfe_npc (
   wire [`LFE_BTB_META_W-1:0] btb_meta;
   wire [VA_W-1:0] ras_top;
   wire [CKPT_W-1:0] ras_ckpt;
-  wire [CKPT_W-1:0] ras_commit_ckpt;
   wire [FOLD_W-1:0] fold_now;
   wire [FOLD_W-1:0] fold_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the return stack takes a committed block's actions from trn_blk itself
   wire ras_commit_valid;
   wire [1:0] ras_commit_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ras_p1_differs;
 
   // MICRO-BTB
   wire [ENTRIES-1:0] ubtb_hit;
@@ -185,6 +195,8 @@ module lfe_npc (
   wire hit_ctr_taken;
   wire hit_taken;
   wire hit_trace;
+  wire [`LFE_RAS_PCNT_W-1:0] hit_pcnt;
+  wire [VA_W-1:0] hit_ptop;
   wire [UIDX_W-1:0] hit_idx;
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker
@@ -199,7 +211,11 @@ module lfe_npc (
   wire [XFER_W-1:0] p0_kind = p0_hit ? hit_kind : `LFE_XFER_NONE;
   wire p0_taken = p0_hit && ((hit_kind == `LFE_XFER_COND) ? hit_ctr_taken : hit_taken);
   wire p0_trace = p0_hit && hit_trace;
-  wire p0_return = p0_taken && ((hit_kind == `LFE_XFER_RET) || (hit_kind == `LFE_XFER_CORET));
+  wire [`LFE_RAS_PCNT_W-1:0] p0_pcnt = p0_hit ? hit_pcnt : {`LFE_RAS_PCNT_W{1'b0}};
+
+  // A return to the block's own push takes the stored next PC and pair, not the stack top.
+  wire p0_return = p0_taken && ((hit_kind == `LFE_XFER_RET) || (hit_kind == `LFE_XFER_CORET)) &&
+                   (p0_pcnt == {`LFE_RAS_PCNT_W{1'b0}});
 
   wire [WIN_W-1:0] p0_win = pc_reg[VA_W-1:WIN_OFF_W];
   wire [WIN_W-1:0] p0_win_next = p0_win + WIN_ONE;
@@ -240,6 +256,9 @@ module lfe_npc (
   wire [HBITS_W-1:0] blk_exit_bits;
   wire [PCNT_W-1:0] blk_pre_count;
   wire [PAIRS_W-1:0] blk_pre_bits;
+  wire [`LFE_RAS_PCNT_W-1:0] blk_pcnt;
+  wire [`LFE_RAS_PUSHES*VA_W-1:0] blk_push;
+  wire [VA_W-1:0] blk_ptop;
   wire blk_differs;
 
   lfe_npc_p1 #(
@@ -271,7 +290,9 @@ module lfe_npc (
       .itt_target   (itt_target),
       .itt_meta     (itt_meta),
       .tc_hit       (tc_hit),
+      .tc_len       (tc_len),
       .tc_xrec      (tc_xrec),
+      .tc_xret      (tc_xret),
       .tc_exit_kind (tc_exit_kind),
       .tc_exit_taken(tc_exit_taken),
       .tc_exit_next (tc_exit_next),
@@ -288,6 +309,9 @@ module lfe_npc (
       .blk_meta     (blk_meta),
       .blk_fall     (blk_fall),
       .blk_ras_op   (blk_ras_op),
+      .blk_pcnt     (blk_pcnt),
+      .blk_push     (blk_push),
+      .blk_ptop     (blk_ptop),
       .exit_end     (blk_exit_end),
       .exit_bits    (blk_exit_bits),
       .pre_count    (blk_pre_count),
@@ -302,7 +326,7 @@ module lfe_npc (
   // override squashes the block in P0, and the FTQ write of the overriding block can go in
   // the same cycle, so the override costs one bubble.
   wire lk_ready_all = btb_lk_ready && tage_lk_ready && itt_lk_ready && tc_lk_ready;
-  wire p1_pending = p1_valid_reg && !p1_done_reg && blk_differs;
+  wire p1_pending = p1_valid_reg && !p1_done_reg && (blk_differs || ras_p1_differs);
   wire override = !rep_valid && p1_pending;
 
   assign ftq_wr_valid = p1_valid_reg;
@@ -470,12 +494,50 @@ module lfe_npc (
   end
 
   // RETURN STACK
-  wire restore_valid = rep_valid || override;
-  wire [CKPT_W-1:0] restore_ckpt = !rep_valid ? p1_ras_ckpt_reg :
-                                   (rep_none ? ras_commit_ckpt : rep_blk[`LFE_BLK_RAS_LSB+:CKPT_W]);
-  wire [1:0] act_op = rep_valid ? rep_ras_op : (p1_pending ? blk_ras_op : p0_ras_op);
-  wire act_valid = upd_valid && (act_op != RAS_NONE);
-  wire [VA_W-1:0] act_addr = rep_valid ? rep_ras_addr : (p1_pending ? blk_fall : p0_fall);
+  // A repair that names no entry only restores the oldest uncommitted state, like the history.
+  wire [CKPT_W-1:0] rep_ckpt = rep_snap_valid ? rep_blk[`LFE_BLK_RAS_LSB+:CKPT_W] :
+                               (p1_valid_reg ? p1_ras_ckpt_reg : ras_ckpt);
+
+  wire [`LFE_RAS_PCNT_W-1:0] rep_acts_pcnt;
+  wire [1:0] rep_acts_op;
+  wire rep_acts_own;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [XRECS-1:0] rep_acts_rec;
+  wire [XRECS-1:0] trn_acts_rec;
+  wire trn_acts_own;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lfe_ras_acts u_rep_acts (
+      .trace        (rep_blk[`LFE_BLK_TRACE_BIT]),
+      .len          (rep_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]),
+      .end_hoff     (rep_blk[`LFE_BLK_END_LSB+:HOFF_W]),
+      .kind         (rep_blk[`LFE_BLK_KIND_LSB+:XFER_W]),
+      .taken        (rep_blk[`LFE_BLK_TAKEN_BIT]),
+      .xrec         (rep_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W]),
+      .push_rec     (rep_acts_rec),
+      .pcnt         (rep_acts_pcnt),
+      .exit_op      (rep_acts_op),
+      .exit_from_rec(rep_acts_own)
+  );
+
+  wire [`LFE_RAS_PCNT_W-1:0] trn_acts_pcnt;
+  wire [1:0] trn_acts_op;
+
+  lfe_ras_acts u_trn_acts (
+      .trace        (trn_blk[`LFE_BLK_TRACE_BIT]),
+      .len          (trn_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]),
+      .end_hoff     (trn_blk[`LFE_BLK_END_LSB+:HOFF_W]),
+      .kind         (trn_blk[`LFE_BLK_KIND_LSB+:XFER_W]),
+      .taken        (trn_blk[`LFE_BLK_TAKEN_BIT]),
+      .xrec         (trn_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W]),
+      .push_rec     (trn_acts_rec),
+      .pcnt         (trn_acts_pcnt),
+      .exit_op      (trn_acts_op),
+      .exit_from_rec(trn_acts_own)
+  );
+
+  wire trn_pushes = (trn_acts_pcnt != {`LFE_RAS_PCNT_W{1'b0}}) || (trn_acts_op == RAS_PUSH) ||
+                    (trn_acts_op == RAS_POP_PUSH);
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the observation checker reads the depth
@@ -483,20 +545,30 @@ module lfe_npc (
   /* verilator lint_on UNUSEDSIGNAL */
 
   lfe_ras u_ras (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .top_addr     (ras_top),
-      .top_depth    (ras_depth),
-      .ckpt         (ras_ckpt),
-      .commit_ckpt  (ras_commit_ckpt),
-      .restore_valid(restore_valid),
-      .restore_ckpt (restore_ckpt),
-      .act_valid    (act_valid),
-      .act_op       (act_op),
-      .act_addr     (act_addr),
-      .commit_valid (ras_commit_valid),
-      .commit_op    (ras_commit_op),
-      .commit_addr  (trn_fall)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .top_addr    (ras_top),
+      .top_depth   (ras_depth),
+      .ckpt        (ras_ckpt),
+      .adv_valid   (adv),
+      .adv_pcnt    (p0_pcnt),
+      .adv_ptop    (hit_ptop),
+      .adv_op      (p0_ras_op),
+      .adv_addr    (p0_fall),
+      .p1_pcnt     (blk_pcnt),
+      .p1_push     (blk_push),
+      .p1_op       (blk_ras_op),
+      .p1_addr     (blk_fall),
+      .p1_ptop     (blk_ptop),
+      .p1_differs  (ras_p1_differs),
+      .ovr_valid   (override),
+      .rep_valid   (rep_valid),
+      .rep_ckpt    (rep_ckpt),
+      .rep_pcnt    (rep_none ? {`LFE_RAS_PCNT_W{1'b0}} : rep_acts_pcnt),
+      .rep_op      (rep_none ? RAS_NONE : (rep_acts_own ? rep_acts_op : rep_ras_op)),
+      .rep_addr_own(rep_acts_own),
+      .rep_addr    (rep_ras_addr),
+      .commit_valid(trn_valid && trn_pushes)
   );
 
   // MICRO-BTB
@@ -517,6 +589,8 @@ module lfe_npc (
       .hit_ctr_taken(hit_ctr_taken),
       .hit_taken    (hit_taken),
       .hit_trace    (hit_trace),
+      .hit_pcnt     (hit_pcnt),
+      .hit_ptop     (hit_ptop),
       .hit_idx      (hit_idx),
       .train_valid  (rep_valid && rep_train),
       .train_blk    (rep_blk),
@@ -535,7 +609,9 @@ module lfe_npc (
       .exit_end     (blk_exit_end),
       .exit_bits    (blk_exit_bits),
       .pre_count    (blk_pre_count),
-      .pre_bits     (blk_pre_bits)
+      .pre_bits     (blk_pre_bits),
+      .blk_pcnt     (blk_pcnt),
+      .blk_ptop     (blk_ptop)
   );
 
   // TRAINING FAN-OUT

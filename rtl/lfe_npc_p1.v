@@ -44,7 +44,9 @@ module lfe_npc_p1 #(
 
     // trace selection
     input wire                              tc_hit,
+    input wire [         `LFE_TC_LEN_W-1:0] tc_len,
     input wire [`LFE_XRECS*`LFE_XREC_W-1:0] tc_xrec,
+    input wire [  `LFE_XRECS*`LFE_VA_W-1:0] tc_xret,
     input wire [           `LFE_XFER_W-1:0] tc_exit_kind,
     input wire                              tc_exit_taken,
     input wire [             `LFE_VA_W-1:0] tc_exit_next,
@@ -52,17 +54,20 @@ module lfe_npc_p1 #(
     input wire [                       3:0] tc_exit_end,
 
     // final block
-    output reg                               blk_trace,
-    output reg  [             `LFE_VA_W-1:0] blk_next,
-    output reg  [           `LFE_HOFF_W-1:0] blk_end,
-    output reg                               blk_taken,
-    output reg  [           `LFE_XFER_W-1:0] blk_kind,
-    output reg  [       `LFE_BLK_HCNT_W-1:0] blk_count,
-    output reg  [      `LFE_BLK_HBITS_W-1:0] blk_bits,
-    output reg  [`LFE_XRECS*`LFE_XREC_W-1:0] blk_xrec,
-    output wire [           `LFE_META_W-1:0] blk_meta,
-    output reg  [             `LFE_VA_W-1:0] blk_fall,
-    output wire [                       1:0] blk_ras_op,
+    output reg                                  blk_trace,
+    output reg  [                `LFE_VA_W-1:0] blk_next,
+    output reg  [              `LFE_HOFF_W-1:0] blk_end,
+    output reg                                  blk_taken,
+    output reg  [              `LFE_XFER_W-1:0] blk_kind,
+    output reg  [          `LFE_BLK_HCNT_W-1:0] blk_count,
+    output reg  [         `LFE_BLK_HBITS_W-1:0] blk_bits,
+    output reg  [   `LFE_XRECS*`LFE_XREC_W-1:0] blk_xrec,
+    output wire [              `LFE_META_W-1:0] blk_meta,
+    output reg  [                `LFE_VA_W-1:0] blk_fall,
+    output wire [                          1:0] blk_ras_op,
+    output reg  [          `LFE_RAS_PCNT_W-1:0] blk_pcnt,    // embedded pushes
+    output reg  [`LFE_RAS_PUSHES*`LFE_VA_W-1:0] blk_push,
+    output reg  [                `LFE_VA_W-1:0] blk_ptop,    // address they leave on top
 
     // micro-BTB form of the block
     output reg  [                 3:0] exit_end,   // exit end address bits [4:1]
@@ -262,12 +267,59 @@ module lfe_npc_p1 #(
     end
   end
 
+  // EMBEDDED CALLS
+  // The descriptor gives the return address of every call record, so the pushes are only
+  // gathered in record order.
+  localparam integer PUSHES = `LFE_RAS_PUSHES;
+  localparam integer RCNT_W = `LFE_RAS_PCNT_W;
+
+  wire [XRECS-1:0] t_push_rec;
+  wire [RCNT_W-1:0] t_pcnt;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a trace exit takes its action from its kind
+  wire [1:0] t_rec_op;
+  wire t_rec_exit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lfe_ras_acts u_trace_acts (
+      .trace        (1'b1),
+      .len          (tc_len),
+      .end_hoff     ({HOFF_W{1'b0}}),
+      .kind         (tc_exit_kind),
+      .taken        (tc_exit_taken),
+      .xrec         (tc_xrec),
+      .push_rec     (t_push_rec),
+      .pcnt         (t_pcnt),
+      .exit_op      (t_rec_op),
+      .exit_from_rec(t_rec_exit)
+  );
+
+  reg [PUSHES*VA_W-1:0] t_push;
+  reg [RCNT_W-1:0] t_fill;
+  always @* begin
+    t_push = {PUSHES * VA_W{1'b0}};
+    t_fill = {RCNT_W{1'b0}};
+    for (k = 0; k < XRECS; k = k + 1) begin
+      if (t_push_rec[k]) begin
+        t_push[t_fill*VA_W+:VA_W] = tc_xret[k*VA_W+:VA_W];
+        t_fill = t_fill + 1'b1;
+      end
+    end
+  end
+
+  wire [RCNT_W-1:0] t_last_idx = t_pcnt - 1'b1;
+  // Index 3 is never read with a push behind it, and reads zero.
+  wire [(PUSHES+1)*VA_W-1:0] t_push_pad = {{VA_W{1'b0}}, t_push};
+  wire [VA_W-1:0] t_last_push = t_push_pad[t_last_idx*VA_W+:VA_W];
+  wire [VA_W-1:0] t_stack_top = (t_pcnt != {RCNT_W{1'b0}}) ? t_last_push : ras_top;
+
   // TRACE BLOCK
   // The pair of a jalr exit is hashed here from the line's exit end and the target that the
-  // return stack or the ITT gives, and every other pair comes with its record.
+  // return stack or the ITT gives, and every other pair comes with its record. A return after
+  // an embedded call returns to that call's push.
   wire t_indirect = is_indirect(tc_exit_kind);
   wire [VA_W-1:0] t_indirect_target = indirect_target(
-      tc_exit_kind, ras_top, itt_hit, itt_target, p0_next
+      tc_exit_kind, t_stack_top, itt_hit, itt_target, p0_next
   );
   wire [VA_W-1:0] t_next = t_indirect ? t_indirect_target : tc_exit_next;
   wire [HBITS_W-1:0] t_exit_pair = hist_hash(tc_exit_end, t_next[4:1]);
@@ -353,6 +405,22 @@ module lfe_npc_p1 #(
   assign blk_meta[`LFE_META_BTB_LSB+:`LFE_BTB_META_W] = btb_meta;
   assign blk_meta[`LFE_META_ITT_LSB+:`LFE_ITT_META_W] = itt_meta;
   assign blk_ras_op = blk_taken ? ras_action(blk_kind) : RAS_NONE;
+
+  // RETURN-STACK SUMMARY
+  wire [RCNT_W-1:0] ptop_last = blk_pcnt - 2'd1;
+  wire [RCNT_W-1:0] ptop_second = blk_pcnt - 2'd2;
+  wire [(PUSHES+1)*VA_W-1:0] blk_push_pad = {{VA_W{1'b0}}, blk_push};
+
+  always @* begin
+    blk_pcnt = use_trace ? t_pcnt : {RCNT_W{1'b0}};
+    blk_push = use_trace ? t_push : {PUSHES * VA_W{1'b0}};
+    blk_ptop = {VA_W{1'b0}};
+    if ((blk_ras_op == RAS_NONE) && (blk_pcnt != {RCNT_W{1'b0}})) begin
+      blk_ptop = blk_push_pad[ptop_last*VA_W+:VA_W];
+    end else if ((blk_ras_op == RAS_POP) && (blk_pcnt > 2'd1)) begin
+      blk_ptop = blk_push_pad[ptop_second*VA_W+:VA_W];
+    end
+  end
 
   // MICRO-BTB FORM
   // The exit's pair is the last one when the exit is taken, and the pairs before it are

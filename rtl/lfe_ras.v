@@ -5,28 +5,40 @@ module lfe_ras (
     input wire clk,
     input wire rst_n,
 
-    // speculative top
+    // speculative state
     output wire [       `LFE_VA_W-1:0] top_addr,
     output wire [`LFE_RAS_DEPTH_W-1:0] top_depth,
     output wire [ `LFE_RAS_CKPT_W-1:0] ckpt,
-    output wire [ `LFE_RAS_CKPT_W-1:0] commit_ckpt, // committed state after this cycle's commit
 
-    // repair, then the action of the block
-    input wire                       restore_valid,
-    input wire [`LFE_RAS_CKPT_W-1:0] restore_ckpt,
-    input wire                       act_valid,
-    input wire [                1:0] act_op,
+    // advance from P0 with the micro-BTB summary
+    input wire                       adv_valid,
+    input wire [`LFE_RAS_PCNT_W-1:0] adv_pcnt,
     /* verilator lint_off UNUSEDSIGNAL */
     // bit 0 of a return address is always zero and is not stored
-    input wire [      `LFE_VA_W-1:0] act_addr,
+    input wire [      `LFE_VA_W-1:0] adv_ptop,
+    input wire [  `LFE_RAS_OP_W-1:0] adv_op,
+    input wire [      `LFE_VA_W-1:0] adv_addr,
+
+    // full actions of the block in P1
+    input  wire [          `LFE_RAS_PCNT_W-1:0] p1_pcnt,
+    input  wire [`LFE_RAS_PUSHES*`LFE_VA_W-1:0] p1_push,
+    input  wire [            `LFE_RAS_OP_W-1:0] p1_op,
+    input  wire [                `LFE_VA_W-1:0] p1_addr,
+    input  wire [                `LFE_VA_W-1:0] p1_ptop,
+    output wire                                 p1_differs,
+    input  wire                                 ovr_valid,
+
+    // repair
+    input wire                       rep_valid,
+    input wire [`LFE_RAS_CKPT_W-1:0] rep_ckpt,
+    input wire [`LFE_RAS_PCNT_W-1:0] rep_pcnt,
+    input wire [  `LFE_RAS_OP_W-1:0] rep_op,
+    input wire                       rep_addr_own,  // exit push from the block's own entry
+    input wire [      `LFE_VA_W-1:0] rep_addr,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // committed action
-    input wire                 commit_valid,
-    input wire [          1:0] commit_op,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`LFE_VA_W-1:0] commit_addr
-    /* verilator lint_on UNUSEDSIGNAL */
+    // a committed block that pushed
+    input wire commit_valid
 );
 
   // WIDTHS
@@ -38,76 +50,63 @@ module lfe_ras (
   localparam integer ENTRIES = 64;
   localparam integer IDX_W = 6;
   localparam integer PTR_W = IDX_W + 1;  // index and generation
+  localparam integer PUSHES = `LFE_RAS_PUSHES;
+  localparam integer LEN_W = `LFE_RAS_PCNT_W;
 
-  localparam [DEPTH_W-1:0] DEPTH_ONE = {{(DEPTH_W - 1) {1'b0}}, 1'b1};
-  localparam [DEPTH_W-1:0] DEPTH_MAX = {DEPTH_W{1'b1}};
   localparam [DEPTH_W-1:0] DEPTH_ZERO = {DEPTH_W{1'b0}};
-  localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
   localparam [SLOT_W-1:0] SLOT_ONE = {{(SLOT_W - 1) {1'b0}}, 1'b1};
   localparam [SLOT_W-1:0] SLOT_TWO = {{(SLOT_W - 2) {1'b0}}, 2'b10};
+  localparam [SLOT_W-1:0] SLOT_THREE = {{(SLOT_W - 2) {1'b0}}, 2'b11};
+  localparam [LEN_W-1:0] LEN_ZERO = {LEN_W{1'b0}};
 
   // checkpoint fields
   localparam integer CKPT_DEPTH_LSB = 0;
   localparam integer CKPT_PTR_LSB = DEPTH_W;
 
-  // actions
-  localparam [1:0] OP_PUSH = 2'd1;
-  localparam [1:0] OP_POP = 2'd2;
-  localparam [1:0] OP_POP_PUSH = 2'd3;
-
   // STATE
   reg [DEPTH_W-1:0] depth_reg;  // speculative depth
   reg [PTR_W-1:0] alloc_ptr_reg;  // next buffer entry to allocate
-  reg [ADDR_W-1:0] top_reg;
-  reg [DEPTH_W-1:0] commit_depth_reg;
+  reg [ADDR_W-1:0] top_reg;  // slot depth - 1
+  reg [ADDR_W-1:0] below_reg;  // slot depth - 2
+  reg below_hold_reg;  // the slot below the top is in hold_reg instead
+  reg [ADDR_W-1:0] hold_reg;  // registered search of the previous cycle
   reg [PTR_W-1:0] commit_ptr_reg;  // oldest buffer entry not yet committed
+  reg commit_pend_reg;
 
-  reg [ADDR_W-1:0] buf_addr_reg[0:ENTRIES-1];
-  reg [SLOT_W-1:0] buf_slot_reg[0:ENTRIES-1];
+  // block in P1: its start state and whether P0 left one of its pushes below the top
+  reg p1_first_reg;
+  reg p1_fix_reg;
+  reg [DEPTH_W-1:0] p1_depth_reg;
+  reg [PTR_W-1:0] p1_ptr_reg;
+  reg [ADDR_W-1:0] p1_top_reg;
+  reg [ADDR_W-1:0] p1_below_reg;
+  reg [LEN_W-1:0] p1_sum_pcnt_reg;  // summary that P0 applied
+  reg [ADDR_W-1:0] p1_sum_ptop_reg;
+
+  reg [LEN_W-1:0] buf_len_reg[0:ENTRIES-1];
+  reg [PUSHES*SLOT_W-1:0] buf_slot_reg[0:ENTRIES-1];
+  reg [PUSHES*ADDR_W-1:0] buf_addr_reg[0:ENTRIES-1];
   reg [ADDR_W-1:0] stack_reg[0:STACK-1];
 
-  // COMMITTED ACTION
-  wire commit_push = commit_valid && (commit_op == OP_PUSH || commit_op == OP_POP_PUSH);
-  wire commit_pop = commit_valid && (commit_op == OP_POP || commit_op == OP_POP_PUSH);
-  wire [DEPTH_W-1:0] commit_popped = (commit_pop && commit_depth_reg != DEPTH_ZERO) ?
-                                     commit_depth_reg - DEPTH_ONE : commit_depth_reg;
-  wire [DEPTH_W-1:0] commit_depth_next = (commit_push && commit_popped != DEPTH_MAX) ?
-                                         commit_popped + DEPTH_ONE : commit_popped;
-  wire [SLOT_W-1:0] commit_slot = commit_popped[SLOT_W-1:0];
-  wire [PTR_W-1:0] commit_ptr_next = commit_push ? commit_ptr_reg + PTR_ONE : commit_ptr_reg;
+  // BUFFER VIEW
+  reg [ENTRIES*LEN_W-1:0] entry_len;
+  reg [ENTRIES*PUSHES*SLOT_W-1:0] entry_slot;
+  reg [ENTRIES*PUSHES*ADDR_W-1:0] entry_addr;
+  integer e;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      commit_depth_reg <= DEPTH_ZERO;
-      commit_ptr_reg   <= {PTR_W{1'b0}};
-    end else begin
-      commit_depth_reg <= commit_depth_next;
-      commit_ptr_reg   <= commit_ptr_next;
+  always @* begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      entry_len[e*LEN_W+:LEN_W] = buf_len_reg[e];
+      entry_slot[e*PUSHES*SLOT_W+:PUSHES*SLOT_W] = buf_slot_reg[e];
+      entry_addr[e*PUSHES*ADDR_W+:PUSHES*ADDR_W] = buf_addr_reg[e];
     end
   end
-
-  // A commit stack slot is read only after a push has written it since reset.
-  always @(posedge clk) begin
-    if (commit_push) begin
-      stack_reg[commit_slot] <= commit_addr[VA_W-1:1];
-    end
-  end
-
-  assign commit_ckpt[CKPT_DEPTH_LSB+:DEPTH_W] = commit_depth_next;
-  assign commit_ckpt[CKPT_PTR_LSB+:PTR_W] = commit_ptr_next;
-
-  // RESTORED STATE
-  // The override that drives restore_valid settles late in P1, so the restored and the
-  // current state are searched side by side and restore_valid and the action only select.
-  wire [DEPTH_W-1:0] rst_depth = restore_ckpt[CKPT_DEPTH_LSB+:DEPTH_W];
-  wire [PTR_W-1:0] rst_ptr = restore_ckpt[CKPT_PTR_LSB+:PTR_W];
-  wire [DEPTH_W-1:0] base_depth = restore_valid ? rst_depth : depth_reg;
-  wire [PTR_W-1:0] base_ptr = restore_valid ? rst_ptr : alloc_ptr_reg;
 
   // LIVE BUFFER ENTRIES
   // The live range runs from the commit pointer up to the allocation pointer of the state.
-  // An entry that the commit frees in this cycle stays in the range, because the commit stack
-  // is written only at the edge.
+  wire [DEPTH_W-1:0] rst_depth = rep_ckpt[CKPT_DEPTH_LSB+:DEPTH_W];
+  wire [PTR_W-1:0] rst_ptr = rep_ckpt[CKPT_PTR_LSB+:PTR_W];
+
   wire [IDX_W-1:0] live_lo = commit_ptr_reg[IDX_W-1:0];
   wire [IDX_W-1:0] cur_hi = alloc_ptr_reg[IDX_W-1:0];
   wire [IDX_W-1:0] rst_hi = rst_ptr[IDX_W-1:0];
@@ -131,155 +130,345 @@ module lfe_ras (
     end
   end
 
-  reg [ENTRIES*SLOT_W-1:0] entry_slot;
-  reg [ENTRIES*ADDR_W-1:0] entry_addr;
-  integer e;
+  // SLOT SEARCHES
+  // Every cycle searches the current state for the slot that becomes the one below the top
+  // after a pop. A repair searches its checkpoint for the three slots that a block's pop and
+  // pushes can expose.
+  wire [SLOT_W-1:0] hold_slot = depth_reg[SLOT_W-1:0] - SLOT_THREE;
+  wire [SLOT_W-1:0] rst_top_slot = rst_depth[SLOT_W-1:0] - SLOT_ONE;
+  wire [SLOT_W-1:0] rst_below_slot = rst_depth[SLOT_W-1:0] - SLOT_TWO;
+  wire [SLOT_W-1:0] rst_deep_slot = rst_depth[SLOT_W-1:0] - SLOT_THREE;
 
-  always @* begin
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      entry_slot[e*SLOT_W+:SLOT_W] = buf_slot_reg[e];
-      entry_addr[e*ADDR_W+:ADDR_W] = buf_addr_reg[e];
+  wire [3*SLOT_W-1:0] find_slot = {rst_deep_slot, rst_below_slot, rst_top_slot};
+  wire [2:0] find_found;
+  wire [3*ADDR_W-1:0] find_buf;
+  wire hold_found;
+  wire [ADDR_W-1:0] hold_buf;
+
+  genvar f;
+  generate
+    for (f = 0; f < 3; f = f + 1) begin : gen_rst_find
+      lfe_ras_find #(
+          .ENTRIES(ENTRIES),
+          .PUSHES (PUSHES),
+          .LEN_W  (LEN_W),
+          .SLOT_W (SLOT_W),
+          .ADDR_W (ADDR_W)
+      ) u_find (
+          .slot       (find_slot[f*SLOT_W+:SLOT_W]),
+          .live       (rst_live),
+          .below_alloc(rst_below),
+          .entry_len  (entry_len),
+          .entry_slot (entry_slot),
+          .entry_addr (entry_addr),
+          .found      (find_found[f]),
+          .addr       (find_buf[f*ADDR_W+:ADDR_W])
+      );
     end
-  end
-
-  // SLOT SEARCH
-  // keep: the top slot of a state; popped: the slot below it. The current state's top is
-  // top_reg itself, so it needs no search.
-  wire [SLOT_W-1:0] cur_popped_slot = depth_reg[SLOT_W-1:0] - SLOT_TWO;
-  wire [SLOT_W-1:0] rst_keep_slot = rst_depth[SLOT_W-1:0] - SLOT_ONE;
-  wire [SLOT_W-1:0] rst_popped_slot = rst_depth[SLOT_W-1:0] - SLOT_TWO;
-  wire              cur_popped_found;
-  wire              rst_keep_found;
-  wire              rst_popped_found;
-  wire [ADDR_W-1:0] cur_popped_buf;
-  wire [ADDR_W-1:0] rst_keep_buf;
-  wire [ADDR_W-1:0] rst_popped_buf;
+  endgenerate
 
   lfe_ras_find #(
       .ENTRIES(ENTRIES),
+      .PUSHES (PUSHES),
+      .LEN_W  (LEN_W),
       .SLOT_W (SLOT_W),
       .ADDR_W (ADDR_W)
-  ) u_find_cur_popped (
-      .slot       (cur_popped_slot),
+  ) u_find_hold (
+      .slot       (hold_slot),
       .live       (cur_live),
       .below_alloc(cur_below),
+      .entry_len  (entry_len),
       .entry_slot (entry_slot),
       .entry_addr (entry_addr),
-      .found      (cur_popped_found),
-      .addr       (cur_popped_buf)
-  );
-
-  lfe_ras_find #(
-      .ENTRIES(ENTRIES),
-      .SLOT_W (SLOT_W),
-      .ADDR_W (ADDR_W)
-  ) u_find_rst_keep (
-      .slot       (rst_keep_slot),
-      .live       (rst_live),
-      .below_alloc(rst_below),
-      .entry_slot (entry_slot),
-      .entry_addr (entry_addr),
-      .found      (rst_keep_found),
-      .addr       (rst_keep_buf)
-  );
-
-  lfe_ras_find #(
-      .ENTRIES(ENTRIES),
-      .SLOT_W (SLOT_W),
-      .ADDR_W (ADDR_W)
-  ) u_find_rst_popped (
-      .slot       (rst_popped_slot),
-      .live       (rst_live),
-      .below_alloc(rst_below),
-      .entry_slot (entry_slot),
-      .entry_addr (entry_addr),
-      .found      (rst_popped_found),
-      .addr       (rst_popped_buf)
+      .found      (hold_found),
+      .addr       (hold_buf)
   );
 
   // Without a live writer the slot holds the commit stack's value.
-  wire [ADDR_W-1:0] cur_popped_addr = cur_popped_found ? cur_popped_buf :
-                                      stack_reg[cur_popped_slot];
-  wire [ADDR_W-1:0] rst_keep_addr = rst_keep_found ? rst_keep_buf : stack_reg[rst_keep_slot];
-  wire [ADDR_W-1:0] rst_popped_addr = rst_popped_found ? rst_popped_buf :
-                                      stack_reg[rst_popped_slot];
+  wire [ADDR_W-1:0] hold_value = hold_found ? hold_buf : stack_reg[hold_slot];
+  wire [ADDR_W-1:0] rst_top_found = find_found[0] ? find_buf[0+:ADDR_W] : stack_reg[rst_top_slot];
+  wire [ADDR_W-1:0] rst_top = (rst_depth == DEPTH_ZERO) ? {ADDR_W{1'b0}} : rst_top_found;
+  wire [ADDR_W-1:0] rst_below_value = find_found[1] ? find_buf[ADDR_W+:ADDR_W] :
+                                      stack_reg[rst_below_slot];
+  wire [ADDR_W-1:0] rst_deep_value = find_found[2] ? find_buf[2*ADDR_W+:ADDR_W] :
+                                     stack_reg[rst_deep_slot];
 
-  // RESULTS PER STATE
-  // An empty stack and a stack of one pop to a zero top. A push at depth 63 writes slot 31
-  // and leaves the top at slot 30.
-  wire cur_empty = depth_reg == DEPTH_ZERO;
-  wire cur_single = depth_reg == DEPTH_ONE;
-  wire cur_full = depth_reg == DEPTH_MAX;
-  wire rst_empty = rst_depth == DEPTH_ZERO;
-  wire rst_single = rst_depth == DEPTH_ONE;
-  wire rst_full = rst_depth == DEPTH_MAX;
+  // BLOCK IN P1
+  // The block's override comes only in its first P1 cycle, where hold_reg is the search of
+  // its start state, so that serves as the slot three below its start.
+  wire [DEPTH_W-1:0] p1_depth;
+  wire [ADDR_W-1:0] p1_top;
+  wire [ADDR_W-1:0] p1_below;
+  wire [ADDR_W-1:0] p1_deep;
+  wire p1_deep_base;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the provenance of the slots below is needed only where the state stays in place
+  wire p1_below_own;
+  wire p1_below_deep;
+  wire rep_below_own;
+  wire [ADDR_W-1:0] adv_deep;
+  wire adv_deep_base;
+  wire [ADDR_W-1:0] rep_deep;
+  wire rep_deep_base;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LEN_W-1:0] p1_len;
+  wire [PUSHES*SLOT_W-1:0] p1_slots;
+  wire [PUSHES*ADDR_W-1:0] p1_addrs;
 
-  wire [DEPTH_W-1:0] cur_depth_dec = cur_empty ? DEPTH_ZERO : depth_reg - DEPTH_ONE;
-  wire [DEPTH_W-1:0] cur_depth_inc = cur_full ? DEPTH_MAX : depth_reg + DEPTH_ONE;
-  wire [DEPTH_W-1:0] cur_depth_swap = cur_empty ? DEPTH_ONE : depth_reg;
-  wire [DEPTH_W-1:0] rst_depth_dec = rst_empty ? DEPTH_ZERO : rst_depth - DEPTH_ONE;
-  wire [DEPTH_W-1:0] rst_depth_inc = rst_full ? DEPTH_MAX : rst_depth + DEPTH_ONE;
-  wire [DEPTH_W-1:0] rst_depth_swap = rst_empty ? DEPTH_ONE : rst_depth;
-
-  wire [ADDR_W-1:0] rst_keep_top = rst_empty ? {ADDR_W{1'b0}} : rst_keep_addr;
-  wire [ADDR_W-1:0] cur_pop_top = (cur_empty || cur_single) ? {ADDR_W{1'b0}} : cur_popped_addr;
-  wire [ADDR_W-1:0] rst_pop_top = (rst_empty || rst_single) ? {ADDR_W{1'b0}} : rst_popped_addr;
-
-  wire [PTR_W-1:0] cur_ptr_inc = alloc_ptr_reg + PTR_ONE;
-  wire [PTR_W-1:0] rst_ptr_inc = rst_ptr + PTR_ONE;
-
-  // LATE SELECT
-  wire act_push = act_valid && (act_op == OP_PUSH || act_op == OP_POP_PUSH);
-  wire act_pop = act_valid && (act_op == OP_POP || act_op == OP_POP_PUSH);
-  wire base_full = restore_valid ? rst_full : cur_full;
-  wire push_moves = act_push && (act_pop || !base_full);
-
-  reg [DEPTH_W-1:0] depth_next;
-  reg [ADDR_W-1:0] top_next;
-  reg [SLOT_W-1:0] push_slot;  // depth before the push, after the pop
-
+  reg [PUSHES*ADDR_W-1:0] p1_push_addr;
+  integer p;
   always @* begin
-    if (act_push && act_pop) begin
-      depth_next = restore_valid ? rst_depth_swap : cur_depth_swap;
-      push_slot  = restore_valid ? rst_depth_dec[SLOT_W-1:0] : cur_depth_dec[SLOT_W-1:0];
-    end else if (act_push) begin
-      depth_next = restore_valid ? rst_depth_inc : cur_depth_inc;
-      push_slot  = base_depth[SLOT_W-1:0];
-    end else if (act_pop) begin
-      depth_next = restore_valid ? rst_depth_dec : cur_depth_dec;
-      push_slot  = base_depth[SLOT_W-1:0];
-    end else begin
-      depth_next = base_depth;
-      push_slot  = base_depth[SLOT_W-1:0];
+    for (p = 0; p < PUSHES; p = p + 1) begin
+      p1_push_addr[p*ADDR_W+:ADDR_W] = p1_push[p*VA_W+1+:ADDR_W];
     end
   end
 
+  lfe_ras_apply #(
+      .ADDR_W(ADDR_W)
+  ) u_apply_p1 (
+      .base_depth(p1_depth_reg),
+      .base_top  (p1_top_reg),
+      .base_below(p1_below_reg),
+      .base_deep (hold_reg),
+      .pcnt      (p1_pcnt),
+      .push_addr (p1_push_addr),
+      .exit_op   (p1_op),
+      .exit_addr (p1_addr[VA_W-1:1]),
+      .depth     (p1_depth),
+      .top       (p1_top),
+      .below     (p1_below),
+      .below_deep(p1_below_deep),
+      .below_own (p1_below_own),
+      .deep      (p1_deep),
+      .deep_base (p1_deep_base),
+      .len       (p1_len),
+      .slots     (p1_slots),
+      .addrs     (p1_addrs)
+  );
+
+  wire [PTR_W-1:0] p1_alloc = p1_ptr_reg + {{(PTR_W - 1) {1'b0}}, p1_len != LEN_ZERO};
+
+  // A block whose P1 summary matches the one P0 applied leaves the same depth and top, unless
+  // an embedded push met depth 63 and left the top where P0 could not know it.
+  wire [DEPTH_W:0] p1_sat_depth = {1'b0, p1_depth_reg} + {{(DEPTH_W - 1) {1'b0}}, p1_pcnt};
+  wire p1_saturates = p1_sat_depth[DEPTH_W];
+
+  assign p1_differs = p1_first_reg && ((p1_pcnt != p1_sum_pcnt_reg) ||
+                                       (p1_ptop[VA_W-1:1] != p1_sum_ptop_reg) ||
+                                       (p1_saturates && (p1_pcnt != LEN_ZERO)));
+
+  wire p1_write = p1_first_reg && !rep_valid && (p1_len != LEN_ZERO);
+
+  // CURRENT SLOT BELOW THE TOP
+  wire [ADDR_W-1:0] below_cur = (p1_first_reg && p1_fix_reg) ? p1_below :
+                                (below_hold_reg ? hold_reg : below_reg);
+
+  // ADVANCE
+  // P0 knows only the address that its summary leaves on top, and every other embedded push
+  // is written as zero until P1 writes the block's entry.
+  wire [LEN_W-1:0] ptop_idx = (adv_op == `LFE_RAS_POP) ? adv_pcnt - 2'd2 : adv_pcnt - 2'd1;
+  reg [PUSHES*ADDR_W-1:0] adv_push_addr;
   always @* begin
-    if (push_moves) top_next = act_addr[VA_W-1:1];
-    else if (act_pop) top_next = restore_valid ? rst_pop_top : cur_pop_top;
-    else top_next = restore_valid ? rst_keep_top : top_reg;
+    for (p = 0; p < PUSHES; p = p + 1) begin
+      adv_push_addr[p*ADDR_W+:ADDR_W] = (ptop_idx == p[LEN_W-1:0]) ? adv_ptop[VA_W-1:1] :
+                                                                       {ADDR_W{1'b0}};
+    end
   end
 
-  wire [PTR_W-1:0] alloc_ptr_next = act_push ? (restore_valid ? rst_ptr_inc : cur_ptr_inc) :
-                                    base_ptr;
+  wire [DEPTH_W-1:0] adv_depth;
+  wire [ADDR_W-1:0] adv_top;
+  wire [ADDR_W-1:0] adv_below;
+  wire adv_below_deep;
+  wire adv_below_own;
+  wire [LEN_W-1:0] adv_len;
+  wire [PUSHES*SLOT_W-1:0] adv_slots;
+  wire [PUSHES*ADDR_W-1:0] adv_addrs;
+
+  lfe_ras_apply #(
+      .ADDR_W(ADDR_W)
+  ) u_apply_adv (
+      .base_depth(depth_reg),
+      .base_top  (top_reg),
+      .base_below(below_cur),
+      .base_deep ({ADDR_W{1'b0}}),
+      .pcnt      (adv_pcnt),
+      .push_addr (adv_push_addr),
+      .exit_op   (adv_op),
+      .exit_addr (adv_addr[VA_W-1:1]),
+      .depth     (adv_depth),
+      .top       (adv_top),
+      .below     (adv_below),
+      .below_deep(adv_below_deep),
+      .below_own (adv_below_own),
+      .deep      (adv_deep),
+      .deep_base (adv_deep_base),
+      .len       (adv_len),
+      .slots     (adv_slots),
+      .addrs     (adv_addrs)
+  );
+
+  // REPAIR
+  // The pushes that the repair applies again come from the block's own entry, which the
+  // restore leaves intact.
+  wire [IDX_W-1:0] rst_idx = rst_ptr[IDX_W-1:0];
+  wire [PUSHES*ADDR_W-1:0] own_addrs = buf_addr_reg[rst_idx];
+  wire [(PUSHES+1)*ADDR_W-1:0] own_pad = {{ADDR_W{1'b0}}, own_addrs};
+  wire [ADDR_W-1:0] own_next = own_pad[rep_pcnt*ADDR_W+:ADDR_W];
+  wire [ADDR_W-1:0] rep_exit_addr = rep_addr_own ? own_next : rep_addr[VA_W-1:1];
+
+  wire [DEPTH_W-1:0] rep_depth;
+  wire [ADDR_W-1:0] rep_top;
+  wire [ADDR_W-1:0] rep_below;
+  wire rep_below_deep;
+  wire [LEN_W-1:0] rep_len;
+  wire [PUSHES*SLOT_W-1:0] rep_slots;
+  wire [PUSHES*ADDR_W-1:0] rep_addrs;
+
+  lfe_ras_apply #(
+      .ADDR_W(ADDR_W)
+  ) u_apply_rep (
+      .base_depth(rst_depth),
+      .base_top  (rst_top),
+      .base_below(rst_below_value),
+      .base_deep ({ADDR_W{1'b0}}),
+      .pcnt      (rep_pcnt),
+      .push_addr (own_addrs),
+      .exit_op   (rep_op),
+      .exit_addr (rep_exit_addr),
+      .depth     (rep_depth),
+      .top       (rep_top),
+      .below     (rep_below),
+      .below_deep(rep_below_deep),
+      .below_own (rep_below_own),
+      .deep      (rep_deep),
+      .deep_base (rep_deep_base),
+      .len       (rep_len),
+      .slots     (rep_slots),
+      .addrs     (rep_addrs)
+  );
+
+  wire [PTR_W-1:0] rep_alloc = rst_ptr + {{(PTR_W - 1) {1'b0}}, rep_len != LEN_ZERO};
+  wire [PTR_W-1:0] adv_alloc = alloc_ptr_reg + {{(PTR_W - 1) {1'b0}}, adv_len != LEN_ZERO};
+
+  // NEXT STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      depth_reg      <= DEPTH_ZERO;
+      alloc_ptr_reg  <= {PTR_W{1'b0}};
+      top_reg        <= {ADDR_W{1'b0}};
+      below_reg      <= {ADDR_W{1'b0}};
+      below_hold_reg <= 1'b0;
+      p1_first_reg   <= 1'b0;
+      p1_fix_reg     <= 1'b0;
+    end else begin
+      p1_first_reg <= adv_valid && !rep_valid && !ovr_valid;
+      if (rep_valid) begin
+        depth_reg      <= rep_depth;
+        alloc_ptr_reg  <= rep_alloc;
+        top_reg        <= rep_top;
+        below_reg      <= rep_below;
+        below_hold_reg <= rep_below_deep;
+      end else if (ovr_valid) begin
+        depth_reg      <= p1_depth;
+        alloc_ptr_reg  <= p1_alloc;
+        top_reg        <= p1_top;
+        below_reg      <= p1_below;
+        below_hold_reg <= 1'b0;
+      end else if (adv_valid) begin
+        depth_reg      <= adv_depth;
+        alloc_ptr_reg  <= adv_alloc;
+        top_reg        <= adv_top;
+        below_reg      <= adv_below;
+        below_hold_reg <= adv_below_deep;
+        p1_fix_reg     <= adv_below_own;
+      end else begin
+        below_reg      <= below_cur;
+        below_hold_reg <= 1'b0;
+      end
+    end
+  end
+
+  // The search result is registered without waiting for the late selects. In the first P1
+  // cycle of a block the search can read pushes that P0 did not know, so P1's own value of
+  // that slot is taken instead when the block wrote it.
+  // A repair registers the slot three below its restored top here, so that no search of the
+  // checkpoint feeds the slot below the top in the repair cycle.
+  wire hold_from_p1 = p1_first_reg && !p1_deep_base;
+
+  always @(posedge clk) begin
+    if (rep_valid) hold_reg <= rst_deep_value;
+    else if (hold_from_p1) hold_reg <= p1_deep;
+    else hold_reg <= hold_value;
+  end
+
+  always @(posedge clk) begin
+    if (adv_valid) begin
+      p1_depth_reg <= depth_reg;
+      p1_ptr_reg <= alloc_ptr_reg;
+      p1_top_reg <= top_reg;
+      p1_below_reg <= below_cur;
+      p1_sum_pcnt_reg <= adv_pcnt;
+      p1_sum_ptop_reg <= adv_ptop[VA_W-1:1];
+    end
+  end
+
+  // BUFFER WRITES
+  // Buffer entries are read only inside the live range, so they are not reset. An advance
+  // and the first P1 cycle of the block before it write different entries.
+  always @(posedge clk) begin
+    if (rep_valid) begin
+      if (rep_len != LEN_ZERO) begin
+        buf_len_reg[rst_idx]  <= rep_len;
+        buf_slot_reg[rst_idx] <= rep_slots;
+        buf_addr_reg[rst_idx] <= rep_addrs;
+      end
+    end else begin
+      if (p1_write) begin
+        buf_len_reg[p1_ptr_reg[IDX_W-1:0]]  <= p1_len;
+        buf_slot_reg[p1_ptr_reg[IDX_W-1:0]] <= p1_slots;
+        buf_addr_reg[p1_ptr_reg[IDX_W-1:0]] <= p1_addrs;
+      end
+      if (adv_valid && !ovr_valid && (adv_len != LEN_ZERO)) begin
+        buf_len_reg[alloc_ptr_reg[IDX_W-1:0]]  <= adv_len;
+        buf_slot_reg[alloc_ptr_reg[IDX_W-1:0]] <= adv_slots;
+        buf_addr_reg[alloc_ptr_reg[IDX_W-1:0]] <= adv_addrs;
+      end
+    end
+  end
+
+  // COMMIT
+  // A committed block's pushes go to the commit stack one cycle after the commit, so that a
+  // repair rewriting the same entry in the commit cycle has landed first.
+  wire [IDX_W-1:0] commit_idx = commit_ptr_reg[IDX_W-1:0];
+  wire [LEN_W-1:0] commit_len = buf_len_reg[commit_idx];
+  wire [PUSHES*SLOT_W-1:0] commit_slots = buf_slot_reg[commit_idx];
+  wire [PUSHES*ADDR_W-1:0] commit_addrs = buf_addr_reg[commit_idx];
+
+  // The buffer cannot fill while fewer blocks are in flight than it has entries. Should it
+  // fill all the same, its oldest entry moves to the commit stack as if committed, so that the
+  // youngest pushes survive.
+  wire buffer_full = (alloc_ptr_reg[IDX_W-1:0] == commit_ptr_reg[IDX_W-1:0]) &&
+                     (alloc_ptr_reg[IDX_W] != commit_ptr_reg[IDX_W]);
+  wire commit_free = commit_pend_reg || buffer_full;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      depth_reg     <= DEPTH_ZERO;
-      alloc_ptr_reg <= {PTR_W{1'b0}};
-      top_reg       <= {ADDR_W{1'b0}};
+      commit_pend_reg <= 1'b0;
+      commit_ptr_reg  <= {PTR_W{1'b0}};
     end else begin
-      depth_reg     <= depth_next;
-      alloc_ptr_reg <= alloc_ptr_next;
-      top_reg       <= top_next;
+      commit_pend_reg <= commit_valid;
+      if (commit_free) commit_ptr_reg <= commit_ptr_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
     end
   end
 
-  // Buffer entries are read only inside the live range, so they are not reset.
+  // A commit stack slot is read only after a push has written it since reset.
+  integer c;
   always @(posedge clk) begin
-    if (act_push) begin
-      buf_addr_reg[base_ptr[IDX_W-1:0]] <= act_addr[VA_W-1:1];
-      buf_slot_reg[base_ptr[IDX_W-1:0]] <= push_slot;
+    if (commit_free) begin
+      for (c = 0; c < PUSHES; c = c + 1) begin
+        if (c < commit_len)
+          stack_reg[commit_slots[c*SLOT_W+:SLOT_W]] <= commit_addrs[c*ADDR_W+:ADDR_W];
+      end
     end
   end
 

@@ -1,43 +1,57 @@
-// Youngest live return-stack buffer entry that wrote a given stack slot.
+// Youngest live push in the return-stack buffer to a given stack slot.
 module lfe_ras_find #(
     parameter integer ENTRIES = 64,
+    parameter integer PUSHES  = 3,
+    parameter integer LEN_W   = 2,
     parameter integer SLOT_W  = 5,
     parameter integer ADDR_W  = 63
 ) (
-    input  wire [        SLOT_W-1:0] slot,
-    input  wire [       ENTRIES-1:0] live,         // allocated and not committed
-    input  wire [       ENTRIES-1:0] below_alloc,  // index below the allocation index
-    input  wire [ENTRIES*SLOT_W-1:0] entry_slot,
-    input  wire [ENTRIES*ADDR_W-1:0] entry_addr,
-    output wire                      found,
-    output reg  [        ADDR_W-1:0] addr
+    input  wire [               SLOT_W-1:0] slot,
+    input  wire [              ENTRIES-1:0] live,         // allocated and not committed
+    input  wire [              ENTRIES-1:0] below_alloc,  // index below the allocation index
+    input  wire [        ENTRIES*LEN_W-1:0] entry_len,
+    input  wire [ENTRIES*PUSHES*SLOT_W-1:0] entry_slot,
+    input  wire [ENTRIES*PUSHES*ADDR_W-1:0] entry_addr,
+    output wire                             found,
+    output reg  [               ADDR_W-1:0] addr
 );
 
-  // MATCHING ENTRIES
-  // Entries below the allocation index are younger than those at or above it, because the
-  // live range wraps there.
+  // MATCHING PUSHES
+  // A later push of the same entry overwrote an earlier one to the same slot.
   reg [ENTRIES-1:0] match;
+  reg [ENTRIES*ADDR_W-1:0] entry_pick;
+  reg hit;
   integer i;
+  integer j;
 
   always @* begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      match[i] = live[i] && (entry_slot[i*SLOT_W+:SLOT_W] == slot);
+      match[i] = 1'b0;
+      entry_pick[i*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
+      for (j = 0; j < PUSHES; j = j + 1) begin
+        hit = (j < entry_len[i*LEN_W+:LEN_W]) && (entry_slot[(i*PUSHES+j)*SLOT_W+:SLOT_W] == slot);
+        if (hit) entry_pick[i*ADDR_W+:ADDR_W] = entry_addr[(i*PUSHES+j)*ADDR_W+:ADDR_W];
+        match[i] = match[i] || hit;
+      end
+      match[i] = match[i] && live[i];
     end
   end
 
+  // Entries below the allocation index are younger than those at or above it, because the
+  // live range wraps there.
   wire    [ENTRIES-1:0] match_young = match & below_alloc;
   wire    [ENTRIES-1:0] candidates = (|match_young) ? match_young : match;
 
   // HIGHEST CANDIDATE
   reg     [ENTRIES-1:0] pick;
   reg                   higher;
-  integer               j;
+  integer               m;
 
   always @* begin
     higher = 1'b0;
-    for (j = ENTRIES - 1; j >= 0; j = j - 1) begin
-      pick[j] = candidates[j] && !higher;
-      higher  = higher || candidates[j];
+    for (m = ENTRIES - 1; m >= 0; m = m - 1) begin
+      pick[m] = candidates[m] && !higher;
+      higher  = higher || candidates[m];
     end
   end
 
@@ -47,7 +61,7 @@ module lfe_ras_find #(
   always @* begin
     addr = {ADDR_W{1'b0}};
     for (k = 0; k < ENTRIES; k = k + 1) begin
-      addr = addr | ({ADDR_W{pick[k]}} & entry_addr[k*ADDR_W+:ADDR_W]);
+      addr = addr | ({ADDR_W{pick[k]}} & entry_pick[k*ADDR_W+:ADDR_W]);
     end
   end
 

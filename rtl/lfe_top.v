@@ -251,6 +251,7 @@ module lfe_top (
   wire [             `LFE_TC_LEN_W-1:0] tc_len;
   wire [            `LFE_TC_PATH_W-1:0] tc_path;
   wire [    `LFE_XRECS*`LFE_XREC_W-1:0] tc_xrec;
+  wire [      `LFE_XRECS*`LFE_VA_W-1:0] tc_xret;
   wire [               `LFE_XFER_W-1:0] tc_exit_kind;
   wire                                  tc_exit_taken;
   wire [                 `LFE_VA_W-1:0] tc_exit_next;
@@ -278,6 +279,8 @@ module lfe_top (
   assign fence_clear = (s_fencei_valid & s_fencei_ready) | (s_sfence_valid & s_sfence_ready);
 
   // PREDICTION
+  assign tc_xret = {`LFE_XRECS * `LFE_VA_W{1'b0}};  // trace return addresses
+
   lfe_npc u_npc (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -313,6 +316,7 @@ module lfe_top (
       .tc_len         (tc_len),
       .tc_path        (tc_path),
       .tc_xrec        (tc_xrec),
+      .tc_xret        (tc_xret),
       .tc_exit_kind   (tc_exit_kind),
       .tc_exit_taken  (tc_exit_taken),
       .tc_exit_next   (tc_exit_next),

@@ -19,6 +19,8 @@ module lfe_ubtb (
     output wire                         hit_ctr_taken,  // counter 2 or 3
     output reg                          hit_taken,
     output reg                          hit_trace,
+    output reg  [  `LFE_RAS_PCNT_W-1:0] hit_pcnt,
+    output reg  [        `LFE_VA_W-1:0] hit_ptop,
     output reg  [  `LFE_UBTB_IDX_W-1:0] hit_idx,
 
     // repair training
@@ -47,7 +49,12 @@ module lfe_ubtb (
     input wire [                 3:0] exit_end,
     input wire [ `LFE_GHIST_BITS-1:0] exit_bits,
     input wire [ `LFE_BLK_HCNT_W-1:0] pre_count,
-    input wire [`LFE_BLK_HBITS_W-1:0] pre_bits
+    input wire [`LFE_BLK_HBITS_W-1:0] pre_bits,
+    input wire [ `LFE_RAS_PCNT_W-1:0] blk_pcnt,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // return addresses are even
+    input wire [       `LFE_VA_W-1:0] blk_ptop
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // WIDTHS
@@ -63,6 +70,7 @@ module lfe_ubtb (
   localparam integer WIN_W = VA_W - WIN_OFF_W;
   localparam integer TAG_W = VA_W - 1;
   localparam integer CTR_W = 2;
+  localparam integer PCNT_RAS_W = `LFE_RAS_PCNT_W;
 
   localparam [WIN_W-1:0] WIN_ONE = {{(WIN_W - 1) {1'b0}}, 1'b1};
   localparam [CTR_W-1:0] CTR_MAX = 2'd3;
@@ -87,6 +95,8 @@ module lfe_ubtb (
   reg [PCNT_W-1:0] ubtb_pre_cnt_reg[0:ENTRIES-1];  // pairs before the exit
   reg [PAIRS_W-1:0] ubtb_pre_bits_reg[0:ENTRIES-1];
   reg [CTR_W-1:0] ubtb_ctr_reg[0:ENTRIES-1];
+  reg [PCNT_RAS_W-1:0] ubtb_pcnt_reg[0:ENTRIES-1];  // embedded pushes
+  reg [TAG_W-1:0] ubtb_ptop_reg[0:ENTRIES-1];  // VA[63:1] left on top by them
   reg [UIDX_W-1:0] ubtb_repl_reg;
 
   // LOOKUP
@@ -108,6 +118,8 @@ module lfe_ubtb (
     hit_ctr      = {CTR_W{1'b0}};
     hit_taken    = 1'b0;
     hit_trace    = 1'b0;
+    hit_pcnt     = {PCNT_RAS_W{1'b0}};
+    hit_ptop     = {VA_W{1'b0}};
     hit_idx      = {UIDX_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
       hit[i] = ubtb_valid_reg[i] && (ubtb_tag_reg[i] == pc);
@@ -122,6 +134,8 @@ module lfe_ubtb (
       hit_ctr = hit_ctr | ({CTR_W{hit[i]}} & ubtb_ctr_reg[i]);
       hit_taken = hit_taken | (hit[i] & ubtb_taken_reg[i]);
       hit_trace = hit_trace | (hit[i] & ubtb_trace_reg[i]);
+      hit_pcnt = hit_pcnt | ({PCNT_RAS_W{hit[i]}} & ubtb_pcnt_reg[i]);
+      hit_ptop = hit_ptop | ({VA_W{hit[i]}} & {ubtb_ptop_reg[i], 1'b0});
       hit_idx = hit_idx | ({UIDX_W{hit[i]}} & i[UIDX_W-1:0]);
     end
   end
@@ -235,6 +249,8 @@ module lfe_ubtb (
                                 (wr_keep_next ? train_old_xbits : train_xbits);
   wire [PCNT_W-1:0] wr_pre_cnt = train_en ? {PCNT_W{1'b0}} : pre_count;
   wire [PAIRS_W-1:0] wr_pre_bits = train_en ? {PAIRS_W{1'b0}} : pre_bits;
+  wire [PCNT_RAS_W-1:0] wr_pcnt = train_en ? {PCNT_RAS_W{1'b0}} : blk_pcnt;
+  wire [TAG_W-1:0] wr_ptop = train_en ? {TAG_W{1'b0}} : blk_ptop[VA_W-1:1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -260,6 +276,8 @@ module lfe_ubtb (
       ubtb_xbits_reg[wr_idx]    <= wr_xbits;
       ubtb_pre_cnt_reg[wr_idx]  <= wr_pre_cnt;
       ubtb_pre_bits_reg[wr_idx] <= wr_pre_bits;
+      ubtb_pcnt_reg[wr_idx]     <= wr_pcnt;
+      ubtb_ptop_reg[wr_idx]     <= wr_ptop;
       if (!wr_keep_next) ubtb_next_reg[wr_idx] <= wr_next;
     end
     if (trace_fix) begin

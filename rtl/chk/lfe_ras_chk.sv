@@ -5,73 +5,119 @@ module lfe_ras_chk (
     input logic clk,
     input logic rst_n,
 
-    input logic [       `LFE_VA_W-1:0] top_addr,
     input logic [`LFE_RAS_DEPTH_W-1:0] top_depth,
-    input logic                        restore_valid,
-    input logic                        act_valid,
-    input logic [                 1:0] act_op,
+    input logic [       `LFE_VA_W-1:0] top_addr,
+    input logic                        adv_valid,
+    input logic [ `LFE_RAS_PCNT_W-1:0] adv_pcnt,
+    input logic [   `LFE_RAS_OP_W-1:0] adv_op,
+    input logic                        ovr_valid,
+    input logic                        rep_valid,
+    input logic [ `LFE_RAS_PCNT_W-1:0] rep_pcnt,
     input logic                        commit_valid,
-    input logic [                 1:0] commit_op,
 
     input logic [6:0] alloc_ptr_reg,
     input logic [6:0] commit_ptr_reg,
-    input logic [6:0] base_ptr,
-    input logic       act_push,
-    input logic       commit_push,
+    input logic [6:0] rst_ptr,
+    input logic [6:0] p1_ptr_reg,
+    input logic       commit_pend_reg,
+    input logic       p1_first_reg,
+    input logic       p1_write,
+    input logic       p1_fix_reg,
+    input logic       hold_from_p1,
+    input logic [1:0] adv_len,
+    input logic [1:0] rep_len,
+    input logic [1:0] commit_len,
 
     input logic [`LFE_RAS_DEPTH_W-1:0] depth_reg,
     input logic [       `LFE_VA_W-2:0] top_reg,
-    input logic [64*(`LFE_VA_W-1)-1:0] entry_addr,
-    input logic [            64*5-1:0] entry_slot,
+    input logic [       `LFE_VA_W-2:0] below_cur,
+    input logic [          64*2-1:0] entry_len,
+    input logic [        64*3*5-1:0] entry_slot,
+    input logic [64*3*(`LFE_VA_W-1)-1:0] entry_addr,
     input logic [       `LFE_VA_W-2:0] stack_reg [32]
 );
 
   localparam int ENTRIES = 64;
+  localparam int PUSHES = 3;
   localparam int ADDR_W = `LFE_VA_W - 1;
 
-  // The top register stands in for a search of the current state, so it must equal the
-  // youngest live writer of the top slot, or the commit stack's slot.
-  logic [ADDR_W-1:0] searched_top;
-  always_comb begin
-    logic [4:0] top_slot;
-    logic       found;
-    top_slot     = 5'(depth_reg - 1);
-    found        = 1'b0;
-    searched_top = stack_reg[top_slot];
+  // Youngest live push to a slot of the current state, else the commit stack's slot.
+  function automatic logic [ADDR_W-1:0] searched(input logic [4:0] slot);
+    logic [ADDR_W-1:0] value;
+    logic found;
+    value = stack_reg[slot];
+    found = 1'b0;
     for (int k = 0; k < ENTRIES; k++) begin
       logic [5:0] idx;
       idx = 6'(alloc_ptr_reg - 7'(k + 1));
-      if (!found && 7'(k) < 7'(alloc_ptr_reg - commit_ptr_reg) &&
-          entry_slot[idx*5+:5] == top_slot) begin
-        found        = 1'b1;
-        searched_top = entry_addr[idx*ADDR_W+:ADDR_W];
+      if (!found && 7'(k) < 7'(alloc_ptr_reg - commit_ptr_reg)) begin
+        for (int j = PUSHES - 1; j >= 0; j--) begin
+          if (!found && j < int'(entry_len[idx*2+:2]) && entry_slot[(idx*PUSHES+j)*5+:5] == slot)
+          begin
+            found = 1'b1;
+            value = entry_addr[(idx*PUSHES+j)*ADDR_W+:ADDR_W];
+          end
+        end
       end
     end
-    if (depth_reg == 0) searched_top = '0;
-  end
+    return value;
+  endfunction
+
+  logic [ADDR_W-1:0] searched_top;
+  logic [ADDR_W-1:0] searched_below;
+  assign searched_top   = (depth_reg == 0) ? '0 : searched(5'(depth_reg - 1));
+  assign searched_below = searched(5'(depth_reg - 2));
 
   logic [6:0] live_count;
-  logic [6:0] base_count;
+  logic [6:0] rst_count;
+  logic [6:0] p1_count;
   assign live_count = alloc_ptr_reg - commit_ptr_reg;
-  assign base_count = base_ptr - commit_ptr_reg;
+  assign rst_count  = rst_ptr - commit_ptr_reg;
+  assign p1_count   = p1_ptr_reg - commit_ptr_reg;
 
   // BUFFER POINTERS
   a_live_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) live_count <= ENTRIES)
+  assert property (@(posedge clk) disable iff (!rst_n) live_count <= 7'(ENTRIES))
   else $error("ras: %0d live buffer entries, or commit passed allocation", live_count);
 
   a_restore_range :
-  assert property (@(posedge clk) disable iff (!rst_n) restore_valid |-> base_count <= live_count)
+  assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> rst_count <= live_count)
   else $error("ras: restore names buffer entries that were never allocated");
 
-  a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) act_push |-> base_count < ENTRIES)
-  else $error("ras: push into a full speculative buffer");
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adv_valid && !rep_valid && !ovr_valid && adv_len != 0 |-> live_count < 7'(ENTRIES))
+  else $error("ras: an advance overwrites a live buffer entry");
 
-  // TOP
+  a_repair_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_valid && rep_len != 0 |-> rst_count < 7'(ENTRIES))
+  else $error("ras: a repair writes past the live buffer");
+
+  a_p1_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_write |-> (ovr_valid ? p1_count <= live_count : p1_count < live_count))
+  else $error("ras: P1 writes an entry that its block does not hold");
+
+  a_commit_live :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_pend_reg |-> live_count != 0)
+  else $error("ras: commit of a push that the buffer does not hold");
+
+  // OVERRIDE AND HOLD
+  a_override_first :
+  assert property (@(posedge clk) disable iff (!rst_n) ovr_valid |-> p1_first_reg)
+  else $error("ras: override after the block's first P1 cycle");
+
+  // EXACTNESS
+  // In the first P1 cycle of a block the buffer still lacks the pushes that P0 did not know.
   a_top_search :
-  assert property (@(posedge clk) disable iff (!rst_n) top_reg == searched_top)
+  assert property (@(posedge clk) disable iff (!rst_n) !p1_first_reg |-> top_reg == searched_top)
   else $error("ras: top register %h differs from the searched top %h", top_reg, searched_top);
+
+  a_below_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !p1_first_reg && depth_reg >= 2 |-> below_cur == searched_below)
+  else $error("ras: slot below the top %h differs from the searched %h", below_cur, searched_below);
 
   a_empty_top :
   assert property (@(posedge clk) disable iff (!rst_n) top_depth == 0 |-> top_addr == 0)
@@ -79,18 +125,27 @@ module lfe_ras_chk (
 
   // COVERAGE
   c_push_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) act_push && !restore_valid && top_depth == 63);
+  cover property (@(posedge clk) disable iff (!rst_n) adv_valid && adv_len != 0 && top_depth == 63);
   c_pop_empty :
   cover property (@(posedge clk) disable iff (!rst_n)
-      act_valid && act_op == 2'd2 && !restore_valid && top_depth == 0);
-  c_restore_action :
-  cover property (@(posedge clk) disable iff (!rst_n) restore_valid && act_valid);
+      adv_valid && adv_op == `LFE_RAS_POP && top_depth == 0);
+  c_multi_push :
+  cover property (@(posedge clk) disable iff (!rst_n) adv_valid && adv_len > 1);
+  c_own_return :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      adv_valid && adv_pcnt != 0 && adv_op == `LFE_RAS_POP);
+  c_repair_own_pushes :
+  cover property (@(posedge clk) disable iff (!rst_n) rep_valid && rep_pcnt != 0);
+  c_p1_fix :
+  cover property (@(posedge clk) disable iff (!rst_n) p1_first_reg && p1_fix_reg && adv_valid);
+  c_hold_from_p1 :
+  cover property (@(posedge clk) disable iff (!rst_n) hold_from_p1);
+  c_commit_multi :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_pend_reg && commit_len > 1);
   c_restore_commit :
-  cover property (@(posedge clk) disable iff (!rst_n) restore_valid && commit_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) rep_valid && commit_valid);
   c_deep_return :
   cover property (@(posedge clk) disable iff (!rst_n)
-      act_valid && act_op == 2'd2 && top_depth > 32);
-  c_commit_pop_push :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_valid && commit_op == 2'd3);
+      adv_valid && adv_op == `LFE_RAS_POP && top_depth > 32);
 
 endmodule
