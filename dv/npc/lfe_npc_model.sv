@@ -89,7 +89,8 @@ package lfe_npc_model_pkg;
     va_t    rep_ras_addr;
     logic   rep_tc_suppress;
     ras_t   rep_ras;  // the return stack that the named snapshot stands for
-    logic   rep_ras_committed;  // the snapshot's checkpoint is the committed one
+    logic   rep_ras_committed;  // the snapshot's checkpoint is the oldest uncommitted one
+    logic   rep_oldest_ftq;  // that one is an FTQ entry's (rep_ras), else P1's or the current
     logic   ready;
     logic   trn_valid;
     blk_t   trn_blk;
@@ -736,7 +737,9 @@ package lfe_npc_model_pkg;
         if (in.rep_snap_valid) push_pairs(in.rep_hist_ptr, in.rep_hist_cnt, in.rep_hist_bits);
         else if (p1_valid) push_pairs(p1.hptr, in.rep_hist_cnt, in.rep_hist_bits);
         else push_pairs(ptr, in.rep_hist_cnt, in.rep_hist_bits);
-        ras = (in.rep_none || in.rep_ras_committed) ? committed : in.rep_ras;
+        if (!(in.rep_none || in.rep_ras_committed)) ras = in.rep_ras;
+        else if (in.rep_oldest_ftq) ras = in.rep_ras;
+        else if (p1_valid) ras = p1_ras;
         apply_action(ras, in.rep_ras_op, in.rep_ras_addr);
         pc          = in.rep_target;
         p0_suppress = in.rep_tc_suppress;

@@ -53,6 +53,10 @@ package lfe_npc_test_pkg;
     logic [`LFE_TAGE_SLOTS-1:0] obs_tc_pred;
     logic [`LFE_TAGE_SLOTS-1:0] obs_tage_pred;
     logic [`LFE_RAS_CKPT_W-1:0] dut_ras_ckpt;  // the current checkpoint, for loose repairs
+    logic [`LFE_RAS_CKPT_W-1:0] dut_p1_ckpt;  // the checkpoint of the block in P1
+    logic dut_p1_valid;
+    logic [`LFE_RAS_CKPT_W-1:0] loose_ckpt;  // oldest uncommitted checkpoint of a loose repair
+    bit loose_from_ftq;
     hptr_t edge_ptr;
     logic [RingBits-1:0] edge_ring;
     event cycle_done;
@@ -306,19 +310,45 @@ package lfe_npc_test_pkg;
       drive.trn_fall        = random_va();
       use_current_ras       = 1'b0;
       drive.rep_ras_committed = 1'b0;
+      drive.rep_oldest_ftq  = 1'b0;
     endfunction
 
     // A committed block, with no return-stack action when it is not a block the BPU wrote.
     function void commit_random();
       drive.trn_valid = 1'b1;
-      drive.trn_blk   = random_bits();
-      drive.trn_blk[`LFE_BLK_KIND_LSB+:`LFE_XFER_W] = `LFE_XFER_COND;
+      drive.trn_blk   = no_stack_action(random_bits());
+    endfunction
+
+    // A committed block must carry the actions the BPU applied, so a block it never wrote
+    // commits without one: no records, a conditional exit.
+    function blk_t no_stack_action(blk_t blk);
+      blk_t quiet = blk;
+      quiet[`LFE_BLK_KIND_LSB+:`LFE_XFER_W] = `LFE_XFER_COND;
+      for (int r = 0; r < `LFE_XRECS; r++) begin
+        quiet[`LFE_BLK_XREC_LSB+r*`LFE_XREC_W+`LFE_XREC_VALID_BIT] = 1'b0;
+      end
+      return quiet;
+    endfunction
+
+    // A repair applies the call and return records of the corrected block again, which the
+    // stimulus here does not model, so they are dropped from the repairs it drives.
+    function blk_t no_stack_records(blk_t blk);
+      blk_t quiet = blk;
+      for (int r = 0; r < `LFE_XRECS; r++) begin
+        case (blk[`LFE_BLK_XREC_LSB+r*`LFE_XREC_W+`LFE_XREC_KIND_LSB+:`LFE_XFER_W])
+          `LFE_XFER_CALL, `LFE_XFER_ICALL, `LFE_XFER_RET, `LFE_XFER_CORET: begin
+            quiet[`LFE_BLK_XREC_LSB+r*`LFE_XREC_W+`LFE_XREC_VALID_BIT] = 1'b0;
+          end
+          default: ;
+        endcase
+      end
+      return quiet;
     endfunction
 
     function void commit_oldest();
       ftq_entry_t entry = ftq.pop_front();
       drive.trn_valid = 1'b1;
-      drive.trn_blk   = entry.raw;
+      drive.trn_blk   = no_stack_records(entry.raw);
       drive.trn_fall  = entry.fall;
     endfunction
 
@@ -443,6 +473,12 @@ package lfe_npc_test_pkg;
       if (drive.rep_valid && use_current_ras) begin
         drive.rep_blk[`LFE_BLK_RAS_LSB+:`LFE_RAS_CKPT_W] = dut_ras_ckpt;
       end
+      if (drive.rep_valid && drive.rep_ras_committed) begin
+        if (loose_from_ftq) drive.rep_blk[`LFE_BLK_RAS_LSB+:`LFE_RAS_CKPT_W] = loose_ckpt;
+        else if (dut_p1_valid) drive.rep_blk[`LFE_BLK_RAS_LSB+:`LFE_RAS_CKPT_W] = dut_p1_ckpt;
+        else drive.rep_blk[`LFE_BLK_RAS_LSB+:`LFE_RAS_CKPT_W] = dut_ras_ckpt;
+      end
+      if (drive.rep_valid) drive.rep_blk = no_stack_records(drive.rep_blk);
       // The trace cache's selection holds while the block stays in P1.
       if (model.p1_valid && model.p1_serial != trace_serial) begin
         trace_serial = model.p1_serial;
@@ -514,7 +550,9 @@ package lfe_npc_test_pkg;
       drive.rep_none       = 1'b1;
       drive.rep_target     = target;
       drive.rep_snap_valid = ftq.size() != 0;
+      drive.rep_oldest_ftq = ftq.size() != 0;
       if (ftq.size() != 0) begin
+        drive.rep_ras      = ftq[0].ras;
         drive.rep_blk      = ftq[0].raw;
         drive.rep_hist_ptr = ftq[0].raw[`LFE_BLK_HPTR_LSB+:`LFE_GHIST_PTR_W];
       end
@@ -626,7 +664,7 @@ package lfe_npc_test_pkg;
       for (int i = 0; i < 40; i++) begin
         if (i % 7 == 3) begin
           drive.trn_valid = 1'b1;
-          drive.trn_blk = random_bits();
+          drive.trn_blk = no_stack_action(random_bits());
           drive.trn_blk[`LFE_BLK_HPTR_LSB] = 1'b0;
         end
         tick();
@@ -1595,16 +1633,23 @@ package lfe_npc_test_pkg;
       drive.rep_blk        = current_snapshot(pack(fixed, random_bits()), drive.rep_hist_ptr);
       use_current_ras      = 1'b0;
       drive.rep_ras_committed = 1'b1;
+      loose_from_ftq       = ftq.size() != 0;
+      drive.rep_oldest_ftq = loose_from_ftq;
+      if (loose_from_ftq) begin
+        loose_ckpt    = ftq[0].raw[`LFE_BLK_RAS_LSB+:`LFE_RAS_CKPT_W];
+        drive.rep_ras = ftq[0].ras;
+      end
       drive.rep_hist_cnt   = count_t'(pick(0, 1));
       drive.rep_target     = chance(60) ? fixed.next : pool_pick();
       ftq.delete();
       count_event("loose repair");
     endfunction
 
-    // The snapshot is the oldest entry, read before a commit in the same cycle pops it.
+    // The snapshot is the oldest entry left after a commit in the same cycle, as the FTQ reads
+    // it after its commit pointer has moved.
     function void none_repair();
-      drive_none(pool_pick());
       if (!drive.trn_valid && ftq.size() > 0 && chance(40)) commit_oldest();
+      drive_none(pool_pick());
       ftq.delete();
       count_event("no-entry repair");
       if (drive.trn_valid) count_event("no-entry repair with commit");
@@ -1791,6 +1836,7 @@ module lfe_npc_tb;
       .tc_len         (tc.len),
       .tc_path        (tc.path),
       .tc_xrec        (tc.xrec),
+      .tc_xret        ('0),
       .tc_exit_kind   (tc.exit_kind),
       .tc_exit_taken  (tc.exit_taken),
       .tc_exit_next   (tc.exit_next),
@@ -1808,6 +1854,8 @@ module lfe_npc_tb;
   always begin
     @(negedge clk);
     env.dut_ras_ckpt = u_dut.ras_ckpt;
+    env.dut_p1_ckpt  = u_dut.p1_ras_ckpt_reg;
+    env.dut_p1_valid = u_dut.p1_valid_reg;
     env.begin_cycle();
     rst_n           = env.drive.rst_n;
     rep_valid       = env.drive.rep_valid;
@@ -1828,11 +1876,6 @@ module lfe_npc_tb;
     trn_fall        = env.drive.trn_fall;
     tc              = env.drive.trace;
     #1;
-    if (env.drive.rep_valid && env.drive.rep_ras_committed) begin
-      env.drive.rep_blk[`LFE_BLK_RAS_LSB+:`LFE_RAS_CKPT_W] = u_dut.ras_commit_ckpt;
-      rep_blk = env.drive.rep_blk;
-      #1;
-    end
     env.drive.lk_ready   = u_dut.lk_ready_all;
     env.drive.itt_hit    = u_dut.itt_hit;
     env.drive.itt_target = u_dut.itt_target;
