@@ -504,11 +504,10 @@ changed by one of these per cycle.
 * **Repair.** The named entry's checkpoint is restored and the block's actions up to the
   redirect point are applied again (`Repair and commit`_).
 
-P0 holds a block in two cases, for one cycle each. A block that pops waits while the block in
-P1 is in its first cycle and has left two or more of its own embedded pushes on the stack,
-because the address below the top is still being written. Every block waits in the cycle after
-an override whose block pops an address pushed before its start, because the address below the
-new top is then read from the buffer in that cycle. Neither case can follow a repair directly, so the redirect bounds hold.
+P0 never waits for the return stack. The unit keeps the top and the slot below it for the
+current state, so that an advance or an override applies its actions without a search, and P1
+supplies the pushes that P0 did not know for as long as they are not yet in the buffer
+(`lfe_ras`_).
 
 P1 block
 ^^^^^^^^
@@ -545,14 +544,17 @@ from P0's prediction:
 * the next PC, the pair count or the pairs,
 * the exit kind,
 * the exit's push address, when the exit is a taken ``CALL``, ``ICALL`` or ``CORET``,
-* the depth or the top that the block's full actions leave, against those its summary left.
+* ``PCNT`` or ``PTOP``.
 
-The addresses of embedded pushes below the top therefore never cause an override, and a block
-whose summary matches its actions leaves the same depth and top. The one exception is a push
-at depth 63, which does not move the top, so P0 may leave a zero top where P1 leaves an
-embedded push, and the block then overrides. P1 writes all of the block's push
-addresses into its buffer entry in its first cycle, whether it overrides or not. The override is
-taken in the block's first P1 cycle, and the block is written to the FTQ in that cycle or later.
+A block whose summary matches its actions leaves the same depth and top, so the addresses of
+embedded pushes below the top never cause an override. The exception is an embedded push at
+depth 63, which does not move the top, so P0 would leave a top it does not know. P1 therefore
+also overrides a block whose embedded pushes reach depth 63 (its start depth plus ``PCNT`` is
+64 or more).
+
+P1 writes all of the block's push addresses into its buffer entry in its first cycle, whether it
+overrides or not. The override is taken in the block's first P1 cycle, and the block is written
+to the FTQ in that cycle or later.
 
 Repair and commit
 ^^^^^^^^^^^^^^^^^
@@ -1261,8 +1263,12 @@ result. The unit searches in these cases only, each from registers.
 
 * In every cycle it searches the current state for the slot two below the top and registers the
   result. A pop in that cycle takes its new top from the register below the top, and the
-  registered search result becomes the new slot below in the next cycle.
-* An advance saves the top and the slot below for the block's override in P1.
+  registered search result becomes the new slot below in the next cycle. In the first P1 cycle
+  of a block whose summary hid some of its pushes, P1's value of that slot replaces the search,
+  because the block's entry is written only at the end of that cycle.
+* An advance saves the top and the slot below for the block's override in P1. The override can
+  come only in the block's first P1 cycle, where the registered search is that of its start
+  state, so it needs no search of its own.
 * A repair searches the restored checkpoint for the top and the two slots below it, then reads
   the named block's own buffer entry for the pushes it applies again.
 
@@ -1284,7 +1290,6 @@ Port                           Dir    Meaning
 ``adv_valid``                  in     the block in P0 advances and applies its summary
 ``adv_pcnt``, ``adv_ptop``,    in     the summary (``PCNT``, ``PTOP``), the exit's action and its
 ``adv_op``, ``adv_addr``              push address
-``adv_hold``                   out    the block in P0 must wait this cycle
 ``p1_pcnt``, ``p1_push``,      in     the full actions of the block in P1: embedded pushes and
 ``p1_op``, ``p1_addr``                their addresses, the exit's action and push address
 ``p1_differs``                 out    in the block's first P1 cycle, its full actions leave
@@ -1293,7 +1298,8 @@ Port                           Dir    Meaning
 ``rep_valid``, ``rep_ckpt``    in     repair: restore a checkpoint; entries past its pointer are
                                       freed
 ``rep_pcnt``, ``rep_op``,      in     the number of the named block's own pushes applied again,
-``rep_addr``                          then the action at the redirect slot and its push address
+``rep_addr_own``, ``rep_addr``        then the exit's action, and its push address (the block's
+                                      next own push when ``rep_addr_own`` is set)
 ``commit_valid``               in     a committed block pushed (from ``trn_valid`` and
                                       ``trn_blk``), in block order
 =============================  =====  ===========================================================
@@ -1301,7 +1307,9 @@ Port                           Dir    Meaning
 Fewer than 52 blocks can hold a buffer entry at any time: 48 FTQ entries, the block in P1, and up
 to two committed blocks whose commit has not reached the commit stack (one cycle in the FTQ's
 training read-out and one in the unit). The buffer therefore never overwrites a live entry, and
-the checker asserts it. Every committed block was applied speculatively with the same actions,
+the checker asserts it. Should the buffer fill all the same, as it can in a unit testbench that
+never commits, its oldest entry moves to the commit stack as if committed, so that the youngest
+pushes survive. Every committed block was applied speculatively with the same actions,
 so its entry holds exactly the pushes that the commit stack takes. The commit is registered for
 one cycle so that it reads an entry that a repair rewrote in the same cycle. Address bit 0 is
 not stored and reads as zero. The control registers are reset, and the address arrays are not,

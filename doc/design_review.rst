@@ -179,7 +179,7 @@ and are not part of ``make test`` yet.
      - high
      - Each micro-BTB entry carries the block's summary (``PCNT``, ``PTOP``), which P0
        applies. P1 applies the full actions from the descriptor's return addresses and
-       overrides when the depth or top left by the block differ. Repair restores the checkpoint
+       overrides when its summary differs. Repair restores the checkpoint
        and applies the block's actions again up to the redirect slot, with the push addresses
        from the block's own buffer entry.
      - ``embedded_calls`` (``test-bpu``, repair at every slot of blocks with one to three
