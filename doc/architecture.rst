@@ -549,8 +549,8 @@ from P0's prediction:
 A block whose summary matches its actions leaves the same depth and top, so the addresses of
 embedded pushes below the top never cause an override. The exception is an embedded push at
 depth 63, which does not move the top, so P0 would leave a top it does not know. P1 therefore
-also overrides a block whose embedded pushes reach depth 63 (its start depth plus ``PCNT`` is
-64 or more).
+also overrides a block with embedded pushes whose pushes before a pop reach depth 63 (its
+start depth plus ``PCNT``, plus one for a ``CALL`` or ``ICALL`` exit, is 64 or more).
 
 P1 writes all of the block's push addresses into its buffer entry in its first cycle, whether it
 overrides or not. The override is taken in the block's first P1 cycle, and the block is written

@@ -250,7 +250,9 @@ module lfe_ras (
 
   // A block whose P1 summary matches the one P0 applied leaves the same depth and top, unless
   // an embedded push met depth 63 and left the top where P0 could not know it.
-  wire [DEPTH_W:0] p1_sat_depth = {1'b0, p1_depth_reg} + {{(DEPTH_W - 1) {1'b0}}, p1_pcnt};
+  wire p1_exit_push = p1_op == `LFE_RAS_PUSH;
+  wire [DEPTH_W:0] p1_sat_depth = {1'b0, p1_depth_reg} + {{(DEPTH_W - 1) {1'b0}}, p1_pcnt} +
+                                  {{DEPTH_W{1'b0}}, p1_exit_push};
   wire p1_saturates = p1_sat_depth[DEPTH_W];
 
   assign p1_differs = p1_first_reg && ((p1_pcnt != p1_sum_pcnt_reg) ||
