@@ -31,7 +31,7 @@ lint-slang:
 # TESTS
 test: test-units test-top test-sim2
 
-test-units: test-ftq test-npc test-icache test-predecode test-bpu test-tcache
+test-units: test-ftq test-npc test-ras test-icache test-predecode test-bpu test-tcache
 
 # PLANTED FAULTS (deliberate test bugs, each run on a copy of rtl/)
 MUTANT_UNITS ?=
@@ -45,6 +45,7 @@ clean:
 include dv/dv.mk
 include dv/ftq/ftq.mk
 include dv/npc/npc.mk
+include dv/ras/ras.mk
 include dv/icache/icache.mk
 include dv/predecode/predecode.mk
 include dv/bpu/bpu.mk
