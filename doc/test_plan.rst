@@ -23,6 +23,12 @@ Target              Unit                What it drives
 ``test-npc``        ``lfe_npc``         micro-BTB allocation, counters and replacement, no-bubble
                                         taken exits, FTQ-full stalls, history ring writes and
                                         repair, reset in mid-traffic
+``test-ras``        ``lfe_ras``         random blocks of up to three pushes and an exit action
+                                        against a model of the stack rule, summaries that differ
+                                        (the override in the block's first P1 cycle), repairs
+                                        that keep some or all of the block's own pushes, repairs
+                                        naming no entry and of a committing block, depths through
+                                        63, with ``lfe_ras_chk`` bound
 ``test-icache``     ``lfe_icache``      random hit and miss streams with retries, AXI latency,
                                         backpressure, interleaved beats and error responses,
                                         invalidations and fence.i racing fills, kills, flushes,
