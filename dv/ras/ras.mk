@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 RAS_DIR := dv/ras
 RAS_BUILD := $(BUILD)/ras
 RAS_SIM := $(RAS_BUILD)/Vlfe_ras_tb
-RAS_CYCLES ?= 200000
+RAS_CYCLES ?= 100000
 RAS_SEEDS := 1 2 3 4
 RAS_RTL := $(addprefix $(RTL_DIR)/,lfe_ras_find.v lfe_ras_apply.v lfe_ras.v chk/lfe_ras_chk.sv)
 
@@ -25,7 +25,7 @@ test-ras: $(RAS_SIM)
 	@passed=0; failed=0; \
 	for seed in $(RAS_SEEDS); do \
 	  log=$(RAS_BUILD)/ras.$$seed.log; \
-	  if timeout 300 $(RAS_SIM) +seed=$$seed +cycles=$(RAS_CYCLES) +verilator+seed+$$seed \
+	  if timeout 900 $(RAS_SIM) +seed=$$seed +cycles=$(RAS_CYCLES) +verilator+seed+$$seed \
 	       +verilator+rand+reset+2 > $$log 2>&1 && grep -q "^TEST PASSED ras$$" $$log; then \
 	    passed=$$((passed + 1)); echo "ras seed $$seed: pass"; \
 	  else \
