@@ -615,6 +615,17 @@ the P1 override into the return-stack top (-351 ps, most of it inside ``lfe_ras`
 training inputs into the BTB and ITT queues (-505 ps and -101 ps) and the repair snapshot into
 the TAGE row address (-74 ps).
 
+The whole design's synthesis (``make synth``) put three failing paths into the return stack's
+restore-and-act cycle: the speculative depth to the top register (-300 ps), the commit port
+through the FTQ to the top (-240 ps) and the predecode redirect to the top (-79 ps). The return
+stack now keeps the slot below the top in a register and searches the slot below that one cycle
+ahead, an override takes its start state from registers, a repair's third search goes only into
+that register, each value passes a single select after the block's actions are worked out on
+their sources, and a commit reaches neither the top nor a restore. With these changes no path
+into the return stack is the worst of any unit. The worst path through ``lfe_npc`` is the BTB's
+P1 transfers into an FTQ entry (-41 ps), and every path through the fetch sequencer and
+predecode has at least 50 ps to spare.
+
 lfe_tage
 ~~~~~~~~
 
