@@ -3,6 +3,7 @@ lfe_ram_1rw.v
 lfe_tage_hash.v
 lfe_tage_train.v
 lfe_tage.v
+lfe_bank_arb.v
 lfe_itt.v
 lfe_btb_update.v
 lfe_btb.v

@@ -254,40 +254,28 @@ module lfe_btb #(
   wire rd_bank = head_bank;
 
   // BANK ARBITRATION
-  // A stalled P0 keeps its bank, because the macro holds the read data only until the next
-  // access. An access that waited last cycle takes its bank from a lookup without priority,
-  // but never in two cycles running.
-  reg p0_valid_reg;
-  reg p0_bank_reg;
-  reg wr_wait_reg;
-  reg rd_wait_reg;
-  reg forced_reg;  // lk_ready was held low for a bank last cycle
+  wire p0_bank;
+  wire wr_grant;
+  wire rd_grant;
 
-  wire p0_holds = p0_valid_reg && !adv && !flush && !p1_kill;
-  wire wr_lk = lk_valid && (lk_bank == wr_bank);
-  wire rd_lk = lk_valid && (lk_bank == rd_bank);
-  wire wr_grant = wr_want && !wr_lk && !(p0_holds && p0_bank_reg == wr_bank);
-  // A write that wants the read's bank is granted exactly when the read could be, so the read
-  // checks wr_want rather than wr_grant and stays off the late lookup path.
-  wire rd_grant = rd_want && !(wr_want && wr_bank == rd_bank) && !rd_lk &&
-      !(p0_holds && p0_bank_reg == rd_bank);
-
-  wire force_valid = !forced_reg && ((wr_want && wr_wait_reg) || (rd_want && rd_wait_reg));
-  wire force_bank = (wr_want && wr_wait_reg) ? wr_bank : rd_bank;
-
-  assign lk_ready = lk_prio || !(force_valid && lk_bank == force_bank);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_wait_reg <= 1'b0;
-      rd_wait_reg <= 1'b0;
-      forced_reg  <= 1'b0;
-    end else begin
-      wr_wait_reg <= wr_want && !wr_grant;
-      rd_wait_reg <= rd_want && !rd_grant;
-      forced_reg  <= force_valid;
-    end
-  end
+  lfe_bank_arb u_arb (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lk_valid(lk_valid),
+      .lk_prio (lk_prio),
+      .lk_bank (lk_bank),
+      .lk_ready(lk_ready),
+      .adv     (adv),
+      .flush   (flush),
+      .p1_kill (p1_kill),
+      .p0_bank (p0_bank),
+      .wr_want (wr_want),
+      .wr_bank (wr_bank),
+      .wr_grant(wr_grant),
+      .rd_want (rd_want),
+      .rd_bank (rd_bank),
+      .rd_grant(rd_grant)
+  );
 
   // ARRAYS
   wire [ROW_BITS-1:0] bank_rdata[0:1];
@@ -344,27 +332,16 @@ module lfe_btb #(
   reg [ VA_W-1:1] p0_pc_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      p0_valid_reg <= 1'b0;
-    end else if (lk_valid) begin
-      p0_valid_reg <= 1'b1;
-    end else if (adv || flush || p1_kill) begin
-      p0_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
     if (lk_valid) begin
-      p0_bank_reg <= lk_bank;
-      p0_row_reg  <= lk_row;
-      p0_tag_reg  <= lk_tag;
-      p0_pc_reg   <= lk_pc[VA_W-1:1];
+      p0_row_reg <= lk_row;
+      p0_tag_reg <= lk_tag;
+      p0_pc_reg  <= lk_pc[VA_W-1:1];
     end
   end
 
   // P0 COMPARE
-  wire [ROW_BITS-1:0] p0_rdata = bank_rdata[p0_bank_reg];
-  wire p0_init = set_init_reg[{p0_row_reg, p0_bank_reg}];
+  wire [ROW_BITS-1:0] p0_rdata = bank_rdata[p0_bank];
+  wire p0_init = set_init_reg[{p0_row_reg, p0_bank}];
   reg [WAYS-1:0] p0_match;
   reg [WAYS-1:0] p0_pick;
   reg [XFERS*XFER_BITS-1:0] p0_xfers;

@@ -104,6 +104,8 @@ bind lfe_top lfe_decode_chk u_trace_decode_chk (
     .uop_lane (trace_uop_lane)
 );
 
+bind lfe_bank_arb lfe_bank_arb_chk u_bank_arb_chk (.*);
+
 bind lfe_btb lfe_btb_chk u_btb_chk (.*);
 
 bind lfe_itt lfe_itt_chk u_itt_chk (.*);

@@ -7,29 +7,19 @@ module lfe_btb_chk #(
     input logic clk,
     input logic rst_n,
 
-    input logic                         lk_valid,
-    input logic                         lk_prio,
-    input logic                         lk_ready,
-    input logic                         adv,
-    input logic                         flush,
-    input logic                         p1_kill,
     input logic [            XFERS-1:0] p1_xfer_valid,
     input logic [XFERS*`LFE_HOFF_W-1:0] p1_xfer_end,
     input logic                         trn_drop_event,
 
-    input logic         p0_valid_reg,
-    input logic         p0_holds,
-    input logic         p0_bank_reg,
-    input logic         lk_bank,
     input logic         wr_grant,
-    input logic         wr_bank,
     input logic [511:0] wr_row,
     input logic         rd_grant,
-    input logic         rd_bank,
     input logic         rd_hazard,
     input logic         mod_valid_reg,
     input logic         row_write,
     input logic [  1:0] wbuf_valid_reg,
+    input logic         wbuf_head_reg,
+    input logic         wbuf_tail_reg,
     input logic [  2:0] q_count_reg
 );
 
@@ -82,46 +72,18 @@ module lfe_btb_chk #(
     end
   end
 
-  // LOOKUP INTERFACE
-  a_valid_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> lk_ready)
-  else $error("btb: lookup issued while lk_ready is low");
-
-  a_prio_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_prio |-> lk_ready)
-  else $error("btb: priority lookup refused");
-
-  a_p0_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lk_valid |-> !p0_valid_reg || adv || flush || p1_kill)
-  else $error("btb: lookup replaced a P0 block that neither advanced nor was squashed");
-
-  a_adv_p0 :
-  assert property (@(posedge clk) disable iff (!rst_n) adv |-> p0_valid_reg)
-  else $error("btb: adv with an empty P0");
-
-  // BANK SHARING
-  a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(wr_grant && rd_grant && wr_bank == rd_bank) &&
-      !(lk_valid && wr_grant && lk_bank == wr_bank) &&
-      !(lk_valid && rd_grant && lk_bank == rd_bank))
-  else $error("btb: two accesses to one bank in one cycle");
-
-  a_pinned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(p0_holds && ((wr_grant && p0_bank_reg == wr_bank) || (rd_grant && p0_bank_reg == rd_bank))))
-  else $error("btb: training took the bank whose read data a stalled P0 holds");
-
-  a_refuse_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !lk_ready |=> lk_ready)
-  else $error("btb: training refused lookups in two cycles running");
-
   // UPDATE PIPELINE
   a_wbuf_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       mod_valid_reg && row_write |-> !(&wbuf_valid_reg))
   else $error("btb: updated row with no room in the write buffer");
+
+  // The oldest row waits at the head, and the tail is the free slot whenever one is free.
+  a_wbuf_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wbuf_valid_reg == 2'b00 || wbuf_valid_reg == 2'b11) ? wbuf_head_reg == wbuf_tail_reg :
+      wbuf_valid_reg[wbuf_head_reg] && wbuf_tail_reg != wbuf_head_reg)
+  else $error("btb: write buffer head is not its oldest row");
 
   a_read_order :
   assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> !rd_hazard)
@@ -146,14 +108,8 @@ module lfe_btb_chk #(
   else $error("btb: P1 transfers not packed in end order");
 
   // COVERAGE
-  c_forced :
-  cover property (@(posedge clk) disable iff (!rst_n) !lk_ready && (wr_grant || rd_grant));
-  c_read_and_write :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_grant && rd_grant);
   c_hazard_wait :
   cover property (@(posedge clk) disable iff (!rst_n) q_count_reg != 0 && rd_hazard);
-  c_pinned_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) p0_holds && wbuf_valid_reg != 0);
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) trn_drop_event);
   c_four_xfers :

@@ -8,6 +8,7 @@ lfe_regs_chk.sv
 lfe_icache_chk.sv
 lfe_predecode_chk.sv
 lfe_decode_chk.sv
+lfe_bank_arb_chk.sv
 lfe_btb_chk.sv
 lfe_itt_chk.sv
 lfe_ras_chk.sv
