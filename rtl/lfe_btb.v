@@ -33,7 +33,7 @@ module lfe_btb #(
     // training from the committed FTQ block
     input  wire                  trn_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the start, the exit fields, the trace bit and this table's metadata are used
+    // the start, exit fields, records, trace bit and this table's metadata
     input  wire [`LFE_BLK_W-1:0] trn_blk,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                  trn_drop_event
@@ -55,6 +55,8 @@ module lfe_btb #(
   localparam integer WLOW_W = REGION_LSB - `LFE_WIN_OFF_W;  // VA[18:5]
   localparam integer SEL_W = 2;
   localparam integer OFF_W = `LFE_WIN_OFF_W - 1;  // VA[4:1]
+  localparam integer XRECS = `LFE_XRECS;
+  localparam integer XREC_W = `LFE_XREC_W;
 
   // transfer fields
   localparam integer X_KIND_LSB = 0;
@@ -82,13 +84,15 @@ module lfe_btb #(
   localparam [WLOW_W-1:0] WLOW_ONE = {{(WLOW_W - 1) {1'b0}}, 1'b1};
 
   // training queue
-  localparam integer QUEUE = 4;
-  localparam integer QPTR_W = 2;
-  localparam integer QCNT_W = 3;
+  localparam integer QUEUE = 8;
+  localparam integer QPTR_W = 3;
+  localparam integer QCNT_W = 4;
   localparam [QCNT_W-1:0] QUEUE_FULL = QUEUE[QCNT_W-1:0];
   localparam [QCNT_W-1:0] QCNT_ONE = {{(QCNT_W - 1) {1'b0}}, 1'b1};
   localparam [QPTR_W-1:0] QPTR_ONE = {{(QPTR_W - 1) {1'b0}}, 1'b1};
   localparam integer WBUF = 2;  // rows waiting for a write
+
+  `include "lfe_hist_hash.vh"
 
   function [TAG_W-1:0] tag_hash;
     input [44:15] pc_bits;
@@ -98,21 +102,22 @@ module lfe_btb #(
   endfunction
 
   // LOOKUP IN CYCLE N
-  wire              lk_bank = lk_pc[`LFE_WIN_OFF_W];
-  wire [ ROW_W-1:0] lk_row = lk_pc[`LFE_WIN_OFF_W+1+:ROW_W];
-  wire [ TAG_W-1:0] lk_tag = tag_hash(lk_pc[44:15]);
+  wire                    lk_bank = lk_pc[`LFE_WIN_OFF_W];
+  wire [       ROW_W-1:0] lk_row = lk_pc[`LFE_WIN_OFF_W+1+:ROW_W];
+  wire [       TAG_W-1:0] lk_tag = tag_hash(lk_pc[44:15]);
 
   // TRAINING REQUEST
   // The committed block is registered on entry, because trn_blk arrives late from the FTQ's
   // read-out. Training sees it one cycle later.
-  reg               req_valid_reg;
-  reg  [  VA_W-1:1] req_start_reg;
-  reg  [  VA_W-1:1] req_next_reg;
-  reg  [HOFF_W-1:0] req_end_reg;
-  reg  [KIND_W-1:0] req_kind_reg;
-  reg               req_taken_reg;
-  reg               req_trace_reg;
-  reg               req_hit_reg;
+  reg                     req_valid_reg;
+  reg  [        VA_W-1:1] req_start_reg;
+  reg  [        VA_W-1:1] req_next_reg;
+  reg  [      HOFF_W-1:0] req_end_reg;
+  reg  [      KIND_W-1:0] req_kind_reg;
+  reg                     req_taken_reg;
+  reg                     req_trace_reg;
+  reg                     req_used_reg;  // P1 used this table's transfers
+  reg  [XRECS*XREC_W-1:0] req_xrec_reg;
 
   always @(posedge clk) begin
     if (!rst_n) req_valid_reg <= 1'b0;
@@ -127,7 +132,8 @@ module lfe_btb #(
       req_kind_reg  <= trn_blk[`LFE_BLK_KIND_LSB+:KIND_W];
       req_taken_reg <= trn_blk[`LFE_BLK_TAKEN_BIT];
       req_trace_reg <= trn_blk[`LFE_BLK_TRACE_BIT];
-      req_hit_reg   <= trn_blk[`LFE_META_BTB_LSB+`LFE_BLK_META_LSB];
+      req_used_reg  <= trn_blk[`LFE_META_BTB_LSB+`LFE_BLK_META_LSB];
+      req_xrec_reg  <= trn_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W];
     end
   end
 
@@ -165,12 +171,38 @@ module lfe_btb #(
     else req_sel = SEL_FAR;
   end
 
+  // EXIT AS PREDICTED
+  // A block whose transfers P1 took from this table, and whose exit is still the record that
+  // P1 gave it, leaves the row as it is apart from the recent bit, so it is not queued. A
+  // changed target of a taken exit shows in the record's history pair, which P1 hashed from
+  // the predicted target.
+  reg exit_recorded;
+  reg exit_same;
+  integer r;
+
+  always @* begin
+    exit_recorded = 1'b0;
+    exit_same = 1'b0;
+    for (r = 0; r < XRECS; r = r + 1) begin
+      if (req_xrec_reg[r*XREC_W+`LFE_XREC_VALID_BIT] &&
+          (req_xrec_reg[r*XREC_W+`LFE_XREC_POS_LSB+:HOFF_W] == req_end_reg)) begin
+        exit_recorded = 1'b1;
+        exit_same = (req_xrec_reg[r*XREC_W+`LFE_XREC_KIND_LSB+:KIND_W] == req_kind_reg) &&
+            (req_xrec_reg[r*XREC_W+`LFE_XREC_TAKEN_BIT] == req_taken_reg) &&
+            (!req_taken_reg || req_xrec_reg[r*XREC_W+`LFE_XREC_HBITS_LSB+:`LFE_GHIST_BITS] ==
+             hist_hash(req_end_reg[3:0], req_next_reg[4:1]));
+      end
+    end
+  end
+
+  wire req_predicted = req_used_reg && (exit_recorded ? exit_same : req_kind_reg == KIND_NONE);
+
   // Trace blocks carry slots, not window positions, so they train nothing here. A window
-  // block without an exit transfer and without a P1 hit has nothing to teach.
+  // block without an exit transfer that P1 did not take from this table has nothing to teach.
   wire [OFF_W-1:0] req_off = req_start_reg[OFF_W:1];
   wire req_sane = (req_end_reg > {1'b0, req_off}) && (req_end_reg <= `LFE_HOFF_STRADDLE);
-  wire req_useful = req_valid_reg && !req_trace_reg && req_sane &&
-      (req_kind_reg != KIND_NONE || req_hit_reg);
+  wire req_useful = req_valid_reg && !req_trace_reg && req_sane && !req_predicted &&
+      (req_kind_reg != KIND_NONE || req_used_reg);
 
   // TRAINING QUEUE
   reg [QCNT_W-1:0] q_count_reg;
@@ -465,7 +497,7 @@ module lfe_btb #(
   assign p1_hit = p1_hit_reg;
   assign p1_xfer_valid = p1_xfer_valid_reg;
   assign p1_seq = {p1_win_next, {`LFE_WIN_OFF_W{1'b0}}};
-  assign p1_meta = p1_hit_reg;
+  assign p1_meta = |p1_xfer_valid_reg;
 
   // ROW UPDATE
   wire [ROW_BITS-1:0] row_new;

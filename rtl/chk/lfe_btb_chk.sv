@@ -20,7 +20,7 @@ module lfe_btb_chk #(
     input logic [  1:0] wbuf_valid_reg,
     input logic         wbuf_head_reg,
     input logic         wbuf_tail_reg,
-    input logic [  2:0] q_count_reg
+    input logic [  3:0] q_count_reg
 );
 
   localparam int HOFF_W = `LFE_HOFF_W;
@@ -28,7 +28,7 @@ module lfe_btb_chk #(
   localparam int XFER_BITS = 28;
   localparam int WAY_BITS = 128;
   localparam int WAYS = 4;
-  localparam int QUEUE = 4;
+  localparam int QUEUE = 8;
 
   // Transfers of a way are packed from slot 0, end in 1 to 17 and rise strictly.
   function automatic logic way_ordered(input logic [WAY_BITS-1:0] way);
