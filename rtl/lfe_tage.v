@@ -46,7 +46,7 @@ module lfe_tage #(
   localparam integer BASE_USED_W = SLOTS * BASE_CTR_W;
   localparam integer BASE_W = 8;  // macro word, counters in the low bits
   localparam integer PROV_W = 3;  // 0 base, t + 1 for tagged table t
-  localparam integer QUEUE_DEPTH = 4;
+  localparam integer QUEUE_DEPTH = 8;
   localparam [8*24-1:0] MACRO = "fakeram_512x8";
 
   // METADATA FIELDS
@@ -87,6 +87,33 @@ module lfe_tage #(
       .tag     (lk_tag)
   );
 
+  // TRAINING REQUEST
+  // The committed block is registered on entry, because trn_* arrive late from the FTQ's
+  // read-out. Training sees it one cycle later.
+  reg                   req_valid_reg;
+  reg [  `LFE_VA_W-1:0] req_pc_reg;
+  reg [`LFE_FOLD_W-1:0] req_fold_reg;
+  reg [      SLOTS-1:0] req_cond_valid_reg;
+  reg [      SLOTS-1:0] req_cond_taken_reg;
+  reg [      SLOTS-1:0] req_cond_pred_reg;
+  reg [     META_W-1:0] req_meta_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) req_valid_reg <= 1'b0;
+    else req_valid_reg <= trn_valid;
+  end
+
+  always @(posedge clk) begin
+    if (trn_valid) begin
+      req_pc_reg         <= trn_pc;
+      req_fold_reg       <= trn_fold;
+      req_cond_valid_reg <= trn_cond_valid;
+      req_cond_taken_reg <= trn_cond_taken;
+      req_cond_pred_reg  <= trn_cond_pred;
+      req_meta_reg       <= trn_meta;
+    end
+  end
+
   // TRAINING
   wire                    trn_bank;
   wire [  BASE_ROW_W-1:0] trn_base_row;
@@ -98,8 +125,8 @@ module lfe_tage #(
       .BASE_ROW_W(BASE_ROW_W),
       .TAG_W     (TAG_W)
   ) u_trn_hash (
-      .pc      (trn_pc),
-      .fold    (trn_fold),
+      .pc      (req_pc_reg),
+      .fold    (req_fold_reg),
       .bank    (trn_bank),
       .base_row(trn_base_row),
       .row     (trn_row),
@@ -129,19 +156,19 @@ module lfe_tage #(
   ) u_train (
       .clk                (clk),
       .rst_n              (rst_n),
-      .trn_valid          (trn_valid),
-      .trn_cond_valid     (trn_cond_valid),
-      .trn_cond_taken     (trn_cond_taken),
-      .trn_cond_pred      (trn_cond_pred),
+      .trn_valid          (req_valid_reg),
+      .trn_cond_valid     (req_cond_valid_reg),
+      .trn_cond_taken     (req_cond_taken_reg),
+      .trn_cond_pred      (req_cond_pred_reg),
       .trn_bank           (trn_bank),
       .trn_row            (trn_row),
       .trn_base_row       (trn_base_row),
       .trn_tag            (trn_tag),
-      .trn_provider       (trn_meta[META_PROV_LSB+:PROV_W]),
-      .trn_provider_ctr   (trn_meta[META_CTR_LSB+:CTRS_W]),
-      .trn_provider_useful(trn_meta[META_USEFUL_BIT]),
-      .trn_alt_taken      (trn_meta[META_ALT_LSB+:SLOTS]),
-      .trn_table_useful   (trn_meta[META_TABLE_USEFUL_LSB+:TABLES]),
+      .trn_provider       (req_meta_reg[META_PROV_LSB+:PROV_W]),
+      .trn_provider_ctr   (req_meta_reg[META_CTR_LSB+:CTRS_W]),
+      .trn_provider_useful(req_meta_reg[META_USEFUL_BIT]),
+      .trn_alt_taken      (req_meta_reg[META_ALT_LSB+:SLOTS]),
+      .trn_table_useful   (req_meta_reg[META_TABLE_USEFUL_LSB+:TABLES]),
       .drop_event         (trn_drop_event),
       .head_valid         (head_valid),
       .head_pop           (head_pop),
@@ -179,7 +206,7 @@ module lfe_tage #(
   // clear is registered first, because it fans out to every useful bit.
   reg  [AGE_PERIOD_W-1:0] age_count_reg;
   reg                     age_clear_reg;
-  wire                    age_tick = trn_valid && |trn_cond_valid;
+  wire                    age_tick = req_valid_reg && |req_cond_valid_reg;
   wire                    age_start = age_tick && &age_count_reg;
 
   always @(posedge clk) begin

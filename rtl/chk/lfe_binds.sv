@@ -112,6 +112,13 @@ bind lfe_itt lfe_itt_chk u_itt_chk (.*);
 
 bind lfe_ras lfe_ras_chk u_ras_chk (.*);
 
+bind lfe_tage lfe_tage_chk #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_tage_chk (
+    .*,
+    .queue_count(u_train.count_reg)
+);
+
 bind lfe_tfill lfe_tfill_chk #(
     .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_tfill_chk (

@@ -12,6 +12,7 @@ lfe_bank_arb_chk.sv
 lfe_btb_chk.sv
 lfe_itt_chk.sv
 lfe_ras_chk.sv
+lfe_tage_chk.sv
 lfe_tcache_chk.sv
 lfe_tfill_chk.sv
 lfe_obs.sv

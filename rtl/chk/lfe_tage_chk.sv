@@ -14,6 +14,7 @@ module lfe_tage_chk #(
     input logic [ `LFE_TAGE_SLOTS-1:0] p1_pred,
     input logic [`LFE_TAGE_META_W-1:0] p1_meta,
     input logic                        trn_valid,
+    input logic                        req_valid_reg,
     input logic                        trn_drop_event,
 
     // internal state
@@ -22,11 +23,11 @@ module lfe_tage_chk #(
     input logic [1:0] look,
     input logic [1:0] write_bank,
     input logic       age_start,
-    input logic [2:0] queue_count
+    input logic [3:0] queue_count
 );
 
   localparam int PROV_W = 3;
-  localparam logic [2:0] COUNT_FULL = 3'(QUEUE_DEPTH);
+  localparam logic [3:0] COUNT_FULL = 4'(QUEUE_DEPTH);
 
   logic loaded_reg;  // P1 has been loaded since reset
 
@@ -80,8 +81,12 @@ module lfe_tage_chk #(
 
   a_drop_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trn_drop_event |-> trn_valid && queue_count == COUNT_FULL)
+      trn_drop_event |-> req_valid_reg && queue_count == COUNT_FULL)
   else $error("tage: update dropped while the queue had room");
+
+  a_request :
+  assert property (@(posedge clk) disable iff (!rst_n) trn_valid |=> req_valid_reg)
+  else $error("tage: committed block not registered");
 
   a_reset_empty :
   assert property (@(posedge clk) !rst_n |=> queue_count == '0 && lk_ready)
