@@ -60,9 +60,9 @@ module lfe_itt (
   localparam [CONF_W-1:0] CONF_ONE = {{(CONF_W - 1) {1'b0}}, 1'b1};
 
   // training queue
-  localparam integer QUEUE = 2;
-  localparam integer QPTR_W = 1;
-  localparam integer QCNT_W = 2;
+  localparam integer QUEUE = 4;
+  localparam integer QPTR_W = 2;
+  localparam integer QCNT_W = 3;
   localparam [QCNT_W-1:0] QUEUE_FULL = QUEUE[QCNT_W-1:0];
   localparam [QCNT_W-1:0] QCNT_ONE = {{(QCNT_W - 1) {1'b0}}, 1'b1};
   localparam [QPTR_W-1:0] QPTR_ONE = {{(QPTR_W - 1) {1'b0}}, 1'b1};
@@ -97,16 +97,39 @@ module lfe_itt (
       lk_fold[FOLD_TAGB_LSB+:`LFE_FOLD_TAGB_W]
   );
 
-  // TRAINING QUEUE
-  wire trn_bank = trn_pc[BANK_BIT];
-  wire [ROW_W-1:0] trn_row = row_hash(trn_pc[21:6], trn_fold[FOLD_IDX_LSB+:`LFE_FOLD_IDX_W]);
-  wire [TAG_W-1:0] trn_tag = tag_hash(
-      trn_pc[39:22],
-      trn_pc[4:1],
-      trn_fold[FOLD_TAGA_LSB+:`LFE_FOLD_TAGA_W],
-      trn_fold[FOLD_TAGB_LSB+:`LFE_FOLD_TAGB_W]
+  // TRAINING REQUEST
+  // The committed block is registered on entry, because trn_* arrive late from the FTQ's
+  // read-out. Training sees it one cycle later.
+  reg req_valid_reg;
+  reg [39:1] req_pc_reg;
+  reg [`LFE_FOLD_TABLE_W-1:0] req_fold_reg;
+  reg [TARGET_W-1:0] req_target_reg;
+  reg req_hit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) req_valid_reg <= 1'b0;
+    else req_valid_reg <= trn_valid;
+  end
+
+  always @(posedge clk) begin
+    if (trn_valid) begin
+      req_pc_reg     <= trn_pc[39:1];
+      req_fold_reg   <= trn_fold[FOLD_IDX_LSB+:`LFE_FOLD_TABLE_W];
+      req_target_reg <= trn_target[TARGET_W:1];
+      req_hit_reg    <= trn_meta[0];
+    end
+  end
+
+  wire req_bank = req_pc_reg[BANK_BIT];
+  wire [ROW_W-1:0] req_row = row_hash(req_pc_reg[21:6], req_fold_reg[0+:`LFE_FOLD_IDX_W]);
+  wire [TAG_W-1:0] req_tag = tag_hash(
+      req_pc_reg[39:22],
+      req_pc_reg[4:1],
+      req_fold_reg[`LFE_FOLD_IDX_W+:`LFE_FOLD_TAGA_W],
+      req_fold_reg[`LFE_FOLD_IDX_W+`LFE_FOLD_TAGA_W+:`LFE_FOLD_TAGB_W]
   );
 
+  // TRAINING QUEUE
   reg [QCNT_W-1:0] q_count_reg;
   reg [QPTR_W-1:0] q_head_reg;
   reg [QPTR_W-1:0] q_tail_reg;
@@ -116,9 +139,16 @@ module lfe_itt (
   reg [TARGET_W-1:0] q_target_reg[0:QUEUE-1];
   reg q_hit_reg[0:QUEUE-1];  // the P1 lookup hit
 
-  // A committed block that finds the queue full is not trained.
-  wire q_push = trn_valid && (q_count_reg != QUEUE_FULL);
+  // A committed block that finds the queue full is not trained. The drop pulse is read by the
+  // bound checker and the cycle accounting.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire trn_drop_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire q_full = q_count_reg == QUEUE_FULL;
+  wire q_push = req_valid_reg && !q_full;
   wire q_pop;
+
+  assign trn_drop_event = req_valid_reg && q_full;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -135,11 +165,11 @@ module lfe_itt (
 
   always @(posedge clk) begin
     if (q_push) begin
-      q_bank_reg[q_tail_reg]   <= trn_bank;
-      q_row_reg[q_tail_reg]    <= trn_row;
-      q_tag_reg[q_tail_reg]    <= trn_tag;
-      q_target_reg[q_tail_reg] <= trn_target[TARGET_W:1];
-      q_hit_reg[q_tail_reg]    <= trn_meta[0];
+      q_bank_reg[q_tail_reg]   <= req_bank;
+      q_row_reg[q_tail_reg]    <= req_row;
+      q_tag_reg[q_tail_reg]    <= req_tag;
+      q_target_reg[q_tail_reg] <= req_target_reg;
+      q_hit_reg[q_tail_reg]    <= req_hit_reg;
     end
   end
 
@@ -261,8 +291,11 @@ module lfe_itt (
   end
 
   wire [TARGET_W-1:0] p0_target = bank_rdata[p0_bank][E_TARGET_LSB+:TARGET_W];
+  // An entry predicts once its target has been seen twice, so a fresh entry of a return that
+  // the stack got wrong once does not replace the stack's prediction.
   wire p0_hit = valid_reg[{p0_bank, p0_row_reg}] &&
-      (bank_rdata[p0_bank][E_TAG_LSB+:TAG_W] == p0_tag_reg);
+      (bank_rdata[p0_bank][E_TAG_LSB+:TAG_W] == p0_tag_reg) &&
+      (bank_rdata[p0_bank][E_CONF_LSB+:CONF_W] != CONF_ZERO);
 
   // P1 REGISTERS
   reg p1_hit_reg;

@@ -4,7 +4,7 @@
 module lfe_npc_trn (
     input wire                  trn_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the exit fields and the transfer records
+    // the exit fields, the transfer records and the ITT metadata
     input wire [`LFE_BLK_W-1:0] trn_blk,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -13,7 +13,7 @@ module lfe_npc_trn (
     output wire [`LFE_TAGE_SLOTS-1:0] tage_cond_taken,
     output wire [`LFE_TAGE_SLOTS-1:0] tage_cond_pred,
 
-    // ITT: a taken JALR or ICALL exit
+    // ITT: a taken indirect exit to learn
     output wire itt_valid,
 
     // return stack: the exit's action
@@ -35,6 +35,8 @@ module lfe_npc_trn (
   localparam [1:0] RAS_PUSH = 2'd1;
   localparam [1:0] RAS_POP = 2'd2;
   localparam [1:0] RAS_POP_PUSH = 2'd3;
+
+  `include "lfe_hist_hash.vh"
 
   wire trace = trn_blk[`LFE_BLK_TRACE_BIT];
   wire taken = trn_blk[`LFE_BLK_TAKEN_BIT];
@@ -90,9 +92,36 @@ module lfe_npc_trn (
   assign tage_cond_taken = cond_taken;
   assign tage_cond_pred = cond_pred;
 
-  // INDIRECT TARGET AND RETURN STACK
-  assign itt_valid = trn_valid && taken && ((kind == `LFE_XFER_JALR) || (kind == `LFE_XFER_ICALL));
+  // INDIRECT TARGET
+  // A return trains the ITT when its target was mispredicted or the ITT hit in P1, so that the
+  // table learns only the returns that the return stack gets wrong. A wrong target shows in the
+  // exit record's history pair, which P1 hashed from the predicted target, unless both targets
+  // hash alike.
+  wire [3:0] next_half = trn_blk[`LFE_BLK_NEXT_LSB+1+:4];  // next PC [4:1]
+  wire itt_hit = trn_blk[`LFE_BLK_META_LSB+`LFE_META_ITT_LSB];
+  wire is_return = (kind == `LFE_XFER_RET) || (kind == `LFE_XFER_CORET);
 
+  wire [`LFE_GHIST_BITS-1:0] exit_pair = hist_hash(end_hoff[3:0], next_half);
+
+  reg exit_pair_ok;
+  integer e;
+
+  always @* begin
+    exit_pair_ok = 1'b0;
+    for (e = 0; e < XRECS; e = e + 1) begin
+      if (xrec[e*XREC_W+`LFE_XREC_VALID_BIT] &&
+          (xrec[e*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W] == exit_pos) &&
+          (xrec[e*XREC_W+`LFE_XREC_KIND_LSB+:XFER_W] == kind) &&
+          (xrec[e*XREC_W+`LFE_XREC_HBITS_LSB+:`LFE_GHIST_BITS] == exit_pair)) begin
+        exit_pair_ok = 1'b1;
+      end
+    end
+  end
+
+  assign itt_valid = trn_valid && taken && ((kind == `LFE_XFER_JALR) || (kind == `LFE_XFER_ICALL) ||
+      (is_return && (itt_hit || !exit_pair_ok)));
+
+  // RETURN STACK
   reg [1:0] action;
   always @* begin
     case (kind)

@@ -6,6 +6,8 @@ module lfe_itt_chk (
     input logic rst_n,
 
     input logic trn_valid,
+    input logic req_valid_reg,
+    input logic trn_drop_event,
 
     input logic       rd_grant,
     input logic       rd_hazard,
@@ -14,10 +16,10 @@ module lfe_itt_chk (
     input logic [1:0] wbuf_valid_reg,
     input logic       wbuf_head_reg,
     input logic       wbuf_tail_reg,
-    input logic [1:0] q_count_reg
+    input logic [2:0] q_count_reg
 );
 
-  localparam int QUEUE = 2;
+  localparam int QUEUE = 4;
 
   // UPDATE PIPELINE
   a_wbuf_room :
@@ -37,14 +39,23 @@ module lfe_itt_chk (
   else $error("itt: entry read while an older update of it is pending");
 
   // TRAINING QUEUE
+  a_request :
+  assert property (@(posedge clk) disable iff (!rst_n) trn_valid |=> req_valid_reg)
+  else $error("itt: committed jalr exit not registered");
+
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) q_count_reg <= QUEUE)
   else $error("itt: training queue over %0d", QUEUE);
 
+  a_drop_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trn_drop_event |-> req_valid_reg && q_count_reg == QUEUE)
+  else $error("itt: training dropped with room in the queue");
+
   // COVERAGE
   c_hazard_wait :
   cover property (@(posedge clk) disable iff (!rst_n) q_count_reg != 0 && rd_hazard);
-  c_full_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) trn_valid && q_count_reg == QUEUE);
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) trn_drop_event);
 
 endmodule
