@@ -44,7 +44,12 @@ Units
        training pipeline
    * - ``lfe_itt``
      - ``rtl/lfe_itt.v``
-     - 512-entry indirect target table for ``jalr`` exits that are not returns
+     - 512-entry indirect target table for ``jalr`` exits that are not returns, which also
+       learns the returns that the return stack mispredicts
+   * - ``lfe_bank_arb``
+     - ``rtl/lfe_bank_arb.v``
+     - two-bank arbitration between lookups and training, one instance in ``lfe_btb`` and one
+       in ``lfe_itt``
    * - ``lfe_tage``
      - ``rtl/lfe_tage.v``, ``rtl/lfe_tage_hash.v``, ``rtl/lfe_tage_train.v``
      - TAGE with a bimodal base and six tagged tables, three predictions per block, write
@@ -510,12 +515,22 @@ A repair sets ``pc_reg`` to ``rep_target``, empties P1, restores the history and
 stack as above and trains the micro-BTB, all in the repair cycle. With ``rep_tc_suppress`` the
 next block ignores its trace hit, and ``tc_suppress`` shows it while that block is in P1.
 
-Each committed entry trains the units: TAGE with its start, fold snapshot and metadata, and its
-conditional slots in program order (a recorded conditional counts unless it sits at the exit
-while the exit is no longer a conditional; at the exit it resolves as the exit, elsewhere as
-recorded; an unrecorded conditional exit takes a slot predicted not taken), the BTB with the
-entry, the ITT with a taken ``JALR`` or ``ICALL`` exit and its target, and the return stack's
-commit stack with a taken call's or return's action.
+Each committed entry trains the units in the cycle of ``trn_valid``, and each unit registers
+what it takes on entry.
+
+* TAGE gets the start, the fold snapshot, the metadata and the conditional slots in program
+  order. A recorded conditional counts unless it sits at the exit while the exit is no longer a
+  conditional. At the exit it resolves as the exit, elsewhere as recorded. An unrecorded
+  conditional exit takes the next slot, predicted not taken. Records are positions in halfwords
+  for a window block and micro-op slots for a trace block, so the count follows the block's own
+  path in both.
+* The BTB gets the whole entry and picks its own requests.
+* The ITT gets the start, the fold snapshot, the next PC and its metadata for a taken ``JALR``
+  or ``ICALL`` exit. It also gets a taken ``RET`` or ``CORET`` exit whose ITT lookup hit in P1, or
+  whose exit record carries a history pair other than ``hist_hash(END[3:0], NEXT[4:1])``, which
+  means that the return's target was mispredicted. A wrong target that hashes to the same pair
+  is not seen.
+* The return stack's commit stack gets a taken call's or return's action.
 
 The bound checker asserts that blocks written between repairs follow each other in start and
 history pointer, that window ends lie in the window and records are in program order, that a
@@ -622,12 +637,21 @@ Meta bits    Field
 Training
 ^^^^^^^^
 
-Training never reads the tables. It forms the writes of a committed block from its metadata in
-the cycle of ``trn_valid``, queues them and writes them when the bank is free. The rules, for
-slots with ``trn_cond_valid`` set, are as follows.
+Training never reads the tables. The committed block is registered on entry, because the
+training inputs come late from the FTQ's read-out. In the next cycle its writes are formed from
+the metadata, queued, and written when the bank is free.
+
+Slot k of a block is trained with the k-th conditional branch of the block's own path, counted
+from the start A in program order. For a window block these are the branches in address order
+up to the exit. For a trace block they are the conditional micro-ops of the delivered line or
+prefix in line order, across embedded jumps and calls, and the line's last conditional is the
+slot after the embedded ones. This is the order in which P1 reads the slots: the BTB's
+conditional rank for a window block, and the embedded branch k and the exit slot of the trace
+selection for a trace block. The rules, for slots with ``trn_cond_valid`` set, are as follows.
 
 * The provider's counter of each slot moves one step toward the resolved direction, saturating
-  at 0 and 7 (tagged) or 0 and 3 (base). Slots without a branch keep their counter.
+  at 0 and 7 (tagged) or 0 and 3 (base). A not-taken update of a counter at 0 leaves it at 0,
+  and a taken update at the top leaves it there. Slots without a branch keep their counter.
 * In the slots where the provider's direction differs from the alternate's, the provider's
   useful bit is cleared if the provider was wrong in any of them, and otherwise set.
 * A block with a mispredicted slot (``trn_cond_pred`` not equal to ``trn_cond_taken``) whose
@@ -647,9 +671,9 @@ flight at once can overwrite each other's counter step. This costs accuracy only
 Write queue and lookup priority
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The queue holds four updates. An update that needs a write is dropped when the queue holds four
-at the start of its cycle, and ``trn_drop_event`` is high in that cycle. The oldest update
-writes every array it touches, in its bank, in one cycle.
+The queue holds eight updates. An update that needs a write is dropped when the queue holds eight
+at the start of the cycle after its ``trn_valid``, and ``trn_drop_event`` is high in that cycle.
+The oldest update writes every array it touches, in its bank, in one cycle.
 
 * It writes in any cycle in which the lookup does not read its bank (``lk_valid`` low, or
   ``lk_pc[5]`` names the other bank).
@@ -668,12 +692,12 @@ a conditional branch.
 Reset, timing and simulation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Reset empties the queue and clears the arbitration state, the aging counter, the allocation
-register and the useful bits. The arrays are not reset and nothing relies on their content, so
-predictions may be anything until the rows are written. The simulation model of the macro
-starts with random content, so that four-state runs see no unknown predictions.
-``trn_drop_event`` is never high during reset. ``lk_ready`` is high and an update is accepted
-in the first cycle after reset.
+Reset empties the queue and clears the registered request, the arbitration state, the aging
+counter, the allocation register and the useful bits, so every useful bit reads 0 after reset. The
+arrays are not reset and nothing relies on their content, so predictions may be anything until the
+rows are written. The simulation model of the macro starts with random content, so that four-state
+runs see no unknown predictions. ``trn_drop_event`` is never high during reset. ``lk_ready`` is
+high and an update is accepted in the first cycle after reset.
 
 Synthesis of the unit alone at the slow corner (RVT cells, 2.5 ns clock) and static timing of
 its netlist without wires gave these paths. With its own estimate of wires, synthesis put the
@@ -689,8 +713,9 @@ registered rows through the useful bits to the P1 registers            P0     1.
 ``trn_*`` to the queue                                                 any    1.28
 =====================================================================  =====  ==========
 
-Cycle N therefore leaves ``lfe_npc`` about 1.75 ns to settle ``lk_valid``, and ``lk_pc``
-must settle about 0.15 ns earlier than that, because ``lk_valid`` depends on ``lk_ready``.
+The last path was timed before the request register was added, and it now starts at that register.
+Cycle N therefore leaves ``lfe_npc`` about 1.75 ns to settle ``lk_valid``, and ``lk_pc`` must
+settle about 0.15 ns earlier than that, because ``lk_valid`` depends on ``lk_ready``.
 
 lfe_ftq
 ~~~~~~~
@@ -1067,7 +1092,7 @@ Port                          Dir    Meaning
 ``p1_xfer_target[k]``         out    its target, valid with ``p1_xfer_target_ok[k]``
 ``p1_xfer_fall[k]``           out    the address after it, window base plus ``2 * end``
 ``p1_seq``                    out    window base plus 32
-``p1_meta``                   out    ``p1_hit`` (``LFE_BTB_META_W`` is 1)
+``p1_meta``                   out    ``|p1_xfer_valid`` (``LFE_BTB_META_W`` is 1)
 ``trn_valid``, ``trn_blk``    in     committed FTQ block
 ``trn_drop_event``            out    a training request found the queue full
 ============================  =====  ============================================================
@@ -1076,17 +1101,34 @@ P1 gives the transfers at or after A in end order, packed from slot 0, and the c
 them in slot order. The outputs hold while A is in P1 and change only at ``adv``.
 
 **Training.** The committed block is registered on entry, because ``trn_blk`` comes late from the
-FTQ's read-out, so a request reaches the queue one cycle after ``trn_valid``. Every committed
-window block becomes a request, except a trace block (its records hold slots, not window
-positions), a block whose end does not lie after its start or lies past 17, and a block that
-has no exit transfer and missed in P1. The target region select is found by comparison, not by
-subtraction. The queue holds four requests, and a request that finds it full is dropped with
-``trn_drop_event`` (one cycle after its ``trn_valid``). Training is a three-step
-pipeline. The queue head reads its set, the new row is computed in the next cycle (mod), and a
-changed row waits in a two-row write buffer until its bank is free. A read can issue in every
-cycle, and a read and a write can go to the two banks in one cycle. A read waits while an update
-of the same set is in mod or in the write buffer, so updates of one set apply in commit order,
-and while the buffer could not take its row. The rules for the new row are:
+FTQ's read-out, so a request reaches the queue one cycle after ``trn_valid``. A committed block
+becomes a request unless one of these holds:
+
+* It is a trace block, whose records hold slots and not window positions.
+* Its end does not lie after its start, or lies past 17.
+* It has no exit transfer and P1 took no transfer from the BTB.
+* P1 took its transfers from the BTB and it committed with the exit that P1 gave it.
+
+P1 took the block's transfers from the BTB when ``p1_meta`` was high, which means that P1 saw at
+least one transfer at or after A (``|p1_xfer_valid``). The exit is the one P1 gave when the valid
+record whose position equals ``END`` has the committed kind and direction and, for a taken exit,
+the history pair ``hist_hash(END[3:0], NEXT[4:1])`` of the committed next PC. When no record lies
+at ``END`` the exit must be ``NONE``. A repair rewrites ``END``, the kind, the direction and
+``NEXT`` but never a record, so a repair that changes the exit's position, kind or direction always
+fails this test, and a changed target fails it unless its pair happens to be equal. A block that
+passes would leave its row unchanged apart from the recent bit, so we do not train it. The cost is
+that a correctly predicted hit does not refresh its way's recent bit, and that a stale target whose
+new pair collides with the old one (one case in four of an aliased entry or rewritten code) stays
+until the exit changes.
+
+The queue holds eight requests, and a request that finds it full is dropped with
+``trn_drop_event`` (one cycle after its ``trn_valid``). Training is a three-step pipeline. The
+queue head reads its set, the new row is computed in the next cycle (mod), and a changed row
+waits in a two-row write buffer until its bank is free. A read can issue in every cycle, and a
+read and a write can go to the two banks in one cycle. A read waits while an update of the same
+set is in mod or in the write buffer, so updates of one set apply in commit order, and while the
+buffer could not take its row. The oldest row of the write buffer always sits at its head
+pointer. The rules for the new row are:
 
 #. A way matches when the set was written since reset, the way holds a transfer and its tag
    is equal.
@@ -1103,13 +1145,8 @@ and while the buffer could not take its row. The rules for the new row are:
    three are cleared.
 #. The other ways of a set not written since reset are written empty.
 
-**Bank sharing.** A lookup reads one bank. A training read or write takes a bank in a cycle in
-which no lookup uses it, and a write goes before a read of the same bank. When a training
-access has waited one cycle, ``lk_ready`` goes low for lookups in its bank unless ``lk_prio`` is
-high, but never in two cycles running, so training refuses lookups at most one cycle in two.
-``lk_ready`` depends only on the training state, ``lk_pc[5]`` and ``lk_prio``. A P0 that stalls
-(no ``adv``, ``flush`` or ``p1_kill``) keeps its bank, because the macro holds its read data only
-until the next access.
+**Bank sharing.** Lookups, training reads and training writes meet in ``lfe_bank_arb`` (see
+`lfe_bank_arb`_), which the ITT shares.
 
 **Reset.** The arrays are never cleared. A 1,024-bit register of sets written since reset is
 cleared instead, so the BTB is empty after reset and no array content is read before it is
@@ -1121,25 +1158,34 @@ earliest.
 lfe_itt
 ~~~~~~~
 
-The indirect target table has 512 direct-mapped entries in two banks of 256, for ``jalr`` exits
-that are not returns (``JALR``, ``ICALL``). It is keyed on the block start A, because a block has
-at most one indirect exit, and on the path history through the folds of TAGE table 2 (32
+The indirect target table has 512 direct-mapped entries in two banks of 256. It predicts the target
+of ``jalr`` exits that are not returns (``JALR``, ``ICALL``). It also learns returns whose target
+the return stack got wrong, such as a ``jr t0`` dispatch that the hint rules make a return, but P1
+takes every return's target from the return stack. It is keyed on the block start A, because a
+block has at most one indirect exit, and on the path history through the folds of TAGE table 2 (32
 history bits). With ``fi``, ``fa`` and ``fb`` that table's index fold and tag folds A and B:
 
 * bank ``A[5]`` (the BTB's bank bit, so ``lk_ready`` depends on ``lk_pc`` alone)
 * row ``A[13:6] ^ A[21:14] ^ fi[7:0] ^ fi[9:8]``
 * tag ``A[39:22] ^ {fa, fb, 0} ^ A[4:1]`` (18 bits)
 
-An entry is ``{confidence (2), tag (18), target VA[48:1]}`` (68 bits), and each bank sits on two
-``fakeram7_256x34`` macros. The target is sign-extended from ``VA[48]``, which gives back every
-Sv39 and Sv48 address and every bare address below 2^48. Valid bits are 512 flops, cleared at
-reset, and a bit is set one cycle after its entry is written, as in ``lfe_btb``.
+Lookup and training form the row and tag with the same function, from ``lk_pc`` and ``lk_fold``
+in the lookup cycle and from ``trn_pc`` and ``trn_fold`` (the FTQ's snapshot of the same folds at
+the block start) at commit. An entry is ``{confidence (2), tag (18), target VA[48:1]}`` (68
+bits), and each bank sits on two ``fakeram7_256x34`` macros. The target is sign-extended from
+``VA[48]``, which gives back every Sv39 and Sv48 address and every bare address below 2^48.
+Valid bits are 512 flops, cleared at reset, and a bit is set one cycle after its entry is
+written, as in ``lfe_btb``.
 
-The ports follow ``lfe_btb`` for the lookup, with ``lk_fold`` added. ``p1_hit`` is a tag match at
-any confidence, ``p1_target`` the stored target and ``p1_meta`` equals ``p1_hit``
-(``LFE_ITT_META_W`` is 1). ``trn_pc`` is the block start, not the ``jalr``'s own PC, and
-``trn_fold`` the block's fold snapshot. The table cannot see the exit kind, so ``trn_valid``
-must be high only for a committed block whose exit is a ``JALR`` or ``ICALL``.
+The ports follow ``lfe_btb`` for the lookup, with ``lk_fold`` added. ``p1_hit`` is a valid entry
+whose tag matches and whose confidence is 1 to 3, ``p1_target`` its target, and ``p1_meta``
+equals ``p1_hit`` (``LFE_ITT_META_W`` is 1). A new entry therefore predicts only after its target
+has been seen a second time. ``trn_pc`` is the block start, not the ``jalr``'s own PC,
+``trn_fold`` the block's fold snapshot and ``trn_target`` its committed next PC. The table cannot
+see the exit kind, so ``lfe_npc`` raises ``trn_valid`` only for a block that it should learn.
+
+After training on a committed block with start A, fold snapshot F and target T, the entry at
+the row and tag of (A, F) is updated as follows.
 
 ============================================  ================================================
 Entry at training                             Update
@@ -1153,8 +1199,44 @@ no match, empty or confidence 0               allocated with the new tag and tar
                                               confidence 0
 ============================================  ================================================
 
-Training uses a two-request queue, and a request that finds it full is dropped. The training
-pipeline and the bank rules are those of ``lfe_btb``, with entries in place of set rows.
+So a block that commits the same target twice under the same history hits with that target
+from the next lookup after the second update is written, unless another block maps to the
+same entry in between.
+
+The committed block is registered on entry, because the training inputs come late from the
+FTQ's read-out, and it reaches a four-request queue one cycle after ``trn_valid``. A request
+that finds the queue full is dropped, and the internal pulse ``trn_drop_event`` is high in that
+cycle for the bound checker and the cycle accounting. The training pipeline is that of
+``lfe_btb``, with entries in place of set rows, and the banks are shared through
+``lfe_bank_arb``.
+
+lfe_bank_arb
+~~~~~~~~~~~~
+
+``lfe_btb`` and ``lfe_itt`` each hold one instance, which shares the two banks of the table
+between the lookup and the training pipeline's read and write. Bank b is used in a cycle by at
+most one of these:
+
+* the lookup, when ``lk_valid`` is high and ``lk_bank`` is b,
+* the training write, when ``wr_grant`` is high and ``wr_bank`` is b,
+* the training read, when ``rd_grant`` is high and ``rd_bank`` is b.
+
+The lookup always goes first. A write is granted when it wants a bank that the lookup leaves
+free, and a read when it also does not meet a wanted write of its bank, so a write goes before
+a read of the same bank. A P0 that stalls (P0 valid and none of ``adv``, ``flush`` or
+``p1_kill``) keeps its bank, because the macro holds its read data only until the next access.
+``p0_bank`` is the bank read for the block in P0.
+
+When a training access has waited one cycle, ``lk_ready`` goes low for lookups in its bank
+unless ``lk_prio`` is high, but never in two cycles running, so training refuses lookups at most
+one cycle in two. ``lk_ready`` depends only on the arbitration state, ``lk_bank`` and
+``lk_prio``.
+
+The checker ``lfe_bank_arb_chk`` serves both instances. It asserts one access per bank and
+cycle, no grant without a request, the pinned bank of a stalled P0, that a lookup is issued only
+with ``lk_ready`` and replaces only a P0 block that moved or was squashed, that ``lk_ready`` is
+high with ``lk_prio``, low only while a training access waits and never low in two cycles
+running.
 
 lfe_ras
 ~~~~~~~
