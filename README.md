@@ -126,10 +126,9 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-bandwidth`: the 4.5 micro-ops per cycle target is missed on every kernel after two attempts (best 2.120 on recursion, worst 0.538 on switch), because prediction limits the front end: one block per cycle, short trace lines that end after every call and `jalr`, about 15 cycles per misprediction, and short kernels dominated by cold misses and training.
 - `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is missed after two attempts (best 1.21, worst 0.86 on rvc), because trace blocks are short, half of the trace hits on loops are partial, and tag read-modify-writes refuse up to 13 % of lookups on rvc.
 - `target-timing`: `make synth` misses 2.5 ns at the slow corner after two attempts by 352 ps (netlist, ideal clock); the worst paths are the AXI `arready` input to the 64-bit prefetch counter (-352 ps with a 500 ps input budget), the return stack's depth to its top register (-300 ps), the commit port to the return stack through the FTQ (-240 ps), `m_uop_ready` to the micro-op counter (-258 ps) and the ITLB walker handshake to its counter (-173 ps).
-- `btb-training-drops`: the main BTB drops 17 to 38 % of its training updates when a block commits every cycle (seen in `test-bpu`); the specification sets no bound, and this costs prediction accuracy only.
-- `itt-recursion-miss`: on recursion the indirect target table never hits the trace block that ends in the indirect call at 0x8000009c although it was trained with that target; the micro-BTB's correction hides most of the cost, and the cause is not found.
+- `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack.
 - `tfill-trace-repair`: a back-end repair inside a trace block delivered after the open fill line drops that line although it is correct, because the fill unit does not see trace deliveries; this costs fills only.
-- `mutant-19`: the planted fault that freezes the ITT's write-buffer tail survives `test-bpu`, because no test checks the ITT's targets and a wrong target costs only a misprediction.
+- `mutant-18`: the planted fault in the P0 valid bit of the shared bank arbitration survives `test-bpu`, because the predictor testbench does not compile the arbitration checker (`lfe_bank_arb_chk`) whose assertions catch it in the top-level runs.
 - `mutant-21`: the planted fault that inverts TAGE's counter saturation on a not-taken update survives `test-bpu`, whose learning thresholds are loose enough to pass with weaker counters.
 - `mutant-29`: the planted fault that stops TAGE's useful bits from clearing at reset survives `test-bpu`, because useful bits change only which entry is replaced.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle), and 645 cycles in chicken-bit mode (1.28 times).
