@@ -808,6 +808,22 @@ mismatch whatever the line holds.
 in the same cycle. It is allowed only when no unfetched entry exists, so the written entry is the
 one fetch would take next, and the checker asserts it.
 
+**Storage.** The entries are flops (``entry_reg``, 48 x 417 = 20,016 bits, beside the
+fall-through array of 48 x 63 bits), although ``entry_reg`` is over the layout flow's
+4,096-bit memory limit. We keep them in flops because of their read ports:
+
+* fetch, prefetch, commit and repair read entries in the same cycle, and a redirect rewrites
+  the named entry while P1 writes a new one;
+* repair needs the named entry's snapshot and transfer records in the cycle after the redirect
+  is sampled;
+* the trace marks compare ``tc_chg_vec`` with the ``TSET`` and ``TWAY`` of every entry in every
+  cycle.
+
+The training metadata (``META``, 24 bits of an entry) is the only field that commit alone reads.
+Moving it into 1R1W register-file macros would still leave over 18,000 bits of ``entry_reg`` in
+flops, so the memory limit (``SYNTH_MEMORY_MAX_BITS``) is raised to 32,768 bits in synthesis
+and in the layout config instead. No other array of the design is over 4,096 bits in flops.
+
 lfe_fseq
 ~~~~~~~~
 
@@ -975,12 +991,31 @@ reset), written with the buffer's unused bit at install and cleared by an array 
 is a forwarded hit from an unused buffer or an array hit on a marked location, so each prefetch
 fill counts at most once. A forwarded hit in the install cycle installs the line unmarked.
 
+**Kill broadcast.** The kill must leave the cache early in its cycle, because the trace cache
+compares it with every source record and the FTQ marks its trace entries from that compare in
+the same cycle. So the kill starts at flops and never reads the valid-bit array through a set
+mux:
+
+* The install candidates (live, complete and error-free buffers) are registered from the
+  buffers' next state, and the lowest candidate installs.
+* Each fill buffer keeps the valid bit of the way it claimed. The bit is taken at allocation
+  and cleared by fence.i or by a probe hit on that way, and the install's kill uses it. No
+  other install can set it meanwhile, because the way stays claimed while the buffer is live.
+* An accepted invalidation registers the valid bits of its set from the next state of that
+  cycle, which are the bits of the probe cycle, and the probe compares its tags under them.
+* ``kill_set`` and ``kill_way`` are the probe's location in a probe cycle and the first
+  candidate's otherwise. They have meaning only with ``kill_valid``.
+
+``lfe_icache_chk`` asserts that the install kill and the probed valid bits equal the array
+whenever they are used.
+
 **Timing.** The take cycle runs from the prefetch pointer through the FTQ read mux and the
 second ITLB compare to the tag macro address, the same depth as F0. The decision cycle runs
 from the tag macro through the compare and the buffer checks to the buffer and AR registers, as
 F1's miss path does, plus the gate on F1's own allocation. The decision also reaches
 ``pf_ready`` and the FTQ's prefetch pointer in that cycle, as F1's hit reaches ``fetch_ready``.
-None of these paths has been timed.
+In ``make synth`` the take cycle misses 2.5 ns by 84 ps at the tag macro address, and the
+decision cycle meets it.
 
 **Checks.** ``lfe_icache_chk`` asserts that no two live buffers hold one line, that a prefetch
 allocation leaves a buffer idle, names no line a busy buffer holds, and never meets a flush, a
@@ -1005,6 +1040,11 @@ Port                                Dir     Meaning
 ``tc_clear``                        in      marks the carry, the group emitted and the group in F3 unfit
 ==================================  ======  ===============================================================
 
+The decode-redirect fields other than ``dec_rdr_valid`` load with every bundle rather than on
+the redirect itself, because the redirect decision comes late from the target compare. They
+hold meaning only in the cycle in which ``dec_rdr_valid`` is high, and the FTQ reads them only
+then.
+
 lfe_decode
 ~~~~~~~~~~
 
@@ -1019,7 +1059,8 @@ lfe_uopq
 ``m_uop_ready`` and the eight output lanes. The output lanes are registers.
 
 The two inputs are never valid in the same cycle (the checker asserts it), so the queue takes
-whichever group is present through one input mux. Like a decoded group, a trace group goes
+whichever group is present through one input mux per lane, selected by that lane's bit of
+``in_valid``. The bit comes from a register, and a lane with neither valid bit is not written. Like a decoded group, a trace group goes
 straight into the output register when the queue is empty or its output is taken.
 
 lfe_regs
@@ -1046,6 +1087,16 @@ Counter                Event
 ``PF_ISSUED``,         ``pf_issue_event`` and ``pf_useful_event`` of ``lfe_icache``
 ``PF_USEFUL``
 =====================  ========================================================================
+
+Several events come from ports (``m_uop_ready``, ``m_axi_arready``, ``m_ptw_req_ready``) or
+from late unit logic, so every event is registered before it counts. A counter is a 32-bit low
+half, a 32-bit high half and a flag that marks the upper 28 bits of the low half all ones. The
+low half adds the registered event (up to 8 for ``UOPS``) to its low four bits, and the high
+half increments when that add carries out while the flag is set, so no carry chain is longer
+than 32 bits and the two halves always agree. The value a read takes is the counter plus its
+registered event, which is the counter's next state, so software sees the counts as if the
+events were added in their own cycle. ``lfe_regs_chk`` keeps a plain 64-bit sum of every event
+and asserts that each counter's read value equals it in every cycle.
 
 lfe_btb
 ~~~~~~~
@@ -1748,3 +1799,8 @@ bits, source records and replacement state of the caches and predictors. Valid b
 useful bits and replacement state are reset. Payloads that are read only behind a valid bit or
 after a write (the micro-BTB entries, the return stack's addresses, the trace candidates) are
 not.
+
+The FTQ's ``entry_reg`` (20,016 bits) is the one flop array over the flow's 4,096-bit memory
+limit. It stays in flops because fetch, prefetch, commit and repair read it in the same cycle
+and repair reads the named entry in the cycle after the redirect (see `lfe_ftq`_), so
+synthesis and the layout config raise ``SYNTH_MEMORY_MAX_BITS`` to 32,768 bits.
