@@ -104,11 +104,20 @@ bind lfe_top lfe_decode_chk u_trace_decode_chk (
     .uop_lane (trace_uop_lane)
 );
 
+bind lfe_bank_arb lfe_bank_arb_chk u_bank_arb_chk (.*);
+
 bind lfe_btb lfe_btb_chk u_btb_chk (.*);
 
 bind lfe_itt lfe_itt_chk u_itt_chk (.*);
 
 bind lfe_ras lfe_ras_chk u_ras_chk (.*);
+
+bind lfe_tage lfe_tage_chk #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_tage_chk (
+    .*,
+    .queue_count(u_train.count_reg)
+);
 
 bind lfe_tfill lfe_tfill_chk #(
     .QUEUE_DEPTH(QUEUE_DEPTH)
