@@ -1475,6 +1475,7 @@ Port                            Dir    Meaning
 ``fl_src_valid/set/way``        in     the group's I-cache location (valid low for forwarded data)
 ``fl_unfit``                    in     the group must not be used for filling
 ``fl_gap``                      in     an FTQ block was delivered between this group and the last
+``tr_valid``, ``tr_idx``        in     a trace block entered the micro-op queue, and its FTQ index
 ``rep_valid``                   in     FTQ repair this cycle
 ``rep_none``, ``rep_idx``,      in     the repair names no entry, or the FTQ index and slot of the
 ``rep_slot``                           micro-op it names (``rep_at`` is not used)
@@ -1543,18 +1544,23 @@ never lies before the line's first micro-op.
 * In the ``be_flush`` cycle the group in the scan entered the queue one edge earlier and is
   younger than the named micro-op, so it is dropped. No line is queued in that cycle or in the
   repair cycle that follows.
-* The back-end repair keeps the open line, complete or not, only when it names the FTQ entry
-  of the line's last micro-op at a later slot. ``rep_none`` and every other entry drop the
-  line in the cycle after the repair. The fill unit sees neither the commit pointer nor trace
-  deliveries, so it takes every other entry as older than the line. The one wrong case is a
-  repair inside a trace block delivered after the line, where a good line is lost.
+* The back-end repair keeps the open line, complete or not, when it names the FTQ entry of
+  the line's last micro-op at a later slot, or an entry delivered from the trace cache after
+  the line. ``rep_none`` and every other entry drop the line in the cycle after the repair.
+  The fill unit does not see the commit pointer, so it takes every other entry as older than
+  the line.
+* The line records the FTQ index of every trace block that enters the micro-op queue after
+  its last micro-op (``tr_valid``, one bit per entry, cleared when the line takes micro-ops
+  or a new line starts). No group joins the line after such a block, because the next group
+  arrives with ``fl_gap``. An index in this set names the newest entry of that index, which
+  lies after the line, even when the FTQ has wrapped since the line's own entries.
 * A decode or trace-mismatch repair is registered and compared in the next cycle with the
   open line as the scan of the repair cycle left it. The line records the FTQ entries it holds
   micro-ops of (one bit per entry). The line is dropped when the repair names no entry, or when
-  the named entry is one of them, unless it is the last micro-op's entry at a later slot. Any
-  other entry is younger than the line and keeps it. A decode repair that names the last
-  micro-op of the open line therefore drops it, even though that micro-op carries the
-  corrected exit.
+  the named entry is one of them, unless it is the last micro-op's entry at a later slot or a
+  trace entry recorded after the line. Any other entry is younger than the line and keeps
+  it. A decode repair that names the last micro-op of the open line therefore drops it, even
+  though that micro-op carries the corrected exit.
 * A line queued in the repair cycle of a decode or trace-mismatch repair, or one that ended
   inside its own group, is kept. Its path ends at the named micro-op at the latest, and that
   micro-op is correct.
@@ -1603,7 +1609,8 @@ each is stated in detail in the unit section named.
   Every block therefore has at most one return-stack action, at its exit.
 * The fill unit closes the open line before any micro-op that does not follow its
   predecessor's predicted next PC. A back-end repair drops the open line unless it names a
-  later slot of the FTQ entry that holds the line's last micro-op, and a line completing in
+  later slot of the FTQ entry that holds the line's last micro-op or a trace block delivered
+  after the line, and a line completing in
   the cycle of the redirect is dropped with the group in the scan. A decode or name-mismatch
   repair drops the open line when it names no entry or an entry that the line holds, unless it
   names a later slot of the line's last entry (`lfe_tfill`_). Forwarded fill data and groups

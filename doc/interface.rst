@@ -855,7 +855,8 @@ Requests that meet
    * - redirect and a trace line that the fill unit completes in the same cycle
      - A back-end redirect drops the group being scanned, so the line does not complete, and
        no line is queued in that cycle or in the repair cycle. The open line is then kept only
-       when the redirect names a later slot of the FTQ entry that holds its last micro-op.
+       when the redirect names a later slot of the FTQ entry that holds its last micro-op, or a
+       trace block delivered after that micro-op.
        A decode or trace name-mismatch redirect drops it when it names no entry or an entry
        that the line holds, unless it names a later slot of the line's last entry. Lines
        already queued are kept.

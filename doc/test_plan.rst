@@ -120,7 +120,8 @@ low and a high cluster of the address space, with biased conditional branches, `
 every ``jalr`` kind and illegal instructions. The regions share I-cache sets, so installs
 replace valid lines. A walker follows the predicted path and cuts it into FTQ window blocks
 and groups of up to eight micro-ops, each with its I-cache location, some of them forwarded or
-unfit, and some blocks become trace blocks (``fl_gap``) or fetch faults.
+unfit, and some blocks become trace blocks (``tr_valid`` in their delivery cycle, ``fl_gap`` on
+the next group) or fetch faults.
 
 The checks are these:
 
@@ -152,7 +153,8 @@ seeds 1 to 6                random traffic in busy and calm phases: back-end red
                             reads, and resets in mid-traffic with random inputs during reset
                             and every port used in the first cycle after it
 ``redirect_positions``      dense redirects, required at every position of an open line,
-                            before it, and on a line completing in the cycle of the repair
+                            before it, on a line completing in the cycle of the repair, and
+                            inside a trace block delivered after the open line (kept)
 ``prio_backpressure``       runs of lookups with ``lk_prio`` that hold the tag port, dense
                             reads, no gaps between groups, so the write queue overflows
 ``kill_fence_storm``        dense kills aimed at recorded locations, fences and

@@ -23,6 +23,10 @@ module lfe_tfill #(
     input wire fl_unfit,
     input wire fl_gap,
 
+    // trace block entering the micro-op queue
+    input wire                      tr_valid,
+    input wire [`LFE_FTQ_IDX_W-1:0] tr_idx,
+
     // repairs
     input wire                      rep_valid,
     input wire                      rep_none,
@@ -236,11 +240,40 @@ module lfe_tfill #(
     line_kill = line_kill && kill_valid;
   end
 
-  // A back-end repair names a micro-op delivered before the group in the scan. Only a later
-  // slot of the last micro-op's entry is known to lie after the line, so every other entry
-  // drops it, which also drops a good line when the repair names a trace block delivered after
-  // it.
-  wire rep_keep = !rep_none && (rep_idx == line_idx_reg) && (rep_slot > line_slot_reg);
+  // TRACE DELIVERIES
+  // Entries delivered from the trace cache after the last micro-op taken into the line. No
+  // group joins the line after one of them, so the set only grows until the line is reloaded.
+  // An index in the set names the newest entry of that index, which lies after the line.
+  reg               trace_valid_reg;
+  reg [  IDX_W-1:0] trace_idx_reg;
+  reg [ENTRIES-1:0] trace_after_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) trace_valid_reg <= 1'b0;
+    else trace_valid_reg <= tr_valid && !be_flush;
+  end
+
+  always @(posedge clk) begin
+    if (tr_valid) trace_idx_reg <= tr_idx;
+  end
+
+  reg [ENTRIES-1:0] trace_entry;
+
+  always @* begin : trace_entry_decode
+    integer e;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      trace_entry[e] = trace_valid_reg && (trace_idx_reg == e[IDX_W-1:0]);
+    end
+  end
+
+  reg rep_traced;
+  reg dec_traced;
+
+  // A back-end repair names a micro-op delivered before the group in the scan. A later slot of
+  // the last micro-op's entry and an entry delivered from the trace cache after the line lie
+  // after it. Every other entry is taken as older and drops the line.
+  wire rep_keep = !rep_none &&
+      (((rep_idx == line_idx_reg) && (rep_slot > line_slot_reg)) || rep_traced);
 
   always @(posedge clk) begin
     if (!rst_n) rep_drop_reg <= 1'b0;
@@ -275,12 +308,17 @@ module lfe_tfill #(
   always @* begin : dec_entry
     integer e;
     dec_in_line = 1'b0;
+    rep_traced  = 1'b0;
+    dec_traced  = 1'b0;
     for (e = 0; e < ENTRIES; e = e + 1) begin
       if (line_entry_reg[e] && (dec_idx_reg == e[IDX_W-1:0])) dec_in_line = 1'b1;
+      if (trace_after_reg[e] && (rep_idx == e[IDX_W-1:0])) rep_traced = 1'b1;
+      if (trace_after_reg[e] && (dec_idx_reg == e[IDX_W-1:0])) dec_traced = 1'b1;
     end
   end
 
-  wire dec_after = (dec_idx_reg == line_idx_reg) && (dec_slot_reg > line_slot_reg);
+  wire dec_after = ((dec_idx_reg == line_idx_reg) && (dec_slot_reg > line_slot_reg)) ||
+      dec_traced;
   wire dec_drop = dec_rep_reg && !line_done_reg && (dec_none_reg || (dec_in_line && !dec_after));
 
   wire ctx_mix = !line_done_reg && grp_seen && (ctx != line_ctx_reg);
@@ -657,6 +695,12 @@ module lfe_tfill #(
     if (!rst_n) line_entry_reg <= {ENTRIES{1'b0}};
     else if (start_new) line_entry_reg <= grp_entry;
     else if (|take_old) line_entry_reg <= line_entry_reg | grp_entry;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) trace_after_reg <= {ENTRIES{1'b0}};
+    else if (line_load) trace_after_reg <= trace_entry;
+    else trace_after_reg <= trace_after_reg | trace_entry;
   end
 
   // CHAIN AND REPAIR SOURCE

@@ -594,7 +594,8 @@ module lfe_top (
       .kill_event   (tc_kill_event)
   );
 
-  // The fill unit sees every decoded group that F3 writes into the queue.
+  // The fill unit sees every decoded group that F3 writes into the queue, and the FTQ index of
+  // every trace block written there.
   lfe_tfill u_tfill (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -608,6 +609,8 @@ module lfe_top (
       .fl_src_way  (pd_src_way),
       .fl_unfit    (pd_unfit),
       .fl_gap      (fl_gap),
+      .tr_valid    (trace_uop_valid[0]),
+      .tr_idx      (trace_uop_lane[`LFE_PDI_FTQ_LSB+:`LFE_FTQ_IDX_W]),
       .rep_valid   (rep_valid),
       .rep_none    (rep_none),
       .rep_idx     (rep_idx),

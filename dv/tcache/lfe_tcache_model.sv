@@ -525,6 +525,7 @@ package lfe_tcache_model_pkg;
     int rep_slot;
     bit rep_back;  // a back-end repair (be_flush was high in the previous cycle)
     longint rep_seq;  // stream position of the named micro-op, from the stimulus
+    bit rep_trace;  // the named micro-op came from a trace block
     bit be_flush;
     bit kill_valid;
     int kill_set;
@@ -1015,7 +1016,8 @@ package lfe_tcache_model_pkg;
       if (s.rep_valid && s.rep_back) begin
         if (pend_valid) begin
           uop_t last = pend_line.uops[pend_line.len-1];
-          if (!s.rep_none && s.rep_idx == last.idx && s.rep_slot > last.slot) begin
+          if (!s.rep_none && ((s.rep_idx == last.idx && s.rep_slot > last.slot) ||
+                              (s.rep_trace && s.rep_seq > last.seq))) begin
             board.bump("repair_keeps_held_line");
           end else if (s.rep_none || s.rep_seq > last.seq) begin
             // The port rules leave these free, and the unit drops them.
@@ -1032,6 +1034,9 @@ package lfe_tcache_model_pkg;
           uop_t last = open_uops[$];
           if (!s.rep_none && s.rep_idx == last.idx && s.rep_slot > last.slot) begin
             board.bump("repair_keeps_line");
+          end else if (!s.rep_none && s.rep_trace && s.rep_seq > last.seq) begin
+            // a trace block delivered after the line lies after its last micro-op
+            board.bump("repair_keeps_line_trace");
           end else if (s.rep_none || s.rep_seq > last.seq) begin
             // The port rules leave these free, and the unit drops them.
             board.bump(s.rep_none ? "repair_none_open" : "repair_younger_open");

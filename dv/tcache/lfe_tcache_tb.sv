@@ -58,6 +58,8 @@ module lfe_tcache_tb;
   logic [            `LFE_IC_WAY_W-1:0] fl_src_way = '0;
   logic                                 fl_unfit = 1'b0;
   logic                                 fl_gap = 1'b0;
+  logic                                 tr_valid = 1'b0;
+  logic [           `LFE_FTQ_IDX_W-1:0] tr_idx = '0;
   logic                                 rep_valid = 1'b0;
   logic                                 rep_none = 1'b0;
   logic [           `LFE_FTQ_IDX_W-1:0] rep_idx = '0;
@@ -130,6 +132,8 @@ module lfe_tcache_tb;
       .fl_src_way  (fl_src_way),
       .fl_unfit    (fl_unfit),
       .fl_gap      (fl_gap),
+      .tr_valid    (tr_valid),
+      .tr_idx      (tr_idx),
       .rep_valid   (rep_valid),
       .rep_none    (rep_none),
       .rep_idx     (rep_idx),
@@ -405,6 +409,9 @@ module lfe_tcache_tb;
         trc_start = start;
         stream_stopped = 1;
       end else begin
+        // delivered now, so no group enters the queue in this cycle
+        tr_valid = 1'b1;
+        tr_idx = `LFE_FTQ_IDX_W'(idx);
         gen_block(now, 1);
         if (out_groups.size() > 0) out_groups[0].gap = 1;
       end
@@ -484,6 +491,14 @@ module lfe_tcache_tb;
         near.push_back(cand[j]);
       if (near.size() > 0) return near[rng.below(near.size())];
     end
+    if (fill.open && rng.chance(300)) begin
+      // a trace block delivered after the open line
+      int after[$];
+      foreach (cand[j])
+      if (log_uops[cand[j]].trace && log_uops[cand[j]].u.seq > fill.open_uops[$].seq)
+        after.push_back(cand[j]);
+      if (after.size() > 0) return after[rng.below(after.size())];
+    end
     return cand[rng.below(cand.size()<24?cand.size() : 24)];
   endfunction
 
@@ -513,6 +528,7 @@ module lfe_tcache_tb;
   // STREAM DRIVER
   bit     drv_rep_back;
   longint drv_rep_seq;
+  bit     drv_rep_trace;
   longint trc_seq;
   group_c drv_group;  // group driven in this cycle, for the monitor
 
@@ -539,6 +555,7 @@ module lfe_tcache_tb;
     rep_at = be_kind == `LFE_RDR_AT;
     drv_rep_back = 1;
     drv_rep_seq = be_none ? Never : u.seq;
+    drv_rep_trace = !be_none && be_named.trace;
     case (be_kind)
       `LFE_RDR_BRANCH:
       target = (u.xfer == `LFE_XFER_COND) ?
@@ -653,7 +670,7 @@ module lfe_tcache_tb;
       gen_block(now, 0);
       if (trc_cycle != Never) trc_seq = seq_before;
     end
-    if (!quiet && out_groups.size() > 0 && now >= resume_at && now >= install_hold &&
+    if (!quiet && !tr_valid && out_groups.size() > 0 && now >= resume_at && now >= install_hold &&
         kill_queue.size() == 0 && (first || !rng.chance(
             group_gap_pm
         ))) begin
@@ -834,6 +851,7 @@ module lfe_tcache_tb;
     fl_valid = '0;
     fl_gap = 1'b0;
     fl_unfit = 1'b0;
+    tr_valid = 1'b0;
     rep_valid = 1'b0;
     rep_none = 1'b0;
     rep_at = 1'b0;
@@ -844,6 +862,7 @@ module lfe_tcache_tb;
     rd_mark = 1'b0;
     drv_rep_back = 0;
     drv_rep_seq = Never;
+    drv_rep_trace = 0;
 
     // the pipeline registers of next-PC select follow the last edge
     if (drove_adv) begin
@@ -941,6 +960,7 @@ module lfe_tcache_tb;
       f.rep_slot = int'(rep_slot);
       f.rep_back = drv_rep_back;
       f.rep_seq = drv_rep_seq;
+      f.rep_trace = drv_rep_trace;
       f.be_flush = be_flush;
       f.kill_valid = kill_valid;
       f.kill_set = int'(kill_set);
@@ -1077,7 +1097,8 @@ module lfe_tcache_tb;
         need_covers = '{
             "cover_back_repair_before_open",
             "cover_decode_repair_completing_line",
-            "cover_back_repair_completing_line"
+            "cover_back_repair_completing_line",
+            "repair_keeps_line_trace"
         };
         // an open line holds at most seven micro-ops, because the eighth ends it
         for (int i = 0; i < LineUops - 1; i++)

@@ -37,6 +37,7 @@ module lfe_tfill_chk #(
     input logic                             line_done_reg,
     input logic [       `LFE_FTQ_IDX_W-1:0] line_idx_reg,
     input logic [          `LFE_SLOT_W-1:0] line_slot_reg,
+    input logic [         `LFE_FTQ_DEPTH-1:0] trace_after_reg,
     input logic                             push_valid,
     input logic [           `LFE_TFL_W-1:0] push_line,
     input logic                             queue_spill,
@@ -243,8 +244,8 @@ module lfe_tfill_chk #(
   a_be_repair_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
       be_rep_reg && rep_valid && line_valid_reg &&
-      (rep_none || rep_idx != line_idx_reg || rep_slot <= line_slot_reg)
-      |-> !push_valid ##1 !push_valid ##1 !line_valid_reg)
+      (rep_none || ((rep_idx != line_idx_reg || rep_slot <= line_slot_reg) &&
+      !trace_after_reg[rep_idx])) |-> !push_valid ##1 !push_valid ##1 !line_valid_reg)
   else $error("open line survives a repair at or before its last micro-op");
 
   // A decode or trace repair names the newest micro-op, so it drops the line that ends there.
@@ -259,7 +260,7 @@ module lfe_tfill_chk #(
   end
 
   wire dec_names_last = dec_seen && line_valid_reg && !line_done_reg &&
-      line_idx_reg == dec_idx && line_slot_reg >= dec_slot;
+      line_idx_reg == dec_idx && line_slot_reg >= dec_slot && !trace_after_reg[dec_idx];
 
   a_decode_repair_drop :
   assert property (@(posedge clk) disable iff (!rst_n) dec_names_last |-> !push_valid && drop_event)

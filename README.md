@@ -128,7 +128,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-timing`: `make synth` misses 2.5 ns at the slow corner after two attempts by 352 ps (netlist, ideal clock); the worst paths are the AXI `arready` input to the 64-bit prefetch counter (-352 ps with a 500 ps input budget), the return stack's depth to its top register (-300 ps), the commit port to the return stack through the FTQ (-240 ps), `m_uop_ready` to the micro-op counter (-258 ps) and the ITLB walker handshake to its counter (-173 ps).
 - `btb-training-drops`: the main BTB drops 17 to 38 % of its training updates when a block commits every cycle (seen in `test-bpu`); the specification sets no bound, and this costs prediction accuracy only.
 - `itt-recursion-miss`: on recursion the indirect target table never hits the trace block that ends in the indirect call at 0x8000009c although it was trained with that target; the micro-BTB's correction hides most of the cost, and the cause is not found.
-- `tfill-trace-repair`: a back-end repair inside a trace block delivered after the open fill line drops that line although it is correct, because the fill unit does not see trace deliveries; this costs fills only.
 - `mutant-19`: the planted fault that freezes the ITT's write-buffer tail survives `test-bpu`, because no test checks the ITT's targets and a wrong target costs only a misprediction.
 - `mutant-21`: the planted fault that inverts TAGE's counter saturation on a not-taken update survives `test-bpu`, whose learning thresholds are loose enough to pass with weaker counters.
 - `mutant-29`: the planted fault that stops TAGE's useful bits from clearing at reset survives `test-bpu`, because useful bits change only which entry is replaced.
