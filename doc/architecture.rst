@@ -1229,7 +1229,7 @@ Port                              Dir    Meaning
 ``fence_clear``                   in     fence.i or sfence.vma accepted this cycle
 ``lk_valid``, ``lk_pc``           in     lookup of block start A in cycle N
 ``lk_prio``                       in     first lookup after a repair, forces ``lk_ready`` high
-``lk_ready``                      out    low while the writer takes the tag port
+``lk_ready``                      out    low in a cycle that the writer claims the tag port
 ``adv``                           in     A moves from P0 to P1 at the end of this cycle
 ``p1_pred``                       in     TAGE's directions for A, slot k for branch k
 ``p1_*``                          out    selected line and block for A, as npc's ``tc_*`` list
@@ -1253,12 +1253,15 @@ Arrays and naming
 
 A line is named by its start ``VA[63:1]``, its path (``LFE_TC_PATH_W``) and its context. The
 set is ``VA[6:1] ^ VA[12:7]`` and the tag is ``VA[63:7]``. Both arrays sit behind
-``lfe_ram_1rw``.
+``lfe_ram_1rw``. The tag/descriptor array is split into four RAMs, each holding one pair of
+ways (0 and 1, 2 and 3, and so on) of every set. A lookup and the writer's read access all
+four, and a tag write only the pair of its way.
 
 =================  =============================  =============================================
 Array              Organization                   Macros
 =================  =============================  =============================================
-tag/descriptor     64 sets x 8 ways x 384 bits    12 x ``fakeram7_64x256``, all ways in one word
+tag/descriptor     4 x 64 sets x 2 ways x 384     12 x ``fakeram7_64x256``, 3 per pair of ways
+                   bits
 data               512 lines x 1,024 bits         8 x ``fakeram7_256x256``, address ``{set, way}``
 =================  =============================  =============================================
 
@@ -1353,17 +1356,26 @@ line taken while ``tc_disable`` is set, in a ``fence_clear`` cycle, in a cycle w
 ``tc_disable`` rises, or in a cycle whose kill names one of its sources is dropped without
 ``wr_abort``. A taken line then goes through these steps, one cycle each at best.
 
-#. **Read.** The tag set is read. ``lk_ready`` is low unless ``lk_prio`` is high. A lookup or
-   a write hold (below) in this cycle takes the port and the read waits.
-#. **Write.** ``lk_ready`` is low as in the read. The way is chosen from the array output and
-   the valid bits, and the whole set is written back with the new descriptor in that way. A
-   lookup or a write hold in this cycle takes the port and sends the line back to the read,
-   because the array output of the read is then lost. The written way's valid bit is cleared and its bit is set
-   in ``chg_vec``.
+#. **Read.** The tag set is read in a free port cycle (below).
+#. **Choose.** In the next cycle the way is chosen from the array output and the valid bits,
+   and the descriptor of the other way of its pair (the mate) is registered. This step does
+   not use the port, so a lookup in this cycle loses nothing.
+#. **Write.** In a free port cycle the pair RAM of the chosen way is written with the new
+   descriptor and the registered mate. The written way's valid bit is cleared and its bit is
+   set in ``chg_vec``. Only the writer writes the array, so the mate is still the array's
+   content.
 #. **Data.** The data word is written in the first cycle without ``rd_valid``. The valid bit is
    set and the sources are recorded when ``kill_valid``, ``fence_clear`` and a rise of
    ``tc_disable`` are all low in that cycle. A write in a kill cycle sets no valid bit and is
    repeated in the next free cycle, unless the kill names one of the line's sources.
+
+**Port sharing.** Lookups have the tag port. A cycle is free for the read or the write when
+``lk_valid`` is low and no write hold is in force. The read and the write steps each count the
+cycles they have waited for a free cycle. Once a step has waited 7 cycles, it claims the port:
+``lk_ready`` is low in that cycle unless ``lk_prio`` is high, and the step then takes place. A
+hold masks the claim and keeps ``lk_ready`` high. So a lookup is refused for one cycle at a
+time at most, only after 7 cycles in which the writer yielded, and never while the BPU leaves
+a free cycle within 7 cycles of each step. The count restarts at every step.
 
 The way is chosen in this order.
 
@@ -1394,15 +1406,15 @@ first of these cycles.
 * The eighth cycle after the lookup.
 
 Another lookup with ``lk_prio`` restarts the hold. While it holds, the writer neither reads
-nor writes the tag set, ``lk_ready`` stays high and a write step in progress goes back to the
-read. Data writes, kills, clears and cancels are not held. A hold ended by the eight-cycle
+nor writes the tag set and ``lk_ready`` stays high. Data writes, kills, clears and cancels are
+not held. A hold ended by the eight-cycle
 limit (for example after a suppressed lookup, which is never read) leaves the selected line
 open to a rewrite, and the FTQ's mark then keeps the read safe.
 
 A kill that names one of the sources of the line in progress, ``fence_clear`` or a rise of
 ``tc_disable`` cancels it in any step, and ``wr_abort`` is high in that cycle. A tag write in a
-cancelled cycle still happens and leaves its way invalid. The writer takes a line every four
-cycles at best, and each line costs the BPU two lookup cycles.
+cancelled cycle still happens and leaves its way invalid. The writer takes a line every five
+cycles at best.
 
 Kills, clears and fetch reads
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1438,17 +1450,22 @@ Path                                                               Cycle   Delay
 tag macro clock to the P1 registers                                P0      1.94
 P1 registers to ``p1_*``                                           P1      1.03
 ``p1_pred`` to ``p1_*``                                            P1      0.92
-tag macro clock to its write data                                  write   1.83
 writer registers to the younger bits                               write   2.35
 kill inputs to the line state                                      any     1.13
 ``rd_*`` to the data macro pins, with setup                        R       0.67
 data macro clock to ``rd_ok``                                      R+1     0.76
 =================================================================  ======  ==========
 
+These paths were timed before the tag array was split into pairs of ways. The choose step
+(tag macro clock to the chosen way and the mate registers) replaced the path from the tag
+macro clock to its write data (1.83 ns) and has not been timed since.
+
 The bound checker ``lfe_tcache_chk`` asserts the port rules above (``lk_ready`` with
-``lk_prio`` and ``lk_valid``, no transfer in reset, ``wr_ready`` while disabled, ``wr_abort``
-only with a write in progress, no data write beside a fetch read, no tag access during a
-write hold and a hold of at most eight cycles), the shape of every line
+``lk_prio`` and ``lk_valid``, no lookup refused two cycles in a row, a claimed cycle used by
+its step, no transfer in reset, ``wr_ready`` while disabled, ``wr_abort`` only with a write in
+progress, no data write beside a fetch read, no tag access during a write hold and a hold of
+at most eight cycles), that no line becomes valid after a kill of one of its sources or a
+clear since it was taken, the shape of every line
 taken, that a valid bit falls only with its ``chg_vec`` bit and rises only by a data write, that
 at most two ways match a lookup, that a hit names A's start and context, that ``p1_*`` hold
 while A waits in P1, that no two valid lines of a set share a name, and that every source of a
@@ -1626,9 +1643,11 @@ each is stated in detail in the unit section named.
   marked, and a marked entry takes the name-mismatch redirect whatever name it finds
   (`lfe_ftq`_). A line changed while its block waits in P0 or P1 is dropped from the selection
   or kept in ``chg_vec`` until the block is written.
+* Trace lookups have the tag port. The trace writer reads and writes it in cycles without a
+  lookup, and a step that has waited 7 cycles refuses one lookup (`lfe_tcache`_).
 * The first prediction read after a redirect (``lk_prio``) has priority over trace-tag writes
-  and training. An interrupted tag read-modify-write goes back to its read, a training write
-  waits or is dropped, and the trace writer is held off the tag port for up to eight cycles,
+  and training. A training write waits or is dropped, and the trace writer is held off the
+  tag port for up to eight cycles,
   until fetch has read the line selected for that block. This keeps the trace-hit redirect
   limit of 5 cycles (`Trace delivery`_). A kill or clear in the read cycle cannot be held off,
   and the block then restarts through the I-cache by a name-mismatch repair, past the
@@ -1663,7 +1682,7 @@ BTB                         2 banks x 512 x 512 (a set row of 4 ways)   8 x ``fa
 ITT                         2 banks x 256 x 68                          4 x ``fakeram7_256x34``
 TAGE base                   2 banks x 1,024 x 8                         4 x ``fakeram_512x8``
 TAGE T1 to T6               6 tables x 2 banks x 512 x 16               24 x ``fakeram_512x8``
-trace tag/descriptor        64 x 3,072 (8 ways of 384 bits)             12 x ``fakeram7_64x256``
+trace tag/descriptor        4 pairs of ways x 64 x 768                  12 x ``fakeram7_64x256``
 trace data                  512 x 1,024                                 8 x ``fakeram7_256x256``
 ==========================  ==========================================  ================================
 

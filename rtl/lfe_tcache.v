@@ -73,6 +73,8 @@ module lfe_tcache (
   localparam integer IC_WAY_W = `LFE_IC_WAY_W;
   localparam integer PLRU_W = `LFE_TC_PLRU_W;
   localparam integer ROW_W = `LFE_TCD_ROW_W;
+  localparam integer PAIRS = WAYS / 2;
+  localparam integer PAIR_W = `LFE_TCD_PAIR_W;
   localparam integer DATA_W = `LFE_TCW_W;
   localparam integer NAME_W = `LFE_TC_NAME_W;
   localparam integer UOPS_W = `LFE_TC_UOPS * `LFE_TCU_W;
@@ -101,23 +103,32 @@ module lfe_tcache (
   wire                    tag_ce;
   wire                    tag_we;
   wire [       ROW_W-1:0] tag_rdata;
-  wire [       ROW_W-1:0] tag_wdata;
+  wire [      PAIR_W-1:0] tag_wdata;
   wire [      LINE_W-1:0] tag_line = {tag_set, tag_way};
 
   assign lk_ready = rst_n && (!tag_busy || lk_prio);
 
-  lfe_ram_1rw #(
-      .DEPTH(SETS),
-      .WIDTH(ROW_W),
-      .MACRO("fakeram7_64x256")
-  ) u_tag (
-      .clk  (clk),
-      .ce   (lk_valid || tag_ce),
-      .we   (tag_we),
-      .addr (lk_valid ? lk_set : tag_set),
-      .wdata(tag_wdata),
-      .rdata(tag_rdata)
-  );
+  // One RAM per pair of ways, so that a tag write touches only the pair of its way and needs
+  // no read in the same or the previous cycle.
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_tag
+      wire pair_we = tag_we && (tag_way[WAY_W-1:1] == pair);
+
+      lfe_ram_1rw #(
+          .DEPTH(SETS),
+          .WIDTH(PAIR_W),
+          .MACRO("fakeram7_64x256")
+      ) u_tag (
+          .clk  (clk),
+          .ce   (lk_valid || tag_ce || pair_we),
+          .we   (pair_we),
+          .addr (lk_valid ? lk_set : tag_set),
+          .wdata(tag_wdata),
+          .rdata(tag_rdata[pair*PAIR_W+:PAIR_W])
+      );
+    end
+  endgenerate
 
   // DATA ARRAY
   wire              data_we;

@@ -29,7 +29,7 @@ module lfe_tcache_write (
     output wire [ `LFE_TC_WAY_W-1:0] tag_way,
     output wire [  `LFE_TC_WAYS-1:0] tag_partner,
     input  wire [`LFE_TCD_ROW_W-1:0] tag_rdata,
-    output wire [`LFE_TCD_ROW_W-1:0] tag_wdata,
+    output wire [ `LFE_TCD_PAIR_W-1:0] tag_wdata,
 
     // state of the set being written
     input wire [  `LFE_TC_WAYS-1:0] set_valid,
@@ -67,18 +67,26 @@ module lfe_tcache_write (
   localparam integer NAME_W = `LFE_TC_NAME_W;
   localparam integer UOPS_W = `LFE_TC_UOPS * `LFE_TCU_W;
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_READ = 2'd1;  // tag set read
-  localparam [1:0] ST_WRITE = 2'd2;  // way chosen, tag set written
-  localparam [1:0] ST_DATA = 2'd3;  // data write waits for a cycle without a fetch read
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_READ = 3'd1;  // tag set read in a free port cycle
+  localparam [2:0] ST_CHOOSE = 3'd2;  // way chosen from the array output
+  localparam [2:0] ST_WRITE = 3'd3;  // way pair written in a free port cycle
+  localparam [2:0] ST_DATA = 3'd4;  // data write waits for a cycle without a fetch read
 
   localparam [2:0] TERM_NONE = 3'd3;
   localparam [LEN_W-1:0] LEN_ONE = {{(LEN_W - 1) {1'b0}}, 1'b1};
 
+  localparam integer WAIT_W = 3;
+  localparam [WAIT_W-1:0] WAIT_LIMIT = 3'd7;  // port cycles given to lookups before a claim
+  localparam [WAIT_W-1:0] WAIT_ONE = 3'd1;
+
   // STATE
-  reg  [           1:0] state_reg;
+  reg  [           2:0] state_reg;
   reg  [`LFE_TFL_W-1:0] line_reg;
   reg  [     WAY_W-1:0] way_reg;
+  reg  [    DESC_W-1:0] mate_reg;  // other way of the written pair, as read
+  reg  [      WAYS-1:0] partner_reg;
+  reg  [    WAIT_W-1:0] wait_reg;
 
   wire                  idle = (state_reg == ST_IDLE);
 
@@ -285,25 +293,22 @@ module lfe_tcache_write (
     else way_choice = victim_way;
   end
 
-  assign tag_way = way_choice;
-  assign tag_partner = start_match & ~({{(WAYS - 1) {1'b0}}, 1'b1} << way_choice);
+  wire [DESC_W-1:0] mate_desc = tag_rdata[{way_choice[WAY_W-1:1], !way_choice[0]}*DESC_W+:DESC_W];
+
+  assign tag_way = way_reg;
+  assign tag_partner = partner_reg;
 
   // TAG PORT
-  // The read data is used in the write cycle straight from the array, so a lookup or a hold
-  // that takes the port in between sends the line back to the read.
-  wire tag_yield = lk_valid || tag_hold;
+  // Lookups have the port. The read and the write each take a cycle without a lookup, and a
+  // step that has waited WAIT_LIMIT cycles claims the next one, so a lookup is refused for
+  // one cycle at most. A write hold keeps the writer off the port and lookups ready.
+  wire port_free = !lk_valid && !tag_hold;
+  wire step_wait = (state_reg == ST_READ) || (state_reg == ST_WRITE);
 
-  assign tag_busy = ((state_reg == ST_READ) || (state_reg == ST_WRITE)) && !tag_hold;
-  assign tag_ce   = tag_busy && !lk_valid;
-  assign tag_we   = (state_reg == ST_WRITE) && !tag_yield;
-
-  genvar way;
-  generate
-    for (way = 0; way < WAYS; way = way + 1) begin : g_row
-      assign tag_wdata[way*DESC_W+:DESC_W] = (way_choice == way) ? desc :
-          tag_rdata[way*DESC_W+:DESC_W];
-    end
-  endgenerate
+  assign tag_busy = step_wait && (wait_reg == WAIT_LIMIT) && !tag_hold;
+  assign tag_ce   = (state_reg == ST_READ) && port_free;
+  assign tag_we   = (state_reg == ST_WRITE) && port_free;
+  assign tag_wdata = way_reg[0] ? {desc, mate_reg} : {mate_reg, desc};
 
   // DATA PORT
   // A data write in a kill cycle sets no valid bit. It is repeated unless the kill names one
@@ -330,12 +335,15 @@ module lfe_tcache_write (
         ST_IDLE: if (take) state_reg <= ST_READ;
         ST_READ: begin
           if (cancel) state_reg <= ST_IDLE;
-          else if (!tag_yield) state_reg <= ST_WRITE;
+          else if (port_free) state_reg <= ST_CHOOSE;
+        end
+        ST_CHOOSE: begin
+          if (cancel) state_reg <= ST_IDLE;
+          else state_reg <= ST_WRITE;
         end
         ST_WRITE: begin
           if (cancel) state_reg <= ST_IDLE;
-          else if (tag_yield) state_reg <= ST_READ;
-          else state_reg <= ST_DATA;
+          else if (port_free) state_reg <= ST_DATA;
         end
         default: begin
           if (cancel || data_commit) state_reg <= ST_IDLE;
@@ -344,13 +352,27 @@ module lfe_tcache_write (
     end
   end
 
-  // Line payload is read only while a write is in progress, so it is not reset.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_reg <= {WAIT_W{1'b0}};
+    end else if (!step_wait || port_free) begin
+      wait_reg <= {WAIT_W{1'b0}};
+    end else if (wait_reg != WAIT_LIMIT) begin
+      wait_reg <= wait_reg + WAIT_ONE;
+    end
+  end
+
+  // Line payload, the chosen way and the mate are read only while a write is in progress, so
+  // they are not reset. Nothing else writes the set between the read and the write, so the
+  // mate read then is still the array's content.
   always @(posedge clk) begin
     if (take) begin
       line_reg <= wr_line;
     end
-    if (tag_we) begin
-      way_reg <= way_choice;
+    if (state_reg == ST_CHOOSE) begin
+      way_reg     <= way_choice;
+      mate_reg    <= mate_desc;
+      partner_reg <= start_match & ~({{(WAYS - 1) {1'b0}}, 1'b1} << way_choice);
     end
   end
 

@@ -10,6 +10,7 @@ package lfe_tcache_model_pkg;
   localparam int Records = `LFE_XRECS;
   localparam int Sources = `LFE_TC_SRCS;
   localparam longint Never = -1;
+  localparam int WaitLimit = 7;  // lookup cycles a tag step waits before it claims the port
 
   typedef logic [`LFE_VA_W-1:0] va_t;
   typedef logic [`LFE_TFL_W-1:0] tfl_t;
@@ -1371,9 +1372,10 @@ package lfe_tcache_model_pkg;
     bit younger[Lines];
     logic [6:0] tree[Sets];
     // writer
-    int wstate;  // 0 idle, 1 read, 2 write, 3 data
+    int wstate;  // 0 idle, 1 read, 2 choose, 3 write, 4 data
     cline_t wline;
     int wway;
+    int wwait;  // cycles a port step has waited for a cycle without a lookup
     // lookup pipeline
     lookup_t p0;
     bit p1_valid;
@@ -1422,6 +1424,7 @@ package lfe_tcache_model_pkg;
       end
       for (int s = 0; s < Sets; s++) tree[s] = '0;
       wstate   = 0;
+      wwait    = 0;
       p0.valid = 0;
       p1_valid = 0;
       use_cycle.delete();
@@ -1591,15 +1594,18 @@ package lfe_tcache_model_pkg;
       end
       in_reset = 0;
 
-      // port rules
+      // port rules: a read or write step that has waited WaitLimit cycles claims the port
       holding  = hold && board.cycle >= hold_from;
-      board.check(o.lk_ready == (o.lk_prio || holding || !(wstate == 1 || wstate == 2)), $sformatf(
-                  "tcache: lk_ready %0d with lk_prio %0d, the writer in step %0d and hold %0d",
+      board.check(o.lk_ready == (o.lk_prio || holding || !(wstate == 1 || wstate == 3) ||
+                                 wwait < WaitLimit), $sformatf(
+                  "tcache: lk_ready %0d with lk_prio %0d, the writer in step %0d after %0d cycles and hold %0d",
                   o.lk_ready,
                   o.lk_prio,
                   wstate,
+                  wwait,
                   holding
                   ));
+      if (!o.lk_ready) board.bump("lookups_refused");
       step_now = wstate;
 
       // P0 candidates are read from the valid bits of the first P0 cycle
@@ -1656,20 +1662,26 @@ package lfe_tcache_model_pkg;
       take   = o.wr_valid && o.wr_ready;
       if (wstate != 0) begin
         bit src_kill = o.kill_valid && cline_src(wline, o.kill_set, o.kill_way);
+        bit port_free = !o.lk_valid && !holding;
         case (wstate)
           1: begin
             if (cancel || src_kill) abort_now = 1;
-            else if (!o.lk_valid && !holding) wstate = 2;
+            else if (port_free) wstate = 2;
+            if (port_free) wwait = 0;
+            else if (wwait < WaitLimit) wwait++;
           end
           2: begin
-            if (holding && !o.lk_valid) begin
+            wway = choose_way(wline);
+            if (cancel || src_kill) abort_now = 1;
+            else wstate = 3;
+            wwait = 0;
+          end
+          3: begin
+            if (!port_free) begin
               if (cancel || src_kill) abort_now = 1;
-              else wstate = 1;
-            end else if (o.lk_valid) begin
-              if (cancel || src_kill) abort_now = 1;
-              else wstate = 1;
+              if (wwait < WaitLimit) wwait++;
             end else begin
-              wway = choose_way(wline);
+              wwait = 0;
               tag_line = tc_set_of(wline.start) * Ways + wway;
               if (board.tracing()) begin
                 string v = "";
@@ -1697,7 +1709,7 @@ package lfe_tcache_model_pkg;
                            ));
               end
               if (cancel || src_kill) abort_now = 1;
-              else wstate = 3;
+              else wstate = 4;
             end
           end
           default: begin
@@ -1712,6 +1724,7 @@ package lfe_tcache_model_pkg;
         endcase
         if (abort_now) begin
           wstate = 0;
+          wwait  = 0;
           board.bump("writes_aborted");
         end
       end

@@ -42,6 +42,8 @@ module lfe_tcache_chk (
 
     // kills and changes
     input logic                     kill_valid,
+    input logic [`LFE_IC_SET_W-1:0] kill_set,
+    input logic [`LFE_IC_WAY_W-1:0] kill_way,
     input logic [`LFE_TC_LINES-1:0] chg_vec,
     input logic                     fill_event,
     input logic                     kill_event,
@@ -51,6 +53,7 @@ module lfe_tcache_chk (
     input logic [`LFE_TC_LINES*`LFE_TC_SRCS*`LFE_TC_SRC_W-1:0] src_reg,
     input logic                                                clear_now,
     input logic                                                tag_busy,
+    input logic                                                tag_ce,
     input logic                                                tag_we,
     input logic                                                data_we,
     input logic                                                data_commit,
@@ -60,7 +63,7 @@ module lfe_tcache_chk (
     input logic [                                         1:0] hold_state_reg,
 
     // inside the writer and the lookup, connected by name in the bind
-    input logic [             1:0] write_state,
+    input logic [             2:0] write_state,
     input logic [  `LFE_TFL_W-1:0] write_line,
     input logic                    p0_fresh,
     input logic [`LFE_TC_WAYS-1:0] p0_match,
@@ -100,7 +103,17 @@ module lfe_tcache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) tc_disable |-> wr_ready && !fill_event);
 
   a_abort_in_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_abort |-> write_state != 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_abort |-> write_state != 3'd0);
+
+  // A claim of the tag port refuses lookups for one cycle, and the claimed step then happens.
+  a_refusal_single :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !lk_ready |=> lk_ready)
+  else $error("lookup refused two cycles in a row");
+
+  a_claim_used :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_busy && !lk_valid |-> tag_ce || tag_we
+                   || wr_abort)
+  else $error("tag port claimed and left unused");
 
   a_fetch_wins_data :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && data_we));
@@ -195,6 +208,30 @@ module lfe_tcache_chk (
 
   a_no_fill_in_kill :
   assert property (@(posedge clk) disable iff (!rst_n) data_commit |-> !kill_valid && !clear_now);
+
+  // A line whose source was killed, or that met a clear, after it was taken never becomes
+  // valid.
+  logic write_doomed;
+  logic own_kill;
+
+  always_comb begin
+    own_kill = 1'b0;
+    for (int src = 0; src < SRCS; src++) begin
+      logic [SRC_W-1:0] rec;
+      rec = write_line[`LFE_TFL_SRC_LSB+src*SRC_W+:SRC_W];
+      own_kill |= kill_valid && rec[0] && (rec[1+:IC_SET_W] == kill_set) &&
+          (rec[1+IC_SET_W+:IC_WAY_W] == kill_way);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || write_state == 3'd0) write_doomed <= 1'b0;
+    else if (own_kill || clear_now) write_doomed <= 1'b1;
+  end
+
+  a_no_fill_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) data_commit |-> !write_doomed && !own_kill)
+  else $error("trace line written after a kill of its source or a clear");
 
   // LOOKUP
   a_two_paths :
@@ -337,7 +374,7 @@ module lfe_tcache_chk (
     for (int src = 0; src < SRCS; src++) begin
       logic [SRC_W-1:0] rec;
       rec = write_line[`LFE_TFL_SRC_LSB+src*SRC_W+:SRC_W];
-      if ((write_state != 2'd0) && rec[0]) begin
+      if ((write_state != 3'd0) && rec[0]) begin
         sources_ok &= ic_valid[{rec[1+:IC_SET_W], rec[1+IC_SET_W+:IC_WAY_W]}];
       end
     end
@@ -355,7 +392,7 @@ module lfe_tcache_chk (
   cover property (@(posedge clk) disable iff (!rst_n) lk_prio && lk_valid && tag_busy);
   c_hold_read :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (hold_state_reg >= 2'd2) && rd_valid && (write_state == 2'd1));
+      (hold_state_reg >= 2'd2) && rd_valid && (write_state == 3'd1));
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) wr_abort);
   c_stale_in_p1 :
