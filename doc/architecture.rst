@@ -1307,6 +1307,16 @@ lowest matching way becomes candidate 0 and the highest candidate 1. A candidate
 its line is killed, cleared or has its tag rewritten in any cycle from P0 up to and including
 the ``adv`` cycle, because A's FTQ entry does not exist yet to be marked.
 
+**Second path.** Every line has a disagreement count of 2 bits. In the cycle after a block's
+first P1 cycle, a partial hit raises the count of the selected line (up to 3) and a full hit
+clears it. A line whose count is 3 is left out of the compare of the next lookup in its first
+P0 cycle, and its count is cleared. That block then misses unless the start's other line
+matches, so it is fetched through the I-cache and the fill unit builds the path the
+predictions take. The writer keeps both paths of the start (below). A tag write clears the
+count of its way. So a start whose only line disagreed with the predictions at three
+selections in a row gets its second path built, and a correctly predicted path then hits in
+full.
+
 The candidates are kept in registers from the first P0 cycle on, because the writer may use
 the tag port while A waits in P0 and the array output is then lost. ``adv`` loads them into the
 P1 registers, so ``p1_*`` change only at an ``adv`` edge and with ``p1_pred``.
@@ -1434,8 +1444,8 @@ Reading the valid bit in R+1 makes a kill, a clear or a tag write in R fail the 
 Reset, timing and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-Reset clears the valid bits, the source records, the younger bits, the trees, the writer, the
-write hold and the lookup state. The arrays and the payload registers of the candidates and of the line in progress
+Reset clears the valid bits, the source records, the younger bits, the disagreement counts,
+the trees, the writer, the write hold and the lookup state. The arrays and the payload registers of the candidates and of the line in progress
 are not reset, because they are read only behind a valid bit. ``lk_ready`` and ``wr_ready`` are
 low during reset and high in the first cycle after it.
 
@@ -1643,6 +1653,8 @@ each is stated in detail in the unit section named.
   marked, and a marked entry takes the name-mismatch redirect whatever name it finds
   (`lfe_ftq`_). A line changed while its block waits in P0 or P1 is dropped from the selection
   or kept in ``chg_vec`` until the block is written.
+* A start whose line was selected as a partial hit three times in a row misses once, so that
+  its second path is built from the I-cache (`lfe_tcache`_).
 * Trace lookups have the tag port. The trace writer reads and writes it in cycles without a
   lookup, and a step that has waited 7 cycles refuses one lookup (`lfe_tcache`_).
 * The first prediction read after a redirect (``lk_prio``) has priority over trace-tag writes

@@ -134,7 +134,9 @@ The checks are these:
   the candidates held in P0 and P1.
 * For every block in P1 the selection is compared with the one computed from the model's lines
   and ``p1_pred`` (miss, full hit, partial hit with its prefix and exit), in every P1 cycle,
-  with ``hit_event`` and ``partial_event`` in the first.
+  with ``hit_event`` and ``partial_event`` in the first. The model keeps each line's
+  disagreement count and leaves a line out of the compare as the unit section says, and the
+  random runs must reach such a forced miss and a refused lookup.
 * Every data read is checked for ``rd_ok``, and ``rd_uops`` must equal the line written there
   when ``rd_ok`` is high. Reads come from P1 selections marked by ``chg_vec`` as the FTQ does,
   and from random sets, ways, names and marks.

@@ -79,6 +79,10 @@ module lfe_tcache (
   localparam integer NAME_W = `LFE_TC_NAME_W;
   localparam integer UOPS_W = `LFE_TC_UOPS * `LFE_TCU_W;
 
+  localparam integer DISAGREE_W = 2;
+  localparam [DISAGREE_W-1:0] DISAGREE_MAX = 2'd3;
+  localparam [DISAGREE_W-1:0] DISAGREE_ONE = 2'd1;
+
   localparam [LINE_W-1:0] LINE_NONE = {LINE_W{1'b0}};
   localparam [LINES-1:0] LINE_ONE = {{(LINES - 1) {1'b0}}, 1'b1};
 
@@ -90,6 +94,8 @@ module lfe_tcache (
   reg  [ SETS*PLRU_W-1:0] plru_reg;
   reg  [ SETS*PLRU_W-1:0] plru_next;
   reg                     disable_reg;
+  reg  [ LINES*DISAGREE_W-1:0] disagree_reg;  // first P1 selections as a partial hit in a row
+  reg  [ LINES*DISAGREE_W-1:0] disagree_next;
 
   wire                    clear_now = fence_clear || (tc_disable && !disable_reg);
 
@@ -160,6 +166,20 @@ module lfe_tcache (
   wire [           3:0] p1_better;
   wire                  p1_first;
   wire [           1:0] p1_stale;
+  wire                  p0_fresh;
+  wire [      WAYS-1:0] p0_dropped;
+  reg  [      WAYS-1:0] p0_skip;
+  integer               skip_index;
+
+  // A line that was selected as a partial hit DISAGREE_MAX times in a row is left out of the
+  // next compare of its start, so that the block misses and the fill unit builds the path
+  // that the predictions follow.
+  always @* begin
+    for (skip_index = 0; skip_index < WAYS; skip_index = skip_index + 1) begin
+      p0_skip[skip_index] =
+          disagree_reg[(p0_set*WAYS+skip_index)*DISAGREE_W+:DISAGREE_W] == DISAGREE_MAX;
+    end
+  end
 
   lfe_tcache_lookup u_lookup (
       .clk       (clk),
@@ -173,6 +193,7 @@ module lfe_tcache (
       .p0_set    (p0_set),
       .tag_rdata (tag_rdata),
       .p0_valid  (valid_reg[p0_set*WAYS+:WAYS]),
+      .p0_skip   (p0_skip),
       .p0_src    (src_reg[p0_set*WAYS*SRCS_W+:WAYS*SRCS_W]),
       .clear_now (clear_now),
       .kill_valid(kill_valid),
@@ -185,7 +206,9 @@ module lfe_tcache (
       .p1_better (p1_better),
       .p1_set    (p1_set),
       .p1_first  (p1_first),
-      .p1_stale  (p1_stale)
+      .p1_stale  (p1_stale),
+      .p0_fresh  (p0_fresh),
+      .p0_dropped(p0_dropped)
   );
 
   lfe_tcache_select u_select (
@@ -363,6 +386,7 @@ module lfe_tcache (
   // A hit touches the tree one cycle after its first P1 cycle, to keep the selection off the
   // path into the 64 trees.
   reg             touch_valid_reg;
+  reg             touch_partial_reg;
   reg [SET_W-1:0] touch_set_reg;
   reg [WAY_W-1:0] touch_way_reg;
 
@@ -375,8 +399,9 @@ module lfe_tcache (
   end
 
   always @(posedge clk) begin
-    touch_set_reg <= p1_set;
-    touch_way_reg <= p1_way;
+    touch_partial_reg <= p1_partial;
+    touch_set_reg     <= p1_set;
+    touch_way_reg     <= p1_way;
   end
 
   always @* begin
@@ -390,6 +415,29 @@ module lfe_tcache (
     end
   end
 
+  // DISAGREEMENT COUNTS
+  // A full hit clears the count of its line, a partial hit raises it, and a new tag or a
+  // compare that left the line out clears it.
+  wire [ LINE_W-1:0] touch_line = {touch_set_reg, touch_way_reg};
+  wire [DISAGREE_W-1:0] touch_count = disagree_reg[touch_line*DISAGREE_W+:DISAGREE_W];
+  integer drop_index;
+
+  always @* begin
+    disagree_next = disagree_reg;
+    if (touch_valid_reg) begin
+      disagree_next[touch_line*DISAGREE_W+:DISAGREE_W] = !touch_partial_reg ? {DISAGREE_W{1'b0}} :
+          (touch_count == DISAGREE_MAX) ? DISAGREE_MAX : touch_count + DISAGREE_ONE;
+    end
+    for (drop_index = 0; drop_index < WAYS; drop_index = drop_index + 1) begin
+      if (p0_fresh && p0_dropped[drop_index]) begin
+        disagree_next[(p0_set*WAYS+drop_index)*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
+      end
+    end
+    if (tag_we) begin
+      disagree_next[tag_line*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
+    end
+  end
+
   integer partner_index;
   integer reset_index;
 
@@ -399,6 +447,7 @@ module lfe_tcache (
       young_reg   <= {LINES{1'b0}};
       plru_reg    <= {(SETS * PLRU_W) {1'b0}};
       disable_reg <= 1'b0;
+      disagree_reg <= {(LINES * DISAGREE_W) {1'b0}};
       for (reset_index = 0; reset_index < LINES; reset_index = reset_index + 1) begin
         src_reg[reset_index*SRCS_W+:SRCS_W] <= {SRCS_W{1'b0}};
       end
@@ -406,6 +455,7 @@ module lfe_tcache (
       valid_reg   <= valid_next;
       plru_reg    <= plru_next;
       disable_reg <= tc_disable;
+      disagree_reg <= disagree_next;
       if (tag_we) begin
         young_reg[tag_line] <= 1'b1;
         for (partner_index = 0; partner_index < WAYS; partner_index = partner_index + 1) begin

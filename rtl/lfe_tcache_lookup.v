@@ -22,6 +22,7 @@ module lfe_tcache_lookup (
     // array and state of the P0 set
     input wire [                         `LFE_TCD_ROW_W-1:0] tag_rdata,
     input wire [                           `LFE_TC_WAYS-1:0] p0_valid,
+    input wire [                           `LFE_TC_WAYS-1:0] p0_skip,
     input wire [`LFE_TC_WAYS*`LFE_TC_SRCS*`LFE_TC_SRC_W-1:0] p0_src,
 
     // changes of this cycle
@@ -38,7 +39,11 @@ module lfe_tcache_lookup (
     output wire [              3:0] p1_better,
     output wire [`LFE_TC_SET_W-1:0] p1_set,
     output wire                     p1_first,
-    output wire [              1:0] p1_stale
+    output wire [              1:0] p1_stale,
+
+    // matching ways left out of this compare for their disagreement count
+    output wire                     p0_fresh,
+    output wire [ `LFE_TC_WAYS-1:0] p0_dropped
 );
 
   // WIDTHS
@@ -87,6 +92,7 @@ module lfe_tcache_lookup (
   // At most two ways hold a start under one context. The lowest and the highest matching way
   // become the two candidates.
   reg     [  WAYS-1:0] match;
+  reg     [  WAYS-1:0] pick;
   reg     [  WAYS-1:0] match_low;
   reg     [  WAYS-1:0] match_high;
   reg     [ PAY_W-1:0] fresh_pay_0;
@@ -104,15 +110,16 @@ module lfe_tcache_lookup (
       match[way_index] = p0_valid[way_index] && !tc_disable &&
           (tag_rdata[way_index*DESC_W+`LFE_TCD_TAG_LSB+:TAG_W] == p0_tag_reg) &&
           (tag_rdata[way_index*DESC_W+`LFE_TCD_CTX_LSB+:CTX_W] == p0_ctx_reg);
+      pick[way_index] = match[way_index] && !p0_skip[way_index];
     end
 
     seen_low  = 1'b0;
     seen_high = 1'b0;
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-      match_low[way_index] = match[way_index] && !seen_low;
-      seen_low = seen_low || match[way_index];
-      match_high[WAYS-1-way_index] = match[WAYS-1-way_index] && !seen_high;
-      seen_high = seen_high || match[WAYS-1-way_index];
+      match_low[way_index] = pick[way_index] && !seen_low;
+      seen_low = seen_low || pick[way_index];
+      match_high[WAYS-1-way_index] = pick[WAYS-1-way_index] && !seen_high;
+      seen_high = seen_high || pick[WAYS-1-way_index];
     end
 
     fresh_pay_0 = {PAY_W{1'b0}};
@@ -135,8 +142,11 @@ module lfe_tcache_lookup (
     end
   end
 
-  wire fresh_valid_0 = |match;
-  wire fresh_valid_1 = |(match & ~match_low);
+  wire fresh_valid_0 = |pick;
+  wire fresh_valid_1 = |(pick & ~match_low);
+
+  assign p0_fresh   = p0_fresh_reg;
+  assign p0_dropped = match & p0_skip;
 
   // CHANGES
   // A candidate is changed when its line is cleared, killed or has its tag rewritten in this

@@ -11,6 +11,7 @@ package lfe_tcache_model_pkg;
   localparam int Sources = `LFE_TC_SRCS;
   localparam longint Never = -1;
   localparam int WaitLimit = 7;  // lookup cycles a tag step waits before it claims the port
+  localparam int DisagreeMax = 3;  // partial-hit selections in a row that force one miss
 
   typedef logic [`LFE_VA_W-1:0] va_t;
   typedef logic [`LFE_TFL_W-1:0] tfl_t;
@@ -1370,6 +1371,8 @@ package lfe_tcache_model_pkg;
     bit has_data[Lines];
     cline_t data[Lines];  // last word written to the data array
     bit younger[Lines];
+    int disagree[Lines];  // first P1 selections as a partial hit in a row
+    int skip_clear[$];  // lines left out of this cycle's compare
     logic [6:0] tree[Sets];
     // writer
     int wstate;  // 0 idle, 1 read, 2 choose, 3 write, 4 data
@@ -1387,6 +1390,7 @@ package lfe_tcache_model_pkg;
     longint use_cycle[$];  // hit uses of the tree, applied at the end of their cycle
     int use_set[$];
     int use_way[$];
+    bit use_partial[$];
     bit tc_disable_last;
     bit strict_read;  // the port rule for rd_ok only
     // previous read
@@ -1419,8 +1423,9 @@ package lfe_tcache_model_pkg;
 
     function void reset();
       for (int i = 0; i < Lines; i++) begin
-        valid[i]   = 0;
-        younger[i] = 0;
+        valid[i]    = 0;
+        younger[i]  = 0;
+        disagree[i] = 0;
       end
       for (int s = 0; s < Sets; s++) tree[s] = '0;
       wstate   = 0;
@@ -1430,6 +1435,7 @@ package lfe_tcache_model_pkg;
       use_cycle.delete();
       use_set.delete();
       use_way.delete();
+      use_partial.delete();
       rd_last = 0;
       tc_disable_last = 0;
       hold = 0;
@@ -1615,6 +1621,16 @@ package lfe_tcache_model_pkg;
         else p0.cand.delete();
         board.check(n <= 2, $sformatf("tcache: %0d valid lines start at 0x%016h", n, p0.pc));
         p0.computed = 1;
+        // a line that kept disagreeing is left out once, so that its start misses
+        skip_clear.delete();
+        for (int i = 0; i < p0.cand.size(); i++) begin
+          if (disagree[p0.cand[i]] == DisagreeMax) begin
+            skip_clear.push_back(p0.cand[i]);
+            p0.cand.delete(i);
+            i--;
+            board.bump("lookups_second_path");
+          end
+        end
       end
 
       // P1 outputs and events
@@ -1640,6 +1656,7 @@ package lfe_tcache_model_pkg;
             use_cycle.push_back(board.cycle + 1);
             use_set.push_back(p1_set);
             use_way.push_back(first_sel.way);
+            use_partial.push_back(first_sel.partial);
           end
         end else
           board.check(!o.hit_event && !o.partial_event,
@@ -1825,12 +1842,21 @@ package lfe_tcache_model_pkg;
         if (board.tracing())
           board.note($sformatf("hit use set %0d way %0d", use_set[0], use_way[0]));
         tree_use(use_set[0], use_way[0]);
+        begin
+          int line = use_set[0] * Ways + use_way[0];
+          if (!use_partial[0]) disagree[line] = 0;
+          else if (disagree[line] < DisagreeMax) disagree[line]++;
+        end
         void'(use_cycle.pop_front());
         void'(use_set.pop_front());
         void'(use_way.pop_front());
+        void'(use_partial.pop_front());
       end
+      foreach (skip_clear[i]) disagree[skip_clear[i]] = 0;
+      skip_clear.delete();
       if (tag_line >= 0) begin
         valid[tag_line] = 0;
+        disagree[tag_line] = 0;
         tree_use(tag_line / Ways, tag_line % Ways);
       end
       for (int i = 0; i < Lines; i++) if (cleared[i]) valid[i] = 0;

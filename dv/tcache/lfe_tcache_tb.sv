@@ -1084,7 +1084,9 @@ module lfe_tcache_tb;
             "cover_back_repair_open_pos0",
             "cover_back_repair_before_open",
             "cover_write_aborted",
-            "lookups_prio"
+            "lookups_prio",
+            "lookups_second_path",
+            "lookups_refused"
         };
       end
       "redirect_positions": begin
