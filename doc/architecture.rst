@@ -1233,6 +1233,8 @@ Port                              Dir    Meaning
 ``adv``                           in     A moves from P0 to P1 at the end of this cycle
 ``p1_pred``                       in     TAGE's directions for A, slot k for branch k
 ``p1_*``                          out    selected line and block for A, as npc's ``tc_*`` list
+``p1_xret``                       out    return address of each delivered call record, field i
+                                         for record i (``VA[63:0]``), zero for other records
 ``rd_valid``, ``rd_set``,         in     data-array read in cycle R
 ``rd_way``, ``rd_name``,
 ``rd_mark``
@@ -1284,9 +1286,11 @@ Bits         Field
 [120:117]    ``end`` of the exit record, zero without one
 [183:121]    ``fall`` of the exit record, or the line's ``next`` without one (``VA[63:1]``)
 [246:184]    ``target`` of the exit record, zero without one
-[309:247]    other direction of branch 0: its ``target`` when stored not taken, else its
-             ``fall``
-[372:310]    the same for branch 1
+[309:247]    ALT0, the other direction of branch 0 (its ``target`` when stored not taken,
+             else its ``fall``), or the return address of an embedded call in record 1
+             after a call in record 0
+[372:310]    ALT1, the other direction of branch 1, or the return address of an embedded
+             call in record 0, or in record 1 after another kind in record 0
 [374:373]    index of the exit record, 3 for none
 [375]        branch 0 is record 1 (record 0 is an embedded ``jal``)
 [379:376]    length through branch 0 (its slot plus 1)
@@ -1294,7 +1298,10 @@ Bits         Field
 ===========  ================================================================================
 
 Every address of a block's exit is stored whole, so P1 forms ``p1_exit_next`` and
-``p1_exit_fall`` with multiplexers only.
+``p1_exit_fall`` with multiplexers only. The same holds for ``p1_xret``. A call that is the
+exit record returns to ``fall``. An embedded call is never one of the line's branches, and
+the fields it reuses are the ones that no branch of such a line needs, because the line then
+has at most one embedded branch. The fill line's ``fall`` of the record is stored there.
 
 Lookup
 ^^^^^^
@@ -1344,6 +1351,8 @@ Output                Full hit                                     Partial hit a
                       (``next`` without an exit record)            taken, else its ``fall``
 ``p1_exit_fall``      ``fall`` of the exit (``next`` without)      0
 ``p1_exit_end``       ``end`` of the exit, 0 without               0
+``p1_xret``           ``fall`` of every call record                ``fall`` of the call records
+                                                                   up to branch k
 ====================  ===========================================  ==============================
 
 ``p1_set`` is A's set and ``p1_way`` the winner's way. Without ``p1_hit`` the other outputs

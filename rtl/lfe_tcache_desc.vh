@@ -16,7 +16,7 @@
 `define LFE_TCD_END_LSB     (`LFE_TCD_REC_LSB + `LFE_XRECS * `LFE_TCR_W)  // exit end [4:1]
 `define LFE_TCD_FALL_LSB    (`LFE_TCD_END_LSB + 4)                  // VA[63:1] after the line
 `define LFE_TCD_TARGET_LSB  (`LFE_TCD_FALL_LSB + `LFE_VA_W - 1)      // exit target VA[63:1]
-`define LFE_TCD_ALT0_LSB    (`LFE_TCD_TARGET_LSB + `LFE_VA_W - 1)    // off-path VA[63:1]
+`define LFE_TCD_ALT0_LSB    (`LFE_TCD_TARGET_LSB + `LFE_VA_W - 1)    // off-path or return VA[63:1]
 `define LFE_TCD_ALT1_LSB    (`LFE_TCD_ALT0_LSB + `LFE_VA_W - 1)
 `define LFE_TCD_TERM_LSB    (`LFE_TCD_ALT1_LSB + `LFE_VA_W - 1)      // exit record, 3 for none
 `define LFE_TCD_C0REC_BIT   (`LFE_TCD_TERM_LSB + 2)                 // first branch is record 1

@@ -14,6 +14,7 @@ module lfe_tcache_select (
     output wire [         `LFE_TC_LEN_W-1:0] len,
     output wire [        `LFE_TC_PATH_W-1:0] path,
     output wire [`LFE_XRECS*`LFE_XREC_W-1:0] xrec,
+    output wire [ `LFE_XRECS*`LFE_VA_W-1:0] xret,
     output wire [           `LFE_XFER_W-1:0] exit_kind,
     output wire                              exit_taken,
     output wire [             `LFE_VA_W-1:0] exit_next,
@@ -34,7 +35,8 @@ module lfe_tcache_select (
   localparam integer TCR_W = `LFE_TCR_W;
   localparam integer XREC_W = `LFE_XREC_W;
   localparam integer XPOS_W = `LFE_XREC_POS_W;
-  localparam integer OUT_W = LEN_W + PATH_W + WAY_W + RECS * XREC_W + XFER_W + 2 + 2 * PC_W + 4;
+  localparam integer OUT_W = LEN_W + PATH_W + WAY_W + RECS * XREC_W + RECS * PC_W + XFER_W + 2 +
+      2 * PC_W + 4;
 
   // descriptor field offsets inside a candidate
   localparam integer D = `LFE_TCC_DESC_LSB - `LFE_TCD_PATH_LSB;
@@ -91,8 +93,10 @@ module lfe_tcache_select (
       wire [LEN_W-1:0] out_len = div_0 ? bits[LEN0_LSB+:LEN_W] :
           div_1 ? bits[LEN1_LSB+:LEN_W] : bits[LEN_LSB+:LEN_W];
 
-      // delivered records
+      // delivered records and call return addresses
       wire [RECS*XREC_W-1:0] out_xrec;
+      wire [  RECS*PC_W-1:0] out_xret;
+      wire first_call = bits[REC_LSB+`LFE_TCR_KIND_LSB+:XFER_W] == `LFE_XFER_CALL;
       for (rec = 0; rec < RECS; rec = rec + 1) begin : g_rec
         wire [TCR_W-1:0] stored_rec = bits[REC_LSB+rec*TCR_W+:TCR_W];
         wire at_div_0 = div_0 && (rec == (c0_rec ? 1 : 0));
@@ -112,6 +116,12 @@ module lfe_tcache_select (
         assign out_xrec[rec*XREC_W+`LFE_XREC_TAKEN_BIT] = taken;
         assign out_xrec[rec*XREC_W+`LFE_XREC_HBITS_LSB+:HBITS_W] =
             stored_rec[`LFE_TCR_HBITS_LSB+:HBITS_W];
+
+        wire is_call = stored_rec[`LFE_TCR_VALID_BIT] && !past_div &&
+            (stored_rec[`LFE_TCR_KIND_LSB+:XFER_W] == `LFE_XFER_CALL);
+        wire [PC_W-1:0] ret = (term == rec) ? bits[FALL_LSB+:PC_W] :
+            (rec == 1 && first_call) ? bits[ALT0_LSB+:PC_W] : bits[ALT1_LSB+:PC_W];
+        assign out_xret[rec*PC_W+:PC_W] = is_call ? ret : {PC_W{1'b0}};
       end
 
       assign cand_valid[cand] = bits[`LFE_TCC_VALID_BIT];
@@ -120,6 +130,7 @@ module lfe_tcache_select (
         cand_path,
         bits[`LFE_TCC_WAY_LSB+:WAY_W],
         out_xrec,
+        out_xret,
         out_kind,
         out_taken,
         !full,
@@ -138,10 +149,18 @@ module lfe_tcache_select (
   wire out_partial;
   wire [PC_W-1:0] out_next;
   wire [PC_W-1:0] out_fall;
+  wire [RECS*PC_W-1:0] out_ret;
 
   assign hit = |cand_valid;
-  assign {len, path, way, xrec, exit_kind, exit_taken, out_partial, out_next, out_fall, exit_end} =
-      out;
+  assign {len, path, way, xrec, out_ret, exit_kind, exit_taken, out_partial, out_next, out_fall,
+          exit_end} = out;
+
+  genvar ret_index;
+  generate
+    for (ret_index = 0; ret_index < RECS; ret_index = ret_index + 1) begin : g_ret
+      assign xret[ret_index*`LFE_VA_W+:`LFE_VA_W] = {out_ret[ret_index*PC_W+:PC_W], 1'b0};
+    end
+  endgenerate
   assign partial = hit && out_partial;
   assign exit_next = {out_next, 1'b0};
   assign exit_fall = {out_fall, 1'b0};

@@ -166,7 +166,10 @@ module lfe_tcache_write (
   end
 
   // The exit record is the one on the last micro-op. Every record before it is embedded, and
-  // an embedded branch stores the address of its other direction.
+  // an embedded branch stores the address of its other direction. An embedded call stores its
+  // return address in a field that no branch of the line needs: record 0's in ALT1, and
+  // record 1's in ALT0 after a call in record 0, else in ALT1. A call or jal taken as
+  // unconditional has its fall-through as the other direction.
   reg [PC_W-1:0] exit_fall;
   reg [PC_W-1:0] exit_target;
   reg [3:0] exit_end;
@@ -197,6 +200,7 @@ module lfe_tcache_write (
   end
   wire [PC_W-1:0] alt_0 = rec_taken[0] ? rec_fall[0] : rec_target[0];
   wire [PC_W-1:0] alt_1 = rec_taken[1] ? rec_fall[1] : rec_target[1];
+  wire first_call = (line_reg[`LFE_TFL_XR_LSB+`LFE_TXR_KIND_LSB+:XFER_W] == `LFE_XFER_CALL);
   wire first_cond = (line_reg[`LFE_TFL_XR_LSB+`LFE_TXR_KIND_LSB+:XFER_W] == `LFE_XFER_COND);
   wire first_embedded = rec_valid[0] && first_cond && (term != 3'd0);
   wire c0_rec = !first_embedded;
@@ -216,7 +220,7 @@ module lfe_tcache_write (
     desc[`LFE_TCD_FALL_LSB+:PC_W] = exit_fall;
     desc[`LFE_TCD_TARGET_LSB+:PC_W] = exit_target;
     desc[`LFE_TCD_ALT0_LSB+:PC_W] = c0_rec ? alt_1 : alt_0;
-    desc[`LFE_TCD_ALT1_LSB+:PC_W] = alt_1;
+    desc[`LFE_TCD_ALT1_LSB+:PC_W] = first_call ? alt_0 : alt_1;
     desc[`LFE_TCD_TERM_LSB+:2] = term[1:0];
     desc[`LFE_TCD_C0REC_BIT] = c0_rec;
     desc[`LFE_TCD_LEN0_LSB+:LEN_W] = len_0;

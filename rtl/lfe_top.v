@@ -251,6 +251,10 @@ module lfe_top (
   wire [             `LFE_TC_LEN_W-1:0] tc_len;
   wire [            `LFE_TC_PATH_W-1:0] tc_path;
   wire [    `LFE_XRECS*`LFE_XREC_W-1:0] tc_xrec;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the return addresses of a line's calls go to next-PC select with its several pushes
+  wire [      `LFE_XRECS*`LFE_VA_W-1:0] tc_xret;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [               `LFE_XFER_W-1:0] tc_exit_kind;
   wire                                  tc_exit_taken;
   wire [                 `LFE_VA_W-1:0] tc_exit_next;
@@ -568,6 +572,7 @@ module lfe_top (
       .p1_len       (tc_len),
       .p1_path      (tc_path),
       .p1_xrec      (tc_xrec),
+      .p1_xret      (tc_xret),
       .p1_exit_kind (tc_exit_kind),
       .p1_exit_taken(tc_exit_taken),
       .p1_exit_next (tc_exit_next),

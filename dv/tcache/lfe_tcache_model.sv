@@ -1178,6 +1178,7 @@ package lfe_tcache_model_pkg;
     int p1_len;
     logic [3:0] p1_path;
     logic [`LFE_XRECS*`LFE_XREC_W-1:0] p1_xrec;
+    logic [`LFE_XRECS*`LFE_VA_W-1:0] p1_xret;
     logic [2:0] p1_exit_kind;
     bit p1_exit_taken;
     va_t p1_exit_next;
@@ -1265,6 +1266,7 @@ package lfe_tcache_model_pkg;
     int len;
     logic [3:0] path;
     xrec_bits_t xrec[Records];
+    va_t xret[Records];
     logic [2:0] exit_kind;
     bit exit_taken;
     va_t exit_next;
@@ -1350,6 +1352,10 @@ package lfe_tcache_model_pkg;
         end
       end
     end
+    // a delivered call carries its return address
+    for (int r = 0; r < Records; r++)
+    s.xret[r] = (s.xrec[r][`LFE_XREC_VALID_BIT] && l.txr[r].kind == `LFE_XFER_CALL) ?
+        l.txr[r].fall : '0;
     return s;
   endfunction
 
@@ -1549,6 +1555,14 @@ package lfe_tcache_model_pkg;
         else
           board.check(x[`LFE_XREC_VALID_BIT] == 1'b0, $sformatf(
                       "tcache: %s record %0d valid, expected none", where, r));
+      end
+      for (int r = 0; r < Records; r++) begin
+        va_t ret = o.p1_xret[r*`LFE_VA_W+:`LFE_VA_W];
+        board.check(ret === e.xret[r], $sformatf(
+                    "tcache: %s return address %0d %h, expected %h", where, r, ret, e.xret[r]));
+        if (e.xret[r] != '0)
+          board.bump(int'(e.xrec[r][`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W]) + 1 == e.len ?
+                     "p1_exit_call_return" : "p1_embedded_call_return");
       end
       board.check(o.p1_exit_kind == e.exit_kind && o.p1_exit_taken == e.exit_taken && (is_jalr_kind(
                   e.exit_kind

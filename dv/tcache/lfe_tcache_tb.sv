@@ -27,6 +27,7 @@ module lfe_tcache_tb;
   wire  [            `LFE_TC_LEN_W-1:0] p1_len;
   wire  [           `LFE_TC_PATH_W-1:0] p1_path;
   wire  [   `LFE_XRECS*`LFE_XREC_W-1:0] p1_xrec;
+  wire  [    `LFE_XRECS*`LFE_VA_W-1:0] p1_xret;
   wire  [              `LFE_XFER_W-1:0] p1_exit_kind;
   wire                                  p1_exit_taken;
   wire  [                `LFE_VA_W-1:0] p1_exit_next;
@@ -91,6 +92,7 @@ module lfe_tcache_tb;
       .p1_len       (p1_len),
       .p1_path      (p1_path),
       .p1_xrec      (p1_xrec),
+      .p1_xret      (p1_xret),
       .p1_exit_kind (p1_exit_kind),
       .p1_exit_taken(p1_exit_taken),
       .p1_exit_next (p1_exit_next),
@@ -988,6 +990,7 @@ module lfe_tcache_tb;
       c.p1_len = int'(p1_len);
       c.p1_path = p1_path;
       c.p1_xrec = p1_xrec;
+      c.p1_xret = p1_xret;
       c.p1_exit_kind = p1_exit_kind;
       c.p1_exit_taken = p1_exit_taken;
       c.p1_exit_next = p1_exit_next;
