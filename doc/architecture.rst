@@ -1229,7 +1229,7 @@ Port                              Dir    Meaning
 ``fence_clear``                   in     fence.i or sfence.vma accepted this cycle
 ``lk_valid``, ``lk_pc``           in     lookup of block start A in cycle N
 ``lk_prio``                       in     first lookup after a repair, forces ``lk_ready`` high
-``lk_ready``                      out    low in a cycle that the writer claims the tag port
+``lk_ready``                      out    high outside reset, lookups are never refused
 ``adv``                           in     A moves from P0 to P1 at the end of this cycle
 ``p1_pred``                       in     TAGE's directions for A, slot k for branch k
 ``p1_*``                          out    selected line and block for A, as npc's ``tc_*`` list
@@ -1255,17 +1255,20 @@ Arrays and naming
 
 A line is named by its start ``VA[63:1]``, its path (``LFE_TC_PATH_W``) and its context. The
 set is ``VA[6:1] ^ VA[12:7]`` and the tag is ``VA[63:7]``. Both arrays sit behind
-``lfe_ram_1rw``. The tag/descriptor array is split into four RAMs, each holding one pair of
-ways (0 and 1, 2 and 3, and so on) of every set. A lookup and the writer's read access all
-four, and a tag write only the pair of its way.
+``lfe_ram_1rw``. The tag/descriptor array is split into eight RAMs, one per way, each word
+holding the 384-bit descriptor padded with zeros to 512 bits. A lookup reads all eight, and a
+tag write takes only the RAM of its way.
 
 =================  =============================  =============================================
 Array              Organization                   Macros
 =================  =============================  =============================================
-tag/descriptor     4 x 64 sets x 2 ways x 384     12 x ``fakeram7_64x256``, 3 per pair of ways
-                   bits
+tag/descriptor     8 ways x 64 sets x 512 bits    16 x ``fakeram7_64x256``, 2 per way
 data               512 lines x 1,024 bits         8 x ``fakeram7_256x256``, address ``{set, way}``
 =================  =============================  =============================================
+
+Beside the arrays, every line keeps in flops a 10-bit fold of its tag and context (the XOR of
+the ten 10-bit pieces of ``{ctx, tag}``, zero-extended to 100 bits) and its path, written with
+its tag. The writer chooses the way from these and never reads the array.
 
 The data word holds the eight stored micro-ops (``LFE_TCU_W`` each, slot 0 lowest) in bits
 [767:0] and the copy of the name ``{path, start[63:1]}`` in bits [834:768]. The remaining bits
@@ -1375,32 +1378,29 @@ line taken while ``tc_disable`` is set, in a ``fence_clear`` cycle, in a cycle w
 ``tc_disable`` rises, or in a cycle whose kill names one of its sources is dropped without
 ``wr_abort``. A taken line then goes through these steps, one cycle each at best.
 
-#. **Read.** The tag set is read in a free port cycle (below).
-#. **Choose.** In the next cycle the way is chosen from the array output and the valid bits,
-   and the descriptor of the other way of its pair (the mate) is registered. This step does
-   not use the port, so a lookup in this cycle loses nothing.
-#. **Write.** In a free port cycle the pair RAM of the chosen way is written with the new
-   descriptor and the registered mate. The written way's valid bit is cleared and its bit is
-   set in ``chg_vec``. Only the writer writes the array, so the mate is still the array's
-   content.
+#. **Tag write.** The way is chosen from the valid bits, the folds, the paths, the younger
+   bits and the tree of the set, and the descriptor is written to that way's RAM. The step
+   waits while a write hold (below) is in force and in a cycle with ``lk_valid`` and
+   ``lk_prio`` both high. The written way's valid bit is cleared and its bit is set in
+   ``chg_vec``.
 #. **Data.** The data word is written in the first cycle without ``rd_valid``. The valid bit is
    set and the sources are recorded when ``kill_valid``, ``fence_clear`` and a rise of
    ``tc_disable`` are all low in that cycle. A write in a kill cycle sets no valid bit and is
    repeated in the next free cycle, unless the kill names one of the line's sources.
 
-**Port sharing.** Lookups have the tag port. A cycle is free for the read or the write when
-``lk_valid`` is low and no write hold is in force. The read and the write steps each count the
-cycles they have waited for a free cycle. Once a step has waited 7 cycles, it claims the port:
-``lk_ready`` is low in that cycle unless ``lk_prio`` is high, and the step then takes place. A
-hold masks the claim and keeps ``lk_ready`` high. So a lookup is refused for one cycle at a
-time at most, only after 7 cycles in which the writer yielded, and never while the BPU leaves
-a free cycle within 7 cycles of each step. The count restarts at every step.
+**Writes beside lookups.** A tag write and a lookup may take place in the same cycle. The
+lookup then reads the seven other ways, and its P0 compare leaves the written way out, whatever
+set the write names. A lookup is never refused, so ``lk_ready`` is high outside reset.
 
-The way is chosen in this order.
+The way is chosen in this order, where the same start means a valid way with the same fold.
+Two starts whose folds are equal are taken as one, which changes only the victim and keeps
+every rule on names and paths.
 
-* A valid way with the same start, context and path (the line is rewritten in place).
-* With two valid ways of the same start and context, the older one. The younger is the one
-  written later, kept in one flop per line.
+* A valid way with the same start and path, the lowest such way (the line is rewritten in
+  place).
+* With two or more ways of the same start, the lowest of them that is not the younger, else
+  the lowest. The younger is the one written later, kept in one flop per line. A tag write
+  sets its own flop and clears those of the other ways of the same start.
 * The lowest invalid way.
 * The tree's victim. When that way holds the one line of the same start and context, the other
   way of its pair is taken instead, so that both paths stay.
@@ -1432,7 +1432,7 @@ open to a rewrite, and the FTQ's mark then keeps the read safe.
 
 A kill that names one of the sources of the line in progress, ``fence_clear`` or a rise of
 ``tc_disable`` cancels it in any step, and ``wr_abort`` is high in that cycle. A tag write in a
-cancelled cycle still happens and leaves its way invalid. The writer takes a line every five
+cancelled cycle still happens and leaves its way invalid. The writer takes a line every three
 cycles at best.
 
 Kills, clears and fetch reads
@@ -1454,7 +1454,8 @@ Reset, timing and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 Reset clears the valid bits, the source records, the younger bits, the disagreement counts,
-the trees, the writer, the write hold and the lookup state. The arrays and the payload registers of the candidates and of the line in progress
+the trees, the writer, the write hold and the lookup state. The folds and paths are read only
+behind a valid bit and are not reset. The arrays and the payload registers of the candidates and of the line in progress
 are not reset, because they are read only behind a valid bit. ``lk_ready`` and ``wr_ready`` are
 low during reset and high in the first cycle after it.
 
@@ -1475,13 +1476,14 @@ kill inputs to the line state                                      any     1.13
 data macro clock to ``rd_ok``                                      R+1     0.76
 =================================================================  ======  ==========
 
-These paths were timed before the tag array was split into pairs of ways. The choose step
-(tag macro clock to the chosen way and the mate registers) replaced the path from the tag
-macro clock to its write data (1.83 ns) and has not been timed since.
+These paths were timed before the tag array was split into one RAM per way. The way is now
+chosen from flops (writer registers and the set's folds to the tag macro pins), which
+replaced the path from the tag macro clock to its write data (1.83 ns). That path has not been
+timed since.
 
 The bound checker ``lfe_tcache_chk`` asserts the port rules above (``lk_ready`` with
-``lk_prio`` and ``lk_valid``, no lookup refused two cycles in a row, a claimed cycle used by
-its step, no transfer in reset, ``wr_ready`` while disabled, ``wr_abort`` only with a write in
+``lk_prio`` and ``lk_valid``, no lookup refused outside reset, no tag write beside a
+prioritised lookup, no transfer in reset, ``wr_ready`` while disabled, ``wr_abort`` only with a write in
 progress, no data write beside a fetch read, no tag access during a write hold and a hold of
 at most eight cycles), that no line becomes valid after a kill of one of its sources or a
 clear since it was taken, the shape of every line
@@ -1664,8 +1666,8 @@ each is stated in detail in the unit section named.
   or kept in ``chg_vec`` until the block is written.
 * A start whose line was selected as a partial hit three times in a row misses once, so that
   its second path is built from the I-cache (`lfe_tcache`_).
-* Trace lookups have the tag port. The trace writer reads and writes it in cycles without a
-  lookup, and a step that has waited 7 cycles refuses one lookup (`lfe_tcache`_).
+* Trace lookups are never refused. A trace tag write goes ahead beside a lookup, which then
+  does not see the written way (`lfe_tcache`_).
 * The first prediction read after a redirect (``lk_prio``) has priority over trace-tag writes
   and training. A training write waits or is dropped, and the trace writer is held off the
   tag port for up to eight cycles,
@@ -1703,13 +1705,13 @@ BTB                         2 banks x 512 x 512 (a set row of 4 ways)   8 x ``fa
 ITT                         2 banks x 256 x 68                          4 x ``fakeram7_256x34``
 TAGE base                   2 banks x 1,024 x 8                         4 x ``fakeram_512x8``
 TAGE T1 to T6               6 tables x 2 banks x 512 x 16               24 x ``fakeram_512x8``
-trace tag/descriptor        4 pairs of ways x 64 x 768                  12 x ``fakeram7_64x256``
+trace tag/descriptor        8 ways x 64 x 512                           16 x ``fakeram7_64x256``
 trace data                  512 x 1,024                                 8 x ``fakeram7_256x256``
 ==========================  ==========================================  ================================
 
-These are 76 macros in all. Every other array is flops: the micro-BTB, the ITLB, the FTQ, the
+These are 80 macros in all. Every other array is flops: the micro-BTB, the ITLB, the FTQ, the
 history ring, the return stack, the fill unit's write queue, TAGE's useful bits, and the valid
-bits, source records and replacement state of the caches and predictors. Valid bits, pointers,
-useful bits and replacement state are reset. Payloads that are read only behind a valid bit or
-after a write (the micro-BTB entries, the return stack's addresses, the trace candidates) are
-not.
+bits, source records and replacement state of the caches and predictors, with the trace
+lines' folds and paths. Valid bits, pointers, useful bits and replacement state are reset.
+Payloads that are read only behind a valid bit or after a write (the micro-BTB entries, the
+return stack's addresses, the trace candidates, folds and paths) are not.

@@ -74,8 +74,10 @@ module lfe_tcache (
   localparam integer IC_WAY_W = `LFE_IC_WAY_W;
   localparam integer PLRU_W = `LFE_TC_PLRU_W;
   localparam integer ROW_W = `LFE_TCD_ROW_W;
-  localparam integer PAIRS = WAYS / 2;
-  localparam integer PAIR_W = `LFE_TCD_PAIR_W;
+  localparam integer DESC_W = `LFE_TCD_W;
+  localparam integer WORD_W = `LFE_TCD_WORD_W;
+  localparam integer HASH_W = `LFE_TC_HASH_W;
+  localparam integer PATH_W = `LFE_TC_PATH_W;
   localparam integer DATA_W = `LFE_TCW_W;
   localparam integer NAME_W = `LFE_TC_NAME_W;
   localparam integer UOPS_W = `LFE_TC_UOPS * `LFE_TCU_W;
@@ -94,6 +96,8 @@ module lfe_tcache (
   reg  [LINES*SRCS_W-1:0] src_reg;
   reg  [ SETS*PLRU_W-1:0] plru_reg;
   reg  [ SETS*PLRU_W-1:0] plru_next;
+  reg  [LINES*HASH_W-1:0] hash_reg;  // start fold of every line, for the writer
+  reg  [LINES*PATH_W-1:0] path_reg;
   reg                     disable_reg;
   reg  [ LINES*DISAGREE_W-1:0] disagree_reg;  // first P1 selections as a partial hit in a row
   reg  [ LINES*DISAGREE_W-1:0] disagree_next;
@@ -106,36 +110,59 @@ module lfe_tcache (
   wire [       SET_W-1:0] tag_set;
   wire [       WAY_W-1:0] tag_way;
   wire [        WAYS-1:0] tag_partner;
-  wire                    tag_busy;
-  wire                    tag_ce;
   wire                    tag_we;
   wire [       ROW_W-1:0] tag_rdata;
-  wire [      PAIR_W-1:0] tag_wdata;
+  wire [      DESC_W-1:0] tag_wdata;
+  wire [      HASH_W-1:0] tag_hash;
+  wire [      PATH_W-1:0] tag_path;
   wire [      LINE_W-1:0] tag_line = {tag_set, tag_way};
 
-  assign lk_ready = rst_n && (!tag_busy || lk_prio);
+  assign lk_ready = rst_n;
 
-  // One RAM per pair of ways, so that a tag write touches only the pair of its way and needs
-  // no read in the same or the previous cycle.
-  genvar pair;
+  // One RAM per way. A tag write takes the RAM of its way only, and a lookup in the same cycle
+  // reads the other seven.
+  genvar way;
   generate
-    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_tag
-      wire pair_we = tag_we && (tag_way[WAY_W-1:1] == pair);
+    for (way = 0; way < WAYS; way = way + 1) begin : g_tag
+      wire              way_we = tag_we && (tag_way == way);
+      /* verilator lint_off UNUSEDSIGNAL */
+      // the word is padded above the descriptor
+      wire [WORD_W-1:0] way_rdata;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       lfe_ram_1rw #(
           .DEPTH(SETS),
-          .WIDTH(PAIR_W),
+          .WIDTH(WORD_W),
           .MACRO("fakeram7_64x256")
       ) u_tag (
           .clk  (clk),
-          .ce   (lk_valid || tag_ce || pair_we),
-          .we   (pair_we),
-          .addr (lk_valid ? lk_set : tag_set),
-          .wdata(tag_wdata),
-          .rdata(tag_rdata[pair*PAIR_W+:PAIR_W])
+          .ce   (lk_valid || way_we),
+          .we   (way_we),
+          .addr (way_we ? tag_set : lk_set),
+          .wdata({{(WORD_W - DESC_W) {1'b0}}, tag_wdata}),
+          .rdata(way_rdata)
       );
+
+      assign tag_rdata[way*DESC_W+:DESC_W] = way_rdata[DESC_W-1:0];
     end
   endgenerate
+
+  // The way written beside a lookup was not read for it, so its P0 compare leaves it out.
+  reg            blind_valid_reg;
+  reg [WAY_W-1:0] blind_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blind_valid_reg <= 1'b0;
+      blind_way_reg   <= {WAY_W{1'b0}};
+    end else begin
+      blind_valid_reg <= lk_valid && tag_we;
+      blind_way_reg   <= tag_way;
+    end
+  end
+
+  wire [WAYS-1:0] p0_blind = blind_valid_reg ? ({{(WAYS - 1) {1'b0}}, 1'b1} << blind_way_reg) :
+      {WAYS{1'b0}};
 
   // DATA ARRAY
   wire              data_we;
@@ -195,6 +222,7 @@ module lfe_tcache (
       .tag_rdata (tag_rdata),
       .p0_valid  (valid_reg[p0_set*WAYS+:WAYS]),
       .p0_skip   (p0_skip),
+      .p0_blind  (p0_blind),
       .p0_src    (src_reg[p0_set*WAYS*SRCS_W+:WAYS*SRCS_W]),
       .clear_now (clear_now),
       .kill_valid(kill_valid),
@@ -303,18 +331,20 @@ module lfe_tcache (
       .wr_line    (wr_line),
       .wr_abort   (wr_abort),
       .lk_valid   (lk_valid),
+      .lk_prio    (lk_prio),
       .tag_hold   (tag_hold),
-      .tag_busy   (tag_busy),
-      .tag_ce     (tag_ce),
       .tag_we     (tag_we),
       .tag_set    (tag_set),
       .tag_way    (tag_way),
       .tag_partner(tag_partner),
-      .tag_rdata  (tag_rdata),
       .tag_wdata  (tag_wdata),
+      .tag_hash   (tag_hash),
+      .tag_path   (tag_path),
       .set_valid  (valid_reg[tag_set*WAYS+:WAYS]),
       .set_young  (young_reg[tag_set*WAYS+:WAYS]),
       .set_plru   (plru_reg[tag_set*PLRU_W+:PLRU_W]),
+      .set_hash   (hash_reg[tag_set*WAYS*HASH_W+:WAYS*HASH_W]),
+      .set_path   (path_reg[tag_set*WAYS*PATH_W+:WAYS*PATH_W]),
       .rd_valid   (rd_valid),
       .data_we    (data_we),
       .data_commit(data_commit),
@@ -469,6 +499,15 @@ module lfe_tcache (
       if (data_commit) begin
         src_reg[data_line*SRCS_W+:SRCS_W] <= data_src;
       end
+    end
+  end
+
+  // A line's fold and path are read only behind its valid bit, which a data write sets after
+  // the tag write that stored them, so they are not reset.
+  always @(posedge clk) begin
+    if (tag_we) begin
+      hash_reg[tag_line*HASH_W+:HASH_W] <= tag_hash;
+      path_reg[tag_line*PATH_W+:PATH_W] <= tag_path;
     end
   end
 

@@ -33,7 +33,8 @@
 `define LFE_TCR_W           (`LFE_TCR_HBITS_LSB + `LFE_GHIST_BITS)
 
 `define LFE_TCD_ROW_W       (`LFE_TC_WAYS * `LFE_TCD_W)
-`define LFE_TCD_PAIR_W      (2 * `LFE_TCD_W)   // one tag RAM holds two ways of every set
+`define LFE_TCD_WORD_W      512     // tag RAM word of one way, the descriptor zero-padded
+`define LFE_TC_HASH_W       10      // fold of tag and context kept per line for the writer
 
 // CANDIDATE, a matching way carried from P0 to P1 (descriptor from the path field up)
 `define LFE_TCC_VALID_BIT   0

@@ -23,6 +23,7 @@ module lfe_tcache_lookup (
     input wire [                         `LFE_TCD_ROW_W-1:0] tag_rdata,
     input wire [                           `LFE_TC_WAYS-1:0] p0_valid,
     input wire [                           `LFE_TC_WAYS-1:0] p0_skip,
+    input wire [                           `LFE_TC_WAYS-1:0] p0_blind,
     input wire [`LFE_TC_WAYS*`LFE_TC_SRCS*`LFE_TC_SRC_W-1:0] p0_src,
 
     // changes of this cycle
@@ -107,7 +108,7 @@ module lfe_tcache_lookup (
 
   always @* begin
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-      match[way_index] = p0_valid[way_index] && !tc_disable &&
+      match[way_index] = p0_valid[way_index] && !p0_blind[way_index] && !tc_disable &&
           (tag_rdata[way_index*DESC_W+`LFE_TCD_TAG_LSB+:TAG_W] == p0_tag_reg) &&
           (tag_rdata[way_index*DESC_W+`LFE_TCD_CTX_LSB+:CTX_W] == p0_ctx_reg);
       pick[way_index] = match[way_index] && !p0_skip[way_index];

@@ -19,22 +19,24 @@ module lfe_tcache_write (
     input  wire [`LFE_TFL_W-1:0] wr_line,
     output wire                  wr_abort,
 
-    // tag/descriptor port, shared with the lookup
+    // tag/descriptor writes, beside the lookup
     input  wire                      lk_valid,
+    input  wire                      lk_prio,
     input  wire                      tag_hold,
-    output wire                      tag_busy,
-    output wire                      tag_ce,
     output wire                      tag_we,
     output wire [ `LFE_TC_SET_W-1:0] tag_set,
     output wire [ `LFE_TC_WAY_W-1:0] tag_way,
     output wire [  `LFE_TC_WAYS-1:0] tag_partner,
-    input  wire [`LFE_TCD_ROW_W-1:0] tag_rdata,
-    output wire [ `LFE_TCD_PAIR_W-1:0] tag_wdata,
+    output wire [    `LFE_TCD_W-1:0] tag_wdata,
+    output wire [`LFE_TC_HASH_W-1:0] tag_hash,
+    output wire [`LFE_TC_PATH_W-1:0] tag_path,
 
     // state of the set being written
-    input wire [  `LFE_TC_WAYS-1:0] set_valid,
-    input wire [  `LFE_TC_WAYS-1:0] set_young,
-    input wire [`LFE_TC_PLRU_W-1:0] set_plru,
+    input wire [              `LFE_TC_WAYS-1:0] set_valid,
+    input wire [              `LFE_TC_WAYS-1:0] set_young,
+    input wire [            `LFE_TC_PLRU_W-1:0] set_plru,
+    input wire [`LFE_TC_WAYS*`LFE_TC_HASH_W-1:0] set_hash,
+    input wire [`LFE_TC_WAYS*`LFE_TC_PATH_W-1:0] set_path,
 
     // data port, where fetch reads win
     input  wire                                  rd_valid,
@@ -67,26 +69,19 @@ module lfe_tcache_write (
   localparam integer NAME_W = `LFE_TC_NAME_W;
   localparam integer UOPS_W = `LFE_TC_UOPS * `LFE_TCU_W;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_READ = 3'd1;  // tag set read in a free port cycle
-  localparam [2:0] ST_CHOOSE = 3'd2;  // way chosen from the array output
-  localparam [2:0] ST_WRITE = 3'd3;  // way pair written in a free port cycle
-  localparam [2:0] ST_DATA = 3'd4;  // data write waits for a cycle without a fetch read
+  localparam integer HASH_W = `LFE_TC_HASH_W;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_WRITE = 2'd1;  // way chosen and its tag RAM written
+  localparam [1:0] ST_DATA = 2'd2;  // data write waits for a cycle without a fetch read
 
   localparam [2:0] TERM_NONE = 3'd3;
   localparam [LEN_W-1:0] LEN_ONE = {{(LEN_W - 1) {1'b0}}, 1'b1};
 
-  localparam integer WAIT_W = 3;
-  localparam [WAIT_W-1:0] WAIT_LIMIT = 3'd7;  // port cycles given to lookups before a claim
-  localparam [WAIT_W-1:0] WAIT_ONE = 3'd1;
-
   // STATE
-  reg  [           2:0] state_reg;
+  reg  [           1:0] state_reg;
   reg  [`LFE_TFL_W-1:0] line_reg;
   reg  [     WAY_W-1:0] way_reg;
-  reg  [    DESC_W-1:0] mate_reg;  // other way of the written pair, as read
-  reg  [      WAYS-1:0] partner_reg;
-  reg  [    WAIT_W-1:0] wait_reg;
 
   wire                  idle = (state_reg == ST_IDLE);
 
@@ -230,7 +225,25 @@ module lfe_tcache_write (
   // WAY CHOICE
   // Same name first, then the older of two lines with the same start and context, then an
   // invalid way, then the tree's victim. A single line with the same start is kept by
-  // taking the other way of the victim's pair instead.
+  // taking the other way of the victim's pair instead. Starts are compared through a fold of
+  // tag and context kept in flops for every line, so the writer never reads the array. Two
+  // starts that fold alike are treated as one start, which only changes the victim.
+  function [HASH_W-1:0] start_fold;
+    input [TAG_W-1:0] fold_tag;
+    input [CTX_W-1:0] fold_ctx;
+    reg [10*HASH_W-1:0] bits;
+    integer part;
+    begin
+      bits = {{(10 * HASH_W - TAG_W - CTX_W) {1'b0}}, fold_ctx, fold_tag};
+      start_fold = {HASH_W{1'b0}};
+      for (part = 0; part < 10; part = part + 1) begin
+        start_fold = start_fold ^ bits[part*HASH_W+:HASH_W];
+      end
+    end
+  endfunction
+
+  wire [HASH_W-1:0] line_hash = start_fold(tag, ctx);
+
   reg [WAYS-1:0] start_match;
   reg [WAYS-1:0] name_match;
   reg [WAY_W-1:0] name_way;
@@ -256,10 +269,9 @@ module lfe_tcache_write (
     free_any = 1'b0;
     for (way_index = WAYS - 1; way_index >= 0; way_index = way_index - 1) begin
       start_match[way_index] = set_valid[way_index] &&
-          (tag_rdata[way_index*DESC_W+`LFE_TCD_TAG_LSB+:TAG_W] == tag) &&
-          (tag_rdata[way_index*DESC_W+`LFE_TCD_CTX_LSB+:CTX_W] == ctx);
+          (set_hash[way_index*HASH_W+:HASH_W] == line_hash);
       name_match[way_index] = start_match[way_index] &&
-          (tag_rdata[way_index*DESC_W+`LFE_TCD_PATH_LSB+:PATH_W] == path);
+          (set_path[way_index*PATH_W+:PATH_W] == path);
       if (name_match[way_index]) begin
         name_any = 1'b1;
         name_way = way_index[WAY_W-1:0];
@@ -297,22 +309,17 @@ module lfe_tcache_write (
     else way_choice = victim_way;
   end
 
-  wire [DESC_W-1:0] mate_desc = tag_rdata[{way_choice[WAY_W-1:1], !way_choice[0]}*DESC_W+:DESC_W];
-
-  assign tag_way = way_reg;
-  assign tag_partner = partner_reg;
+  assign tag_way = way_choice;
+  assign tag_partner = start_match & ~({{(WAYS - 1) {1'b0}}, 1'b1} << way_choice);
+  assign tag_hash = line_hash;
+  assign tag_path = path;
 
   // TAG PORT
-  // Lookups have the port. The read and the write each take a cycle without a lookup, and a
-  // step that has waited WAIT_LIMIT cycles claims the next one, so a lookup is refused for
-  // one cycle at most. A write hold keeps the writer off the port and lookups ready.
-  wire port_free = !lk_valid && !tag_hold;
-  wire step_wait = (state_reg == ST_READ) || (state_reg == ST_WRITE);
-
-  assign tag_busy = step_wait && (wait_reg == WAIT_LIMIT) && !tag_hold;
-  assign tag_ce   = (state_reg == ST_READ) && port_free;
-  assign tag_we   = (state_reg == ST_WRITE) && port_free;
-  assign tag_wdata = way_reg[0] ? {desc, mate_reg} : {mate_reg, desc};
+  // Each way has its own tag RAM, so a write needs no read and goes ahead beside a lookup,
+  // which then does not see the written way. The write keeps off a prioritised lookup and a
+  // write hold.
+  assign tag_we = (state_reg == ST_WRITE) && !tag_hold && !(lk_valid && lk_prio);
+  assign tag_wdata = desc;
 
   // DATA PORT
   // A data write in a kill cycle sets no valid bit. It is repeated unless the kill names one
@@ -336,18 +343,10 @@ module lfe_tcache_write (
       state_reg <= ST_IDLE;
     end else begin
       case (state_reg)
-        ST_IDLE: if (take) state_reg <= ST_READ;
-        ST_READ: begin
-          if (cancel) state_reg <= ST_IDLE;
-          else if (port_free) state_reg <= ST_CHOOSE;
-        end
-        ST_CHOOSE: begin
-          if (cancel) state_reg <= ST_IDLE;
-          else state_reg <= ST_WRITE;
-        end
+        ST_IDLE: if (take) state_reg <= ST_WRITE;
         ST_WRITE: begin
           if (cancel) state_reg <= ST_IDLE;
-          else if (port_free) state_reg <= ST_DATA;
+          else if (tag_we) state_reg <= ST_DATA;
         end
         default: begin
           if (cancel || data_commit) state_reg <= ST_IDLE;
@@ -356,27 +355,13 @@ module lfe_tcache_write (
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wait_reg <= {WAIT_W{1'b0}};
-    end else if (!step_wait || port_free) begin
-      wait_reg <= {WAIT_W{1'b0}};
-    end else if (wait_reg != WAIT_LIMIT) begin
-      wait_reg <= wait_reg + WAIT_ONE;
-    end
-  end
-
-  // Line payload, the chosen way and the mate are read only while a write is in progress, so
-  // they are not reset. Nothing else writes the set between the read and the write, so the
-  // mate read then is still the array's content.
+  // Line payload is read only while a write is in progress, so it is not reset.
   always @(posedge clk) begin
     if (take) begin
       line_reg <= wr_line;
     end
-    if (state_reg == ST_CHOOSE) begin
-      way_reg     <= way_choice;
-      mate_reg    <= mate_desc;
-      partner_reg <= start_match & ~({{(WAYS - 1) {1'b0}}, 1'b1} << way_choice);
+    if (tag_we) begin
+      way_reg <= way_choice;
     end
   end
 

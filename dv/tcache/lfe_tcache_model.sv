@@ -10,7 +10,7 @@ package lfe_tcache_model_pkg;
   localparam int Records = `LFE_XRECS;
   localparam int Sources = `LFE_TC_SRCS;
   localparam longint Never = -1;
-  localparam int WaitLimit = 7;  // lookup cycles a tag step waits before it claims the port
+  localparam int FoldWidth = 10;  // bits of the start fold that the writer compares
   localparam int DisagreeMax = 3;  // partial-hit selections in a row that force one miss
 
   typedef logic [`LFE_VA_W-1:0] va_t;
@@ -1367,6 +1367,7 @@ package lfe_tcache_model_pkg;
     bit computed;
     int id;
     int cand[$];
+    int blind_way;  // way written in the lookup cycle, not read for it
   } lookup_t;
 
   class cache_model_c;
@@ -1381,10 +1382,9 @@ package lfe_tcache_model_pkg;
     int skip_clear[$];  // lines left out of this cycle's compare
     logic [6:0] tree[Sets];
     // writer
-    int wstate;  // 0 idle, 1 read, 2 choose, 3 write, 4 data
+    int wstate;  // 0 idle, 1 tag write, 2 data
     cline_t wline;
     int wway;
-    int wwait;  // cycles a port step has waited for a cycle without a lookup
     // lookup pipeline
     lookup_t p0;
     bit p1_valid;
@@ -1435,7 +1435,6 @@ package lfe_tcache_model_pkg;
       end
       for (int s = 0; s < Sets; s++) tree[s] = '0;
       wstate   = 0;
-      wwait    = 0;
       p0.valid = 0;
       p1_valid = 0;
       use_cycle.delete();
@@ -1473,16 +1472,36 @@ package lfe_tcache_model_pkg;
       return valid[line] && lines[line].start == l.start && lines[line].ctx == l.ctx;
     endfunction
 
+    // The writer knows a start only by a fold of its tag and context, so two starts that fold
+    // alike count as one when it chooses a way.
+    function logic [FoldWidth-1:0] start_fold(cline_t l);
+      logic [10*FoldWidth-1:0] bits = '0;
+      logic [FoldWidth-1:0] f = '0;
+      bits[`LFE_TC_TAG_W+`LFE_CTX_W-1:0] = {l.ctx, l.start[63:7]};
+      for (int i = 0; i < 10; i++) f ^= bits[i*FoldWidth+:FoldWidth];
+      return f;
+    endfunction
+
+    function bit fold_start(int line, cline_t l);
+      return valid[line] && start_fold(lines[line]) == start_fold(l);
+    endfunction
+
     function int choose_way(cline_t l);
       int set = tc_set_of(l.start);
       int same[$];
       int v;
       for (int w = 0; w < Ways; w++) begin
         int line = set * Ways + w;
-        if (same_start(line, l) && lines[line].path == l.path) return w;
-        if (same_start(line, l)) same.push_back(w);
+        if (fold_start(line, l) && lines[line].path == l.path) return w;
       end
-      if (same.size() >= 2) return younger[set*Ways+same[0]] ? same[1] : same[0];
+      for (int w = 0; w < Ways; w++) begin
+        int line = set * Ways + w;
+        if (fold_start(line, l)) same.push_back(w);
+      end
+      if (same.size() >= 2) begin
+        foreach (same[i]) if (!younger[set*Ways+same[i]]) return same[i];
+        return same[0];
+      end
       for (int w = 0; w < Ways; w++) if (!valid[set*Ways+w]) return w;
       v = tree_victim(set);
       if (same.size() == 1 && same[0] == v) v = v ^ 1;
@@ -1614,18 +1633,9 @@ package lfe_tcache_model_pkg;
       end
       in_reset = 0;
 
-      // port rules: a read or write step that has waited WaitLimit cycles claims the port
+      // port rules: lookups are never refused
       holding  = hold && board.cycle >= hold_from;
-      board.check(o.lk_ready == (o.lk_prio || holding || !(wstate == 1 || wstate == 3) ||
-                                 wwait < WaitLimit), $sformatf(
-                  "tcache: lk_ready %0d with lk_prio %0d, the writer in step %0d after %0d cycles and hold %0d",
-                  o.lk_ready,
-                  o.lk_prio,
-                  wstate,
-                  wwait,
-                  holding
-                  ));
-      if (!o.lk_ready) board.bump("lookups_refused");
+      board.check(o.lk_ready, "tcache: lk_ready low outside reset");
       step_now = wstate;
 
       // P0 candidates are read from the valid bits of the first P0 cycle
@@ -1635,6 +1645,13 @@ package lfe_tcache_model_pkg;
         else p0.cand.delete();
         board.check(n <= 2, $sformatf("tcache: %0d valid lines start at 0x%016h", n, p0.pc));
         p0.computed = 1;
+        for (int i = 0; i < p0.cand.size(); i++) begin
+          if (p0.cand[i] % Ways == p0.blind_way) begin
+            p0.cand.delete(i);
+            i--;
+            board.bump("lookups_blind_way");
+          end
+        end
         // a line that kept disagreeing is left out once, so that its start misses
         skip_clear.delete();
         for (int i = 0; i < p0.cand.size(); i++) begin
@@ -1693,27 +1710,21 @@ package lfe_tcache_model_pkg;
       take   = o.wr_valid && o.wr_ready;
       if (wstate != 0) begin
         bit src_kill = o.kill_valid && cline_src(wline, o.kill_set, o.kill_way);
-        bit port_free = !o.lk_valid && !holding;
+        bit port_free = !(o.lk_valid && o.lk_prio) && !holding;
         case (wstate)
           1: begin
-            if (cancel || src_kill) abort_now = 1;
-            else if (port_free) wstate = 2;
-            if (port_free) wwait = 0;
-            else if (wwait < WaitLimit) wwait++;
-          end
-          2: begin
-            wway = choose_way(wline);
-            if (cancel || src_kill) abort_now = 1;
-            else wstate = 3;
-            wwait = 0;
-          end
-          3: begin
             if (!port_free) begin
               if (cancel || src_kill) abort_now = 1;
-              if (wwait < WaitLimit) wwait++;
             end else begin
-              wwait = 0;
+              wway = choose_way(wline);
               tag_line = tc_set_of(wline.start) * Ways + wway;
+              if (o.lk_valid) board.bump("tag_write_beside_lookup");
+              // the tag write makes its line the younger of the lines with its start
+              for (int w = 0; w < Ways; w++) begin
+                int other = tc_set_of(wline.start) * Ways + w;
+                if (w != wway && fold_start(other, wline)) younger[other] = 0;
+              end
+              younger[tag_line] = 1;
               if (board.tracing()) begin
                 string v = "";
                 for (int w = 0; w < Ways; w++)
@@ -1740,7 +1751,7 @@ package lfe_tcache_model_pkg;
                            ));
               end
               if (cancel || src_kill) abort_now = 1;
-              else wstate = 4;
+              else wstate = 2;
             end
           end
           default: begin
@@ -1755,7 +1766,6 @@ package lfe_tcache_model_pkg;
         endcase
         if (abort_now) begin
           wstate = 0;
-          wwait  = 0;
           board.bump("writes_aborted");
         end
       end
@@ -1841,13 +1851,8 @@ package lfe_tcache_model_pkg;
       // state at the edge
       if (fill_now) begin
         int line = tc_set_of(wline.start) * Ways + wway;
-        for (int w = 0; w < Ways; w++) begin
-          int other = tc_set_of(wline.start) * Ways + w;
-          if (same_start(other, wline)) younger[other] = 0;
-        end
         valid[line] = 1;
         lines[line] = wline;
-        younger[line] = 1;
         wstate = 0;
         written++;
         board.bump("lines_filled");
@@ -1925,6 +1930,7 @@ package lfe_tcache_model_pkg;
         p0.ctx = o.ctx;
         p0.cycle = board.cycle;
         p0.computed = 0;
+        p0.blind_way = tag_line >= 0 ? tag_line % Ways : -1;
         p0.id = ++next_id;
         board.bump("lookups");
         if (o.lk_prio) begin

@@ -1089,7 +1089,7 @@ module lfe_tcache_tb;
             "cover_write_aborted",
             "lookups_prio",
             "lookups_second_path",
-            "lookups_refused"
+            "tag_write_beside_lookup"
         };
       end
       "redirect_positions": begin

@@ -52,8 +52,6 @@ module lfe_tcache_chk (
     input logic [                           `LFE_TC_LINES-1:0] valid_reg,
     input logic [`LFE_TC_LINES*`LFE_TC_SRCS*`LFE_TC_SRC_W-1:0] src_reg,
     input logic                                                clear_now,
-    input logic                                                tag_busy,
-    input logic                                                tag_ce,
     input logic                                                tag_we,
     input logic                                                data_we,
     input logic                                                data_commit,
@@ -63,7 +61,7 @@ module lfe_tcache_chk (
     input logic [                                         1:0] hold_state_reg,
 
     // inside the writer and the lookup, connected by name in the bind
-    input logic [             2:0] write_state,
+    input logic [             1:0] write_state,
     input logic [  `LFE_TFL_W-1:0] write_line,
     input logic                    p0_fresh,
     input logic [`LFE_TC_WAYS-1:0] p0_match,
@@ -93,8 +91,9 @@ module lfe_tcache_chk (
 
   // The sampled reset is part of the antecedent, because the disable condition is taken at the
   // edge itself and lk_ready is still low from reset in the sampled values of the release edge.
-  a_ready_only_for_tags :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !lk_ready |-> tag_busy && !lk_prio);
+  a_lookup_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> lk_ready)
+  else $error("trace lookup refused");
 
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> !lk_ready && !wr_ready);
@@ -103,17 +102,12 @@ module lfe_tcache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) tc_disable |-> wr_ready && !fill_event);
 
   a_abort_in_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_abort |-> write_state != 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_abort |-> write_state != 2'd0);
 
-  // A claim of the tag port refuses lookups for one cycle, and the claimed step then happens.
-  a_refusal_single :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !lk_ready |=> lk_ready)
-  else $error("lookup refused two cycles in a row");
-
-  a_claim_used :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_busy && !lk_valid |-> tag_ce || tag_we
-                   || wr_abort)
-  else $error("tag port claimed and left unused");
+  // A tag write keeps off the first lookup after a repair.
+  a_write_yields_prio :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid && lk_prio |-> !tag_we)
+  else $error("tag write beside a prioritised lookup");
 
   a_fetch_wins_data :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && data_we));
@@ -121,7 +115,7 @@ module lfe_tcache_chk (
   // WRITE HOLD
   // Eight held cycles without a new prioritised lookup end the hold.
   a_hold_keeps_port :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_hold |-> !tag_busy && !tag_we);
+  assert property (@(posedge clk) disable iff (!rst_n) tag_hold |-> !tag_we);
 
   a_hold_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -225,7 +219,7 @@ module lfe_tcache_chk (
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || write_state == 3'd0) write_doomed <= 1'b0;
+    if (!rst_n || write_state == 2'd0) write_doomed <= 1'b0;
     else if (own_kill || clear_now) write_doomed <= 1'b1;
   end
 
@@ -374,7 +368,7 @@ module lfe_tcache_chk (
     for (int src = 0; src < SRCS; src++) begin
       logic [SRC_W-1:0] rec;
       rec = write_line[`LFE_TFL_SRC_LSB+src*SRC_W+:SRC_W];
-      if ((write_state != 3'd0) && rec[0]) begin
+      if ((write_state != 2'd0) && rec[0]) begin
         sources_ok &= ic_valid[{rec[1+:IC_SET_W], rec[1+IC_SET_W+:IC_WAY_W]}];
       end
     end
@@ -389,10 +383,13 @@ module lfe_tcache_chk (
   c_two_paths :
   cover property (@(posedge clk) disable iff (!rst_n) p0_fresh && ($countones(p0_match) == 2));
   c_prio_restart :
-  cover property (@(posedge clk) disable iff (!rst_n) lk_prio && lk_valid && tag_busy);
+  cover property (@(posedge clk) disable iff (!rst_n) lk_prio && lk_valid && write_state == 2'd1);
+
+  c_write_beside_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n) lk_valid && tag_we);
   c_hold_read :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (hold_state_reg >= 2'd2) && rd_valid && (write_state == 3'd1));
+      (hold_state_reg >= 2'd2) && rd_valid && (write_state == 2'd1));
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) wr_abort);
   c_stale_in_p1 :
