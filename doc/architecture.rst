@@ -1382,7 +1382,9 @@ line taken while ``tc_disable`` is set, in a ``fence_clear`` cycle, in a cycle w
    bits and the tree of the set, and the descriptor is written to that way's RAM. The step
    waits while a write hold (below) is in force and in a cycle with ``lk_valid`` and
    ``lk_prio`` both high. The written way's valid bit is cleared and its bit is set in
-   ``chg_vec``.
+   ``chg_vec``. When a valid way of the set has the line's fold and path, the line is
+   dropped in this step instead, without ``wr_abort``. A rewrite would clear a line in use and
+   mark every FTQ entry that names it, for a line that can differ only in length.
 #. **Data.** The data word is written in the first cycle without ``rd_valid``. The valid bit is
    set and the sources are recorded when ``kill_valid``, ``fence_clear`` and a rise of
    ``tc_disable`` are all low in that cycle. A write in a kill cycle sets no valid bit and is
@@ -1393,11 +1395,10 @@ lookup then reads the seven other ways, and its P0 compare leaves the written wa
 set the write names. A lookup is never refused, so ``lk_ready`` is high outside reset.
 
 The way is chosen in this order, where the same start means a valid way with the same fold.
-Two starts whose folds are equal are taken as one, which changes only the victim and keeps
-every rule on names and paths.
+Two starts whose folds are equal are taken as one. This changes only the victim, or drops a
+line whose path equals that of a line of the other start, and keeps every rule on names and
+paths.
 
-* A valid way with the same start and path, the lowest such way (the line is rewritten in
-  place).
 * With two or more ways of the same start, the lowest of them that is not the younger, else
   the lowest. The younger is the one written later, kept in one flop per line. A tag write
   sets its own flop and clears those of the other ways of the same start.

@@ -223,11 +223,11 @@ module lfe_tcache_write (
   end
 
   // WAY CHOICE
-  // Same name first, then the older of two lines with the same start and context, then an
-  // invalid way, then the tree's victim. A single line with the same start is kept by
-  // taking the other way of the victim's pair instead. Starts are compared through a fold of
-  // tag and context kept in flops for every line, so the writer never reads the array. Two
-  // starts that fold alike are treated as one start, which only changes the victim.
+  // The older of two lines with the same start and context, then an invalid way, then the
+  // tree's victim. A single line with the same start is kept by taking the other way of the
+  // victim's pair instead. Starts are compared through a fold of tag and context kept in flops
+  // for every line, so the writer never reads the array. Two starts that fold alike are
+  // treated as one start, which changes the victim or drops a line of the same path.
   function [HASH_W-1:0] start_fold;
     input [TAG_W-1:0] fold_tag;
     input [CTX_W-1:0] fold_ctx;
@@ -246,7 +246,6 @@ module lfe_tcache_write (
 
   reg [WAYS-1:0] start_match;
   reg [WAYS-1:0] name_match;
-  reg [WAY_W-1:0] name_way;
   reg [WAY_W-1:0] old_way;
   reg [WAY_W-1:0] pair_way;
   reg [WAY_W-1:0] free_way;
@@ -258,7 +257,6 @@ module lfe_tcache_write (
   integer way_index;
 
   always @* begin
-    name_way = {WAY_W{1'b0}};
     old_way  = {WAY_W{1'b0}};
     pair_way = {WAY_W{1'b0}};
     free_way = {WAY_W{1'b0}};
@@ -274,7 +272,6 @@ module lfe_tcache_write (
           (set_path[way_index*PATH_W+:PATH_W] == path);
       if (name_match[way_index]) begin
         name_any = 1'b1;
-        name_way = way_index[WAY_W-1:0];
       end
       if (start_match[way_index] && !set_young[way_index]) begin
         old_any = 1'b1;
@@ -303,8 +300,7 @@ module lfe_tcache_write (
   reg [WAY_W-1:0] way_choice;
 
   always @* begin
-    if (name_any) way_choice = name_way;
-    else if (pair_two) way_choice = old_any ? old_way : pair_way;
+    if (pair_two) way_choice = old_any ? old_way : pair_way;
     else if (free_any) way_choice = free_way;
     else way_choice = victim_way;
   end
@@ -317,8 +313,11 @@ module lfe_tcache_write (
   // TAG PORT
   // Each way has its own tag RAM, so a write needs no read and goes ahead beside a lookup,
   // which then does not see the written way. The write keeps off a prioritised lookup and a
-  // write hold.
-  assign tag_we = (state_reg == ST_WRITE) && !tag_hold && !(lk_valid && lk_prio);
+  // write hold. A line whose name the set already holds is dropped instead of rewritten,
+  // because the rewrite would clear a line in use and mark every FTQ entry that names it.
+  wire tag_go = (state_reg == ST_WRITE) && !tag_hold && !(lk_valid && lk_prio);
+
+  assign tag_we = tag_go && !name_any;
   assign tag_wdata = desc;
 
   // DATA PORT
@@ -347,6 +346,7 @@ module lfe_tcache_write (
         ST_WRITE: begin
           if (cancel) state_reg <= ST_IDLE;
           else if (tag_we) state_reg <= ST_DATA;
+          else if (tag_go) state_reg <= ST_IDLE;
         end
         default: begin
           if (cancel || data_commit) state_reg <= ST_IDLE;

@@ -729,6 +729,11 @@ package lfe_tcache_model_pkg;
       bit scan_kill = kill_now && g.src_valid && kill_set == g.src_set && kill_way == g.src_way;
       bit usable = !g.unfit && g.src_valid && !g.kill_seen && !scan_kill;
 
+      // any group under another context drops the open line, fit or not
+      if (open && ctx != open_ctx) begin
+        drop_open(1, "ctx");
+      end
+
       // a kill of its location while it waits for the scan makes the group unfit
       if (!usable) begin
         if (open) finish_line(end_line, end_id, end_valid);
@@ -737,9 +742,6 @@ package lfe_tcache_model_pkg;
         return;
       end
 
-      if (open && ctx != open_ctx) begin
-        drop_open(1, "ctx");
-      end
       if (g.gap) begin
         if (open) finish_line(end_line, end_id, end_valid);
         follow = 0;
@@ -1486,6 +1488,13 @@ package lfe_tcache_model_pkg;
       return valid[line] && start_fold(lines[line]) == start_fold(l);
     endfunction
 
+    function bit holds_name(cline_t l);
+      int set = tc_set_of(l.start);
+      for (int w = 0; w < Ways; w++)
+      if (fold_start(set * Ways + w, l) && lines[set*Ways+w].path == l.path) return 1;
+      return 0;
+    endfunction
+
     function int choose_way(cline_t l);
       int set = tc_set_of(l.start);
       int same[$];
@@ -1715,6 +1724,13 @@ package lfe_tcache_model_pkg;
           1: begin
             if (!port_free) begin
               if (cancel || src_kill) abort_now = 1;
+            end else if (holds_name(wline)) begin
+              // the set already holds this name, and the line is not written again
+              if (cancel || src_kill) abort_now = 1;
+              else begin
+                wstate = 0;
+                board.bump("lines_already_held");
+              end
             end else begin
               wway = choose_way(wline);
               tag_line = tc_set_of(wline.start) * Ways + wway;
