@@ -1319,8 +1319,10 @@ the ``adv`` cycle, because A's FTQ entry does not exist yet to be marked.
 
 **Second path.** Every line has a disagreement count of 2 bits. In the cycle after a block's
 first P1 cycle, a partial hit raises the count of the selected line (up to 3) and a full hit
-clears it. A line whose count is 3 is left out of the compare of the next lookup in its first
-P0 cycle, and its count is cleared. That block then misses unless the start's other line
+clears it. A line whose count is 3 is left out of the compare of the next lookup without
+``lk_prio`` in its first P0 cycle, and its count is cleared. The first lookup after a repair
+never leaves a line out, because its block must meet the trace-hit limit on the first
+micro-op. That block then misses unless the start's other line
 matches, so it is fetched through the I-cache and the fill unit builds the path the
 predictions take. The writer keeps both paths of the start (below). A tag write clears the
 count of its way. So a start whose only line disagreed with the predictions at three

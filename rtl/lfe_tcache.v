@@ -215,6 +215,7 @@ module lfe_tcache (
       .ctx       (ctx),
       .tc_disable(tc_disable),
       .lk_valid  (lk_valid),
+      .lk_prio   (lk_prio),
       .lk_pc     (lk_pc),
       .adv       (adv),
       .lk_set    (lk_set),

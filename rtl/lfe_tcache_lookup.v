@@ -11,6 +11,7 @@ module lfe_tcache_lookup (
 
     // lookup in cycle N, compare in P0, candidates in P1
     input  wire                     lk_valid,
+    input  wire                     lk_prio,
     /* verilator lint_off UNUSEDSIGNAL */
     // bit 0 of a block start is always zero
     input  wire [    `LFE_VA_W-1:0] lk_pc,
@@ -64,6 +65,7 @@ module lfe_tcache_lookup (
   assign lk_set = lk_pc[SET_W:1] ^ lk_pc[2*SET_W:SET_W+1];
 
   reg             p0_fresh_reg;  // tag data of this lookup is on the array output
+  reg             p0_prio_reg;  // first lookup after a repair, which never leaves a line out
   reg [SET_W-1:0] p0_set_reg;
   reg [TAG_W-1:0] p0_tag_reg;
   reg [CTX_W-1:0] p0_ctx_reg;
@@ -71,11 +73,13 @@ module lfe_tcache_lookup (
   always @(posedge clk) begin
     if (!rst_n) begin
       p0_fresh_reg <= 1'b0;
+      p0_prio_reg  <= 1'b0;
       p0_set_reg   <= {SET_W{1'b0}};
     end else begin
       p0_fresh_reg <= lk_valid;
       if (lk_valid) begin
-        p0_set_reg <= lk_set;
+        p0_prio_reg <= lk_prio;
+        p0_set_reg  <= lk_set;
       end
     end
   end
@@ -111,7 +115,7 @@ module lfe_tcache_lookup (
       match[way_index] = p0_valid[way_index] && !p0_blind[way_index] && !tc_disable &&
           (tag_rdata[way_index*DESC_W+`LFE_TCD_TAG_LSB+:TAG_W] == p0_tag_reg) &&
           (tag_rdata[way_index*DESC_W+`LFE_TCD_CTX_LSB+:CTX_W] == p0_ctx_reg);
-      pick[way_index] = match[way_index] && !p0_skip[way_index];
+      pick[way_index] = match[way_index] && !(p0_skip[way_index] && !p0_prio_reg);
     end
 
     seen_low  = 1'b0;
@@ -147,7 +151,7 @@ module lfe_tcache_lookup (
   wire fresh_valid_1 = |(pick & ~match_low);
 
   assign p0_fresh   = p0_fresh_reg;
-  assign p0_dropped = match & p0_skip;
+  assign p0_dropped = match & p0_skip & {WAYS{!p0_prio_reg}};
 
   // CHANGES
   // A candidate is changed when its line is cleared, killed or has its tag rewritten in this

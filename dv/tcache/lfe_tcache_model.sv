@@ -1370,6 +1370,7 @@ package lfe_tcache_model_pkg;
     int id;
     int cand[$];
     int blind_way;  // way written in the lookup cycle, not read for it
+    bit prio;
   } lookup_t;
 
   class cache_model_c;
@@ -1661,10 +1662,11 @@ package lfe_tcache_model_pkg;
             board.bump("lookups_blind_way");
           end
         end
-        // a line that kept disagreeing is left out once, so that its start misses
+        // a line that kept disagreeing is left out once, so that its start misses, but not
+        // by the first lookup after a repair
         skip_clear.delete();
         for (int i = 0; i < p0.cand.size(); i++) begin
-          if (disagree[p0.cand[i]] == DisagreeMax) begin
+          if (disagree[p0.cand[i]] == DisagreeMax && !p0.prio) begin
             skip_clear.push_back(p0.cand[i]);
             p0.cand.delete(i);
             i--;
@@ -1947,6 +1949,7 @@ package lfe_tcache_model_pkg;
         p0.cycle = board.cycle;
         p0.computed = 0;
         p0.blind_way = tag_line >= 0 ? tag_line % Ways : -1;
+        p0.prio = o.lk_prio;
         p0.id = ++next_id;
         board.bump("lookups");
         if (o.lk_prio) begin
