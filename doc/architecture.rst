@@ -1295,7 +1295,7 @@ Bits         Field
 [372:310]    ALT1, the other direction of branch 1, or the return address of an embedded
              call in record 0, or in record 1 after another kind in record 0
 [374:373]    index of the exit record, 3 for none
-[375]        branch 0 is record 1 (record 0 is an embedded ``jal``)
+[375]        branch 0 is record 1 (record 0 is an embedded ``jal`` or call)
 [379:376]    length through branch 0 (its slot plus 1)
 [383:380]    length through branch 1
 ===========  ================================================================================
@@ -1533,9 +1533,11 @@ The queue depth is the parameter ``QUEUE_DEPTH`` (4 lines).
 **Building lines.** Every conditional branch, ``jal``, call and ``jalr`` kind is a transfer
 and gets a transfer record.
 
-* A line ends after its eighth micro-op, after its third transfer, after a call and after any
-  ``jalr`` kind. A ``jal`` and a conditional branch in either direction are embedded, and the
-  line goes on at the lane's predicted next PC.
+* A line ends after its eighth micro-op, after its third transfer and after any ``jalr`` kind
+  (``JALR``, ``ICALL``, ``RET``, ``CORET``). A ``jal``, a direct call and a conditional branch
+  in either direction are embedded, and the line goes on at the lane's predicted next PC (the
+  target of a call). The record of an embedded call keeps its ``fall``, which the descriptor
+  stores as the return address.
 * A line is closed before a micro-op whose PC is not its predecessor's predicted next PC,
   before a group with ``fl_gap``, before an unfit group (``fl_unfit``, ``fl_src_valid`` low,
   or a kill of its location while it arrives or waits for the scan), before a micro-op with an
@@ -1644,10 +1646,12 @@ Trace-cache and predictor rules
 These rules span several units. The design review and the protocol models depend on them, and
 each is stated in detail in the unit section named.
 
-* A trace line ends after its eighth micro-op, after its third transfer, after a call and after
-  any ``jalr`` kind. It is closed before a micro-op with a fetch fault or an illegal
-  instruction, and before a group that would bring a fourth I-cache location (`lfe_tfill`_).
-  Every block therefore has at most one return-stack action, at its exit.
+* A trace line ends after its eighth micro-op, after its third transfer and after any ``jalr``
+  kind. It is closed before a micro-op with a fetch fault or an illegal instruction, and before
+  a group that would bring a fourth I-cache location (`lfe_tfill`_). Direct calls are
+  embedded, so a trace block can hold up to three calls, each with a push, and the exit's own
+  action. ``p1_xret`` gives the return address of every call the block delivers
+  (`lfe_tcache`_).
 * The fill unit closes the open line before any micro-op that does not follow its
   predecessor's predicted next PC. A back-end repair drops the open line unless it names a
   later slot of the FTQ entry that holds the line's last micro-op or a trace block delivered

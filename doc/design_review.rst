@@ -59,7 +59,8 @@ and are not part of ``make test`` yet.
      - high
      - A trace line ends after a direct call, so every block has at most one RAS action, at its
        exit. P1 also overrides when the exit kind differs from the micro-BTB's.
-     - ``test-tcache`` (every line cut after a call, compared with the model's),
+     - ``test-tcache`` (lines across embedded calls with their return addresses, compared
+       with the model's),
        ``callloop`` and ``recursion`` (``test-top``, return-stack check with the trace cache
        on)
    * - 5

@@ -167,6 +167,10 @@ seeds 1 to 6                random traffic in busy and calm phases: back-end red
 ``queue_strict``            the unit section's queue timing: a line closed before an
                             exception lane is queued in the next cycle, and a killed line
                             frees its place a cycle after the kill
+``embedded_calls``          denser calls and most functions starting with a conditional
+                            branch: lines across embedded calls, partial hits whose prefix
+                            ends before an embedded call, at the branch it leads to and at
+                            a later branch, and kills of lines that embed a call
 ==========================  ===============================================================
 
 Every run holds the fill unit to the same rules (decode repairs drop the open line, a line

@@ -168,7 +168,7 @@ module lfe_tfill #(
   wire [PC_W-1:0] lane_fall[0:LANES-1];
   wire [LANES-1:0] lane_xfer;
   wire [LANES-1:0] lane_cond;
-  wire [LANES-1:0] lane_ends;  // call or jalr kind, the line ends after it
+  wire [LANES-1:0] lane_ends;  // jalr kind, the line ends after it
 
   genvar lane;
   generate

@@ -18,7 +18,7 @@ module lfe_tfill_lane (
     output wire [ `LFE_VA_W-2:0] fall,
     output wire                  xfer,
     output wire                  cond,
-    output wire                  ends   // call or jalr kind, the line ends after it
+    output wire                  ends   // jalr kind, the line ends after it
 );
 
   localparam integer PC_W = `LFE_VA_W - 1;
@@ -36,7 +36,7 @@ module lfe_tfill_lane (
   assign fall = pc + (rvc ? HALF_STEP : WORD_STEP);
   assign xfer = kind != `LFE_XFER_NONE;
   assign cond = kind == `LFE_XFER_COND;
-  assign ends = indirect || (kind == `LFE_XFER_CALL);
+  assign ends = indirect;
 
   always @* begin
     tcu = {`LFE_TCU_W{1'b0}};

@@ -377,9 +377,12 @@ package lfe_tcache_model_pkg;
     va_t region_last[$];
     int region_cluster[$];
     rng_c rng;
+    int call_pm;  // direct calls per thousand instructions
+    int branch_entry_pm;  // functions that start with a conditional branch, per thousand
 
     function new(rng_c rng);
       this.rng = rng;
+      call_pm = 40;
     endfunction
 
     function int region_of(va_t pc);
@@ -439,9 +442,10 @@ package lfe_tcache_model_pkg;
           s.bias = 0;
           s.target = '0;
           if (i == n - 1) s.xfer = rng.chance(500) ? `LFE_XFER_JAL : `LFE_XFER_RET;
+          else if (i == 0 && branch_entry_pm > 0 && rng.chance(branch_entry_pm)) s.xfer = `LFE_XFER_COND;
           else if (roll < 160) s.xfer = `LFE_XFER_COND;
           else if (roll < 190) s.xfer = `LFE_XFER_JAL;
-          else if (roll < 230) s.xfer = `LFE_XFER_CALL;
+          else if (roll < 190 + call_pm) s.xfer = `LFE_XFER_CALL;
           else if (roll < 240) s.xfer = `LFE_XFER_JALR;
           else if (roll < 250) s.xfer = `LFE_XFER_ICALL;
           else if (roll < 265) s.xfer = `LFE_XFER_RET;
@@ -715,6 +719,9 @@ package lfe_tcache_model_pkg;
       board.note(
           $sformatf(
           "queued %s%s, %0d in queue", line_str(l), optional ? " (optional)" : "", queue.size()));
+      for (int r = 0; r < Records; r++)
+      if (l.txr[r].valid && l.txr[r].kind == `LFE_XFER_CALL && l.txr[r].slot != l.len - 1)
+        board.bump("line_embeds_call");
       push_cycle = board.cycle;
       push_first_seq = l.uops[0].seq;
       push_last_seq = l.uops[l.len-1].seq;
@@ -785,10 +792,7 @@ package lfe_tcache_model_pkg;
           open_way.push_back(g.src_way);
         end
         if (is_transfer(u.xfer)) open_transfers++;
-        if (open_uops.size() == LineUops || open_transfers == 3 || u.xfer == `LFE_XFER_CALL ||
-            is_jalr_kind(
-                u.xfer
-            )) begin
+        if (open_uops.size() == LineUops || open_transfers == 3 || is_jalr_kind(u.xfer)) begin
           follow = 1;
           if (started) begin
             finish_line(pend_line, pend_id, pend_valid);
@@ -1544,6 +1548,23 @@ package lfe_tcache_model_pkg;
       return best;
     endfunction
 
+    // Where a partial hit's prefix ends against the embedded calls of its line: before the
+    // call, at the branch the call leads to, or at a branch further on.
+    function void note_partial_call(sel_t e);
+      foreach (p1_cand[i]) begin
+        cline_t l = p1_line[i];
+        if (p1_cand[i] % Ways != e.way) continue;
+        for (int r = 0; r < Records; r++) begin
+          int call_slot = l.txr[r].slot;
+          if (!(l.txr[r].valid && l.txr[r].kind == `LFE_XFER_CALL && call_slot != l.len - 1))
+            continue;
+          if (e.len - 1 < call_slot) board.bump("cover_partial_before_call");
+          else if (e.len - 1 == call_slot + 1) board.bump("cover_partial_at_call");
+          else board.bump("cover_partial_after_call");
+        end
+      end
+    endfunction
+
     function void check_p1(cache_obs_t o);
       sel_t e = expected_sel(o.p1_pred);
       string where = $sformatf(
@@ -1611,8 +1632,10 @@ package lfe_tcache_model_pkg;
                   e.exit_fall,
                   e.exit_end
                   ));
-      if (e.partial) board.bump("p1_partial_hits");
-      else board.bump("p1_full_hits");
+      if (e.partial) begin
+        board.bump("p1_partial_hits");
+        if (board.cycle == p1_first) note_partial_call(e);
+      end else board.bump("p1_full_hits");
     endfunction
 
     // One sampled cycle, with the changes applied at its edge.
@@ -1817,6 +1840,11 @@ package lfe_tcache_model_pkg;
       for (int i = 0; i < Lines; i++) begin
         if (valid[i] && (cancel || (o.kill_valid && cline_src(lines[i], o.kill_set, o.kill_way))))
           cleared[i] = 1'b1;
+        if (valid[i] && o.kill_valid && cline_src(lines[i], o.kill_set, o.kill_way))
+          for (int r = 0; r < Records; r++)
+          if (lines[i].txr[r].valid && lines[i].txr[r].kind == `LFE_XFER_CALL &&
+              lines[i].txr[r].slot != lines[i].len - 1)
+            board.bump("cover_kill_line_with_call");
       end
       if (tag_line >= 0) chg[tag_line] = 1'b1;
       chg |= cleared;

@@ -1089,7 +1089,9 @@ module lfe_tcache_tb;
             "cover_write_aborted",
             "lookups_prio",
             "lookups_second_path",
-            "tag_write_beside_lookup"
+            "tag_write_beside_lookup",
+            "line_embeds_call",
+            "p1_embedded_call_return"
         };
       end
       "redirect_positions": begin
@@ -1155,6 +1157,20 @@ module lfe_tcache_tb;
         kill_target_pm = 900;
         need_covers = '{"queued_line_killed", "close_exception", "queue_full_push"};
       end
+      "embedded_calls": begin
+        // Calls are denser and most functions start with a conditional branch, so partial
+        // hits end before, at and after a call that the line embeds.
+        kill_pm = 20;
+        kill_target_pm = 800;
+        need_covers = '{
+            "line_embeds_call",
+            "p1_embedded_call_return",
+            "cover_partial_before_call",
+            "cover_partial_at_call",
+            "cover_partial_after_call",
+            "cover_kill_line_with_call"
+        };
+      end
       "reset_traffic": begin
         reset_gap_min = 300;
         reset_gap_max = 900;
@@ -1169,6 +1185,10 @@ module lfe_tcache_tb;
     rng   = new(longint'(seed));
     board = new();
     prog  = new(rng);
+    if (test_name == "embedded_calls") begin
+      prog.call_pm = 50;
+      prog.branch_entry_pm = 600;
+    end
     prog.build(8, 30, 90);
     fill  = new(board, QueueDepth);
     cache = new(board);

@@ -154,7 +154,8 @@ module lfe_tcache_chk (
         line_ok &= !seen_gap && ({1'b0, slot} < len);
         line_ok &= (last_slot == 4'hf) || ({1'b0, slot} > last_slot);
         if ({1'b0, slot} + 4'd1 != len) begin
-          line_ok &= (kind == `LFE_XFER_COND) || (kind == `LFE_XFER_JAL);
+          line_ok &= (kind == `LFE_XFER_COND) || (kind == `LFE_XFER_JAL) ||
+              (kind == `LFE_XFER_CALL);
           if (kind == `LFE_XFER_COND) begin
             line_ok &= (branches < 2'd2) && (txr[`LFE_TXR_TAKEN_BIT] == path[branches]);
             branches = branches + 2'd1;

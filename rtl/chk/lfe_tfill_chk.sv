@@ -119,7 +119,7 @@ module lfe_tfill_chk #(
       if (end_half != fall[slot][3:0]) return 10;
       if (txr[`LFE_TXR_HBITS_LSB+:2] != (end_half[1:0] ^ end_half[3:2] ^ target[1:0] ^ target[3:2]))
         return 11;
-      if ((kind == `LFE_XFER_CALL || kind[2]) && slot != len - 1) return 12;
+      if (kind[2] && slot != len - 1) return 12;
       if (kind != `LFE_XFER_COND && !txr[`LFE_TXR_TAKEN_BIT]) return 13;
       if (kind == `LFE_XFER_COND && slot != len - 1) begin
         if (embedded < 2) dirs[embedded] = txr[`LFE_TXR_TAKEN_BIT];
