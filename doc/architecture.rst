@@ -1478,10 +1478,12 @@ Port                              Dir    Meaning
 ``fence_clear``                   in     fence.i or sfence.vma accepted this cycle
 ``lk_valid``, ``lk_pc``           in     lookup of block start A in cycle N
 ``lk_prio``                       in     first lookup after a repair, forces ``lk_ready`` high
-``lk_ready``                      out    low while the writer takes the tag port
+``lk_ready``                      out    high outside reset, lookups are never refused
 ``adv``                           in     A moves from P0 to P1 at the end of this cycle
 ``p1_pred``                       in     TAGE's directions for A, slot k for branch k
 ``p1_*``                          out    selected line and block for A, as npc's ``tc_*`` list
+``p1_xret``                       out    return address of each delivered call record, field i
+                                         for record i (``VA[63:0]``), zero for other records
 ``rd_valid``, ``rd_set``,         in     data-array read in cycle R
 ``rd_way``, ``rd_name``,
 ``rd_mark``
@@ -1502,14 +1504,20 @@ Arrays and naming
 
 A line is named by its start ``VA[63:1]``, its path (``LFE_TC_PATH_W``) and its context. The
 set is ``VA[6:1] ^ VA[12:7]`` and the tag is ``VA[63:7]``. Both arrays sit behind
-``lfe_ram_1rw``.
+``lfe_ram_1rw``. The tag/descriptor array is split into eight RAMs, one per way, each word
+holding the 384-bit descriptor padded with zeros to 512 bits. A lookup reads all eight, and a
+tag write takes only the RAM of its way.
 
 =================  =============================  =============================================
 Array              Organization                   Macros
 =================  =============================  =============================================
-tag/descriptor     64 sets x 8 ways x 384 bits    12 x ``fakeram7_64x256``, all ways in one word
+tag/descriptor     8 ways x 64 sets x 512 bits    16 x ``fakeram7_64x256``, 2 per way
 data               512 lines x 1,024 bits         8 x ``fakeram7_256x256``, address ``{set, way}``
 =================  =============================  =============================================
+
+Beside the arrays, every line keeps in flops a 10-bit fold of its tag and context (the XOR of
+the ten 10-bit pieces of ``{ctx, tag}``, zero-extended to 100 bits) and its path, written with
+its tag. The writer chooses the way from these and never reads the array.
 
 The data word holds the eight stored micro-ops (``LFE_TCU_W`` each, slot 0 lowest) in bits
 [767:0] and the copy of the name ``{path, start[63:1]}`` in bits [834:768]. The remaining bits
@@ -1530,17 +1538,22 @@ Bits         Field
 [120:117]    ``end`` of the exit record, zero without one
 [183:121]    ``fall`` of the exit record, or the line's ``next`` without one (``VA[63:1]``)
 [246:184]    ``target`` of the exit record, zero without one
-[309:247]    other direction of branch 0: its ``target`` when stored not taken, else its
-             ``fall``
-[372:310]    the same for branch 1
+[309:247]    ALT0, the other direction of branch 0 (its ``target`` when stored not taken,
+             else its ``fall``), or the return address of an embedded call in record 1
+             after a call in record 0
+[372:310]    ALT1, the other direction of branch 1, or the return address of an embedded
+             call in record 0, or in record 1 after another kind in record 0
 [374:373]    index of the exit record, 3 for none
-[375]        branch 0 is record 1 (record 0 is an embedded ``jal``)
+[375]        branch 0 is record 1 (record 0 is an embedded ``jal`` or call)
 [379:376]    length through branch 0 (its slot plus 1)
 [383:380]    length through branch 1
 ===========  ================================================================================
 
 Every address of a block's exit is stored whole, so P1 forms ``p1_exit_next`` and
-``p1_exit_fall`` with multiplexers only.
+``p1_exit_fall`` with multiplexers only. The same holds for ``p1_xret``. A call that is the
+exit record returns to ``fall``. An embedded call is never one of the line's branches, and
+the fields it reuses are the ones that no branch of such a line needs, because the line then
+has at most one embedded branch. The fill line's ``fall`` of the record is stored there.
 
 Lookup
 ^^^^^^
@@ -1552,6 +1565,18 @@ writer keeps at most two lines with one start and context in a set (the checker 
 lowest matching way becomes candidate 0 and the highest candidate 1. A candidate is dropped when
 its line is killed, cleared or has its tag rewritten in any cycle from P0 up to and including
 the ``adv`` cycle, because A's FTQ entry does not exist yet to be marked.
+
+**Second path.** Every line has a disagreement count of 2 bits. In the cycle after a block's
+first P1 cycle, a partial hit raises the count of the selected line (up to 3) and a full hit
+clears it. A line whose count is 3 is left out of the compare of the next lookup without
+``lk_prio`` in its first P0 cycle, and its count is cleared. The first lookup after a repair
+never leaves a line out, because its block must meet the trace-hit limit on the first
+micro-op. That block then misses unless the start's other line
+matches, so it is fetched through the I-cache and the fill unit builds the path the
+predictions take. The writer keeps both paths of the start (below). A tag write clears the
+count of its way. So a start whose only line disagreed with the predictions at three
+selections in a row gets its second path built, and a correctly predicted path then hits in
+full.
 
 The candidates are kept in registers from the first P0 cycle on, because the writer may use
 the tag port while A waits in P0 and the array output is then lost. ``adv`` loads them into the
@@ -1580,6 +1605,8 @@ Output                Full hit                                     Partial hit a
                       (``next`` without an exit record)            taken, else its ``fall``
 ``p1_exit_fall``      ``fall`` of the exit (``next`` without)      0
 ``p1_exit_end``       ``end`` of the exit, 0 without               0
+``p1_xret``           ``fall`` of every call record                ``fall`` of the call records
+                                                                   up to branch k
 ====================  ===========================================  ==============================
 
 ``p1_set`` is A's set and ``p1_way`` the winner's way. Without ``p1_hit`` the other outputs
@@ -1602,23 +1629,30 @@ line taken while ``tc_disable`` is set, in a ``fence_clear`` cycle, in a cycle w
 ``tc_disable`` rises, or in a cycle whose kill names one of its sources is dropped without
 ``wr_abort``. A taken line then goes through these steps, one cycle each at best.
 
-#. **Read.** The tag set is read. ``lk_ready`` is low unless ``lk_prio`` is high. A lookup or
-   a write hold (below) in this cycle takes the port and the read waits.
-#. **Write.** ``lk_ready`` is low as in the read. The way is chosen from the array output and
-   the valid bits, and the whole set is written back with the new descriptor in that way. A
-   lookup or a write hold in this cycle takes the port and sends the line back to the read,
-   because the array output of the read is then lost. The written way's valid bit is cleared and its bit is set
-   in ``chg_vec``.
+#. **Tag write.** The way is chosen from the valid bits, the folds, the paths, the younger
+   bits and the tree of the set, and the descriptor is written to that way's RAM. The step
+   waits while a write hold (below) is in force and in a cycle with ``lk_valid`` and
+   ``lk_prio`` both high. The written way's valid bit is cleared and its bit is set in
+   ``chg_vec``. When a valid way of the set has the line's fold and path, the line is
+   dropped in this step instead, without ``wr_abort``. A rewrite would clear a line in use and
+   mark every FTQ entry that names it, for a line that can differ only in length.
 #. **Data.** The data word is written in the first cycle without ``rd_valid``. The valid bit is
    set and the sources are recorded when ``kill_valid``, ``fence_clear`` and a rise of
    ``tc_disable`` are all low in that cycle. A write in a kill cycle sets no valid bit and is
    repeated in the next free cycle, unless the kill names one of the line's sources.
 
-The way is chosen in this order.
+**Writes beside lookups.** A tag write and a lookup may take place in the same cycle. The
+lookup then reads the seven other ways, and its P0 compare leaves the written way out, whatever
+set the write names. A lookup is never refused, so ``lk_ready`` is high outside reset.
 
-* A valid way with the same start, context and path (the line is rewritten in place).
-* With two valid ways of the same start and context, the older one. The younger is the one
-  written later, kept in one flop per line.
+The way is chosen in this order, where the same start means a valid way with the same fold.
+Two starts whose folds are equal are taken as one. This changes only the victim, or drops a
+line whose path equals that of a line of the other start, and keeps every rule on names and
+paths.
+
+* With two or more ways of the same start, the lowest of them that is not the younger, else
+  the lowest. The younger is the one written later, kept in one flop per line. A tag write
+  sets its own flop and clears those of the other ways of the same start.
 * The lowest invalid way.
 * The tree's victim. When that way holds the one line of the same start and context, the other
   way of its pair is taken instead, so that both paths stay.
@@ -1643,15 +1677,15 @@ first of these cycles.
 * The eighth cycle after the lookup.
 
 Another lookup with ``lk_prio`` restarts the hold. While it holds, the writer neither reads
-nor writes the tag set, ``lk_ready`` stays high and a write step in progress goes back to the
-read. Data writes, kills, clears and cancels are not held. A hold ended by the eight-cycle
+nor writes the tag set and ``lk_ready`` stays high. Data writes, kills, clears and cancels are
+not held. A hold ended by the eight-cycle
 limit (for example after a suppressed lookup, which is never read) leaves the selected line
 open to a rewrite, and the FTQ's mark then keeps the read safe.
 
 A kill that names one of the sources of the line in progress, ``fence_clear`` or a rise of
 ``tc_disable`` cancels it in any step, and ``wr_abort`` is high in that cycle. A tag write in a
-cancelled cycle still happens and leaves its way invalid. The writer takes a line every four
-cycles at best, and each line costs the BPU two lookup cycles.
+cancelled cycle still happens and leaves its way invalid. The writer takes a line every three
+cycles at best.
 
 Kills, clears and fetch reads
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1671,8 +1705,9 @@ Reading the valid bit in R+1 makes a kill, a clear or a tag write in R fail the 
 Reset, timing and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-Reset clears the valid bits, the source records, the younger bits, the trees, the writer, the
-write hold and the lookup state. The arrays and the payload registers of the candidates and of the line in progress
+Reset clears the valid bits, the source records, the younger bits, the disagreement counts,
+the trees, the writer, the write hold and the lookup state. The folds and paths are read only
+behind a valid bit and are not reset. The arrays and the payload registers of the candidates and of the line in progress
 are not reset, because they are read only behind a valid bit. ``lk_ready`` and ``wr_ready`` are
 low during reset and high in the first cycle after it.
 
@@ -1687,17 +1722,23 @@ Path                                                               Cycle   Delay
 tag macro clock to the P1 registers                                P0      1.94
 P1 registers to ``p1_*``                                           P1      1.03
 ``p1_pred`` to ``p1_*``                                            P1      0.92
-tag macro clock to its write data                                  write   1.83
 writer registers to the younger bits                               write   2.35
 kill inputs to the line state                                      any     1.13
 ``rd_*`` to the data macro pins, with setup                        R       0.67
 data macro clock to ``rd_ok``                                      R+1     0.76
 =================================================================  ======  ==========
 
+These paths were timed before the tag array was split into one RAM per way. The way is now
+chosen from flops (writer registers and the set's folds to the tag macro pins), which
+replaced the path from the tag macro clock to its write data (1.83 ns). That path has not been
+timed since.
+
 The bound checker ``lfe_tcache_chk`` asserts the port rules above (``lk_ready`` with
-``lk_prio`` and ``lk_valid``, no transfer in reset, ``wr_ready`` while disabled, ``wr_abort``
-only with a write in progress, no data write beside a fetch read, no tag access during a
-write hold and a hold of at most eight cycles), the shape of every line
+``lk_prio`` and ``lk_valid``, no lookup refused outside reset, no tag write beside a
+prioritised lookup, no transfer in reset, ``wr_ready`` while disabled, ``wr_abort`` only with a write in
+progress, no data write beside a fetch read, no tag access during a write hold and a hold of
+at most eight cycles), that no line becomes valid after a kill of one of its sources or a
+clear since it was taken, the shape of every line
 taken, that a valid bit falls only with its ``chg_vec`` bit and rises only by a data write, that
 at most two ways match a lookup, that a hit names A's start and context, that ``p1_*`` hold
 while A waits in P1, that no two valid lines of a set share a name, and that every source of a
@@ -1724,6 +1765,7 @@ Port                            Dir    Meaning
 ``fl_src_valid/set/way``        in     the group's I-cache location (valid low for forwarded data)
 ``fl_unfit``                    in     the group must not be used for filling
 ``fl_gap``                      in     an FTQ block was delivered between this group and the last
+``tr_valid``, ``tr_idx``        in     a trace block entered the micro-op queue, and its FTQ index
 ``rep_valid``                   in     FTQ repair this cycle
 ``rep_none``, ``rep_idx``,      in     the repair names no entry, or the FTQ index and slot of the
 ``rep_slot``                           micro-op it names (``rep_at`` is not used)
@@ -1740,9 +1782,11 @@ The queue depth is the parameter ``QUEUE_DEPTH`` (4 lines).
 **Building lines.** Every conditional branch, ``jal``, call and ``jalr`` kind is a transfer
 and gets a transfer record.
 
-* A line ends after its eighth micro-op, after its third transfer, after a call and after any
-  ``jalr`` kind. A ``jal`` and a conditional branch in either direction are embedded, and the
-  line goes on at the lane's predicted next PC.
+* A line ends after its eighth micro-op, after its third transfer and after any ``jalr`` kind
+  (``JALR``, ``ICALL``, ``RET``, ``CORET``). A ``jal``, a direct call and a conditional branch
+  in either direction are embedded, and the line goes on at the lane's predicted next PC (the
+  target of a call). The record of an embedded call keeps its ``fall``, which the descriptor
+  stores as the return address.
 * A line is closed before a micro-op whose PC is not its predecessor's predicted next PC,
   before a group with ``fl_gap``, before an unfit group (``fl_unfit``, ``fl_src_valid`` low,
   or a kill of its location while it arrives or waits for the scan), before a micro-op with an
@@ -1792,18 +1836,23 @@ never lies before the line's first micro-op.
 * In the ``be_flush`` cycle the group in the scan entered the queue one edge earlier and is
   younger than the named micro-op, so it is dropped. No line is queued in that cycle or in the
   repair cycle that follows.
-* The back-end repair keeps the open line, complete or not, only when it names the FTQ entry
-  of the line's last micro-op at a later slot. ``rep_none`` and every other entry drop the
-  line in the cycle after the repair. The fill unit sees neither the commit pointer nor trace
-  deliveries, so it takes every other entry as older than the line. The one wrong case is a
-  repair inside a trace block delivered after the line, where a good line is lost.
+* The back-end repair keeps the open line, complete or not, when it names the FTQ entry of
+  the line's last micro-op at a later slot, or an entry delivered from the trace cache after
+  the line. ``rep_none`` and every other entry drop the line in the cycle after the repair.
+  The fill unit does not see the commit pointer, so it takes every other entry as older than
+  the line.
+* The line records the FTQ index of every trace block that enters the micro-op queue after
+  its last micro-op (``tr_valid``, one bit per entry, cleared when the line takes micro-ops
+  or a new line starts). No group joins the line after such a block, because the next group
+  arrives with ``fl_gap``. An index in this set names the newest entry of that index, which
+  lies after the line, even when the FTQ has wrapped since the line's own entries.
 * A decode or trace-mismatch repair is registered and compared in the next cycle with the
   open line as the scan of the repair cycle left it. The line records the FTQ entries it holds
   micro-ops of (one bit per entry). The line is dropped when the repair names no entry, or when
-  the named entry is one of them, unless it is the last micro-op's entry at a later slot. Any
-  other entry is younger than the line and keeps it. A decode repair that names the last
-  micro-op of the open line therefore drops it, even though that micro-op carries the
-  corrected exit.
+  the named entry is one of them, unless it is the last micro-op's entry at a later slot or a
+  trace entry recorded after the line. Any other entry is younger than the line and keeps
+  it. A decode repair that names the last micro-op of the open line therefore drops it, even
+  though that micro-op carries the corrected exit.
 * A line queued in the repair cycle of a decode or trace-mismatch repair, or one that ended
   inside its own group, is kept. Its path ends at the named micro-op at the latest, and that
   micro-op is correct.
@@ -1846,13 +1895,16 @@ Trace-cache and predictor rules
 These rules span several units. The design review and the protocol models depend on them, and
 each is stated in detail in the unit section named.
 
-* A trace line ends after its eighth micro-op, after its third transfer, after a call and after
-  any ``jalr`` kind. It is closed before a micro-op with a fetch fault or an illegal
-  instruction, and before a group that would bring a fourth I-cache location (`lfe_tfill`_).
-  Every block therefore has at most one return-stack action, at its exit.
+* A trace line ends after its eighth micro-op, after its third transfer and after any ``jalr``
+  kind. It is closed before a micro-op with a fetch fault or an illegal instruction, and before
+  a group that would bring a fourth I-cache location (`lfe_tfill`_). Direct calls are
+  embedded, so a trace block can hold up to three calls, each with a push, and the exit's own
+  action. ``p1_xret`` gives the return address of every call the block delivers
+  (`lfe_tcache`_).
 * The fill unit closes the open line before any micro-op that does not follow its
   predecessor's predicted next PC. A back-end repair drops the open line unless it names a
-  later slot of the FTQ entry that holds the line's last micro-op, and a line completing in
+  later slot of the FTQ entry that holds the line's last micro-op or a trace block delivered
+  after the line, and a line completing in
   the cycle of the redirect is dropped with the group in the scan. A decode or name-mismatch
   repair drops the open line when it names no entry or an entry that the line holds, unless it
   names a later slot of the line's last entry (`lfe_tfill`_). Forwarded fill data and groups
@@ -1868,9 +1920,13 @@ each is stated in detail in the unit section named.
   marked, and a marked entry takes the name-mismatch redirect whatever name it finds
   (`lfe_ftq`_). A line changed while its block waits in P0 or P1 is dropped from the selection
   or kept in ``chg_vec`` until the block is written.
+* A start whose line was selected as a partial hit three times in a row misses once, so that
+  its second path is built from the I-cache (`lfe_tcache`_).
+* Trace lookups are never refused. A trace tag write goes ahead beside a lookup, which then
+  does not see the written way (`lfe_tcache`_).
 * The first prediction read after a redirect (``lk_prio``) has priority over trace-tag writes
-  and training. An interrupted tag read-modify-write goes back to its read, a training write
-  waits or is dropped, and the trace writer is held off the tag port for up to eight cycles,
+  and training. A training write waits or is dropped, and the trace writer is held off the
+  tag port for up to eight cycles,
   until fetch has read the line selected for that block. This keeps the trace-hit redirect
   limit of 5 cycles (`Trace delivery`_). A kill or clear in the read cycle cannot be held off,
   and the block then restarts through the I-cache by a name-mismatch repair, past the
@@ -1905,16 +1961,16 @@ BTB                         2 banks x 512 x 512 (a set row of 4 ways)   8 x ``fa
 ITT                         2 banks x 256 x 68                          4 x ``fakeram7_256x34``
 TAGE base                   2 banks x 1,024 x 8                         4 x ``fakeram_512x8``
 TAGE T1 to T6               6 tables x 2 banks x 512 x 16               24 x ``fakeram_512x8``
-trace tag/descriptor        64 x 3,072 (8 ways of 384 bits)             12 x ``fakeram7_64x256``
+trace tag/descriptor        8 ways x 64 x 512                           16 x ``fakeram7_64x256``
 trace data                  512 x 1,024                                 8 x ``fakeram7_256x256``
 ==========================  ==========================================  ================================
 
-These are 76 macros in all. Every other array is flops: the micro-BTB, the ITLB, the FTQ, the
+These are 80 macros in all. Every other array is flops: the micro-BTB, the ITLB, the FTQ, the
 history ring, the return stack, the fill unit's write queue, TAGE's useful bits, and the valid
-bits, source records and replacement state of the caches and predictors. Valid bits, pointers,
-useful bits and replacement state are reset. Payloads that are read only behind a valid bit or
-after a write (the micro-BTB entries, the return stack's addresses, the trace candidates) are
-not.
+bits, source records and replacement state of the caches and predictors, with the trace
+lines' folds and paths. Valid bits, pointers, useful bits and replacement state are reset.
+Payloads that are read only behind a valid bit or after a write (the micro-BTB entries, the
+return stack's addresses, the trace candidates, folds and paths) are not.
 
 The FTQ's ``entry_reg`` (20,016 bits) is the one flop array over the flow's 4,096-bit memory
 limit. It stays in flops because fetch, prefetch, commit and repair read it in the same cycle

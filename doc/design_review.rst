@@ -60,7 +60,7 @@ and are not part of ``make test`` yet.
      - Superseded by rows 11 and 12. Trace lines embed direct calls. A block applies a push
        for each embedded call and then its exit's action, and repair applies them again up to
        the redirect slot.
-     - ``embedded_calls`` (``test-bpu``), ``tc_callloop``, ``callloop`` and ``recursion``
+     - ``embedded_calls`` (``test-bpu`` and ``test-tcache``), ``tc_callloop``, ``callloop`` and ``recursion``
        (``test-top``, return-stack check with the trace cache on)
    * - 5
      - F1 reads line Q from (set, way). An install then replaces Q in that slot and broadcasts

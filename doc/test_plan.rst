@@ -126,7 +126,8 @@ low and a high cluster of the address space, with biased conditional branches, `
 every ``jalr`` kind and illegal instructions. The regions share I-cache sets, so installs
 replace valid lines. A walker follows the predicted path and cuts it into FTQ window blocks
 and groups of up to eight micro-ops, each with its I-cache location, some of them forwarded or
-unfit, and some blocks become trace blocks (``fl_gap``) or fetch faults.
+unfit, and some blocks become trace blocks (``tr_valid`` in their delivery cycle, ``fl_gap`` on
+the next group) or fetch faults.
 
 The checks are these:
 
@@ -139,7 +140,9 @@ The checks are these:
   the candidates held in P0 and P1.
 * For every block in P1 the selection is compared with the one computed from the model's lines
   and ``p1_pred`` (miss, full hit, partial hit with its prefix and exit), in every P1 cycle,
-  with ``hit_event`` and ``partial_event`` in the first.
+  with ``hit_event`` and ``partial_event`` in the first. The model keeps each line's
+  disagreement count and leaves a line out of the compare as the unit section says, and the
+  random runs must reach such a forced miss and a refused lookup.
 * Every data read is checked for ``rd_ok``, and ``rd_uops`` must equal the line written there
   when ``rd_ok`` is high. Reads come from P1 selections marked by ``chg_vec`` as the FTQ does,
   and from random sets, ways, names and marks.
@@ -158,7 +161,8 @@ seeds 1 to 6                random traffic in busy and calm phases: back-end red
                             reads, and resets in mid-traffic with random inputs during reset
                             and every port used in the first cycle after it
 ``redirect_positions``      dense redirects, required at every position of an open line,
-                            before it, and on a line completing in the cycle of the repair
+                            before it, on a line completing in the cycle of the repair, and
+                            inside a trace block delivered after the open line (kept)
 ``prio_backpressure``       runs of lookups with ``lk_prio`` that hold the tag port, dense
                             reads, no gaps between groups, so the write queue overflows
 ``kill_fence_storm``        dense kills aimed at recorded locations, fences and
@@ -169,6 +173,10 @@ seeds 1 to 6                random traffic in busy and calm phases: back-end red
 ``queue_strict``            the unit section's queue timing: a line closed before an
                             exception lane is queued in the next cycle, and a killed line
                             frees its place a cycle after the kill
+``embedded_calls``          denser calls and most functions starting with a conditional
+                            branch: lines across embedded calls, partial hits whose prefix
+                            ends before an embedded call, at the branch it leads to and at
+                            a later branch, and kills of lines that embed a call
 ==========================  ===============================================================
 
 Every run holds the fill unit to the same rules (decode repairs drop the open line, a line

@@ -25,6 +25,7 @@ module lfe_tcache (
     output wire [         `LFE_TC_LEN_W-1:0] p1_len,
     output wire [        `LFE_TC_PATH_W-1:0] p1_path,
     output wire [`LFE_XRECS*`LFE_XREC_W-1:0] p1_xrec,
+    output wire [ `LFE_XRECS*`LFE_VA_W-1:0] p1_xret,
     output wire [           `LFE_XFER_W-1:0] p1_exit_kind,
     output wire                              p1_exit_taken,
     output wire [             `LFE_VA_W-1:0] p1_exit_next,
@@ -73,9 +74,17 @@ module lfe_tcache (
   localparam integer IC_WAY_W = `LFE_IC_WAY_W;
   localparam integer PLRU_W = `LFE_TC_PLRU_W;
   localparam integer ROW_W = `LFE_TCD_ROW_W;
+  localparam integer DESC_W = `LFE_TCD_W;
+  localparam integer WORD_W = `LFE_TCD_WORD_W;
+  localparam integer HASH_W = `LFE_TC_HASH_W;
+  localparam integer PATH_W = `LFE_TC_PATH_W;
   localparam integer DATA_W = `LFE_TCW_W;
   localparam integer NAME_W = `LFE_TC_NAME_W;
   localparam integer UOPS_W = `LFE_TC_UOPS * `LFE_TCU_W;
+
+  localparam integer DISAGREE_W = 2;
+  localparam [DISAGREE_W-1:0] DISAGREE_MAX = 2'd3;
+  localparam [DISAGREE_W-1:0] DISAGREE_ONE = 2'd1;
 
   localparam [LINE_W-1:0] LINE_NONE = {LINE_W{1'b0}};
   localparam [LINES-1:0] LINE_ONE = {{(LINES - 1) {1'b0}}, 1'b1};
@@ -87,7 +96,11 @@ module lfe_tcache (
   reg  [LINES*SRCS_W-1:0] src_reg;
   reg  [ SETS*PLRU_W-1:0] plru_reg;
   reg  [ SETS*PLRU_W-1:0] plru_next;
+  reg  [LINES*HASH_W-1:0] hash_reg;  // start fold of every line, for the writer
+  reg  [LINES*PATH_W-1:0] path_reg;
   reg                     disable_reg;
+  reg  [ LINES*DISAGREE_W-1:0] disagree_reg;  // first P1 selections as a partial hit in a row
+  reg  [ LINES*DISAGREE_W-1:0] disagree_next;
 
   wire                    clear_now = fence_clear || (tc_disable && !disable_reg);
 
@@ -97,27 +110,59 @@ module lfe_tcache (
   wire [       SET_W-1:0] tag_set;
   wire [       WAY_W-1:0] tag_way;
   wire [        WAYS-1:0] tag_partner;
-  wire                    tag_busy;
-  wire                    tag_ce;
   wire                    tag_we;
   wire [       ROW_W-1:0] tag_rdata;
-  wire [       ROW_W-1:0] tag_wdata;
+  wire [      DESC_W-1:0] tag_wdata;
+  wire [      HASH_W-1:0] tag_hash;
+  wire [      PATH_W-1:0] tag_path;
   wire [      LINE_W-1:0] tag_line = {tag_set, tag_way};
 
-  assign lk_ready = rst_n && (!tag_busy || lk_prio);
+  assign lk_ready = rst_n;
 
-  lfe_ram_1rw #(
-      .DEPTH(SETS),
-      .WIDTH(ROW_W),
-      .MACRO("fakeram7_64x256")
-  ) u_tag (
-      .clk  (clk),
-      .ce   (lk_valid || tag_ce),
-      .we   (tag_we),
-      .addr (lk_valid ? lk_set : tag_set),
-      .wdata(tag_wdata),
-      .rdata(tag_rdata)
-  );
+  // One RAM per way. A tag write takes the RAM of its way only, and a lookup in the same cycle
+  // reads the other seven.
+  genvar way;
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_tag
+      wire              way_we = tag_we && (tag_way == way);
+      /* verilator lint_off UNUSEDSIGNAL */
+      // the word is padded above the descriptor
+      wire [WORD_W-1:0] way_rdata;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      lfe_ram_1rw #(
+          .DEPTH(SETS),
+          .WIDTH(WORD_W),
+          .MACRO("fakeram7_64x256")
+      ) u_tag (
+          .clk  (clk),
+          .ce   (lk_valid || way_we),
+          .we   (way_we),
+          .addr (way_we ? tag_set : lk_set),
+          .wdata({{(WORD_W - DESC_W) {1'b0}}, tag_wdata}),
+          .rdata(way_rdata)
+      );
+
+      assign tag_rdata[way*DESC_W+:DESC_W] = way_rdata[DESC_W-1:0];
+    end
+  endgenerate
+
+  // The way written beside a lookup was not read for it, so its P0 compare leaves it out.
+  reg            blind_valid_reg;
+  reg [WAY_W-1:0] blind_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blind_valid_reg <= 1'b0;
+      blind_way_reg   <= {WAY_W{1'b0}};
+    end else begin
+      blind_valid_reg <= lk_valid && tag_we;
+      blind_way_reg   <= tag_way;
+    end
+  end
+
+  wire [WAYS-1:0] p0_blind = blind_valid_reg ? ({{(WAYS - 1) {1'b0}}, 1'b1} << blind_way_reg) :
+      {WAYS{1'b0}};
 
   // DATA ARRAY
   wire              data_we;
@@ -149,6 +194,20 @@ module lfe_tcache (
   wire [           3:0] p1_better;
   wire                  p1_first;
   wire [           1:0] p1_stale;
+  wire                  p0_fresh;
+  wire [      WAYS-1:0] p0_dropped;
+  reg  [      WAYS-1:0] p0_skip;
+  integer               skip_index;
+
+  // A line that was selected as a partial hit DISAGREE_MAX times in a row is left out of the
+  // next compare of its start, so that the block misses and the fill unit builds the path
+  // that the predictions follow.
+  always @* begin
+    for (skip_index = 0; skip_index < WAYS; skip_index = skip_index + 1) begin
+      p0_skip[skip_index] =
+          disagree_reg[(p0_set*WAYS+skip_index)*DISAGREE_W+:DISAGREE_W] == DISAGREE_MAX;
+    end
+  end
 
   lfe_tcache_lookup u_lookup (
       .clk       (clk),
@@ -156,12 +215,15 @@ module lfe_tcache (
       .ctx       (ctx),
       .tc_disable(tc_disable),
       .lk_valid  (lk_valid),
+      .lk_prio   (lk_prio),
       .lk_pc     (lk_pc),
       .adv       (adv),
       .lk_set    (lk_set),
       .p0_set    (p0_set),
       .tag_rdata (tag_rdata),
       .p0_valid  (valid_reg[p0_set*WAYS+:WAYS]),
+      .p0_skip   (p0_skip),
+      .p0_blind  (p0_blind),
       .p0_src    (src_reg[p0_set*WAYS*SRCS_W+:WAYS*SRCS_W]),
       .clear_now (clear_now),
       .kill_valid(kill_valid),
@@ -174,7 +236,9 @@ module lfe_tcache (
       .p1_better (p1_better),
       .p1_set    (p1_set),
       .p1_first  (p1_first),
-      .p1_stale  (p1_stale)
+      .p1_stale  (p1_stale),
+      .p0_fresh  (p0_fresh),
+      .p0_dropped(p0_dropped)
   );
 
   lfe_tcache_select u_select (
@@ -188,6 +252,7 @@ module lfe_tcache (
       .len       (p1_len),
       .path      (p1_path),
       .xrec      (p1_xrec),
+      .xret      (p1_xret),
       .exit_kind (p1_exit_kind),
       .exit_taken(p1_exit_taken),
       .exit_next (p1_exit_next),
@@ -267,18 +332,20 @@ module lfe_tcache (
       .wr_line    (wr_line),
       .wr_abort   (wr_abort),
       .lk_valid   (lk_valid),
+      .lk_prio    (lk_prio),
       .tag_hold   (tag_hold),
-      .tag_busy   (tag_busy),
-      .tag_ce     (tag_ce),
       .tag_we     (tag_we),
       .tag_set    (tag_set),
       .tag_way    (tag_way),
       .tag_partner(tag_partner),
-      .tag_rdata  (tag_rdata),
       .tag_wdata  (tag_wdata),
+      .tag_hash   (tag_hash),
+      .tag_path   (tag_path),
       .set_valid  (valid_reg[tag_set*WAYS+:WAYS]),
       .set_young  (young_reg[tag_set*WAYS+:WAYS]),
       .set_plru   (plru_reg[tag_set*PLRU_W+:PLRU_W]),
+      .set_hash   (hash_reg[tag_set*WAYS*HASH_W+:WAYS*HASH_W]),
+      .set_path   (path_reg[tag_set*WAYS*PATH_W+:WAYS*PATH_W]),
       .rd_valid   (rd_valid),
       .data_we    (data_we),
       .data_commit(data_commit),
@@ -352,6 +419,7 @@ module lfe_tcache (
   // A hit touches the tree one cycle after its first P1 cycle, to keep the selection off the
   // path into the 64 trees.
   reg             touch_valid_reg;
+  reg             touch_partial_reg;
   reg [SET_W-1:0] touch_set_reg;
   reg [WAY_W-1:0] touch_way_reg;
 
@@ -364,8 +432,9 @@ module lfe_tcache (
   end
 
   always @(posedge clk) begin
-    touch_set_reg <= p1_set;
-    touch_way_reg <= p1_way;
+    touch_partial_reg <= p1_partial;
+    touch_set_reg     <= p1_set;
+    touch_way_reg     <= p1_way;
   end
 
   always @* begin
@@ -379,6 +448,29 @@ module lfe_tcache (
     end
   end
 
+  // DISAGREEMENT COUNTS
+  // A full hit clears the count of its line, a partial hit raises it, and a new tag or a
+  // compare that left the line out clears it.
+  wire [ LINE_W-1:0] touch_line = {touch_set_reg, touch_way_reg};
+  wire [DISAGREE_W-1:0] touch_count = disagree_reg[touch_line*DISAGREE_W+:DISAGREE_W];
+  integer drop_index;
+
+  always @* begin
+    disagree_next = disagree_reg;
+    if (touch_valid_reg) begin
+      disagree_next[touch_line*DISAGREE_W+:DISAGREE_W] = !touch_partial_reg ? {DISAGREE_W{1'b0}} :
+          (touch_count == DISAGREE_MAX) ? DISAGREE_MAX : touch_count + DISAGREE_ONE;
+    end
+    for (drop_index = 0; drop_index < WAYS; drop_index = drop_index + 1) begin
+      if (p0_fresh && p0_dropped[drop_index]) begin
+        disagree_next[(p0_set*WAYS+drop_index)*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
+      end
+    end
+    if (tag_we) begin
+      disagree_next[tag_line*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
+    end
+  end
+
   integer partner_index;
   integer reset_index;
 
@@ -388,6 +480,7 @@ module lfe_tcache (
       young_reg   <= {LINES{1'b0}};
       plru_reg    <= {(SETS * PLRU_W) {1'b0}};
       disable_reg <= 1'b0;
+      disagree_reg <= {(LINES * DISAGREE_W) {1'b0}};
       for (reset_index = 0; reset_index < LINES; reset_index = reset_index + 1) begin
         src_reg[reset_index*SRCS_W+:SRCS_W] <= {SRCS_W{1'b0}};
       end
@@ -395,6 +488,7 @@ module lfe_tcache (
       valid_reg   <= valid_next;
       plru_reg    <= plru_next;
       disable_reg <= tc_disable;
+      disagree_reg <= disagree_next;
       if (tag_we) begin
         young_reg[tag_line] <= 1'b1;
         for (partner_index = 0; partner_index < WAYS; partner_index = partner_index + 1) begin
@@ -406,6 +500,15 @@ module lfe_tcache (
       if (data_commit) begin
         src_reg[data_line*SRCS_W+:SRCS_W] <= data_src;
       end
+    end
+  end
+
+  // A line's fold and path are read only behind its valid bit, which a data write sets after
+  // the tag write that stored them, so they are not reset.
+  always @(posedge clk) begin
+    if (tag_we) begin
+      hash_reg[tag_line*HASH_W+:HASH_W] <= tag_hash;
+      path_reg[tag_line*PATH_W+:PATH_W] <= tag_path;
     end
   end
 

@@ -11,6 +11,7 @@ module lfe_tcache_lookup (
 
     // lookup in cycle N, compare in P0, candidates in P1
     input  wire                     lk_valid,
+    input  wire                     lk_prio,
     /* verilator lint_off UNUSEDSIGNAL */
     // bit 0 of a block start is always zero
     input  wire [    `LFE_VA_W-1:0] lk_pc,
@@ -22,6 +23,8 @@ module lfe_tcache_lookup (
     // array and state of the P0 set
     input wire [                         `LFE_TCD_ROW_W-1:0] tag_rdata,
     input wire [                           `LFE_TC_WAYS-1:0] p0_valid,
+    input wire [                           `LFE_TC_WAYS-1:0] p0_skip,
+    input wire [                           `LFE_TC_WAYS-1:0] p0_blind,
     input wire [`LFE_TC_WAYS*`LFE_TC_SRCS*`LFE_TC_SRC_W-1:0] p0_src,
 
     // changes of this cycle
@@ -38,7 +41,11 @@ module lfe_tcache_lookup (
     output wire [              3:0] p1_better,
     output wire [`LFE_TC_SET_W-1:0] p1_set,
     output wire                     p1_first,
-    output wire [              1:0] p1_stale
+    output wire [              1:0] p1_stale,
+
+    // matching ways left out of this compare for their disagreement count
+    output wire                     p0_fresh,
+    output wire [ `LFE_TC_WAYS-1:0] p0_dropped
 );
 
   // WIDTHS
@@ -58,6 +65,7 @@ module lfe_tcache_lookup (
   assign lk_set = lk_pc[SET_W:1] ^ lk_pc[2*SET_W:SET_W+1];
 
   reg             p0_fresh_reg;  // tag data of this lookup is on the array output
+  reg             p0_prio_reg;  // first lookup after a repair, which never leaves a line out
   reg [SET_W-1:0] p0_set_reg;
   reg [TAG_W-1:0] p0_tag_reg;
   reg [CTX_W-1:0] p0_ctx_reg;
@@ -65,11 +73,13 @@ module lfe_tcache_lookup (
   always @(posedge clk) begin
     if (!rst_n) begin
       p0_fresh_reg <= 1'b0;
+      p0_prio_reg  <= 1'b0;
       p0_set_reg   <= {SET_W{1'b0}};
     end else begin
       p0_fresh_reg <= lk_valid;
       if (lk_valid) begin
-        p0_set_reg <= lk_set;
+        p0_prio_reg <= lk_prio;
+        p0_set_reg  <= lk_set;
       end
     end
   end
@@ -87,6 +97,7 @@ module lfe_tcache_lookup (
   // At most two ways hold a start under one context. The lowest and the highest matching way
   // become the two candidates.
   reg     [  WAYS-1:0] match;
+  reg     [  WAYS-1:0] pick;
   reg     [  WAYS-1:0] match_low;
   reg     [  WAYS-1:0] match_high;
   reg     [ PAY_W-1:0] fresh_pay_0;
@@ -101,18 +112,19 @@ module lfe_tcache_lookup (
 
   always @* begin
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-      match[way_index] = p0_valid[way_index] && !tc_disable &&
+      match[way_index] = p0_valid[way_index] && !p0_blind[way_index] && !tc_disable &&
           (tag_rdata[way_index*DESC_W+`LFE_TCD_TAG_LSB+:TAG_W] == p0_tag_reg) &&
           (tag_rdata[way_index*DESC_W+`LFE_TCD_CTX_LSB+:CTX_W] == p0_ctx_reg);
+      pick[way_index] = match[way_index] && !(p0_skip[way_index] && !p0_prio_reg);
     end
 
     seen_low  = 1'b0;
     seen_high = 1'b0;
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-      match_low[way_index] = match[way_index] && !seen_low;
-      seen_low = seen_low || match[way_index];
-      match_high[WAYS-1-way_index] = match[WAYS-1-way_index] && !seen_high;
-      seen_high = seen_high || match[WAYS-1-way_index];
+      match_low[way_index] = pick[way_index] && !seen_low;
+      seen_low = seen_low || pick[way_index];
+      match_high[WAYS-1-way_index] = pick[WAYS-1-way_index] && !seen_high;
+      seen_high = seen_high || pick[WAYS-1-way_index];
     end
 
     fresh_pay_0 = {PAY_W{1'b0}};
@@ -135,8 +147,11 @@ module lfe_tcache_lookup (
     end
   end
 
-  wire fresh_valid_0 = |match;
-  wire fresh_valid_1 = |(match & ~match_low);
+  wire fresh_valid_0 = |pick;
+  wire fresh_valid_1 = |(pick & ~match_low);
+
+  assign p0_fresh   = p0_fresh_reg;
+  assign p0_dropped = match & p0_skip & {WAYS{!p0_prio_reg}};
 
   // CHANGES
   // A candidate is changed when its line is cleared, killed or has its tag rewritten in this

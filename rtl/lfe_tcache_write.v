@@ -19,22 +19,24 @@ module lfe_tcache_write (
     input  wire [`LFE_TFL_W-1:0] wr_line,
     output wire                  wr_abort,
 
-    // tag/descriptor port, shared with the lookup
+    // tag/descriptor writes, beside the lookup
     input  wire                      lk_valid,
+    input  wire                      lk_prio,
     input  wire                      tag_hold,
-    output wire                      tag_busy,
-    output wire                      tag_ce,
     output wire                      tag_we,
     output wire [ `LFE_TC_SET_W-1:0] tag_set,
     output wire [ `LFE_TC_WAY_W-1:0] tag_way,
     output wire [  `LFE_TC_WAYS-1:0] tag_partner,
-    input  wire [`LFE_TCD_ROW_W-1:0] tag_rdata,
-    output wire [`LFE_TCD_ROW_W-1:0] tag_wdata,
+    output wire [    `LFE_TCD_W-1:0] tag_wdata,
+    output wire [`LFE_TC_HASH_W-1:0] tag_hash,
+    output wire [`LFE_TC_PATH_W-1:0] tag_path,
 
     // state of the set being written
-    input wire [  `LFE_TC_WAYS-1:0] set_valid,
-    input wire [  `LFE_TC_WAYS-1:0] set_young,
-    input wire [`LFE_TC_PLRU_W-1:0] set_plru,
+    input wire [              `LFE_TC_WAYS-1:0] set_valid,
+    input wire [              `LFE_TC_WAYS-1:0] set_young,
+    input wire [            `LFE_TC_PLRU_W-1:0] set_plru,
+    input wire [`LFE_TC_WAYS*`LFE_TC_HASH_W-1:0] set_hash,
+    input wire [`LFE_TC_WAYS*`LFE_TC_PATH_W-1:0] set_path,
 
     // data port, where fetch reads win
     input  wire                                  rd_valid,
@@ -67,10 +69,11 @@ module lfe_tcache_write (
   localparam integer NAME_W = `LFE_TC_NAME_W;
   localparam integer UOPS_W = `LFE_TC_UOPS * `LFE_TCU_W;
 
+  localparam integer HASH_W = `LFE_TC_HASH_W;
+
   localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_READ = 2'd1;  // tag set read
-  localparam [1:0] ST_WRITE = 2'd2;  // way chosen, tag set written
-  localparam [1:0] ST_DATA = 2'd3;  // data write waits for a cycle without a fetch read
+  localparam [1:0] ST_WRITE = 2'd1;  // way chosen and its tag RAM written
+  localparam [1:0] ST_DATA = 2'd2;  // data write waits for a cycle without a fetch read
 
   localparam [2:0] TERM_NONE = 3'd3;
   localparam [LEN_W-1:0] LEN_ONE = {{(LEN_W - 1) {1'b0}}, 1'b1};
@@ -158,7 +161,10 @@ module lfe_tcache_write (
   end
 
   // The exit record is the one on the last micro-op. Every record before it is embedded, and
-  // an embedded branch stores the address of its other direction.
+  // an embedded branch stores the address of its other direction. An embedded call stores its
+  // return address in a field that no branch of the line needs: record 0's in ALT1, and
+  // record 1's in ALT0 after a call in record 0, else in ALT1. A call or jal taken as
+  // unconditional has its fall-through as the other direction.
   reg [PC_W-1:0] exit_fall;
   reg [PC_W-1:0] exit_target;
   reg [3:0] exit_end;
@@ -189,6 +195,7 @@ module lfe_tcache_write (
   end
   wire [PC_W-1:0] alt_0 = rec_taken[0] ? rec_fall[0] : rec_target[0];
   wire [PC_W-1:0] alt_1 = rec_taken[1] ? rec_fall[1] : rec_target[1];
+  wire first_call = (line_reg[`LFE_TFL_XR_LSB+`LFE_TXR_KIND_LSB+:XFER_W] == `LFE_XFER_CALL);
   wire first_cond = (line_reg[`LFE_TFL_XR_LSB+`LFE_TXR_KIND_LSB+:XFER_W] == `LFE_XFER_COND);
   wire first_embedded = rec_valid[0] && first_cond && (term != 3'd0);
   wire c0_rec = !first_embedded;
@@ -208,7 +215,7 @@ module lfe_tcache_write (
     desc[`LFE_TCD_FALL_LSB+:PC_W] = exit_fall;
     desc[`LFE_TCD_TARGET_LSB+:PC_W] = exit_target;
     desc[`LFE_TCD_ALT0_LSB+:PC_W] = c0_rec ? alt_1 : alt_0;
-    desc[`LFE_TCD_ALT1_LSB+:PC_W] = alt_1;
+    desc[`LFE_TCD_ALT1_LSB+:PC_W] = first_call ? alt_0 : alt_1;
     desc[`LFE_TCD_TERM_LSB+:2] = term[1:0];
     desc[`LFE_TCD_C0REC_BIT] = c0_rec;
     desc[`LFE_TCD_LEN0_LSB+:LEN_W] = len_0;
@@ -216,12 +223,29 @@ module lfe_tcache_write (
   end
 
   // WAY CHOICE
-  // Same name first, then the older of two lines with the same start and context, then an
-  // invalid way, then the tree's victim. A single line with the same start is kept by
-  // taking the other way of the victim's pair instead.
+  // The older of two lines with the same start and context, then an invalid way, then the
+  // tree's victim. A single line with the same start is kept by taking the other way of the
+  // victim's pair instead. Starts are compared through a fold of tag and context kept in flops
+  // for every line, so the writer never reads the array. Two starts that fold alike are
+  // treated as one start, which changes the victim or drops a line of the same path.
+  function [HASH_W-1:0] start_fold;
+    input [TAG_W-1:0] fold_tag;
+    input [CTX_W-1:0] fold_ctx;
+    reg [10*HASH_W-1:0] bits;
+    integer part;
+    begin
+      bits = {{(10 * HASH_W - TAG_W - CTX_W) {1'b0}}, fold_ctx, fold_tag};
+      start_fold = {HASH_W{1'b0}};
+      for (part = 0; part < 10; part = part + 1) begin
+        start_fold = start_fold ^ bits[part*HASH_W+:HASH_W];
+      end
+    end
+  endfunction
+
+  wire [HASH_W-1:0] line_hash = start_fold(tag, ctx);
+
   reg [WAYS-1:0] start_match;
   reg [WAYS-1:0] name_match;
-  reg [WAY_W-1:0] name_way;
   reg [WAY_W-1:0] old_way;
   reg [WAY_W-1:0] pair_way;
   reg [WAY_W-1:0] free_way;
@@ -233,7 +257,6 @@ module lfe_tcache_write (
   integer way_index;
 
   always @* begin
-    name_way = {WAY_W{1'b0}};
     old_way  = {WAY_W{1'b0}};
     pair_way = {WAY_W{1'b0}};
     free_way = {WAY_W{1'b0}};
@@ -244,13 +267,11 @@ module lfe_tcache_write (
     free_any = 1'b0;
     for (way_index = WAYS - 1; way_index >= 0; way_index = way_index - 1) begin
       start_match[way_index] = set_valid[way_index] &&
-          (tag_rdata[way_index*DESC_W+`LFE_TCD_TAG_LSB+:TAG_W] == tag) &&
-          (tag_rdata[way_index*DESC_W+`LFE_TCD_CTX_LSB+:CTX_W] == ctx);
+          (set_hash[way_index*HASH_W+:HASH_W] == line_hash);
       name_match[way_index] = start_match[way_index] &&
-          (tag_rdata[way_index*DESC_W+`LFE_TCD_PATH_LSB+:PATH_W] == path);
+          (set_path[way_index*PATH_W+:PATH_W] == path);
       if (name_match[way_index]) begin
         name_any = 1'b1;
-        name_way = way_index[WAY_W-1:0];
       end
       if (start_match[way_index] && !set_young[way_index]) begin
         old_any = 1'b1;
@@ -279,31 +300,25 @@ module lfe_tcache_write (
   reg [WAY_W-1:0] way_choice;
 
   always @* begin
-    if (name_any) way_choice = name_way;
-    else if (pair_two) way_choice = old_any ? old_way : pair_way;
+    if (pair_two) way_choice = old_any ? old_way : pair_way;
     else if (free_any) way_choice = free_way;
     else way_choice = victim_way;
   end
 
   assign tag_way = way_choice;
   assign tag_partner = start_match & ~({{(WAYS - 1) {1'b0}}, 1'b1} << way_choice);
+  assign tag_hash = line_hash;
+  assign tag_path = path;
 
   // TAG PORT
-  // The read data is used in the write cycle straight from the array, so a lookup or a hold
-  // that takes the port in between sends the line back to the read.
-  wire tag_yield = lk_valid || tag_hold;
+  // Each way has its own tag RAM, so a write needs no read and goes ahead beside a lookup,
+  // which then does not see the written way. The write keeps off a prioritised lookup and a
+  // write hold. A line whose name the set already holds is dropped instead of rewritten,
+  // because the rewrite would clear a line in use and mark every FTQ entry that names it.
+  wire tag_go = (state_reg == ST_WRITE) && !tag_hold && !(lk_valid && lk_prio);
 
-  assign tag_busy = ((state_reg == ST_READ) || (state_reg == ST_WRITE)) && !tag_hold;
-  assign tag_ce   = tag_busy && !lk_valid;
-  assign tag_we   = (state_reg == ST_WRITE) && !tag_yield;
-
-  genvar way;
-  generate
-    for (way = 0; way < WAYS; way = way + 1) begin : g_row
-      assign tag_wdata[way*DESC_W+:DESC_W] = (way_choice == way) ? desc :
-          tag_rdata[way*DESC_W+:DESC_W];
-    end
-  endgenerate
+  assign tag_we = tag_go && !name_any;
+  assign tag_wdata = desc;
 
   // DATA PORT
   // A data write in a kill cycle sets no valid bit. It is repeated unless the kill names one
@@ -327,15 +342,11 @@ module lfe_tcache_write (
       state_reg <= ST_IDLE;
     end else begin
       case (state_reg)
-        ST_IDLE: if (take) state_reg <= ST_READ;
-        ST_READ: begin
-          if (cancel) state_reg <= ST_IDLE;
-          else if (!tag_yield) state_reg <= ST_WRITE;
-        end
+        ST_IDLE: if (take) state_reg <= ST_WRITE;
         ST_WRITE: begin
           if (cancel) state_reg <= ST_IDLE;
-          else if (tag_yield) state_reg <= ST_READ;
-          else state_reg <= ST_DATA;
+          else if (tag_we) state_reg <= ST_DATA;
+          else if (tag_go) state_reg <= ST_IDLE;
         end
         default: begin
           if (cancel || data_commit) state_reg <= ST_IDLE;

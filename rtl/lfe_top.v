@@ -279,7 +279,6 @@ module lfe_top (
   assign fence_clear = (s_fencei_valid & s_fencei_ready) | (s_sfence_valid & s_sfence_ready);
 
   // PREDICTION
-  assign tc_xret = {`LFE_XRECS * `LFE_VA_W{1'b0}};  // trace return addresses
 
   lfe_npc u_npc (
       .clk            (clk),
@@ -572,6 +571,7 @@ module lfe_top (
       .p1_len       (tc_len),
       .p1_path      (tc_path),
       .p1_xrec      (tc_xrec),
+      .p1_xret      (tc_xret),
       .p1_exit_kind (tc_exit_kind),
       .p1_exit_taken(tc_exit_taken),
       .p1_exit_next (tc_exit_next),
@@ -598,7 +598,8 @@ module lfe_top (
       .kill_event   (tc_kill_event)
   );
 
-  // The fill unit sees every decoded group that F3 writes into the queue.
+  // The fill unit sees every decoded group that F3 writes into the queue, and the FTQ index of
+  // every trace block written there.
   lfe_tfill u_tfill (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -612,6 +613,8 @@ module lfe_top (
       .fl_src_way  (pd_src_way),
       .fl_unfit    (pd_unfit),
       .fl_gap      (fl_gap),
+      .tr_valid    (trace_uop_valid[0]),
+      .tr_idx      (trace_uop_lane[`LFE_PDI_FTQ_LSB+:`LFE_FTQ_IDX_W]),
       .rep_valid   (rep_valid),
       .rep_none    (rep_none),
       .rep_idx     (rep_idx),

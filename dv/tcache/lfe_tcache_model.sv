@@ -10,6 +10,8 @@ package lfe_tcache_model_pkg;
   localparam int Records = `LFE_XRECS;
   localparam int Sources = `LFE_TC_SRCS;
   localparam longint Never = -1;
+  localparam int FoldWidth = 10;  // bits of the start fold that the writer compares
+  localparam int DisagreeMax = 3;  // partial-hit selections in a row that force one miss
 
   typedef logic [`LFE_VA_W-1:0] va_t;
   typedef logic [`LFE_TFL_W-1:0] tfl_t;
@@ -375,9 +377,12 @@ package lfe_tcache_model_pkg;
     va_t region_last[$];
     int region_cluster[$];
     rng_c rng;
+    int call_pm;  // direct calls per thousand instructions
+    int branch_entry_pm;  // functions that start with a conditional branch, per thousand
 
     function new(rng_c rng);
       this.rng = rng;
+      call_pm = 40;
     endfunction
 
     function int region_of(va_t pc);
@@ -437,9 +442,10 @@ package lfe_tcache_model_pkg;
           s.bias = 0;
           s.target = '0;
           if (i == n - 1) s.xfer = rng.chance(500) ? `LFE_XFER_JAL : `LFE_XFER_RET;
+          else if (i == 0 && branch_entry_pm > 0 && rng.chance(branch_entry_pm)) s.xfer = `LFE_XFER_COND;
           else if (roll < 160) s.xfer = `LFE_XFER_COND;
           else if (roll < 190) s.xfer = `LFE_XFER_JAL;
-          else if (roll < 230) s.xfer = `LFE_XFER_CALL;
+          else if (roll < 190 + call_pm) s.xfer = `LFE_XFER_CALL;
           else if (roll < 240) s.xfer = `LFE_XFER_JALR;
           else if (roll < 250) s.xfer = `LFE_XFER_ICALL;
           else if (roll < 265) s.xfer = `LFE_XFER_RET;
@@ -525,6 +531,7 @@ package lfe_tcache_model_pkg;
     int rep_slot;
     bit rep_back;  // a back-end repair (be_flush was high in the previous cycle)
     longint rep_seq;  // stream position of the named micro-op, from the stimulus
+    bit rep_trace;  // the named micro-op came from a trace block
     bit be_flush;
     bit kill_valid;
     int kill_set;
@@ -712,6 +719,9 @@ package lfe_tcache_model_pkg;
       board.note(
           $sformatf(
           "queued %s%s, %0d in queue", line_str(l), optional ? " (optional)" : "", queue.size()));
+      for (int r = 0; r < Records; r++)
+      if (l.txr[r].valid && l.txr[r].kind == `LFE_XFER_CALL && l.txr[r].slot != l.len - 1)
+        board.bump("line_embeds_call");
       push_cycle = board.cycle;
       push_first_seq = l.uops[0].seq;
       push_last_seq = l.uops[l.len-1].seq;
@@ -726,6 +736,11 @@ package lfe_tcache_model_pkg;
       bit scan_kill = kill_now && g.src_valid && kill_set == g.src_set && kill_way == g.src_way;
       bit usable = !g.unfit && g.src_valid && !g.kill_seen && !scan_kill;
 
+      // any group under another context drops the open line, fit or not
+      if (open && ctx != open_ctx) begin
+        drop_open(1, "ctx");
+      end
+
       // a kill of its location while it waits for the scan makes the group unfit
       if (!usable) begin
         if (open) finish_line(end_line, end_id, end_valid);
@@ -734,9 +749,6 @@ package lfe_tcache_model_pkg;
         return;
       end
 
-      if (open && ctx != open_ctx) begin
-        drop_open(1, "ctx");
-      end
       if (g.gap) begin
         if (open) finish_line(end_line, end_id, end_valid);
         follow = 0;
@@ -780,10 +792,7 @@ package lfe_tcache_model_pkg;
           open_way.push_back(g.src_way);
         end
         if (is_transfer(u.xfer)) open_transfers++;
-        if (open_uops.size() == LineUops || open_transfers == 3 || u.xfer == `LFE_XFER_CALL ||
-            is_jalr_kind(
-                u.xfer
-            )) begin
+        if (open_uops.size() == LineUops || open_transfers == 3 || is_jalr_kind(u.xfer)) begin
           follow = 1;
           if (started) begin
             finish_line(pend_line, pend_id, pend_valid);
@@ -1015,7 +1024,8 @@ package lfe_tcache_model_pkg;
       if (s.rep_valid && s.rep_back) begin
         if (pend_valid) begin
           uop_t last = pend_line.uops[pend_line.len-1];
-          if (!s.rep_none && s.rep_idx == last.idx && s.rep_slot > last.slot) begin
+          if (!s.rep_none && ((s.rep_idx == last.idx && s.rep_slot > last.slot) ||
+                              (s.rep_trace && s.rep_seq > last.seq))) begin
             board.bump("repair_keeps_held_line");
           end else if (s.rep_none || s.rep_seq > last.seq) begin
             // The port rules leave these free, and the unit drops them.
@@ -1032,6 +1042,9 @@ package lfe_tcache_model_pkg;
           uop_t last = open_uops[$];
           if (!s.rep_none && s.rep_idx == last.idx && s.rep_slot > last.slot) begin
             board.bump("repair_keeps_line");
+          end else if (!s.rep_none && s.rep_trace && s.rep_seq > last.seq) begin
+            // a trace block delivered after the line lies after its last micro-op
+            board.bump("repair_keeps_line_trace");
           end else if (s.rep_none || s.rep_seq > last.seq) begin
             // The port rules leave these free, and the unit drops them.
             board.bump(s.rep_none ? "repair_none_open" : "repair_younger_open");
@@ -1171,6 +1184,7 @@ package lfe_tcache_model_pkg;
     int p1_len;
     logic [3:0] p1_path;
     logic [`LFE_XRECS*`LFE_XREC_W-1:0] p1_xrec;
+    logic [`LFE_XRECS*`LFE_VA_W-1:0] p1_xret;
     logic [2:0] p1_exit_kind;
     bit p1_exit_taken;
     va_t p1_exit_next;
@@ -1258,6 +1272,7 @@ package lfe_tcache_model_pkg;
     int len;
     logic [3:0] path;
     xrec_bits_t xrec[Records];
+    va_t xret[Records];
     logic [2:0] exit_kind;
     bit exit_taken;
     va_t exit_next;
@@ -1343,6 +1358,10 @@ package lfe_tcache_model_pkg;
         end
       end
     end
+    // a delivered call carries its return address
+    for (int r = 0; r < Records; r++)
+    s.xret[r] = (s.xrec[r][`LFE_XREC_VALID_BIT] && l.txr[r].kind == `LFE_XFER_CALL) ?
+        l.txr[r].fall : '0;
     return s;
   endfunction
 
@@ -1354,6 +1373,8 @@ package lfe_tcache_model_pkg;
     bit computed;
     int id;
     int cand[$];
+    int blind_way;  // way written in the lookup cycle, not read for it
+    bit prio;
   } lookup_t;
 
   class cache_model_c;
@@ -1364,9 +1385,11 @@ package lfe_tcache_model_pkg;
     bit has_data[Lines];
     cline_t data[Lines];  // last word written to the data array
     bit younger[Lines];
+    int disagree[Lines];  // first P1 selections as a partial hit in a row
+    int skip_clear[$];  // lines left out of this cycle's compare
     logic [6:0] tree[Sets];
     // writer
-    int wstate;  // 0 idle, 1 read, 2 write, 3 data
+    int wstate;  // 0 idle, 1 tag write, 2 data
     cline_t wline;
     int wway;
     // lookup pipeline
@@ -1380,6 +1403,7 @@ package lfe_tcache_model_pkg;
     longint use_cycle[$];  // hit uses of the tree, applied at the end of their cycle
     int use_set[$];
     int use_way[$];
+    bit use_partial[$];
     bit tc_disable_last;
     bit strict_read;  // the port rule for rd_ok only
     // previous read
@@ -1412,8 +1436,9 @@ package lfe_tcache_model_pkg;
 
     function void reset();
       for (int i = 0; i < Lines; i++) begin
-        valid[i]   = 0;
-        younger[i] = 0;
+        valid[i]    = 0;
+        younger[i]  = 0;
+        disagree[i] = 0;
       end
       for (int s = 0; s < Sets; s++) tree[s] = '0;
       wstate   = 0;
@@ -1422,6 +1447,7 @@ package lfe_tcache_model_pkg;
       use_cycle.delete();
       use_set.delete();
       use_way.delete();
+      use_partial.delete();
       rd_last = 0;
       tc_disable_last = 0;
       hold = 0;
@@ -1453,16 +1479,43 @@ package lfe_tcache_model_pkg;
       return valid[line] && lines[line].start == l.start && lines[line].ctx == l.ctx;
     endfunction
 
+    // The writer knows a start only by a fold of its tag and context, so two starts that fold
+    // alike count as one when it chooses a way.
+    function logic [FoldWidth-1:0] start_fold(cline_t l);
+      logic [10*FoldWidth-1:0] bits = '0;
+      logic [FoldWidth-1:0] f = '0;
+      bits[`LFE_TC_TAG_W+`LFE_CTX_W-1:0] = {l.ctx, l.start[63:7]};
+      for (int i = 0; i < 10; i++) f ^= bits[i*FoldWidth+:FoldWidth];
+      return f;
+    endfunction
+
+    function bit fold_start(int line, cline_t l);
+      return valid[line] && start_fold(lines[line]) == start_fold(l);
+    endfunction
+
+    function bit holds_name(cline_t l);
+      int set = tc_set_of(l.start);
+      for (int w = 0; w < Ways; w++)
+      if (fold_start(set * Ways + w, l) && lines[set*Ways+w].path == l.path) return 1;
+      return 0;
+    endfunction
+
     function int choose_way(cline_t l);
       int set = tc_set_of(l.start);
       int same[$];
       int v;
       for (int w = 0; w < Ways; w++) begin
         int line = set * Ways + w;
-        if (same_start(line, l) && lines[line].path == l.path) return w;
-        if (same_start(line, l)) same.push_back(w);
+        if (fold_start(line, l) && lines[line].path == l.path) return w;
       end
-      if (same.size() >= 2) return younger[set*Ways+same[0]] ? same[1] : same[0];
+      for (int w = 0; w < Ways; w++) begin
+        int line = set * Ways + w;
+        if (fold_start(line, l)) same.push_back(w);
+      end
+      if (same.size() >= 2) begin
+        foreach (same[i]) if (!younger[set*Ways+same[i]]) return same[i];
+        return same[0];
+      end
       for (int w = 0; w < Ways; w++) if (!valid[set*Ways+w]) return w;
       v = tree_victim(set);
       if (same.size() == 1 && same[0] == v) v = v ^ 1;
@@ -1493,6 +1546,23 @@ package lfe_tcache_model_pkg;
         end
       end
       return best;
+    endfunction
+
+    // Where a partial hit's prefix ends against the embedded calls of its line: before the
+    // call, at the branch the call leads to, or at a branch further on.
+    function void note_partial_call(sel_t e);
+      foreach (p1_cand[i]) begin
+        cline_t l = p1_line[i];
+        if (p1_cand[i] % Ways != e.way) continue;
+        for (int r = 0; r < Records; r++) begin
+          int call_slot = l.txr[r].slot;
+          if (!(l.txr[r].valid && l.txr[r].kind == `LFE_XFER_CALL && call_slot != l.len - 1))
+            continue;
+          if (e.len - 1 < call_slot) board.bump("cover_partial_before_call");
+          else if (e.len - 1 == call_slot + 1) board.bump("cover_partial_at_call");
+          else board.bump("cover_partial_after_call");
+        end
+      end
     endfunction
 
     function void check_p1(cache_obs_t o);
@@ -1536,6 +1606,14 @@ package lfe_tcache_model_pkg;
           board.check(x[`LFE_XREC_VALID_BIT] == 1'b0, $sformatf(
                       "tcache: %s record %0d valid, expected none", where, r));
       end
+      for (int r = 0; r < Records; r++) begin
+        va_t ret = o.p1_xret[r*`LFE_VA_W+:`LFE_VA_W];
+        board.check(ret === e.xret[r], $sformatf(
+                    "tcache: %s return address %0d %h, expected %h", where, r, ret, e.xret[r]));
+        if (e.xret[r] != '0)
+          board.bump(int'(e.xrec[r][`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W]) + 1 == e.len ?
+                     "p1_exit_call_return" : "p1_embedded_call_return");
+      end
       board.check(o.p1_exit_kind == e.exit_kind && o.p1_exit_taken == e.exit_taken && (is_jalr_kind(
                   e.exit_kind
                   ) && e.exit_taken || o.p1_exit_next == e.exit_next) &&
@@ -1554,8 +1632,10 @@ package lfe_tcache_model_pkg;
                   e.exit_fall,
                   e.exit_end
                   ));
-      if (e.partial) board.bump("p1_partial_hits");
-      else board.bump("p1_full_hits");
+      if (e.partial) begin
+        board.bump("p1_partial_hits");
+        if (board.cycle == p1_first) note_partial_call(e);
+      end else board.bump("p1_full_hits");
     endfunction
 
     // One sampled cycle, with the changes applied at its edge.
@@ -1586,15 +1666,9 @@ package lfe_tcache_model_pkg;
       end
       in_reset = 0;
 
-      // port rules
+      // port rules: lookups are never refused
       holding  = hold && board.cycle >= hold_from;
-      board.check(o.lk_ready == (o.lk_prio || holding || !(wstate == 1 || wstate == 2)), $sformatf(
-                  "tcache: lk_ready %0d with lk_prio %0d, the writer in step %0d and hold %0d",
-                  o.lk_ready,
-                  o.lk_prio,
-                  wstate,
-                  holding
-                  ));
+      board.check(o.lk_ready, "tcache: lk_ready low outside reset");
       step_now = wstate;
 
       // P0 candidates are read from the valid bits of the first P0 cycle
@@ -1604,6 +1678,24 @@ package lfe_tcache_model_pkg;
         else p0.cand.delete();
         board.check(n <= 2, $sformatf("tcache: %0d valid lines start at 0x%016h", n, p0.pc));
         p0.computed = 1;
+        for (int i = 0; i < p0.cand.size(); i++) begin
+          if (p0.cand[i] % Ways == p0.blind_way) begin
+            p0.cand.delete(i);
+            i--;
+            board.bump("lookups_blind_way");
+          end
+        end
+        // a line that kept disagreeing is left out once, so that its start misses, but not
+        // by the first lookup after a repair
+        skip_clear.delete();
+        for (int i = 0; i < p0.cand.size(); i++) begin
+          if (disagree[p0.cand[i]] == DisagreeMax && !p0.prio) begin
+            skip_clear.push_back(p0.cand[i]);
+            p0.cand.delete(i);
+            i--;
+            board.bump("lookups_second_path");
+          end
+        end
       end
 
       // P1 outputs and events
@@ -1629,6 +1721,7 @@ package lfe_tcache_model_pkg;
             use_cycle.push_back(board.cycle + 1);
             use_set.push_back(p1_set);
             use_way.push_back(first_sel.way);
+            use_partial.push_back(first_sel.partial);
           end
         end else
           board.check(!o.hit_event && !o.partial_event,
@@ -1651,21 +1744,28 @@ package lfe_tcache_model_pkg;
       take   = o.wr_valid && o.wr_ready;
       if (wstate != 0) begin
         bit src_kill = o.kill_valid && cline_src(wline, o.kill_set, o.kill_way);
+        bit port_free = !(o.lk_valid && o.lk_prio) && !holding;
         case (wstate)
           1: begin
-            if (cancel || src_kill) abort_now = 1;
-            else if (!o.lk_valid && !holding) wstate = 2;
-          end
-          2: begin
-            if (holding && !o.lk_valid) begin
+            if (!port_free) begin
               if (cancel || src_kill) abort_now = 1;
-              else wstate = 1;
-            end else if (o.lk_valid) begin
+            end else if (holds_name(wline)) begin
+              // the set already holds this name, and the line is not written again
               if (cancel || src_kill) abort_now = 1;
-              else wstate = 1;
+              else begin
+                wstate = 0;
+                board.bump("lines_already_held");
+              end
             end else begin
               wway = choose_way(wline);
               tag_line = tc_set_of(wline.start) * Ways + wway;
+              if (o.lk_valid) board.bump("tag_write_beside_lookup");
+              // the tag write makes its line the younger of the lines with its start
+              for (int w = 0; w < Ways; w++) begin
+                int other = tc_set_of(wline.start) * Ways + w;
+                if (w != wway && fold_start(other, wline)) younger[other] = 0;
+              end
+              younger[tag_line] = 1;
               if (board.tracing()) begin
                 string v = "";
                 for (int w = 0; w < Ways; w++)
@@ -1692,7 +1792,7 @@ package lfe_tcache_model_pkg;
                            ));
               end
               if (cancel || src_kill) abort_now = 1;
-              else wstate = 3;
+              else wstate = 2;
             end
           end
           default: begin
@@ -1740,6 +1840,11 @@ package lfe_tcache_model_pkg;
       for (int i = 0; i < Lines; i++) begin
         if (valid[i] && (cancel || (o.kill_valid && cline_src(lines[i], o.kill_set, o.kill_way))))
           cleared[i] = 1'b1;
+        if (valid[i] && o.kill_valid && cline_src(lines[i], o.kill_set, o.kill_way))
+          for (int r = 0; r < Records; r++)
+          if (lines[i].txr[r].valid && lines[i].txr[r].kind == `LFE_XFER_CALL &&
+              lines[i].txr[r].slot != lines[i].len - 1)
+            board.bump("cover_kill_line_with_call");
       end
       if (tag_line >= 0) chg[tag_line] = 1'b1;
       chg |= cleared;
@@ -1792,13 +1897,8 @@ package lfe_tcache_model_pkg;
       // state at the edge
       if (fill_now) begin
         int line = tc_set_of(wline.start) * Ways + wway;
-        for (int w = 0; w < Ways; w++) begin
-          int other = tc_set_of(wline.start) * Ways + w;
-          if (same_start(other, wline)) younger[other] = 0;
-        end
         valid[line] = 1;
         lines[line] = wline;
-        younger[line] = 1;
         wstate = 0;
         written++;
         board.bump("lines_filled");
@@ -1807,12 +1907,21 @@ package lfe_tcache_model_pkg;
         if (board.tracing())
           board.note($sformatf("hit use set %0d way %0d", use_set[0], use_way[0]));
         tree_use(use_set[0], use_way[0]);
+        begin
+          int line = use_set[0] * Ways + use_way[0];
+          if (!use_partial[0]) disagree[line] = 0;
+          else if (disagree[line] < DisagreeMax) disagree[line]++;
+        end
         void'(use_cycle.pop_front());
         void'(use_set.pop_front());
         void'(use_way.pop_front());
+        void'(use_partial.pop_front());
       end
+      foreach (skip_clear[i]) disagree[skip_clear[i]] = 0;
+      skip_clear.delete();
       if (tag_line >= 0) begin
         valid[tag_line] = 0;
+        disagree[tag_line] = 0;
         tree_use(tag_line / Ways, tag_line % Ways);
       end
       for (int i = 0; i < Lines; i++) if (cleared[i]) valid[i] = 0;
@@ -1867,6 +1976,8 @@ package lfe_tcache_model_pkg;
         p0.ctx = o.ctx;
         p0.cycle = board.cycle;
         p0.computed = 0;
+        p0.blind_way = tag_line >= 0 ? tag_line % Ways : -1;
+        p0.prio = o.lk_prio;
         p0.id = ++next_id;
         board.bump("lookups");
         if (o.lk_prio) begin

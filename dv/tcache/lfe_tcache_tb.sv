@@ -27,6 +27,7 @@ module lfe_tcache_tb;
   wire  [            `LFE_TC_LEN_W-1:0] p1_len;
   wire  [           `LFE_TC_PATH_W-1:0] p1_path;
   wire  [   `LFE_XRECS*`LFE_XREC_W-1:0] p1_xrec;
+  wire  [    `LFE_XRECS*`LFE_VA_W-1:0] p1_xret;
   wire  [              `LFE_XFER_W-1:0] p1_exit_kind;
   wire                                  p1_exit_taken;
   wire  [                `LFE_VA_W-1:0] p1_exit_next;
@@ -58,6 +59,8 @@ module lfe_tcache_tb;
   logic [            `LFE_IC_WAY_W-1:0] fl_src_way = '0;
   logic                                 fl_unfit = 1'b0;
   logic                                 fl_gap = 1'b0;
+  logic                                 tr_valid = 1'b0;
+  logic [           `LFE_FTQ_IDX_W-1:0] tr_idx = '0;
   logic                                 rep_valid = 1'b0;
   logic                                 rep_none = 1'b0;
   logic [           `LFE_FTQ_IDX_W-1:0] rep_idx = '0;
@@ -89,6 +92,7 @@ module lfe_tcache_tb;
       .p1_len       (p1_len),
       .p1_path      (p1_path),
       .p1_xrec      (p1_xrec),
+      .p1_xret      (p1_xret),
       .p1_exit_kind (p1_exit_kind),
       .p1_exit_taken(p1_exit_taken),
       .p1_exit_next (p1_exit_next),
@@ -130,6 +134,8 @@ module lfe_tcache_tb;
       .fl_src_way  (fl_src_way),
       .fl_unfit    (fl_unfit),
       .fl_gap      (fl_gap),
+      .tr_valid    (tr_valid),
+      .tr_idx      (tr_idx),
       .rep_valid   (rep_valid),
       .rep_none    (rep_none),
       .rep_idx     (rep_idx),
@@ -405,6 +411,9 @@ module lfe_tcache_tb;
         trc_start = start;
         stream_stopped = 1;
       end else begin
+        // delivered now, so no group enters the queue in this cycle
+        tr_valid = 1'b1;
+        tr_idx = `LFE_FTQ_IDX_W'(idx);
         gen_block(now, 1);
         if (out_groups.size() > 0) out_groups[0].gap = 1;
       end
@@ -484,6 +493,14 @@ module lfe_tcache_tb;
         near.push_back(cand[j]);
       if (near.size() > 0) return near[rng.below(near.size())];
     end
+    if (fill.open && rng.chance(300)) begin
+      // a trace block delivered after the open line
+      int after[$];
+      foreach (cand[j])
+      if (log_uops[cand[j]].trace && log_uops[cand[j]].u.seq > fill.open_uops[$].seq)
+        after.push_back(cand[j]);
+      if (after.size() > 0) return after[rng.below(after.size())];
+    end
     return cand[rng.below(cand.size()<24?cand.size() : 24)];
   endfunction
 
@@ -513,6 +530,7 @@ module lfe_tcache_tb;
   // STREAM DRIVER
   bit     drv_rep_back;
   longint drv_rep_seq;
+  bit     drv_rep_trace;
   longint trc_seq;
   group_c drv_group;  // group driven in this cycle, for the monitor
 
@@ -539,6 +557,7 @@ module lfe_tcache_tb;
     rep_at = be_kind == `LFE_RDR_AT;
     drv_rep_back = 1;
     drv_rep_seq = be_none ? Never : u.seq;
+    drv_rep_trace = !be_none && be_named.trace;
     case (be_kind)
       `LFE_RDR_BRANCH:
       target = (u.xfer == `LFE_XFER_COND) ?
@@ -653,7 +672,7 @@ module lfe_tcache_tb;
       gen_block(now, 0);
       if (trc_cycle != Never) trc_seq = seq_before;
     end
-    if (!quiet && out_groups.size() > 0 && now >= resume_at && now >= install_hold &&
+    if (!quiet && !tr_valid && out_groups.size() > 0 && now >= resume_at && now >= install_hold &&
         kill_queue.size() == 0 && (first || !rng.chance(
             group_gap_pm
         ))) begin
@@ -834,6 +853,7 @@ module lfe_tcache_tb;
     fl_valid = '0;
     fl_gap = 1'b0;
     fl_unfit = 1'b0;
+    tr_valid = 1'b0;
     rep_valid = 1'b0;
     rep_none = 1'b0;
     rep_at = 1'b0;
@@ -844,6 +864,7 @@ module lfe_tcache_tb;
     rd_mark = 1'b0;
     drv_rep_back = 0;
     drv_rep_seq = Never;
+    drv_rep_trace = 0;
 
     // the pipeline registers of next-PC select follow the last edge
     if (drove_adv) begin
@@ -941,6 +962,7 @@ module lfe_tcache_tb;
       f.rep_slot = int'(rep_slot);
       f.rep_back = drv_rep_back;
       f.rep_seq = drv_rep_seq;
+      f.rep_trace = drv_rep_trace;
       f.be_flush = be_flush;
       f.kill_valid = kill_valid;
       f.kill_set = int'(kill_set);
@@ -968,6 +990,7 @@ module lfe_tcache_tb;
       c.p1_len = int'(p1_len);
       c.p1_path = p1_path;
       c.p1_xrec = p1_xrec;
+      c.p1_xret = p1_xret;
       c.p1_exit_kind = p1_exit_kind;
       c.p1_exit_taken = p1_exit_taken;
       c.p1_exit_next = p1_exit_next;
@@ -1064,7 +1087,11 @@ module lfe_tcache_tb;
             "cover_back_repair_open_pos0",
             "cover_back_repair_before_open",
             "cover_write_aborted",
-            "lookups_prio"
+            "lookups_prio",
+            "lookups_second_path",
+            "tag_write_beside_lookup",
+            "line_embeds_call",
+            "p1_embedded_call_return"
         };
       end
       "redirect_positions": begin
@@ -1077,7 +1104,8 @@ module lfe_tcache_tb;
         need_covers = '{
             "cover_back_repair_before_open",
             "cover_decode_repair_completing_line",
-            "cover_back_repair_completing_line"
+            "cover_back_repair_completing_line",
+            "repair_keeps_line_trace"
         };
         // an open line holds at most seven micro-ops, because the eighth ends it
         for (int i = 0; i < LineUops - 1; i++)
@@ -1129,6 +1157,20 @@ module lfe_tcache_tb;
         kill_target_pm = 900;
         need_covers = '{"queued_line_killed", "close_exception", "queue_full_push"};
       end
+      "embedded_calls": begin
+        // Calls are denser and most functions start with a conditional branch, so partial
+        // hits end before, at and after a call that the line embeds.
+        kill_pm = 20;
+        kill_target_pm = 800;
+        need_covers = '{
+            "line_embeds_call",
+            "p1_embedded_call_return",
+            "cover_partial_before_call",
+            "cover_partial_at_call",
+            "cover_partial_after_call",
+            "cover_kill_line_with_call"
+        };
+      end
       "reset_traffic": begin
         reset_gap_min = 300;
         reset_gap_max = 900;
@@ -1143,6 +1185,10 @@ module lfe_tcache_tb;
     rng   = new(longint'(seed));
     board = new();
     prog  = new(rng);
+    if (test_name == "embedded_calls") begin
+      prog.call_pm = 50;
+      prog.branch_entry_pm = 600;
+    end
     prog.build(8, 30, 90);
     fill  = new(board, QueueDepth);
     cache = new(board);

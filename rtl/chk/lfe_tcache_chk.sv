@@ -42,6 +42,8 @@ module lfe_tcache_chk (
 
     // kills and changes
     input logic                     kill_valid,
+    input logic [`LFE_IC_SET_W-1:0] kill_set,
+    input logic [`LFE_IC_WAY_W-1:0] kill_way,
     input logic [`LFE_TC_LINES-1:0] chg_vec,
     input logic                     fill_event,
     input logic                     kill_event,
@@ -50,7 +52,6 @@ module lfe_tcache_chk (
     input logic [                           `LFE_TC_LINES-1:0] valid_reg,
     input logic [`LFE_TC_LINES*`LFE_TC_SRCS*`LFE_TC_SRC_W-1:0] src_reg,
     input logic                                                clear_now,
-    input logic                                                tag_busy,
     input logic                                                tag_we,
     input logic                                                data_we,
     input logic                                                data_commit,
@@ -90,8 +91,9 @@ module lfe_tcache_chk (
 
   // The sampled reset is part of the antecedent, because the disable condition is taken at the
   // edge itself and lk_ready is still low from reset in the sampled values of the release edge.
-  a_ready_only_for_tags :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !lk_ready |-> tag_busy && !lk_prio);
+  a_lookup_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> lk_ready)
+  else $error("trace lookup refused");
 
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> !lk_ready && !wr_ready);
@@ -102,13 +104,18 @@ module lfe_tcache_chk (
   a_abort_in_progress :
   assert property (@(posedge clk) disable iff (!rst_n) wr_abort |-> write_state != 2'd0);
 
+  // A tag write keeps off the first lookup after a repair.
+  a_write_yields_prio :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid && lk_prio |-> !tag_we)
+  else $error("tag write beside a prioritised lookup");
+
   a_fetch_wins_data :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && data_we));
 
   // WRITE HOLD
   // Eight held cycles without a new prioritised lookup end the hold.
   a_hold_keeps_port :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_hold |-> !tag_busy && !tag_we);
+  assert property (@(posedge clk) disable iff (!rst_n) tag_hold |-> !tag_we);
 
   a_hold_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -147,7 +154,8 @@ module lfe_tcache_chk (
         line_ok &= !seen_gap && ({1'b0, slot} < len);
         line_ok &= (last_slot == 4'hf) || ({1'b0, slot} > last_slot);
         if ({1'b0, slot} + 4'd1 != len) begin
-          line_ok &= (kind == `LFE_XFER_COND) || (kind == `LFE_XFER_JAL);
+          line_ok &= (kind == `LFE_XFER_COND) || (kind == `LFE_XFER_JAL) ||
+              (kind == `LFE_XFER_CALL);
           if (kind == `LFE_XFER_COND) begin
             line_ok &= (branches < 2'd2) && (txr[`LFE_TXR_TAKEN_BIT] == path[branches]);
             branches = branches + 2'd1;
@@ -195,6 +203,30 @@ module lfe_tcache_chk (
 
   a_no_fill_in_kill :
   assert property (@(posedge clk) disable iff (!rst_n) data_commit |-> !kill_valid && !clear_now);
+
+  // A line whose source was killed, or that met a clear, after it was taken never becomes
+  // valid.
+  logic write_doomed;
+  logic own_kill;
+
+  always_comb begin
+    own_kill = 1'b0;
+    for (int src = 0; src < SRCS; src++) begin
+      logic [SRC_W-1:0] rec;
+      rec = write_line[`LFE_TFL_SRC_LSB+src*SRC_W+:SRC_W];
+      own_kill |= kill_valid && rec[0] && (rec[1+:IC_SET_W] == kill_set) &&
+          (rec[1+IC_SET_W+:IC_WAY_W] == kill_way);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || write_state == 2'd0) write_doomed <= 1'b0;
+    else if (own_kill || clear_now) write_doomed <= 1'b1;
+  end
+
+  a_no_fill_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) data_commit |-> !write_doomed && !own_kill)
+  else $error("trace line written after a kill of its source or a clear");
 
   // LOOKUP
   a_two_paths :
@@ -352,7 +384,10 @@ module lfe_tcache_chk (
   c_two_paths :
   cover property (@(posedge clk) disable iff (!rst_n) p0_fresh && ($countones(p0_match) == 2));
   c_prio_restart :
-  cover property (@(posedge clk) disable iff (!rst_n) lk_prio && lk_valid && tag_busy);
+  cover property (@(posedge clk) disable iff (!rst_n) lk_prio && lk_valid && write_state == 2'd1);
+
+  c_write_beside_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n) lk_valid && tag_we);
   c_hold_read :
   cover property (@(posedge clk) disable iff (!rst_n)
       (hold_state_reg >= 2'd2) && rd_valid && (write_state == 2'd1));
