@@ -5,11 +5,14 @@ The architecture plan was reviewed before any RTL was written, by reviewers who 
 it and worked only from the requirements and the plan. Each row below is a fault they showed
 with a concrete failing case, the fix taken into the plan, and the test or run that covers it.
 A second set of cases (rows R1 to R6) came from a later reading of the plan, with nothing run.
+Rows 11 to 14 came from a review of the changed plan, in which trace lines embed direct calls
+and the bandwidth targets are judged on the integer kernel suite. Its reviewer worked from the
+requirements and the changed plan only.
 
 The last column names the unit test, run or program that drives each case, with the model
 check that would catch it. It does not say whether the run passes, which the known issues in
-the README record. ``test-bpu``, ``test-tcache`` and ``test-trace`` are targets of their own
-and are not part of ``make test`` yet.
+the README record. ``test-bpu``, ``test-tcache`` and ``test-trace`` are targets of their own,
+and ``make test`` runs the first two and every run of the third.
 
 .. list-table::
    :header-rows: 1
@@ -195,3 +198,25 @@ and are not part of ``make test`` yet.
        the stored next PC instead of the stack top.
      - ``tc_callloop`` (``test-top``, override count on loops with leaf calls inside lines),
        ``embedded_calls`` (``test-bpu``)
+   * - 13
+     - The suite measures above 4.5 except on two kernels. Nothing says whether the targets
+       hold per kernel, on a mean or on totals. Inputs, compiler version and flags are not
+       fixed, and they move the figure more than most front-end choices.
+     - high
+     - Ten kernels, one of each kind. Inputs, seeds, compiler version and flags were committed
+       before any measurement. Both targets hold for every kernel, with the suite's totals
+       reported beside them, and a kernel is never changed or dropped to raise a figure.
+     - the suite's commit precedes its first measurement (*Test plan*, "Integer kernel
+       suite"), ``make measure`` prints every kernel against both targets
+   * - 14
+     - Sorting random keys mispredicts a near coin-flip compare at every step. At 20
+       mispredictions per 1,000 micro-ops, 1000 / 7 + 15 x 20 is about 443 cycles, 2.3
+       micro-ops per cycle and about 1.25 times the chicken-bit mode, whatever the front end
+       does. A short run also carries a cold start of thousands of cycles that the budget left
+       out.
+     - high
+     - The budget gains a cold-start term, runs are at least 500,000 instructions, and each
+       kernel's arithmetic from its Spike log is listed as a known risk. A kernel is never
+       resolved by changing its input or dropping it.
+     - ``make suite-bound`` (each kernel's bound from its commit log), the ``risk-*`` lines of
+       the README's known issues, the cycle accounting of ``make measure``
