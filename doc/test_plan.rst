@@ -38,11 +38,23 @@ Predictor unit testbench
 ------------------------
 
 ``test-bpu`` (``dv/bpu/``) runs ``lfe_npc``, with TAGE, the BTB, the ITT and the return stack
-inside it, and ``lfe_ftq`` as its queue. The trace-cache inputs are tied to no hit. A model of
-fetch and the back end takes FTQ entries, applies the predecode check of each block, executes a
-synthetic program on the correct path and drives the redirect and commit ports. The model is
-written from the specification and knows nothing of the predictors' internals. Prediction
-quality is measured in every run, and only the learning runs put a limit on it.
+inside it, and ``lfe_ftq`` as its queue. A model of fetch and the back end takes FTQ entries,
+applies the predecode check of each window block, delivers the line of each trace block,
+executes a synthetic program on the correct path and drives the redirect and commit ports. The
+model is written from the specification and knows nothing of the predictors' internals.
+Prediction quality is measured in every run, and only the learning runs put a limit on it.
+
+In the runs that name a share of stored lines, a trace-cache stand-in drives the ``tc_*``
+inputs. It follows the block that ``tc_lk_valid`` loads into P0 and ``tc_adv`` moves to P1, and
+presents the stored line of that start, selected by ``tc_pred`` under the rules of
+``lfe_tcache``. One line is stored per start, for a fixed share of the program's instruction
+addresses. A line is built along the program with each branch's likely direction (or a fixed
+draw for a random one) and ends after eight micro-ops, after its third transfer or after any
+``jalr`` kind, so it embeds conditional branches, ``jal`` and direct calls. ``tc_xret`` carries
+the return address of each ``CALL`` record. It is connected when ``lfe_npc`` has the port, so
+the testbench also builds on a design without it. Lines never change, so fetch never sees a
+name mismatch. A trace block is delivered as the line's first ``TLEN`` micro-ops, each leading
+to the next on the recorded path and the last carrying the block's exit.
 
 The program is generated from the seed. It has functions of compressed and 32-bit
 instructions, biased, patterned and counted branches, calls, indirect calls, jump tables,
@@ -57,7 +69,15 @@ The checks are these:
   For a back-end redirect that names an entry the model holds the correct path up to the
   redirect point, for one that names nothing the committed path, and for a decode redirect the
   speculative state at the named block's start with the corrected exit applied. The return
-  stack model is the circular stack of *History and return stack*.
+  stack model is the circular stack of *History and return stack*, which takes every call of
+  a trace block in slot order, so a repair inside a block with embedded calls expects the
+  pushes before the redirect point.
+* A trace block written to the FTQ equals the selection presented in its P1 cycles: line,
+  length, path, partial bit, records, exit kind and direction, and next PC. A ``jalr`` exit
+  may take another target, and its record's pair must then be hashed from that target. The
+  pairs are those of the taken records in order. A return exit takes the stack top after the
+  block's own embedded pushes, and a call exit pushes the exit's fall-through. The
+  speculative model applies the block's actions in slot order.
 * Every block written to the FTQ starts where the one before ends and continues its history
   pointer. It ends after its start, and when not taken it has the sequential next PC and kind
   ``NONE`` or ``COND``. It carries the exit's history pair, and its records lie inside the block
@@ -66,6 +86,9 @@ The checks are these:
 * The FTQ hands out entries in write order with the block as written, refuses writes when full
   and in repair cycles, and reads out commits in order.
 * The delivered correct-path stream follows the program.
+* Every block written after a reset and up to the first commit carries TAGE metadata with
+  every useful bit clear, because reset clears them and only training can set one. The first
+  reset of every run starts from random flop values.
 * TAGE, the BTB and the ITT never hold ``lk_ready`` low in two cycles running or with
   ``lk_prio``, as seen by a monitor bound into each unit. The BTB, ITT and return-stack
   checkers are bound as well. The TAGE checker takes internal names and runs only in the full
@@ -103,7 +126,39 @@ Run                 What it drives                              Required
                                                                 thousand
 ``learn_calls``     calls and returns in a loop                 at most 30 mispredicted blocks per
                                                                 thousand
+``embedded_calls``  short functions full of calls, three        blocks with one, two and three
+                    starts in four holding a line, partial      pushes, a return to its own push,
+                    hits, commit held back for 150 to 400       partial hits ending before, just
+                    cycles at a time, At and After at 4 %       after and later than an embedded
+                                                                call, Branch, After and At at
+                                                                every slot 0 to 7 of a block with
+                                                                an embedded call, a repair with 64
+                                                                live pushes, decode At
+``itt_targets``     four sections, each with branches of        at most 20 missed indirect jumps
+                    period 2 and 3 and an indirect jump whose   per thousand after warm-up
+                    target they select, window blocks only
+``learn_period``    one loop branch taken three times and       at most 5 mispredicted blocks per
+                    then not taken                              thousand
+``learn_phases``    six branches of period 2 to 4, new          at most 10 mispredicted blocks per
+                    patterns after a reset at half time         thousand, from an eighth of the
+                                                                run after the reset
 ==================  ==========================================  ====================================
+
+The limits of the last four runs follow from the specification. Their programs use 4-byte
+instructions from an aligned base, so no instruction straddles a window and no window holds more
+than the four transfers that a BTB way keeps. Every branch is periodic, and the history seen by
+the tables tells its phases apart (the period program places its two taken transfers so that
+their pairs differ). Once trained, every prediction comes from a saturated tagged counter or
+from an ITT entry of its own, so the steady state has no mispredicted block. A lost counter
+step from two copies in flight, or a dropped training update, only delays learning. The limits
+leave a few mispredictions per thousand for these. The indirect runs fail their stimulus when
+one block start and history lead to two targets, or when two contexts of the warm program share
+an ITT row, because the limit does not hold then. Seed 1 of ``itt_targets`` shares a row, so
+the list runs seed 2.
+
+The test ``itt_trace_exits`` runs the same program with lines at three starts in five, so that
+trace blocks end at the jump, and also limits the jumps at a trace exit. It is not in the list
+yet, because every seed from 1 to 7 puts two window contexts in one ITT row.
 
 Trace cache unit testbench
 --------------------------

@@ -9,11 +9,14 @@ BPU_BUILD := $(BUILD)/bpu
 BPU_SIM := $(BPU_BUILD)/Vlfe_bpu_tb
 BPU_CYCLES ?= 60000
 BPU_RUNS := random:1 random:2 random:3 slots:1 deep_calls:1 deep_calls:2 ras_wrap:1 \
-  backpressure:1 reset_traffic:1 reset_traffic:2 learn_biased:1 learn_calls:1
+  backpressure:1 reset_traffic:1 reset_traffic:2 learn_biased:1 learn_calls:1 embedded_calls:1 \
+  itt_targets:2 learn_period:1 learn_phases:1
 # Units are found by module name in the RTL folder, so the list follows the design as it
 # grows.
 BPU_TB := $(BPU_DIR)/lfe_bpu_model.sv $(BPU_DIR)/lfe_bpu_mon.sv $(BPU_DIR)/lfe_bpu_bind.sv \
   $(BPU_DIR)/lfe_bpu_tb.sv
+# The return-address input of the trace selection is connected once the design has it.
+BPU_DEFINES := $(if $(shell grep -s -l 'tc_xret' $(RTL_DIR)/lfe_npc.v),+define+LFE_BPU_TC_XRET)
 BPU_CHK := $(addprefix $(RTL_DIR)/chk/,lfe_npc_chk.sv lfe_ftq_chk.sv lfe_btb_chk.sv \
   lfe_itt_chk.sv lfe_ras_chk.sv)
 
@@ -23,7 +26,7 @@ $(BPU_SIM): $(BPU_TB) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/sim/*
 	mkdir -p $(BPU_BUILD)
 	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 4 --x-assign unique \
 	  --x-initial unique -Wno-fatal -I$(RTL_DIR) -y $(RTL_DIR) -y $(RTL_DIR)/sim +libext+.v \
-	  --top-module lfe_bpu_tb --Mdir $(BPU_BUILD) -o Vlfe_bpu_tb \
+	  --top-module lfe_bpu_tb --Mdir $(BPU_BUILD) -o Vlfe_bpu_tb $(BPU_DEFINES) \
 	  $(RTL_DIR)/lfe_npc.v $(RTL_DIR)/lfe_ftq.v $(BPU_CHK) $(BPU_TB) \
 	  > $(BPU_BUILD)/build.log 2>&1 || (tail -40 $(BPU_BUILD)/build.log; \
 	  echo "bpu: build failed"; exit 1)
@@ -52,3 +55,7 @@ test-bpu: $(BPU_SIM)
 	done; \
 	echo "bpu: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# One run of the list by its test name, as the planted-fault table names it.
+test-bpu-%: $(BPU_SIM)
+	@$(MAKE) --no-print-directory test-bpu BPU_RUNS="$(filter $*:%,$(BPU_RUNS))"

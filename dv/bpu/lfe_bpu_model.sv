@@ -138,6 +138,17 @@ package lfe_bpu_model_pkg;
             blk
         )
     );
+    if (blk[`LFE_BLK_TRACE_BIT]) begin
+      text = {
+        text,
+        $sformatf(
+            " trace len %0d path %b partial %0d",
+            blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W],
+            blk[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W],
+            blk[`LFE_BLK_TPARTIAL_BIT]
+        )
+      };
+    end
     for (int r = 0; r < `LFE_XRECS; r++) begin
       logic [`LFE_XREC_W-1:0] rec = blk_xrec(blk, r);
       if (rec[`LFE_XREC_VALID_BIT]) begin
@@ -249,13 +260,15 @@ package lfe_bpu_model_pkg;
     int period;
     int phase;
     int limit;
+    bit last;  // latest outcome, for targets that follow it
   } cond_beh_t;
 
   typedef struct {
     va_t targets[4];
     int count;
-    int mode;  // 0 random, 1 round robin, 2 mostly the first
+    int mode;  // 0 random, 1 round robin, 2 mostly the first, 3 by branch outcomes
     int phase;
+    int deps[2];  // mode 3: target index bit d is the latest outcome of branch deps[d]
   } ind_beh_t;
 
   typedef struct {
@@ -276,6 +289,13 @@ package lfe_bpu_model_pkg;
     int alt_count;
     int beh;
   } proto_t;
+
+  typedef enum int {
+    ShapeRandom,
+    ShapePeriod,    // one loop branch of fixed period
+    ShapeIndirect,  // indirect jumps whose target follows the branches before them
+    ShapePatterns   // patterned branches whose patterns change with the phase
+  } prog_shape_e;
 
   typedef struct {
     int funcs;
@@ -301,10 +321,118 @@ package lfe_bpu_model_pkg;
     int rec_list[$];
     int pad_max;
     va_t base;
+    prog_shape_e shape;
+    int sections;  // directed programs: repeated sections in main
+    int line_pct;  // share of code starts that hold a trace line, 0 for none
+    int first_cond_pct;  // share of functions that start with a forward branch
+    int first_call_pct;  // share of functions that start with a call
   } prog_cfg_t;
+
+  // TRACE LINES
+  typedef struct {
+    va_t start;
+    int len;
+    va_t pc[`LFE_TC_UOPS];
+    kind_t kind[`LFE_TC_UOPS];
+    va_t next;  // after the last micro-op
+    int records;
+    int rec_slot[`LFE_XRECS];
+    kind_t rec_kind[`LFE_XRECS];
+    bit rec_taken[`LFE_XRECS];
+    logic [1:0] rec_hbits[`LFE_XRECS];
+    va_t rec_target[`LFE_XRECS];
+    va_t rec_fall[`LFE_XRECS];
+    int exit_rec;  // -1 when the last micro-op is no transfer
+    int branch_rec[2];  // record of embedded branch k
+    logic [`LFE_TC_PATH_W-1:0] path;
+    logic [`LFE_TC_SET_W-1:0] set;
+    logic [`LFE_TC_WAY_W-1:0] way;
+  } tline_t;
+
+  // selection for the block in P1, as the trace cache presents it
+  typedef struct {
+    bit hit;
+    bit partial;
+    va_t start;
+    int len;
+    int records;
+    bit rec_taken[`LFE_XRECS];
+    logic [`LFE_XRECS*`LFE_XREC_W-1:0] xrec;
+    logic [`LFE_XRECS*`LFE_VA_W-1:0] xret;
+    kind_t exit_kind;
+    bit exit_taken;
+    va_t exit_next;
+    va_t exit_fall;
+    logic [3:0] exit_end;
+  } tsel_t;
+
+  function automatic logic [`LFE_XREC_W-1:0] pack_xrec(int slot, kind_t kind, bit taken,
+                                                        logic [1:0] hbits);
+    logic [`LFE_XREC_W-1:0] rec = '0;
+    rec[`LFE_XREC_VALID_BIT] = 1'b1;
+    rec[`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W] = `LFE_XREC_POS_W'(slot);
+    rec[`LFE_XREC_KIND_LSB+:`LFE_XFER_W] = kind;
+    rec[`LFE_XREC_TAKEN_BIT] = taken;
+    rec[`LFE_XREC_HBITS_LSB+:2] = hbits;
+    return rec;
+  endfunction
+
+  // Lines follow the end rules of a trace line with embedded calls. Full hits take the
+  // conditional exit's direction from the prediction, and a partial hit ends at the first
+  // embedded branch whose stored direction the prediction does not follow.
+  function automatic tsel_t select_line(tline_t line, logic [`LFE_TAGE_SLOTS-1:0] pred);
+    tsel_t sel;
+    int branches = int'(line.path[3:2]);
+    int diverge = -1;
+    int last;
+    sel = '{default: 0};
+    sel.hit = 1'b1;
+    sel.start = line.start;
+    for (int k = 0; k < branches; k++) begin
+      if (line.path[k] != pred[k]) begin
+        diverge = k;
+        break;
+      end
+    end
+    for (int r = 0; r < line.records; r++) sel.rec_taken[r] = line.rec_taken[r];
+    if (diverge >= 0) begin
+      last = line.branch_rec[diverge];
+      sel.partial = 1'b1;
+      sel.len = line.rec_slot[last] + 1;
+      sel.records = last + 1;
+      sel.rec_taken[last] = pred[diverge];
+      sel.exit_kind = `LFE_XFER_COND;
+      sel.exit_taken = pred[diverge];
+      sel.exit_next = pred[diverge] ? line.rec_target[last] : line.rec_fall[last];
+    end else begin
+      sel.len = line.len;
+      sel.records = line.records;
+      if (line.exit_rec < 0) begin
+        sel.exit_kind = `LFE_XFER_NONE;
+        sel.exit_next = line.next;
+        sel.exit_fall = line.next;
+      end else begin
+        last = line.exit_rec;
+        sel.exit_kind = line.rec_kind[last];
+        if (sel.exit_kind == `LFE_XFER_COND) sel.rec_taken[last] = pred[branches];
+        sel.exit_taken = sel.rec_taken[last];
+        sel.exit_next = sel.exit_taken ? line.rec_target[last] : line.rec_fall[last];
+        sel.exit_fall = line.rec_fall[last];
+        sel.exit_end = line.rec_fall[last][4:1];
+      end
+    end
+    for (int r = 0; r < sel.records; r++) begin
+      sel.xrec[r*`LFE_XREC_W+:`LFE_XREC_W] = pack_xrec(
+          line.rec_slot[r], line.rec_kind[r], sel.rec_taken[r], line.rec_hbits[r]);
+      if (line.rec_kind[r] == `LFE_XFER_CALL) sel.xret[r*`LFE_VA_W+:`LFE_VA_W] = line.rec_fall[r];
+    end
+    return sel;
+  endfunction
 
   class lfe_bpu_prog;
     instr_t code[va_t];
+    tline_t lines[va_t];
+    int line_pct;
     cond_beh_t conds[$];
     ind_beh_t inds[$];
     va_t entry;
@@ -342,6 +470,7 @@ package lfe_bpu_model_pkg;
       b.period = 1;
       b.phase = 0;
       b.limit = 0;
+      b.last = 1'b0;
       return b;
     endfunction
 
@@ -351,6 +480,7 @@ package lfe_bpu_model_pkg;
       b.count = 1;
       b.mode  = rnd(0, 2);
       b.phase = 0;
+      b.deps  = '{0, 0};
       return b;
     endfunction
 
@@ -391,21 +521,12 @@ package lfe_bpu_model_pkg;
     endfunction
 
     // Local targets are indices in the function body. A call names a function.
-    function void build(prog_cfg_t c);
-      proto_t list[$];
-      int first[$];
-      int count[$];
+    function void build_random(prog_cfg_t c, ref proto_t list[$], ref int first[$],
+                               ref int count[$]);
       int rec_func;
       int total;
-      va_t addr;
-      va_t local_addr[$];
       int weights[9];
 
-      code.delete();
-      conds.delete();
-      inds.delete();
-      func_start.delete();
-      rec_pick = 0;
       rec_func = c.recursion ? c.funcs : -1;
       weights = '{
           c.w_fill,
@@ -453,6 +574,10 @@ package lfe_bpu_model_pkg;
             r -= weights[choice];
             choice++;
           end
+          // draw only when asked, so that the other tests keep their programs
+          if (i == 0 && f > 0 && c.first_cond_pct > 0 && rnd(0, 99) < c.first_cond_pct) choice = 1;
+          if (i == 0 && f + 1 < c.funcs && c.first_call_pct > 0 && rnd(0, 99) < c.first_call_pct)
+            choice = 4;
           case (choice)
             1: add(list, f, pick_len(c), `LFE_XFER_COND, 1, i + rnd(1, 6), new_cond(c, 0));
             2: begin
@@ -505,6 +630,171 @@ package lfe_bpu_model_pkg;
         end
         count.push_back(list.size() - base_index);
       end
+
+    endfunction
+
+    // DIRECTED PROGRAMS
+    // Main alone: fill, a backward branch to the start taken three times in four, fill and a
+    // jump back to the start.
+    function void build_period(prog_cfg_t c, int fill, ref proto_t list[$], ref int first[$],
+                               ref int count[$]);
+      cond_beh_t b = blank_cond();
+      b.kind = BehLoop;
+      b.trip = 4;
+      conds.push_back(b);
+      first.push_back(0);
+      for (int k = 0; k < fill; k++) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+      add(list, 0, 4, `LFE_XFER_COND, 1, 0, conds.size() - 1);
+      add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+      add(list, 0, pick_len(c), `LFE_XFER_JAL, 1, 0, -1);
+      count.push_back(list.size());
+    endfunction
+
+    // Each section of main: a fill, two forward branches of periods 2 and 3 that skip one
+    // instruction each, and an indirect jump to one of four target regions chosen by their
+    // latest outcomes. Every region jumps on to the next section.
+    function void build_indirect(prog_cfg_t c, ref proto_t list[$], ref int first[$],
+                                 ref int count[$]);
+      int sections = c.sections > 0 ? c.sections : 4;
+      int next_section;
+      first.push_back(0);
+      for (int s = 0; s < sections; s++) begin
+        int base = list.size();
+        int region_len[4];
+        int region_at;
+        proto_t p;
+        int branch[2];
+        for (int q = 0; q < 4; q++) region_len[q] = rnd(1, 2) + 1;
+        next_section = base + 6 + region_len[0] + region_len[1] + region_len[2] + region_len[3];
+        if (s == sections - 1) next_section = 0;
+        add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+        for (int k = 0; k < 2; k++) begin
+          cond_beh_t b = blank_cond();
+          b.kind = BehPattern;
+          b.period = k + 2;
+          b.pattern = k == 0 ? 16'b01 : 16'b011;
+          conds.push_back(b);
+          branch[k] = conds.size() - 1;
+          add(list, 0, pick_len(c), `LFE_XFER_COND, 1, list.size() + 2, branch[k]);
+          add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+        end
+        p = '{default: 0};
+        p.func = 0;
+        p.len = pick_len(c);
+        p.kind = `LFE_XFER_JALR;
+        p.target_kind = 1;
+        p.alt_count = 4;
+        region_at = base + 6;
+        for (int q = 0; q < 4; q++) begin
+          p.alt[q] = region_at;
+          region_at += region_len[q];
+        end
+        p.beh = inds.size();
+        inds.push_back(new_ind());
+        inds[p.beh].mode = 3;
+        inds[p.beh].deps = '{branch[0], branch[1]};
+        list.push_back(p);
+        for (int q = 0; q < 4; q++) begin
+          for (int k = 1; k < region_len[q]; k++) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+          add(list, 0, pick_len(c), `LFE_XFER_JAL, 1, next_section, -1);
+        end
+      end
+      count.push_back(list.size());
+    endfunction
+
+    // Main alone: sections of a fill and a forward branch of period 2, 3 or 4 that skips one
+    // instruction, then a jump back to the start.
+    function void build_patterns(prog_cfg_t c, ref proto_t list[$], ref int first[$],
+                                 ref int count[$]);
+      int sections = c.sections > 0 ? c.sections : 6;
+      first.push_back(0);
+      for (int s = 0; s < sections; s++) begin
+        cond_beh_t b = blank_cond();
+        b.kind = BehPattern;
+        b.period = 2 + s % 3;
+        conds.push_back(b);
+        new_pattern(conds.size() - 1);
+        for (int k = rnd(1, 2); k > 0; k--) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+        add(list, 0, pick_len(c), `LFE_XFER_COND, 1, list.size() + 2, conds.size() - 1);
+        add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+      end
+      add(list, 0, pick_len(c), `LFE_XFER_JAL, 1, 0, -1);
+      count.push_back(list.size());
+    endfunction
+
+    // A pattern that is neither constant nor a copy of the one it replaces.
+    function void new_pattern(int beh);
+      logic [15:0] old = conds[beh].pattern;
+      int period = conds[beh].period;
+      logic [15:0] mask = 16'((1 << period) - 1);
+      logic [15:0] pattern;
+      do begin
+        pattern = 16'($urandom) & mask;
+      end while (pattern == '0 || pattern == mask || pattern == (old & mask));
+      conds[beh].pattern = pattern;
+      conds[beh].phase = 0;
+    endfunction
+
+    // Second learning phase: every patterned branch takes a new pattern.
+    function void next_phase();
+      foreach (conds[i]) if (conds[i].kind == BehPattern) new_pattern(i);
+    endfunction
+
+    function void build(prog_cfg_t c);
+      proto_t list[$];
+      int first[$];
+      int count[$];
+      int fill = 3;
+      code.delete();
+      conds.delete();
+      inds.delete();
+      func_start.delete();
+      lines.delete();
+      rec_pick = 0;
+      line_pct = c.line_pct;
+      case (c.shape)
+        ShapePeriod: begin
+          // The two taken transfers must append different pairs, or the history cannot tell
+          // the loop's iterations apart.
+          forever begin
+            list.delete();
+            first.delete();
+            count.delete();
+            conds.delete();
+            build_period(c, fill, list, first, count);
+            layout(c, list, first, count);
+            if (pair_of(end_of(`LFE_XFER_COND), func_start[0]) !=
+                pair_of(end_of(`LFE_XFER_JAL), func_start[0]))
+              break;
+            fill++;
+          end
+        end
+        ShapeIndirect: begin
+          build_indirect(c, list, first, count);
+          layout(c, list, first, count);
+        end
+        ShapePatterns: begin
+          build_patterns(c, list, first, count);
+          layout(c, list, first, count);
+        end
+        default: begin
+          build_random(c, list, first, count);
+          layout(c, list, first, count);
+        end
+      endcase
+    endfunction
+
+    // end address of the first instruction of a kind
+    function va_t end_of(kind_t kind);
+      foreach (code[pc]) if (code[pc].kind == kind) return pc + va_t'(code[pc].len);
+      return '0;
+    endfunction
+
+    function void layout(prog_cfg_t c, proto_t list[$], int first[$], int count[$]);
+      va_t addr;
+      va_t local_addr[$];
+      code.delete();
+      func_start.delete();
 
       // LAYOUT
       addr = c.base;
@@ -633,6 +923,7 @@ package lfe_bpu_model_pkg;
         end
         default: taken = rnd(0, 999) < conds[beh].per_mille;
       endcase
+      conds[beh].last = taken;
       return taken;
     endfunction
 
@@ -644,9 +935,93 @@ package lfe_bpu_model_pkg;
           inds[beh].phase = (inds[beh].phase + 1) % inds[beh].count;
         end
         2: choice = rnd(0, 9) == 0 ? rnd(0, inds[beh].count - 1) : 0;
+        3: choice = int'(conds[inds[beh].deps[0]].last) + 2 * int'(conds[inds[beh].deps[1]].last);
         default: choice = rnd(0, inds[beh].count - 1);
       endcase
       return inds[beh].targets[choice];
+    endfunction
+
+    // The direction a line records for a branch: the likely one, or a fixed draw per branch
+    // when it has none.
+    function bit stored_dir(va_t pc);
+      int beh = code[pc].beh;
+      case (conds[beh].kind)
+        BehLoop: return 1'b1;
+        BehPattern: return conds[beh].pattern[0];
+        BehGuard: return 1'b0;
+        default: begin
+          if (conds[beh].per_mille != 500) return conds[beh].per_mille > 500;
+          return pc[3] ^ pc[6] ^ pc[9];
+        end
+      endcase
+    endfunction
+
+    function bit has_line(va_t a);
+      longint unsigned h = longint'(a[31:1]) * 64'd2654435761;
+      return code.exists(a) && int'((h >> 16) % 100) < line_pct;
+    endfunction
+
+    // The line stored for start A, built along the recorded directions.
+    function bit line_at(va_t a, output tline_t line);
+      va_t pc = a;
+      int transfers = 0;
+      int branches = 0;
+      line = '{default: 0};
+      line.exit_rec = -1;
+      if (lines.exists(a)) begin
+        line = lines[a];
+        return 1'b1;
+      end
+      if (!has_line(a)) return 1'b0;
+      line.start = a;
+      line.set = a[6:1] ^ a[12:7];
+      line.way = a[15:13] ^ a[18:16];
+      forever begin
+        instr_t ins;
+        va_t end_addr;
+        va_t next;
+        bit stop;
+        if (!code.exists(pc)) return 1'b0;
+        ins = code[pc];
+        end_addr = pc + va_t'(ins.len);
+        next = end_addr;
+        line.pc[line.len] = pc;
+        line.kind[line.len] = ins.kind;
+        if (is_transfer(ins.kind)) begin
+          int r = line.records;
+          va_t target = ins.target;
+          bit taken = 1'b1;
+          if (ins.kind == `LFE_XFER_COND) taken = stored_dir(pc);
+          if (ins.kind == `LFE_XFER_JALR || ins.kind == `LFE_XFER_ICALL)
+            target = inds[ins.beh].targets[0];
+          if (ins.kind == `LFE_XFER_RET || ins.kind == `LFE_XFER_CORET) target = entry;
+          line.rec_slot[r] = line.len;
+          line.rec_kind[r] = ins.kind;
+          line.rec_taken[r] = taken;
+          line.rec_hbits[r] = pair_of(end_addr, target);
+          line.rec_target[r] = target;
+          line.rec_fall[r] = end_addr;
+          line.records++;
+          transfers++;
+          if (taken) next = target;
+        end
+        line.len++;
+        stop = line.len == `LFE_TC_UOPS || transfers == `LFE_XRECS || is_jalr_kind(ins.kind);
+        if (stop) begin
+          line.next = end_addr;
+          if (is_transfer(ins.kind)) line.exit_rec = line.records - 1;
+          break;
+        end
+        if (ins.kind == `LFE_XFER_COND) begin
+          line.path[branches] = line.rec_taken[line.records-1];
+          line.branch_rec[branches] = line.records - 1;
+          branches++;
+        end
+        pc = next;
+      end
+      line.path[3:2] = 2'(branches);
+      lines[a] = line;
+      return 1'b1;
     endfunction
 
     function int unsigned size_bytes();

@@ -39,6 +39,8 @@ module lfe_bpu_tb;
     int reset_max;
     int first_delay_max;
     int learn_limit;  // mispredicted blocks per thousand, -1 when not checked
+    int indirect_limit;  // mispredicted indirect jumps per thousand, -1 when not checked
+    int phase_at;  // learn_phases: cycle of the reset that starts the second phase
   } test_cfg_t;
 
   typedef struct {
@@ -92,6 +94,11 @@ module lfe_bpu_tb;
     bit corrected;
     bit delivered;
     longint unsigned ready_at;
+    bit trace;
+    tline_t line;
+    logic [`LFE_GHIST_PTR_W-1:0] end_hptr;  // history pointer after its surviving pairs
+    int pushes;
+    int calls;  // embedded calls
   endclass
 
   // DUT PORTS
@@ -155,6 +162,19 @@ module lfe_bpu_tb;
   logic [`LFE_TAGE_SLOTS-1:0] tc_pred;
   logic tc_suppress;
   logic override_event;
+  logic tc_hit;
+  logic tc_partial;
+  logic [`LFE_TC_WAY_W-1:0] tc_way;
+  logic [`LFE_TC_SET_W-1:0] tc_set;
+  logic [`LFE_TC_LEN_W-1:0] tc_len;
+  logic [`LFE_TC_PATH_W-1:0] tc_path;
+  logic [`LFE_XRECS*`LFE_XREC_W-1:0] tc_xrec;
+  logic [`LFE_XRECS*`LFE_VA_W-1:0] tc_xret;
+  kind_t tc_exit_kind;
+  logic tc_exit_taken;
+  va_t tc_exit_next;
+  va_t tc_exit_fall;
+  logic [3:0] tc_exit_end;
 
   always #5 clk = ~clk;
 
@@ -219,7 +239,6 @@ module lfe_bpu_tb;
       .trn_fall            (trn_fall)
   );
 
-  // The trace cache never hits here.
   lfe_npc u_npc (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -248,18 +267,21 @@ module lfe_bpu_tb;
       .tc_lk_ready    (1'b1),
       .tc_adv         (tc_adv),
       .tc_pred        (tc_pred),
-      .tc_hit         (1'b0),
-      .tc_partial     (1'b0),
-      .tc_way         ('0),
-      .tc_set         ('0),
-      .tc_len         ('0),
-      .tc_path        ('0),
-      .tc_xrec        ('0),
-      .tc_exit_kind   ('0),
-      .tc_exit_taken  (1'b0),
-      .tc_exit_next   ('0),
-      .tc_exit_fall   ('0),
-      .tc_exit_end    ('0),
+      .tc_hit         (tc_hit),
+      .tc_partial     (tc_partial),
+      .tc_way         (tc_way),
+      .tc_set         (tc_set),
+      .tc_len         (tc_len),
+      .tc_path        (tc_path),
+      .tc_xrec        (tc_xrec),
+`ifdef LFE_BPU_TC_XRET
+      .tc_xret        (tc_xret),
+`endif
+      .tc_exit_kind   (tc_exit_kind),
+      .tc_exit_taken  (tc_exit_taken),
+      .tc_exit_next   (tc_exit_next),
+      .tc_exit_fall   (tc_exit_fall),
+      .tc_exit_end    (tc_exit_end),
       .tc_suppress    (tc_suppress),
       .override_event (override_event)
   );
@@ -351,6 +373,34 @@ module lfe_bpu_tb;
   longint unsigned commit_stall_until;
   bit trace;
   longint unsigned trace_from;
+
+  // trace-cache stand-in
+  bit p0_known;
+  va_t p0_pc;
+  bit p1_known;
+  va_t p1_pc;
+  tsel_t sel_now;
+  tline_t sel_line;
+  lfe_bpu_state block_after;  // speculative state after the block just checked
+  int block_pushes;
+  int block_calls;
+  longint unsigned trace_writes;
+
+  // indirect jumps on the correct path after warm-up
+  longint unsigned indirect_seen;
+  longint unsigned indirect_missed;
+  longint unsigned trace_indirect_seen;
+  longint unsigned trace_indirect_missed;
+  va_t itt_context[string];
+  string itt_rows[string];
+
+  // back-end corrections after warm-up by instruction, and decode corrections
+  int unsigned missed_at[string];
+  longint unsigned decode_after_warm;
+
+  // useful bits after reset
+  bit useful_check;
+  longint unsigned useful_blocks;
 
   // cycle inputs decided before the edge
   bit send_now;
@@ -493,8 +543,74 @@ module lfe_bpu_tb;
     end
   endfunction
 
+  // TRACE DELIVERY
+  // The first TLEN micro-ops of the line. Each one but the last leads to the next along the
+  // recorded path, and the last carries the block's exit.
+  function automatic void trace_ops(blk_t blk, tline_t line, output op_t ops[$]);
+    int len = int'(blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]);
+    ops.delete();
+    for (int i = 0; i < len; i++) begin
+      op_t op;
+      instr_t ins = prog.at(line.pc[i]);
+      op.pc = line.pc[i];
+      op.slot = i;
+      op.len = ins.len;
+      op.kind = ins.kind;
+      if (i < len - 1) begin
+        op.pred_taken  = 1'b0;
+        op.pred_target = line.pc[i+1];
+        for (int r = 0; r < `LFE_XRECS; r++) begin
+          logic [`LFE_XREC_W-1:0] rec = blk_xrec(blk, r);
+          if (rec[`LFE_XREC_VALID_BIT] && int'(rec[`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W]) == i)
+            op.pred_taken = rec[`LFE_XREC_TAKEN_BIT];
+        end
+      end else begin
+        op.pred_taken  = blk_taken(blk);
+        op.pred_target = blk_taken(blk) ? blk_next(blk) : line.pc[i] + va_t'(ins.len);
+      end
+      ops.push_back(op);
+    end
+  endfunction
+
+  // TAGE's useful bits read zero until training can have set one after reset.
+  function automatic void check_useful(blk_t blk);
+    logic [`LFE_TAGE_META_W-1:0] meta = blk[`LFE_BLK_META_LSB+`LFE_META_TAGE_LSB+:`LFE_TAGE_META_W];
+    if (!useful_check) return;
+    useful_blocks++;
+    require(meta[21:16] == '0 && !meta[12], "useful bits after reset", $sformatf(
+            "TAGE metadata %h with useful bits set before the first commit, block %s",
+            meta,
+            describe(
+                blk
+            )
+            ));
+  endfunction
+
   // WRITTEN BLOCK CHECKS
   function automatic void check_block(blk_t blk, va_t fall);
+    if (chain_valid)
+      require(blk_start(blk) == chain_start, "block start", $sformatf(
+              "expected %h, block %s", chain_start, describe(blk)));
+    if (chain_hptr_valid)
+      require(blk_hptr(blk) == chain_hptr, "history pointer chain", $sformatf(
+              "expected %0d, block %s", chain_hptr, describe(blk)));
+    if (blk[`LFE_BLK_TRACE_BIT]) check_trace_block(blk, fall);
+    else check_window_block(blk, fall);
+  endfunction
+
+  function automatic void window_after(blk_t blk, va_t fall);
+    logic [1:0] op = ras_action(blk_kind(blk));
+    block_after = fe.copy();
+    block_calls = 0;
+    block_pushes = 0;
+    if (blk_taken(blk)) begin
+      if (op == RasPush || op == RasPopPush) block_pushes = 1;
+      block_after.taken_transfer(blk_end_addr(blk), blk_next(blk));
+      block_after.act(op, blk_end_addr(blk));
+    end
+  endfunction
+
+  function automatic void check_window_block(blk_t blk, va_t fall);
     va_t a = blk_start(blk);
     va_t w = window_of(a);
     int offset = int'(a[4:1]);
@@ -508,12 +624,6 @@ module lfe_bpu_tb;
     bit exit_seen = 1'b0;
     string text = describe(blk);
 
-    if (chain_valid)
-      require(a == chain_start, "block start", $sformatf("expected %h, block %s", chain_start, text
-              ));
-    if (chain_hptr_valid)
-      require(blk_hptr(blk) == chain_hptr, "history pointer chain", $sformatf(
-              "expected %0d, block %s", chain_hptr, text));
     require(e >= 1 && e <= 17 && e > offset, "end after start", text);
     require(a[0] == 1'b0, "start alignment", text);
     if (!taken) begin
@@ -527,7 +637,6 @@ module lfe_bpu_tb;
     if (taken) begin
       require(blk_hbits(blk) [1:0] == pair_of(end_addr, blk_next(blk)), "exit pair", text);
     end
-    require(!blk[`LFE_BLK_TRACE_BIT], "trace bit", text);
 
     // transfer records, in program order
     for (int r = 0; r < `LFE_XRECS; r++) begin
@@ -555,6 +664,7 @@ module lfe_bpu_tb;
       end
     end
     if (taken) require(exit_seen, "exit record", text);
+    window_after(blk, fall);
 
     // returns take the stack top
     if (taken && (kind == `LFE_XFER_RET || kind == `LFE_XFER_CORET) && fe.depth > 0) begin
@@ -563,26 +673,130 @@ module lfe_bpu_tb;
               "stack top %h depth %0d, block %s", fe.top(), fe.depth, text));
     end
 
-    // folded histories are a function of the newest history bits
-    begin
-      string key = $sformatf("%h", fe.hist[FoldHistW-1:0]);
-      if (fold_seen.exists(key)) begin
-        if (fold_seen[key] != blk_fold(blk)) begin
-          fail("fold snapshot", $sformatf(
-               "same 256-bit history, fold %h earlier, %h now, block %s",
-               fold_seen[key],
-               blk_fold(
-                   blk
-               ),
-               text
-               ));
-        end else begin
-          reach("fold snapshot compared");
-        end
+    check_fold(blk);
+  endfunction
+
+  // Folded histories are a function of the newest history bits.
+  function automatic void check_fold(blk_t blk);
+    string key = $sformatf("%h", fe.hist[FoldHistW-1:0]);
+    if (fold_seen.exists(key)) begin
+      if (fold_seen[key] != blk_fold(blk)) begin
+        fail("fold snapshot", $sformatf(
+             "same 256-bit history, fold %h earlier, %h now, block %s",
+             fold_seen[key],
+             blk_fold(
+                 blk
+             ),
+             describe(
+                 blk
+             )
+             ));
       end else begin
-        fold_seen[key] = blk_fold(blk);
+        reach("fold snapshot compared");
+      end
+    end else begin
+      fold_seen[key] = blk_fold(blk);
+    end
+  endfunction
+
+  // A trace block is the selection presented in P1, with the jalr exit's target and pair
+  // from P1's own sources.
+  function automatic void check_trace_block(blk_t blk, va_t fall);
+    string text = describe(blk);
+    tsel_t sel = sel_now;
+    kind_t kind = blk_kind(blk);
+    lfe_bpu_state after = fe.copy();
+    int pairs = 0;
+    logic [`LFE_BLK_HBITS_W-1:0] hbits = '0;
+    int calls = 0;
+    va_t last_push = '0;
+
+    if (!(sel.hit && p1_known && sel.start == blk_start(blk))) begin
+      fail("trace block without a hit", $sformatf(
+           "P1 start %h hit %0d, block %s", p1_pc, sel.hit, text));
+      window_after(blk, fall);
+      return;
+    end
+    require(blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W] == sel_line.set &&
+                blk[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W] == sel_line.way &&
+                int'(blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]) == sel.len &&
+                blk[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W] == sel_line.path &&
+                blk[`LFE_BLK_TPARTIAL_BIT] == sel.partial, "trace line fields", $sformatf(
+            "set %0d way %0d len %0d path %b partial %0d expected, block %s",
+            sel_line.set,
+            sel_line.way,
+            sel.len,
+            sel_line.path,
+            sel.partial,
+            text
+            ));
+    require(kind == sel.exit_kind && blk_taken(blk) == sel.exit_taken, "trace exit", $sformatf(
+            "kind %s taken %0d expected, block %s", kind_name(sel.exit_kind), sel.exit_taken, text));
+
+    // records in slot order, with the actions they take
+    for (int r = 0; r < `LFE_XRECS; r++) begin
+      logic [`LFE_XREC_W-1:0] rec = blk_xrec(blk, r);
+      logic [`LFE_XREC_W-1:0] want = sel.xrec[r*`LFE_XREC_W+:`LFE_XREC_W];
+      bit is_exit = r == sel.records - 1 && sel.exit_kind != `LFE_XFER_NONE;
+      if (r >= sel.records) begin
+        require(!rec[`LFE_XREC_VALID_BIT], "trace records", text);
+        continue;
+      end
+      if (is_exit && is_jalr_kind(sel.exit_kind)) begin
+        want[`LFE_XREC_HBITS_LSB+:2] = pair_of(sel_line.rec_fall[r], blk_next(blk));
+      end
+      require(rec == want, "trace records", $sformatf(
+              "record %0d %h, expected %h, block %s", r, rec, want, text));
+      if (sel.rec_taken[r]) begin
+        hbits[2*pairs+:2] = want[`LFE_XREC_HBITS_LSB+:2];
+        pairs++;
+        after.hist = append(after.hist, want[`LFE_XREC_HBITS_LSB+:2]);
+      end
+      if (!is_exit && sel_line.rec_kind[r] == `LFE_XFER_CALL) begin
+        after.push(sel_line.rec_fall[r]);
+        last_push = sel_line.rec_fall[r];
+        calls++;
       end
     end
+    require(blk_hcnt(blk) == pairs && blk_hbits(blk) == hbits, "trace pairs", $sformatf(
+            "%0d pairs %b expected, block %s", pairs, hbits, text));
+
+    // exit target
+    if (!is_jalr_kind(sel.exit_kind)) begin
+      require(blk_next(blk) == sel.exit_next, "trace next", $sformatf(
+              "next %h expected, block %s", sel.exit_next, text));
+    end else if ((kind == `LFE_XFER_RET || kind == `LFE_XFER_CORET) && calls > 0) begin
+      // A return after an embedded call takes the block's last push, which differs from the
+      // stack top only at depth 63.
+      reach("trace block returning to its own push");
+      require(blk_next(blk) == last_push, "return target", $sformatf(
+              "last embedded push %h, block %s", last_push, text));
+    end else if ((kind == `LFE_XFER_RET || kind == `LFE_XFER_CORET) && after.depth > 0) begin
+      reach("return predicted from the stack");
+      require(blk_next(blk) == after.top(), "return target", $sformatf(
+              "stack top %h depth %0d, block %s", after.top(), after.depth, text));
+    end
+    if (sel.exit_taken && (ras_action(kind) == RasPush || ras_action(kind) == RasPopPush)) begin
+      require(fall == sel.exit_fall, "trace push address", $sformatf(
+              "fall %h, expected %h, block %s", fall, sel.exit_fall, text));
+    end
+    if (sel.exit_taken) after.act(ras_action(kind), sel.exit_fall);
+    block_after = after;
+    block_calls = calls;
+    block_pushes = calls + int'(sel.exit_taken && (ras_action(kind) == RasPush ||
+                                                    ras_action(kind) == RasPopPush));
+    reach($sformatf("trace block with %0d embedded calls", calls));
+    if (sel.partial) begin
+      for (int r = 0; r < sel_line.records; r++) begin
+        if (sel_line.rec_kind[r] != `LFE_XFER_CALL) continue;
+        if (sel.len - 1 < sel_line.rec_slot[r]) reach("partial hit ending before an embedded call");
+        else if (sel.len - 1 == sel_line.rec_slot[r] + 1)
+          reach("partial hit ending just after an embedded call");
+        else reach("partial hit ending later than an embedded call");
+      end
+    end
+    if (block_pushes == 3) reach("trace block with three pushes");
+    check_fold(blk);
   endfunction
 
   // EXPECTED REPAIRS
@@ -618,19 +832,7 @@ module lfe_bpu_tb;
 
   function automatic int live_pushes();
     int count = 0;
-    for (longint unsigned s = commit_seq; s < bpu_seq; s++) begin
-      if (ent.exists(
-              s
-          ) && blk_taken(
-              ent[s].blk
-          ) && (ras_action(
-              blk_kind(ent[s].blk)
-          ) == RasPush || ras_action(
-              blk_kind(ent[s].blk)
-          ) == RasPopPush)) begin
-        count++;
-      end
-    end
+    for (longint unsigned s = commit_seq; s < bpu_seq; s++) if (ent.exists(s)) count += ent[s].pushes;
     return count;
   endfunction
 
@@ -710,6 +912,7 @@ module lfe_bpu_tb;
       end
 
       prog.execute(op.pc, arch, cfg.prog, taken, next, ins);
+      if (op.kind == `LFE_XFER_JALR || op.kind == `LFE_XFER_ICALL) count_indirect(seq, op, next);
       if (taken) arch.taken_transfer(op.pc + va_t'(op.len), next);
       arch.act(ras_action(op.kind), op.pc + va_t'(op.len));
       arch.next_pc = next;
@@ -730,6 +933,11 @@ module lfe_bpu_tb;
       end
 
       if (taken != op.pred_taken || next != op.pred_target) begin
+        if (cycle >= warm_cycle) begin
+          string key = $sformatf("%h %s", op.pc, kind_name(op.kind));
+          if (missed_at.exists(key)) missed_at[key]++;
+          else missed_at[key] = 1;
+        end
         r.kind   = `LFE_RDR_BRANCH;
         r.taken  = taken;
         r.target = next;
@@ -739,6 +947,77 @@ module lfe_bpu_tb;
       end
     end
     if (cur_valid && cur_seq == seq && ent.exists(seq)) ent[seq].final_state = arch.copy();
+  endfunction
+
+  // The limit holds only when every context of the warm program has an ITT entry of its own,
+  // so two contexts that share a row are a fault of the stimulus.
+  function automatic void check_itt_entry(va_t a, logic [31:0] hist, va_t target);
+    logic [9:0] fi = '0;
+    logic [8:0] fa = '0;
+    logic [7:0] fb = '0;
+    logic [7:0] row;
+    logic [17:0] tag;
+    string place;
+    string owner;
+    for (int i = 0; i < 32; i++) begin
+      fi[i%10] ^= hist[i];
+      fa[i%9]  ^= hist[i];
+      fb[i%8]  ^= hist[i];
+    end
+    row = a[13:6] ^ a[21:14] ^ fi[7:0] ^ {6'b0, fi[9:8]};
+    tag = a[39:22] ^ {fa, fb, 1'b0} ^ {14'b0, a[4:1]};
+    place = $sformatf("bank %0d row %0d", a[5], row);
+    owner = $sformatf("tag %h target %h", tag, target);
+    if (itt_rows.exists(place) && itt_rows[place] != owner) begin
+      fail("stimulus", $sformatf(
+           "ITT %s holds %s and %s (block %h history %h)", place, itt_rows[place], owner, a, hist));
+    end
+    itt_rows[place] = owner;
+  endfunction
+
+  // An indirect jump's prediction is the next PC of its block as written, so a jump that is
+  // not its block's predicted exit counts as missed.
+  function automatic void count_indirect(longint unsigned seq, op_t op, va_t next);
+    bit missed = !op.pred_taken || op.pred_target != next;
+    bit in_trace = ent.exists(seq) && ent[seq].trace;
+    if (cfg.indirect_limit >= 0 && ent.exists(seq) && op.pred_taken) begin
+      // every block start and history that ends in the jump must name one target
+      string key = $sformatf("%h %h", blk_start(ent[seq].blk), ent[seq].start.hist[31:0]);
+      if (itt_context.exists(key) && itt_context[key] != next) begin
+        fail("stimulus", $sformatf(
+             "block %h with history %h jumps to %h and to %h",
+             blk_start(ent[seq].blk),
+             ent[seq].start.hist[31:0],
+             itt_context[key],
+             next
+             ));
+      end
+      itt_context[key] = next;
+      if (cycle >= warm_cycle) check_itt_entry(blk_start(ent[seq].blk), ent[seq].start.hist[31:0], next);
+    end
+    if (op.pred_taken) reach(in_trace ? "indirect exit of a trace block" : "indirect exit of a window block");
+    if (cycle < warm_cycle) return;
+    indirect_seen++;
+    if (missed) indirect_missed++;
+    if (in_trace && op.slot == ent[seq].line.len - 1) begin
+      trace_indirect_seen++;
+      if (missed) trace_indirect_missed++;
+    end
+  endfunction
+
+  // History pointer after a redirect at a slot. In a trace block the taken records before the
+  // slot keep their pairs, and in a window block only the exit can be taken.
+  function automatic logic [`LFE_GHIST_PTR_W-1:0] hptr_after(blk_t blk, int slot, bit taken);
+    int pairs = int'(taken);
+    if (blk[`LFE_BLK_TRACE_BIT]) begin
+      for (int r = 0; r < `LFE_XRECS; r++) begin
+        logic [`LFE_XREC_W-1:0] rec = blk_xrec(blk, r);
+        if (rec[`LFE_XREC_VALID_BIT] && rec[`LFE_XREC_TAKEN_BIT] &&
+            int'(rec[`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W]) < slot)
+          pairs++;
+      end
+    end
+    return blk_hptr(blk) + `LFE_GHIST_PTR_W'(2 * pairs);
   endfunction
 
   // INPUT DECISIONS
@@ -769,6 +1048,7 @@ module lfe_bpu_tb;
     // corrected exit
     if (send_now && !send.none && ent.exists(send.seq)) begin
       ent[send.seq].taken_final = send.kind == `LFE_RDR_BRANCH && send.taken;
+      ent[send.seq].end_hptr = hptr_after(ent[send.seq].blk, send.slot, send.kind == `LFE_RDR_BRANCH && send.taken);
       if (send.kind == `LFE_RDR_AT && send.slot == 0) begin
         if (send.seq == commit_seq && retire_q.size() == 0 && rnd(
                 0, 99
@@ -814,7 +1094,12 @@ module lfe_bpu_tb;
 
     // predecode of the oldest fetched block
     if (started && fpipe.size() > 0 && cycle >= fpipe[0].due) begin
-      predecode(fpipe[0].blk, dec_ops, dec_now);
+      if (ent.exists(fpipe[0].seq) && ent[fpipe[0].seq].trace) begin
+        trace_ops(fpipe[0].blk, ent[fpipe[0].seq].line, dec_ops);
+        dec_now.valid = 1'b0;
+      end else begin
+        predecode(fpipe[0].blk, dec_ops, dec_now);
+      end
       dec_block = fpipe[0];
       if (send_now && dec_now.valid && rnd(0, 99) >= cfg.decode_with_redirect_pct) begin
         dec_now.valid = 1'b0;
@@ -847,6 +1132,29 @@ module lfe_bpu_tb;
     dec_rdr_taken = dec_now.taken;
     dec_rdr_kind = dec_now.kind;
     fetch_ready = started && fpipe.size() < FetchInFlight && rnd(0, 99) < cfg.fetch_ready_pct;
+    drive_trace_cache();
+  endfunction
+
+  // The stand-in presents the stored line of the block in P1, selected by TAGE's predictions.
+  function automatic void drive_trace_cache();
+    sel_now  = '{default: 0};
+    sel_line = '{default: 0};
+    if (cfg.prog.line_pct > 0 && p1_known && prog.line_at(p1_pc, sel_line)) begin
+      sel_now = select_line(sel_line, tc_pred);
+    end
+    tc_hit = sel_now.hit;
+    tc_partial = sel_now.partial;
+    tc_way = sel_line.way;
+    tc_set = sel_line.set;
+    tc_len = `LFE_TC_LEN_W'(sel_now.len);
+    tc_path = sel_line.path;
+    tc_xrec = sel_now.xrec;
+    tc_xret = sel_now.xret;
+    tc_exit_kind = sel_now.exit_kind;
+    tc_exit_taken = sel_now.exit_taken;
+    tc_exit_next = sel_now.exit_next;
+    tc_exit_fall = sel_now.exit_fall;
+    tc_exit_end = sel_now.exit_end;
   endfunction
 
   function automatic void junk_inputs();
@@ -872,6 +1180,8 @@ module lfe_bpu_tb;
     dec_rdr_taken = rnd(0, 1) != 0;
     dec_rdr_kind = kind_t'($urandom);
     fetch_ready = rnd(0, 1) != 0;
+    p1_known = 1'b0;
+    drive_trace_cache();
   endfunction
 
   // MODEL RESET
@@ -897,6 +1207,9 @@ module lfe_bpu_tb;
     retire_q.delete();
     rdr_reg = '{default: 0};
     check_valid = 1'b0;
+    p0_known = 1'b0;
+    p1_known = 1'b0;
+    useful_check = 1'b1;
   endfunction
 
   // ONE CYCLE
@@ -1045,14 +1358,25 @@ module lfe_bpu_tb;
 
     if (trace && cycle >= trace_from) trace_cycle();
 
+    // P0 and P1 of the trace lookup
+    if (tc_adv) begin
+      p1_known = p0_known;
+      p1_pc = p0_pc;
+    end
+    if (tc_lk_valid) begin
+      p0_known = 1'b1;
+      p0_pc = tc_lk_pc;
+    end
+
     // COMMIT
     trn_expected = commit_now;
     trn_expected_idx = idx_of(commit_seq);
     if (commit_now) begin
       entry_c e = ent[commit_seq];
+      useful_check = 1'b0;
       void'(retire_q.pop_front());
       committed = e.final_state != null ? e.final_state.copy() : committed;
-      committed_hptr = blk_hptr(e.blk) + (e.taken_final ? `LFE_GHIST_PTR_W'(2) : '0);
+      committed_hptr = e.end_hptr;
       blocks_committed++;
       if (cycle >= warm_cycle) begin
         blocks_after_warm++;
@@ -1083,8 +1407,15 @@ module lfe_bpu_tb;
           if (spec_pushes >= 128) reach("restore after the buffer wrapped");
           new_bpu = remove ? rdr_reg.seq : rdr_reg.seq + 1;
           if (ent.exists(rdr_reg.seq)) begin
-            bit taken = rdr_reg.kind == `LFE_RDR_BRANCH && rdr_reg.taken;
-            chain_hptr = blk_hptr(ent[rdr_reg.seq].blk) + (taken ? `LFE_GHIST_PTR_W'(2) : '0);
+            entry_c e = ent[rdr_reg.seq];
+            if (e.trace) begin
+              if (e.calls > 0) begin
+                reach($sformatf("%s repair at slot %0d of a block with embedded calls", name,
+                                rdr_reg.slot));
+                if (live_pushes() >= 64) reach("repair with 64 or more live pushes");
+              end
+            end
+            chain_hptr = e.end_hptr;
             chain_hptr_valid = 1'b1;
           end
           set_check({name, " repair"}, rdr_expect);
@@ -1099,11 +1430,13 @@ module lfe_bpu_tb;
           s.act(ras_action(dec_now.kind), end_addr);
         end
         reach(dec_now.at ? "decode At repair" : "decode Branch repair");
+        if (cycle >= warm_cycle) decode_after_warm++;
         e.corrected = 1'b1;
         e.taken_final = dec_now.taken;
         new_bpu = remove ? dec_block.seq : dec_block.seq + 1;
         chain_start = dec_now.target;
         chain_hptr = blk_hptr(e.blk) + (dec_now.taken ? `LFE_GHIST_PTR_W'(2) : '0);
+        e.end_hptr = chain_hptr;
         chain_hptr_valid = 1'b1;
         set_check(dec_now.at ? "decode At repair" : "decode Branch repair", s);
         // the corrected micro-ops reach the back end with the redirect
@@ -1138,13 +1471,16 @@ module lfe_bpu_tb;
       e.start = fe.copy();
       e.taken_final = blk_taken(bpu_wr_blk);
       e.final_state = null;
+      e.trace = bpu_wr_blk[`LFE_BLK_TRACE_BIT];
+      e.end_hptr = blk_hptr(bpu_wr_blk) + `LFE_GHIST_PTR_W'(2 * blk_hcnt(bpu_wr_blk));
+      e.line = sel_line;
+      e.pushes = block_pushes;
+      e.calls = block_calls;
       ent[bpu_seq] = e;
-      if (blk_taken(bpu_wr_blk)) begin
-        logic [1:0] op = ras_action(blk_kind(bpu_wr_blk));
-        if (op == RasPush || op == RasPopPush) spec_pushes++;
-        fe.taken_transfer(blk_end_addr(bpu_wr_blk), blk_next(bpu_wr_blk));
-        fe.act(ras_action(blk_kind(bpu_wr_blk)), blk_end_addr(bpu_wr_blk));
-      end
+      spec_pushes += block_pushes;
+      fe = block_after;
+      if (e.trace) trace_writes++;
+      check_useful(bpu_wr_blk);
       chain_valid = 1'b1;
       chain_start = blk_next(bpu_wr_blk);
       chain_hptr = blk_hptr(bpu_wr_blk) + `LFE_GHIST_PTR_W'(2 * blk_hcnt(bpu_wr_blk));
@@ -1257,6 +1593,13 @@ module lfe_bpu_tb;
     cfg.reset_max = 0;
     cfg.first_delay_max = 3;
     cfg.learn_limit = -1;
+    cfg.indirect_limit = -1;
+    cfg.phase_at = 0;
+    cfg.prog.shape = ShapeRandom;
+    cfg.prog.sections = 0;
+    cfg.prog.line_pct = 0;
+    cfg.prog.first_cond_pct = 0;
+    cfg.prog.first_call_pct = 0;
 
     case (test_name)
       "random": ;
@@ -1367,6 +1710,67 @@ module lfe_bpu_tb;
         cfg.none_per_10k = 0;
         cfg.learn_limit = 30;
       end
+      "embedded_calls": begin
+        // short functions full of calls, three lines in four stored, commit held back often
+        cfg.prog.funcs = 28;
+        cfg.prog.body_min = 2;
+        cfg.prog.body_max = 8;
+        cfg.prog.w_fill = 30;
+        cfg.prog.w_cond_fwd = 10;
+        cfg.prog.w_cond_back = 1;
+        cfg.prog.w_jal = 2;
+        cfg.prog.w_call = 30;
+        cfg.prog.w_icall = 1;
+        cfg.prog.w_jalr = 1;
+        cfg.prog.w_coret = 0;
+        cfg.prog.w_ret_mid = 4;
+        cfg.prog.rec_max = 6;
+        cfg.prog.line_pct = 75;
+        cfg.prog.first_cond_pct = 30;
+        cfg.prog.first_call_pct = 50;
+        cfg.commit_min = 10;
+        cfg.commit_max = 60;
+        cfg.commit_stall_per_10k = 40;
+        cfg.commit_stall_min = 150;
+        cfg.commit_stall_max = 400;
+        cfg.at_per_mille = 40;
+        cfg.after_per_mille = 40;
+        cfg.handler_pct = 10;
+      end
+      "itt_targets", "itt_trace_exits": begin
+        // 4-byte code from an aligned base never straddles a window and never puts more than
+        // four transfers in one, so the BTB can hold every transfer
+        cfg.prog.rvc_pct = 0;
+        cfg.prog.pad_max = 0;
+        cfg.prog.shape = ShapeIndirect;
+        cfg.prog.sections = 4;
+        cfg.prog.line_pct = test_name == "itt_trace_exits" ? 60 : 0;
+        cfg.at_per_mille = 0;
+        cfg.after_per_mille = 0;
+        cfg.none_per_10k = 0;
+        cfg.indirect_limit = 20;
+      end
+      "learn_period": begin
+        cfg.prog.rvc_pct = 0;
+        cfg.prog.pad_max = 0;
+        cfg.prog.shape = ShapePeriod;
+        cfg.at_per_mille = 0;
+        cfg.after_per_mille = 0;
+        cfg.none_per_10k = 0;
+        cfg.learn_limit = 5;
+      end
+      "learn_phases": begin
+        cfg.prog.rvc_pct = 0;
+        cfg.prog.pad_max = 0;
+        // new patterns after a reset at half time, measured from an eighth of the run later
+        cfg.prog.shape = ShapePatterns;
+        cfg.prog.sections = 6;
+        cfg.at_per_mille = 0;
+        cfg.after_per_mille = 0;
+        cfg.none_per_10k = 0;
+        cfg.learn_limit = 10;
+        cfg.phase_at = int'(run_cycles / 2);
+      end
       default: begin
         $display("TEST FAILED bpu: unknown test %s", test_name);
         $fatal(1, "unknown test");
@@ -1415,6 +1819,28 @@ module lfe_bpu_tb;
       "reset_traffic": begin
         required.push_back("reset in traffic");
         required.push_back("redirect in the first cycle after reset");
+      end
+      "embedded_calls": begin
+        string kinds[3] = '{"Branch", "After", "At"};
+        for (int n = 1; n <= 2; n++) required.push_back($sformatf("trace block with %0d embedded calls", n));
+        required.push_back("trace block with three pushes");
+        required.push_back("trace block returning to its own push");
+        required.push_back("partial hit ending before an embedded call");
+        required.push_back("partial hit ending just after an embedded call");
+        required.push_back("partial hit ending later than an embedded call");
+        required.push_back("repair with 64 or more live pushes");
+        required.push_back("checked decode At repair");
+        foreach (kinds[k]) begin
+          for (int slot = 0; slot < `LFE_TC_UOPS; slot++)
+            required.push_back($sformatf("%s repair at slot %0d of a block with embedded calls", kinds[k], slot));
+        end
+      end
+      "itt_targets": required.push_back("indirect exit of a window block");
+      "itt_trace_exits": required.push_back("indirect exit of a trace block");
+      "learn_phases": begin
+        cfg.prog.rvc_pct = 0;
+        cfg.prog.pad_max = 0;
+        required.push_back("second phase");
       end
       default: ;
     endcase
@@ -1467,6 +1893,31 @@ module lfe_bpu_tb;
       require(per_thousand <= real'(cfg.learn_limit), "learning", $sformatf(
               "%0.1f mispredicted blocks per thousand, limit %0d", per_thousand, cfg.learn_limit));
     end
+    if (trace_writes != 0) $display("  %0d trace blocks written", trace_writes);
+    $display("  decode redirects after warm-up: %0d", decode_after_warm);
+    foreach (missed_at[key]) $display("  back-end corrections after warm-up at %s: %0d", key, missed_at[key]);
+    if (indirect_seen != 0) begin
+      $display("  indirect jumps after warm-up: %0d of %0d missed, %0d of %0d at a trace exit",
+               indirect_missed, indirect_seen, trace_indirect_missed, trace_indirect_seen);
+    end
+    if (cfg.indirect_limit >= 0) begin
+      real window = indirect_seen == 0 ? 1000.0 :
+          1000.0 * real'(indirect_missed) / real'(indirect_seen);
+      real traced = trace_indirect_seen == 0 ? 1000.0 :
+          1000.0 * real'(trace_indirect_missed) / real'(trace_indirect_seen);
+      require(indirect_seen >= 1000, "indirect targets", "fewer than 1000 indirect jumps after warm-up");
+      if (cfg.prog.line_pct > 0) begin
+        require(trace_indirect_seen >= 100, "indirect targets",
+                "fewer than 100 trace exits at an indirect jump after warm-up");
+      end
+      require(window <= real'(cfg.indirect_limit), "indirect targets", $sformatf(
+              "%0.1f missed per thousand, limit %0d", window, cfg.indirect_limit));
+      if (cfg.prog.line_pct > 0) begin
+        require(traced <= real'(cfg.indirect_limit), "indirect targets at trace exits", $sformatf(
+                "%0.1f missed per thousand, limit %0d", traced, cfg.indirect_limit));
+      end
+    end
+    $display("  %0d blocks checked for clear useful bits after reset", useful_blocks);
     foreach (failures[name]) $display("  mismatches %-40s %0d", name, failures[name]);
     foreach (covered[name]) $display("  covered %-45s %0d", name, covered[name]);
     if (errors != 0) begin
@@ -1496,7 +1947,14 @@ module lfe_bpu_tb;
     cycle = 0;
     errors = 0;
     in_reset = 1'b0;
-    warm_cycle = run_cycles / 4;
+    warm_cycle = cfg.phase_at > 0 ? longint'(cfg.phase_at) + run_cycles / 8 : run_cycles / 4;
+    trace_writes = 0;
+    indirect_seen = 0;
+    indirect_missed = 0;
+    trace_indirect_seen = 0;
+    trace_indirect_missed = 0;
+    useful_blocks = 0;
+    decode_after_warm = 0;
     blocks_after_warm = 0;
     mispredicted_after_warm = 0;
     blocks_committed = 0;
@@ -1513,6 +1971,11 @@ module lfe_bpu_tb;
         reach("reset in traffic");
         repeat (rnd(1, 4)) run_cycle(1'b1);
         next_reset = cycle + longint'(rnd(cfg.reset_min, cfg.reset_max));
+      end
+      if (cfg.phase_at > 0 && cycle == longint'(cfg.phase_at)) begin
+        reach("second phase");
+        prog.next_phase();
+        repeat (4) run_cycle(1'b1);
       end
       run_cycle(1'b0);
       if (!in_reset && cycle - last_commit > longint'(Watchdog)) begin
