@@ -265,7 +265,8 @@ Program or run      Case
 ``inval_race``      invalidations racing fills of the same line
 ``reset_traffic``   reset of the block and the models with a fill and a walk outstanding, then
                     every input port in the first cycle after reset
-``measure_*``       the measurement conditions of the specification (``make measure``)
+``measure_*``       the measurement conditions of the specification, with the cycle accounting
+                    (``make measure``)
 ==================  ============================================================================
 
 Trace-cache runs
@@ -285,37 +286,44 @@ completing, because the fill unit takes its micro-ops where they enter the micro
 way rewrite, a name mismatch and a tag write are not visible at the ports at all, so their
 covers show only that aliasing lines and redirects were close together.
 
-====================  ============  ======================================  ==========================
-Run                   Program       What it drives                          Required cover
-====================  ============  ======================================  ==========================
-``tc_partial``        ``tcbranch``  three conditional branches in one       a Branch redirect at the
-                                    window and trace line, the second       second or later branch of
-                                    random, so a line is partly right       its FTQ entry
-``tc_redirect_fill``  ``tcbranch``  every redirect waits for a held group   a redirect in the cycle of
-                                    with a call or ``jalr`` and goes out    such a transfer
-                                    with it
-``tc_fencei_fill``    ``tcbranch``  random fence.i held until a fill is in  fence.i with a fill in
-                                    flight, dense invalidations of hot      flight after a line was
-                                    lines to keep fills going               delivered twice
-``tc_inval_smc``      ``tcsmc``     a store into the line of a running      an invalidation of a line
-                                    spin loop, fence.i later, and dense     delivered twice, the last
-                                    invalidations of hot lines              time at most 16 cycles
-                                                                            before
-``tc_inval_remote``   ``tcremote``  the same store handed to the L2 model   a patch, and the same
-                                    as another core's write, with no        invalidation cover
-                                    fence.i
-``tc_sfence_f0``      ``sv39``      dense random sfence.vma and             an AR within 4 cycles of
-                                    invalidations of hot lines, so that     an accepted sfence.vma
-                                    fetch misses around each sfence.vma
-``tc_way_rewrite``    ``tcalias``   sixteen callees at one 4 KB page        block starts sharing their
-                                    offset, rename held 80 cycles in every  page offset within 16
-                                    200 to fill the FTQ                     blocks
-``tc_tag_first``      ``tcbranch``  random replays of 4 % of the            a redirect 1 to 4 cycles
-                                    micro-ops, between short lines          after a line end
-``tc_name_mismatch``  ``tcalias``   the aliasing callees, rename held 100   aliasing starts, and
-                                    cycles in every 150, dense              invalidations of lines
-                                    invalidations of hot lines              being delivered
-====================  ============  ======================================  ==========================
+====================  =============  ======================================  ==========================
+Run                   Program        What it drives                          Required cover
+====================  =============  ======================================  ==========================
+``tc_partial``        ``tcbranch``   three conditional branches in one       a Branch redirect at the
+                                     window and trace line, the second       second or later branch of
+                                     random, so a line is partly right       its FTQ entry
+``tc_redirect_fill``  ``tcbranch``   every redirect waits for a held group   a redirect in the cycle of
+                                     with a call or ``jalr`` and goes out    such a transfer
+                                     with it
+``tc_fencei_fill``    ``tcbranch``   random fence.i held until a fill is in  fence.i with a fill in
+                                     flight, dense invalidations of hot      flight after a line was
+                                     lines to keep fills going               delivered twice
+``tc_inval_smc``      ``tcsmc``      a store into the line of a running      an invalidation of a line
+                                     spin loop, fence.i later, and dense     delivered twice, the last
+                                     invalidations of hot lines              time at most 16 cycles
+                                                                             before
+``tc_inval_remote``   ``tcremote``   the same store handed to the L2 model   a patch, and the same
+                                     as another core's write, with no        invalidation cover
+                                     fence.i
+``tc_sfence_f0``      ``sv39``       dense random sfence.vma and             an AR within 4 cycles of
+                                     invalidations of hot lines, so that     an accepted sfence.vma
+                                     fetch misses around each sfence.vma
+``tc_way_rewrite``    ``tcalias``    sixteen callees at one 4 KB page        block starts sharing their
+                                     offset, rename held 80 cycles in every  page offset within 16
+                                     200 to fill the FTQ                     blocks
+``tc_tag_first``      ``tcbranch``   random replays of 4 % of the            a redirect 1 to 4 cycles
+                                     micro-ops, between short lines          after a line end
+``tc_name_mismatch``  ``tcalias``    the aliasing callees, rename held 100   aliasing starts, and
+                                     cycles in every 150, dense              invalidations of lines
+                                     invalidations of hot lines              being delivered
+``tc_callloop``       ``tccall``     hot loops that call leaf functions      return-stack checks, and
+                                     with ``jal ra``: the return in the      the P1 override limit of
+                                     call's own line, in the next line, a    the hot phase
+                                     chain two deep in one line, two calls
+                                     in one line, with random fences off
+``tc_ras_recursion``  ``recursion``  the random back end                     return-stack checks
+``tc_ras_callloop``   ``callloop``   the random back end                     return-stack checks
+====================  =============  ======================================  ==========================
 
 In ``tc_inval_remote`` Spike runs the program's own store without fence.i and fetches the new
 bytes at once. The testbench applies that store through the L2 model (image written, then the
@@ -323,10 +331,160 @@ line invalidated) and restarts fetch after the store with an After redirect once
 invalidation is accepted. The redirect is the testbench's way of ordering the patch against
 Spike's stream, and the invalidation alone must make the new bytes reach the micro-ops.
 
+The return-stack runs fail unless the return-stack comparison of ``DV_RAS_CHECK`` is built in
+and ran at least once (``+require_ras_checks``). The three call-heavy runs also have a
+``_tcoff`` variant with ``TC_DISABLE`` set throughout, so that the comparison runs with the trace
+cache on, off and toggled.
+
+``tccall`` runs its four loops eight times each as a warm-up, then 200 times each between two
+markers, ``csrwi mscratch, 1`` and ``csrwi mscratch, 0``. The hot phase lasts while the correct
+path is between the markers. After the warm-up the micro-BTB holds every block of the loops, so
+P0 and P1 agree in steady state. A start may still override once for each of the two paths that
+the trace cache keeps, and once after each back-end redirect, whose repair can leave a block of
+the wrong path in the micro-BTB. The limit on the ``override`` events of ``u_obs`` in the hot
+phase is therefore twice the number of distinct block starts delivered on the correct path, plus
+the back-end redirects of the hot phase. Every ``TC_DISABLE`` change clears the trace cache, so
+the starts are counted again after it and the limit grows by twice the starts counted before it.
+
 Every directed run, the ones above and those of ``test-top``, also has a ``_tctoggle`` variant
 in ``DV_TRACE_RUNS`` that writes ``CTRL`` at random points (``+tc_toggle_per_mille=5``) and
 fails unless ``TC_DISABLE`` was set at least once. It expects the last value written when
 ``CTRL`` is read at the end.
+
+Integer kernel suite
+--------------------
+
+The bandwidth targets are judged on ten C programs, one of each kind a core team measures
+(``dv/tests/cases/kernel_*.c``). Each kernel takes its input size from the define
+``INPUT_SIZE``, draws its data from an xorshift64 generator whose seed is written in its source,
+and checks its own result. A kernel that goes wrong ends with a non-zero ``tohost`` code, and
+Spike then fails the golden-stream build.
+
+The full form is measured by ``make measure`` over the whole run (``measure_<kernel>`` and
+``measure_<kernel>_tcoff``, seed 1, the measurement conditions of the specification). The short
+form is the same code with a smaller ``INPUT_SIZE``. It runs in ``test-top`` under the full
+golden-stream check at seed 1 with the default knobs (``suite_<kernel>``), and again with
+``TC_DISABLE`` toggled at random points (``suite_<kernel>_tctoggle``). The rules are in
+``dv/suite.mk``, and ``make test-suite`` and ``make measure-suite`` run the suite alone.
+
+The kernels are built with ``riscv64-unknown-elf-gcc (14.2.0+19) 14.2.0`` (Debian's
+``gcc-riscv64-unknown-elf``) at ``-O2 -march=rv64gc -mabi=lp64d -mcmodel=medany -ffreestanding
+-nostdlib -nostartfiles``, linked with libgcc, ``kernel_start.S`` and
+``kernel_link.ld``. The start-up file sets the stack, calls ``main`` and writes its result to
+``tohost``, and it holds the ``memcpy`` and ``memset`` that the compiler may call. Instructions
+are counted in the golden stream, from the entry to the ``tohost`` store.
+
+===========  ===========================================  ======================  ==================  ========  ===============
+Kernel       What it does                                 Input (full form)       Seed                Full      Short
+===========  ===========================================  ======================  ==================  ========  ===============
+``list``     sorted singly linked list of records: 60 %   640 keys and nodes,     0x5DEECE66D         900,690   27,222 (96)
+             lookups that update the record found, 20 %   1,280 operations after
+             inserts, 20 % deletes                        320 random inserts
+``matmul``   product of two int16 matrices into int32 by  44 x 44, entries        0x2545F4914F6CDD1D  700,464   30,127 (14)
+             the i-j-k loop, two rows checked again       uniform in -128..127
+``lexer``    tokenizer of source-like text through a      16,384 bytes, lines up  0x9E3779B97F4A7C15  653,766   31,232 (768)
+             256-entry character-class table and a        to 72 columns
+             switch on six states
+``crc``      bitwise reflected CRC-32 (0xEDB88320) of     10,240 random bytes     0xD1B54A32D192ED03  717,727   28,617 (400)
+             frames of 64 to 1,518 bytes, checked
+             against the standard check value
+``sort``     quicksort with median of three and           5,000 random 32-bit     0xA0761D6478BD642F  603,685   36,527 (400)
+             insertion sort below 16 elements             keys
+``strings``  parser of a key = value configuration file   800 lines, 24 known     0xBF58476D1CE4E5B9  735,827   37,372 (30)
+             with comments and blank lines, on byte-loop  keys
+             strlen, strcmp, strchr, strcpy, memcpy,
+             memset and memcmp
+``hash``     word count in a 2,048-slot open-addressing   3,200 words drawn with  0x94D049BB133111EB  951,811   35,656 (120)
+             table with FNV-1a hashes, then a lookup of   power-law ranks from
+             every vocabulary word                        800 random words
+``interp``   stack bytecode interpreter, 21 opcodes       24 inputs uniform in    0xFF51AFD7ED558CCD  897,807   35,356 (1)
+             dispatched through a jump table, running     1..100,000
+             Collatz step counts and peaks
+``tree``     unbalanced binary search tree: recursive     2,000 keys below 2^20,  0xC2B2AE3D27D4EB4F  836,613   31,206 (120)
+             insert, find, height, size, range sums,      1,000 finds, a range
+             in-order check and mirror                    sum every 32
+``bits``     three population counts, bit reversal,       1,200 words of mixed    0x8CB92BA72F3D8DD7  804,872   27,319 (40)
+             zero scans, parity, Gray decoding and next   density (plain, ANDed,
+             power of two, cross-checked                  ORed, shifted)
+===========  ===========================================  ======================  ==================  ========  ===============
+
+The last two columns give the instructions of the full and of the short form, with the short
+form's ``INPUT_SIZE`` in parentheses. A kernel is never changed or dropped to raise a figure.
+Every change to a kernel after this table was first committed is listed here with its reason.
+
+* ``-mno-relax`` was dropped from the flags, which removes one instruction from every call
+  (31,507 in tree, 4,001 in hash, fewer elsewhere). It had been copied from the assembly tests
+  and kept every call as an ``auipc`` and ``jalr`` pair, which the front end must treat as an
+  indirect call. A normal link relaxes such a call to ``jal``, and the flags fixed for the suite
+  are ``-O2 -march=rv64gc -mabi=lp64d``. The change was made before any measurement of the RTL,
+  but after the branch bounds below had first been worked out with the old flags. Those gave
+  the same risks except ``hash``'s ratio (1.44 then, 1.36 now), because a call that ends a
+  window block then ended a trace line too.
+
+What each kernel's branches allow
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some kernels cannot reach the targets whatever the front end does, because their own branches
+cannot be predicted well enough. We work this out from the full form's Spike commit log with
+``dv/scripts/kernel_bound.py`` (``make suite-bound``). The method below was fixed before the
+script was first run on the suite and is never changed to move a figure. One instruction is one
+micro-op.
+
+* ``r`` is the delivery rate with the trace cache. The committed stream is cut into trace lines
+  by the specification's end rules, and one line is taken per cycle. A line ends after its
+  eighth micro-op, after its third transfer (a conditional branch in either direction, a
+  ``jal`` or a direct call) and after any ``jalr`` kind. It is closed before a micro-op that
+  would bring in a fourth 64-byte source line. Direct calls and jumps are embedded.
+* ``r_window`` is the rate in chicken-bit mode. The stream is cut into window blocks, one per
+  cycle. A block ends at a taken transfer, at its third conditional branch, or at the end of its
+  32-byte window, and an instruction that straddles the window end belongs to the block.
+* ``m`` is the mispredictions per 1,000 micro-ops of a predictor model without capacity limits
+  or aliasing, meant to be stronger than the block's own predictors, so that ``m`` is a lower
+  estimate. The history is a list of events: the PC and outcome of every conditional branch
+  and the target of every taken jump, call, ``jalr`` and return.
+
+  - Conditional branches use a bimodal table and tagged tables on the newest 4, 8, 16, 32, 64,
+    128 and 256 events, with exact keys and 3-bit counters. The longest table holding the
+    branch provides the prediction, or the next longest when the provider's counter is weak. A
+    misprediction allocates an entry in every longer table.
+  - Indirect jumps and calls (``jalr`` kinds other than returns) use the last target seen for
+    the PC with each of the newest 0, 4, 8, 16, 32 and 64 events. The longest entry that was
+    right on its last use provides, else the longest entry.
+  - Returns are predicted by a perfect return stack, and direct targets are taken as known.
+
+* ``c`` is the cold-start share, 20 cycles for every distinct 64-byte code line fetched, per
+  1,000 micro-ops. The kernels run in M-mode without translation, so no walk is counted.
+
+With these, 1,000 micro-ops take ``T = 1000 / r + 15 m + c`` cycles with the trace cache (10 to
+resolve, 5 to the first trace micro-op) and ``T_window = 1000 / r_window + 18 m + c`` in
+chicken-bit mode (8 to the first micro-op on an I-cache hit). The bound on micro-ops per cycle
+is ``1000 / T``. The ratio over chicken-bit mode is ``T_window / T``, which is an estimate rather
+than a bound, because both times are lower estimates. A kernel whose bound is under 4.5, or
+whose ratio is under 1.4, is listed as a known risk in the README (``risk-<kernel>``).
+
+The table gives the suite's figures. Branches are counted per 1,000 micro-ops, and returns are
+not mispredicted in the model, so ``m`` is the sum of its two columns.
+
+===========  ============  ======  ========  =====  ==========  ==========  ==========  ====  =========  =====
+Kernel       Instructions  Cond.   Indirect  r      r_window    m (cond.)   m (ind.)    c     Bound      Ratio
+===========  ============  ======  ========  =====  ==========  ==========  ==========  ====  =========  =====
+``list``     900,690       430.1   0.0       6.73   4.48        3.62        0.00        0.22  4.92       1.42
+``matmul``   700,464       138.7   0.0       8.00   3.69        0.11        0.00        0.26  7.88       2.15
+``lexer``    653,766       117.2   6.6       7.54   5.07        20.16       4.65        0.86  1.98       1.28
+``crc``      717,727       142.8   0.0       8.00   3.89        0.04        0.00        0.20  7.94       2.05
+``sort``     603,685       189.9   0.0       7.69   4.83        43.80       0.00        0.33  1.27       1.26
+``strings``  735,827       234.7   0.0       7.64   4.09        18.99       0.00        0.63  2.40       1.41
+``hash``     951,811       200.0   0.0       7.70   4.90        11.34       0.00        0.36  3.33       1.36
+``interp``   897,807       75.2    63.7      6.56   4.47        1.96        0.08        0.78  5.44       1.42
+``tree``     836,613       194.2   0.0       6.63   3.67        35.88       0.00        1.36  1.45       1.33
+``bits``     804,872       179.6   0.0       7.79   4.83        5.87        0.00        0.45  4.61       1.44
+===========  ============  ======  ========  =====  ==========  ==========  ==========  ====  =========  =====
+
+Five kernels are at risk: ``lexer``, ``sort`` and ``tree`` on both targets, ``hash`` on both and
+``strings`` on micro-ops per cycle. In ``lexer``, ``sort``, ``strings`` and ``tree`` the
+model's mispredictions alone cost more than the 222 cycles per 1,000 micro-ops that 4.5 allows.
+In ``hash`` they leave 52 cycles for delivery, where 130 are needed. ``list``, ``interp`` and
+``bits`` clear the ratio by 0.04 or less.
 
 Checks that wait for a unit
 ---------------------------
@@ -355,7 +513,8 @@ Counter                              Check
 ``ITLB_MISSES``                      exact, walk handshakes (one more while a request waits)
 ``IC_MISSES`` + ``PF_ISSUED``        exact, AR handshakes
 ``UOPQ_EMPTY``                       exact, cycles with ``m_uop_valid[0]`` low
-``RENAME_STALLS``                    exact, cycles with ``m_uop_valid[0]`` high and ready low
+``RENAME_STALLS``                    exact, cycles with ``m_uop_valid[0]`` high and ready low,
+                                     and 0 when read at the end of a measured program
 ``BLOCKS``                           at least the slot-0 micro-ops transferred, and at least the
                                      commits
 ``TC_HITS``                          at most ``BLOCKS``, 0 when ``TC_DISABLE`` was set throughout
@@ -370,9 +529,74 @@ Counter                              Check
 ``TC_DROPS``                         read and printed only
 ===================================  ==============================================================
 
+The testbench holds rename for 400 cycles after the program ends and then reads the counters,
+so ``RENAME_STALLS`` counts those cycles whenever the micro-op queue holds micro-ops past the
+end (417 on ``measure_loops``). A measured run therefore also reads it as soon as the program
+ends, before the hold, and requires 0.
+
 On the design as committed, the exact checks of ``CYCLES``, ``UOPS``, ``REDIRECTS``,
 ``ITLB_MISSES`` and ``IC_MISSES`` with ``PF_ISSUED`` pass on ``loops`` and ``sv39``, and the
 counters that are not built yet read zero and fail.
+
+Cycle accounting
+----------------
+
+``make measure`` assigns every cycle of the measured window (from the first redirect to the last
+commit, the cycles of the bandwidth figure) to exactly one cause at the rename interface. The
+testbench counts the correct-path micro-ops transferred at each edge, 0 to 8, from its compare
+with the golden stream. A cycle that transfers eight is full. Any other cycle goes to the first
+cause in the table that holds.
+
+A rename stall holds in its own cycle, and a wrong path from the transfer of a mispredicted
+micro-op until its redirect is sampled. Every other cause holds from the cycle of its event up to
+and including the next cycle that transfers a correct-path micro-op. A back-end redirect clears
+the events of the path that it removes. An override or a refused tag lookup costs exactly one
+bubble, so each accounts for one cycle at most.
+
+========  ===========================  =========  ===============================================
+Priority  Cause                        Column     Holds after
+========  ===========================  =========  ===============================================
+1         rename not ready             rename     ``m_uop_valid[0]`` high, ``m_uop_ready`` low
+2         back-end misprediction       backend    a mispredicted micro-op transferred, redirect
+          recovery, wrong path                    not yet sampled
+3         I-cache and ITLB miss        miss       ``fetch_miss`` or ``itlb_wait``
+4         back-end misprediction       backend    a back-end redirect that names an entry
+          recovery, refetch
+5         decode-redirect recovery     decode     ``decode_redirect``
+6         name-mismatch restart        mismatch   ``name_restart``
+7         P1 override bubble           override   ``override``
+8         tag-port refusal             refusal    ``tag_refused``
+9         partial-hit truncation       partial    ``trace_partial``
+10        FTQ empty or full            ftq        ``ftq_unfetched`` low, or ``ftq_full``
+11        micro-op queue short for     queue      none of the above
+          any other reason
+========  ===========================  =========  ===============================================
+
+The event names are the signals of ``u_obs`` (*Larawag-IFU interface specification*,
+"Observation points"). We put the wrong path first because nothing on it reaches the committed
+stream, and misses ahead of the refetch after a redirect so that a miss on the corrected path is
+not hidden in the cost of the misprediction. The rename column must stay empty under the
+measurement conditions, and the summary fails a run where it does not.
+
+For each run the testbench also prints these figures over the same window:
+
+* micro-ops per cycle, a histogram of the correct-path micro-ops transferred, 0 to 8;
+* mispredictions per thousand committed micro-ops, from the back end's Branch redirects by
+  ``s_redirect_xfer``: conditional, indirect (``JALR``, ``ICALL``), return (``RET``, ``CORET``)
+  and other;
+* micro-ops per block on the trace path (``trace_uops`` over ``trace_hit``) and on the window
+  path (``decode_uops`` over ``block_taken`` less ``trace_hit``), wrong-path blocks included;
+* the trace hit rate (``trace_hit`` over ``block_taken``) and partial rate (``trace_partial``
+  over ``trace_hit``);
+* the training updates and the updates dropped by the main BTB and by TAGE.
+
+The testbench fails the run unless the cycles add up to the window and the correct-path
+micro-ops transferred equal those committed. ``+trace_account`` prints the cause of every cycle.
+
+``dv/scripts/summary.py`` prints one table for the integer kernel suite, each kernel against
+4.5 micro-ops per cycle and 1.4 times its ``_tcoff`` figure with the suite's totals, and one for
+the feature programs (``DV_KERNELS``), each followed by its accounting tables. The bandwidth
+targets are judged on the suite, or on the feature programs while no suite run exists.
 
 Prefetch checks
 ---------------
