@@ -655,9 +655,9 @@ Row  Unit       Fault                                                   Test    
 16   predecode  group unfit bit set by reset                            ``test-top``        proved
 17   btb        reset branch of the P1 hit registers inverted           ``test-bpu``        killed
 18   btb        P0 valid bit kept when the block advances               ``test-bpu``        killed
-19   btb        ITT write-buffer tail pointer never advances            ``test-bpu``        survives
+19   btb        ITT write-buffer tail pointer never advances            ``itt_targets``     killed
 20   tage       reset branch of the training queue pointers inverted    ``test-bpu``        killed
-21   tage       provider counter falls to its minimum on a not-taken    ``test-bpu``        survives
+21   tage       provider counter falls to its minimum on a not-taken    ``learn_period``    killed
                 branch, and wraps at the minimum
 22   ras        allocation pointer reset to all ones                    ``test-bpu``        killed
 23   tcache     P1 candidate 0 valid after reset                        ``test-tcache``     killed
@@ -666,11 +666,28 @@ Row  Unit       Fault                                                   Test    
 26   tcache     replacement tree bit 1 touched with the wrong polarity  ``test-tcache``     killed
 27   tfill      queued-line kill matches every set but the killed one   ``test-tcache``     killed
 28   tfill      conditional-branch count of a line starts at all ones   ``test-tcache``     killed
-29   tage       useful bits cleared neither by reset nor by aging       ``test-bpu``        survives
+29   tage       useful bits cleared neither by reset nor by aging       ``reset_traffic``   killed
 ===  =========  ======================================================  ==================  ========
 
 Row 17 was drawn in the BTB's write-buffer block, and after edits to the file its text is
 nearest to the reset branch of the P1 hit registers, where it ran.
+
+Rows 19, 21 and 29 survived ``test-bpu`` until it checked what they break. Each now names one
+run of ``test-bpu`` (``make test-bpu-<run>`` runs the seeds of that run in the list). We ran
+each planted copy against that run on the same testbench and program as the passing unplanted
+run.
+
+* Row 19 leaves the ITT unable to learn, and ``itt_targets`` (seed 2) misses 992 indirect jumps
+  per thousand against its limit of 20. The unplanted design misses none.
+* Row 21 makes a tagged counter at 0 wrap to 7 on a not-taken update, so the loop exit of
+  ``learn_period`` is mispredicted every other period, 64.8 blocks per thousand against its
+  limit of 5. The unplanted design mispredicts none.
+* Row 29 leaves the useful bits as they were before reset. Both ``reset_traffic`` seeds see
+  blocks with useful bits set between a reset and the first commit, seed 2 in the first blocks
+  after the reset at time 0, whose flops start random. ``learn_phases`` does not catch it,
+  because the blocks after its mid-run reset read the rows of an empty history, which the
+  first phase never trained, and its second phase learns as fast, since a blocked allocation
+  clears the useful bits of its rows.
 
 Rows 15, 16 and 25 survive their tests. Each changes the reset value of a register that is
 loaded together with a valid bit and read only while that bit is set. The fill unit is the only
