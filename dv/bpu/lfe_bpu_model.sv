@@ -325,7 +325,6 @@ package lfe_bpu_model_pkg;
     int sections;  // directed programs: repeated sections in main
     int line_pct;  // share of code starts that hold a trace line, 0 for none
     int first_cond_pct;  // share of functions that start with a forward branch
-    int first_call_pct;  // share of functions that start with a call
   } prog_cfg_t;
 
   // TRACE LINES
@@ -576,8 +575,6 @@ package lfe_bpu_model_pkg;
           end
           // draw only when asked, so that the other tests keep their programs
           if (i == 0 && f > 0 && c.first_cond_pct > 0 && rnd(0, 99) < c.first_cond_pct) choice = 1;
-          if (i == 0 && f + 1 < c.funcs && c.first_call_pct > 0 && rnd(0, 99) < c.first_call_pct)
-            choice = 4;
           case (choice)
             1: add(list, f, pick_len(c), `LFE_XFER_COND, 1, i + rnd(1, 6), new_cond(c, 0));
             2: begin

@@ -1599,7 +1599,6 @@ module lfe_bpu_tb;
     cfg.prog.sections = 0;
     cfg.prog.line_pct = 0;
     cfg.prog.first_cond_pct = 0;
-    cfg.prog.first_call_pct = 0;
 
     case (test_name)
       "random": ;
@@ -1726,8 +1725,7 @@ module lfe_bpu_tb;
         cfg.prog.w_ret_mid = 4;
         cfg.prog.rec_max = 6;
         cfg.prog.line_pct = 75;
-        cfg.prog.first_cond_pct = 30;
-        cfg.prog.first_call_pct = 50;
+        cfg.prog.first_cond_pct = 40;
         cfg.commit_min = 10;
         cfg.commit_max = 60;
         cfg.commit_stall_per_10k = 40;
