@@ -733,10 +733,19 @@ the same map.
      - RO
      - cycles with ``m_uop_valid[0]`` high and ``m_uop_ready`` low
 
-Writes to read-only registers and reads of undefined offsets are ignored and return zero. A read
-returns the value held in the cycle in which the request is accepted, before that cycle's events
-are counted. Counters are 64 bits, count from reset and wrap, and count in every cycle outside
-reset (``UOPQ_EMPTY`` included).
+Writes to read-only registers and reads of undefined offsets are ignored and return zero. A
+write to a counter leaves its count unchanged. Counters are 64 bits, count from reset and wrap,
+and count in every cycle outside reset (``UOPQ_EMPTY`` included). Events in reset cycles are
+not counted.
+
+Every event is registered for one cycle before it is added to its counter. A read adds the
+registered events back in, so the lag is not visible at the port:
+
+* A read returns the events of every cycle before the one in which it is accepted.
+* An event in the cycle in which a read is accepted is not in that read. The next read
+  includes it, even when it is accepted in the very next cycle.
+* A read accepted in the first cycle after reset returns zero from every counter, ``CYCLES``
+  included. A read accepted ``n`` cycles later returns ``n`` from ``CYCLES``.
 
 ``TC_DISABLE`` makes every trace lookup miss and stops trace fills, so every block is fetched
 through the I-cache. A write that sets it takes effect in the next cycle, in which every trace
@@ -762,8 +771,9 @@ A trace block that holds several taken transfers appends their bits in program o
 history does not depend on how the path was cut into blocks.
 
 The return stack follows the link-register rules of the transfer kinds. ``CALL`` and ``ICALL``
-push ``E``. ``RET`` pops. ``CORET`` pops, then pushes ``E``. It behaves as a circular stack of
-32 slots with a depth from 0 to 63:
+push ``E``. ``RET`` pops. ``CORET`` pops, then pushes ``E``. The rules apply to every transfer
+one at a time in program order, also to calls inside one trace block. It behaves as a circular
+stack of 32 slots with a depth from 0 to 63:
 
 * A push writes slot ``depth mod 32`` and increments the depth, which stays at 63 once there.
 * A pop decrements the depth, which stays at 0 once there.
