@@ -30,7 +30,14 @@ module lfe_ftq_chk #(
     input wire [  IDX_W:0] bpu_ptr_reg,
     input wire [  IDX_W:0] fetch_ptr_reg,
     input wire [  IDX_W:0] pf_ptr_reg,
-    input wire [  IDX_W:0] commit_ptr_reg
+    input wire [  IDX_W:0] commit_ptr_reg,
+    input wire             commit_fire,
+    input wire             trn_valid,
+    input wire [IDX_W-1:0] trn_idx,
+    input wire [IDX_W-1:0] rep_idx,
+    input wire             rep_remove,
+    input wire             rdr_valid_reg,
+    input wire             rdr_committed_reg
 );
 
   localparam logic [IDX_W-1:0] LAST_IDX = IDX_W'(DEPTH - 1);
@@ -177,6 +184,38 @@ module lfe_ftq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rep_tc_suppress |-> rep_valid && trc_rdr_valid && !dec_rdr_valid)
   else $error("ftq: trace lookup suppressed by a repair that is not a trace redirect");
+
+  // COMMIT AND TRUNCATION
+  // Entries left after a repair: those up to the named one, less the one committing now. A
+  // named entry committed in the sample cycle leaves none.
+  int rep_keep;
+
+  always_comb begin
+    if (rdr_valid_reg && rdr_committed_reg) rep_keep = 0;
+    else rep_keep = idx_dist(rep_idx) + (rep_remove ? 0 : 1) - (commit_fire ? 1 : 0);
+  end
+
+  a_commit_unfetched_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n) s_commit_valid && fetch_dist == 0 |=> !trn_valid)
+  else $error("ftq: commit of an unfetched entry taken");
+
+  a_commit_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_commit_valid && fetch_dist > 0 |=> trn_valid && trn_idx == $past(
+      commit_ptr_reg[IDX_W-1:0]
+  ))
+  else $error("ftq: commit did not retire the oldest fetched entry");
+
+  a_truncate_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_valid && !rep_none |=> bpu_dist == $past(
+      rep_keep
+  ))
+  else $error("ftq: repair kept %0d entries, not %0d", bpu_dist, $past(rep_keep));
+
+  a_truncate_none :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_valid && rep_none |=> bpu_dist == 0)
+  else $error("ftq: repair that names nothing left %0d entries", bpu_dist);
 
   // COVERAGE
   c_full :
