@@ -51,5 +51,6 @@ include dv/predecode/predecode.mk
 include dv/bpu/bpu.mk
 include dv/tcache/tcache.mk
 include dv/mutants/equiv.mk
+include formal/formal.mk
 include model/model.mk
 include tools/tools.mk
