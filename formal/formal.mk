@@ -5,9 +5,11 @@ FORMAL_DIR := formal
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
 
-FORMAL_PROOFS := ftq_order
+FORMAL_PROOFS := ftq_order tfill_kill
 
 FORMAL_FILES_ftq_order := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_ftq.v)
+FORMAL_FILES_tfill_kill := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh \
+  lfe_tfill_lane.v lfe_tfill_queue.v lfe_tfill.v)
 # A proof passes only when the tool reports PASS within FORMAL_TIMEOUT seconds. A failed,
 # undecided, stopped or unreadable run fails the target after every proof has run.
 formal_run = rm -rf $(FORMAL_OUT)/$(1) && mkdir -p $(FORMAL_OUT)/$(1) && \
