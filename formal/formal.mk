@@ -4,12 +4,20 @@ SBY ?= sby
 FORMAL_DIR := formal
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
+RAS_RTL_DIR ?= $(RTL_DIR)
 
-FORMAL_PROOFS := ftq_order tfill_kill
+FORMAL_PROOFS := ftq_order tfill_kill ras_repair
 
 FORMAL_FILES_ftq_order := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_ftq.v)
 FORMAL_FILES_tfill_kill := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh \
   lfe_tfill_lane.v lfe_tfill_queue.v lfe_tfill.v)
+FORMAL_FILES_ras_repair := $(addprefix $(RAS_RTL_DIR)/,lfe_defs.vh lfe_ras_apply.v \
+  lfe_ras_find.v lfe_ras.v)
+
+# The return stack is proved with 8-bit addresses, because 64-bit ones leave the solver
+# undecided within the time limit. Only the copy of the defines is changed.
+FORMAL_EDIT_ras_repair := sed -i 's/^`define LFE_VA_W .*/`define LFE_VA_W 8/' lfe_defs.vh &&
+
 # A proof passes only when the tool reports PASS within FORMAL_TIMEOUT seconds. A failed,
 # undecided, stopped or unreadable run fails the target after every proof has run.
 formal_run = rm -rf $(FORMAL_OUT)/$(1) && mkdir -p $(FORMAL_OUT)/$(1) && \
