@@ -15,7 +15,7 @@ SLANG     ?= slang
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # LINT
 lint: lint-verilator lint-slang
