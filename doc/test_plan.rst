@@ -464,6 +464,124 @@ before its AR goes out. The check is on in every run and did not fire in the dir
 and sample random runs on the design without prefetch. Every run prints the number of AR
 reads and how many of their lines were later delivered on the correct path.
 
+Proofs
+------
+
+``make formal`` runs the proofs below in SymbiYosys, one at a time, each on a copy of its
+sources in ``$(BUILD)/formal``. A proof passes only when the tool reports PASS within
+``FORMAL_TIMEOUT`` (300 seconds). A failed, undecided or stopped proof, or one that does not
+build, fails the target. Each harness (``formal/<proof>.sv``) drives the unit's inputs within
+the rules that the specification gives for them and states every property as an immediate
+assertion. The concurrent forms of the FTQ properties are in ``lfe_ftq_chk`` and run in every
+simulation that binds it, and the fill unit's clear and kill rules are asserted in
+``lfe_tfill_chk`` in the same way.
+
+==============  ================  ========================================  =================
+Proof           Unit and size     What it proves                            Method
+==============  ================  ========================================  =================
+``ftq_order``   ``lfe_ftq``, 5    fetch, commit and truncation follow       induction
+                entries           allocation order                          (``abc pdr``)
+``tfill_kill``  ``lfe_tfill``,    no open or queued line holding bytes      bounded, 7 cycles
+                queue of 2 lines  from before a fence, clear or kill of     (``abc bmc3``)
+                                  their I-cache location is offered
+``ras_repair``  ``lfe_ras``,      top and depth equal the stack rebuilt     bounded, 5 cycles
+                8-bit addresses   from the committed blocks and the         (``smtbmc``)
+                                  correct path's actions
+==============  ================  ========================================  =================
+
+A bounded depth counts cycles from the first, in which reset is asserted. Induction covers
+every reachable state. ``make formal`` took 3 minutes 28 seconds on a loaded machine (45, 78
+and 84 seconds for the three proofs), so it is part of ``make ci``.
+
+Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
+its proof: for ``ftq_order`` a commit taken without checking the fetch pointer, an At at slot 0
+that does not remove its entry, and a repair that leaves the fetch pointer in place; for
+``tfill_kill`` a write queue that ignores the clear; for ``ras_repair`` a repair that restores
+the depth without applying the block's actions again.
+
+FTQ order
+~~~~~~~~~
+
+The FTQ is instantiated with 5 entries and a 3-bit index, so the wrap at a depth that is not a
+power of two and the unused index values are covered as at 48 entries. The harness keeps a
+shadow queue in allocation order: the index of the oldest uncommitted entry, the number of
+live entries and how many of them, from the oldest, have been fetched. It checks in every cycle
+that:
+
+* fetch offers exactly the oldest unfetched entry, and offers nothing while none is left or a
+  repair is applied;
+* prefetch stays between the fetch pointer and the youngest entry;
+* a block is taken exactly when there is room and no repair;
+* the repair source and the named entry follow the priority of back-end, decode and trace
+  redirects;
+* a commit retires the oldest entry, and only once fetch has taken it, so commit never passes an
+  unfetched entry;
+* after a repair exactly the entries up to the named one are left (the named one too, unless
+  an At at slot 0 removes it), which the checks above then see.
+
+The harness assumes what the specification requires of the inputs. A commit names the oldest
+uncommitted entry. A redirect names a fetched entry that is not committed before its cycle, a
+redirect sampled in the repair cycle names a point no younger than the pending one, and a
+decode or trace redirect in the cycle in which a back-end redirect is sampled names a point
+younger than it. The trace bypass takes a block only when nothing is left to fetch. Commits
+of unfetched entries are left to the environment, so the proof shows that the FTQ ignores
+them. Delivery happens after the FTQ, in the fetch pipeline and the micro-op queue, which keep
+FTQ order, and it is not part of this proof.
+
+Trace fill after fences and kills
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fill unit runs with a write queue of 2 lines and every other input free, apart from groups
+being packed from lane 0. The harness picks one I-cache location and marks the micro-ops
+decoded from it with bit 31 of their instruction, which the fill unit only copies. Marks stop
+at the first fence.i or sfence.vma (``fence_clear``), cycle with ``tc_disable`` set, or kill of
+that location after a marked micro-op has entered. From the next cycle on no line offered to
+the trace cache (``wr_valid``) may hold a marked micro-op. A line offered in the cycle of the
+fence or kill itself is dropped by the trace cache, which is not part of this proof.
+
+The trace cache's valid bits, its writer and the fetch read are not proved. They hold 512 lines
+of source records behind two RAM macros, which is beyond what the tools decide here, and a
+smaller trace cache would need other ways and sets than the replacement tree and the set hash
+are written for. They are covered by the trace-cache unit testbench, by the ``lfe_tcache_chk``
+assertions (a valid bit falls only with its change-vector bit, every source of a valid line is
+valid in the I-cache) and by the self-modifying-code programs at the top level.
+
+Return-stack repair
+~~~~~~~~~~~~~~~~~~~
+
+The return stack runs with its 32 slots and 64 buffer entries, but with 8-bit addresses
+(``LFE_VA_W`` is set to 8 in the proof's copy of ``rtl/lfe_defs.vh``), because 64-bit ones left
+the solver undecided within the time limit. The harness models the FTQ as up to 2 blocks in order, each with its checkpoint
+and final actions, and the committed stack as the actions of every committed block applied to
+an empty stack. In each cycle it may advance a block from P0 with any micro-BTB summary, give
+the block in P1 any full actions (up to three pushes in all, embedded calls first), override,
+repair at any held block and slot, repair naming nothing, and commit the oldest block. A
+repair applies the named block's pushes before the redirect point and then the redirecting
+instruction's action, taking its push address from the redirect or from the block's own
+pushes. P1 overrides in the block's first P1 cycle whenever the summary differs from the full
+actions or the unit reports a difference, as the specification requires. In every cycle in
+which no override is due, the top and depth must equal those of the committed stack with every
+held block applied in order, and the P1 block as well. Deeper slots are compared when pops
+bring them to the top.
+
+The harness is written against the return stack with several pushes per block (ports
+``adv_pcnt``, ``p1_push``, ``rep_addr_own`` and the others of the section "lfe_ras" of
+*Larawag-IFU microarchitecture*). ``RAS_RTL_DIR`` names the folder its RTL is taken from, by
+default ``rtl/``. In simulation the same property is checked by the testbench, which compares
+``u_obs.ras_top`` and ``u_obs.ras_depth`` with its reference model after every redirect.
+
+Redirect bound
+~~~~~~~~~~~~~~
+
+The bound on the first micro-op after a redirect is not proved. It is stated at the ports of
+``lfe_top`` and depends on next-PC select, the predictors, the FTQ, the ITLB, the I-cache,
+predecode, decode and the micro-op queue in turn, which together are far beyond these tools.
+At a smaller boundary, ``lfe_npc`` with ``lfe_ftq``, the path holds the BTB, TAGE and return
+stack arrays, whose responses would all have to be abstracted, and the proof would then show
+little more than the two registered stages. The bound is measured instead on every redirect of
+every top-level run, where the testbench checks the limits of *Larawag-IFU interface
+specification*, "Redirect bound", and ``make measure`` reports the largest count.
+
 Planted faults
 --------------
 
