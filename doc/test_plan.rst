@@ -656,7 +656,8 @@ bring them to the top.
 The harness is written against the return stack with several pushes per block (ports
 ``adv_pcnt``, ``p1_push``, ``rep_addr_own`` and the others of the section "lfe_ras" of
 *Larawag-IFU microarchitecture*). ``RAS_RTL_DIR`` names the folder its RTL is taken from, by
-default ``rtl/``. In simulation the same property is checked by the testbench, which compares
+default ``rtl/``. With a return stack that lacks these ports the proof does not build, and the
+target fails. In simulation the same property is checked by the testbench, which compares
 ``u_obs.ras_top`` and ``u_obs.ras_depth`` with its reference model after every redirect.
 
 Redirect bound
