@@ -657,7 +657,8 @@ The harness is written against the return stack with several pushes per block (p
 ``adv_pcnt``, ``p1_push``, ``rep_addr_own`` and the others of the section "lfe_ras" of
 *Larawag-IFU microarchitecture*). ``RAS_RTL_DIR`` names the folder its RTL is taken from, by
 default ``rtl/``. With a return stack that lacks these ports the proof does not build, and the
-target fails. In simulation the same property is checked by the testbench, which compares
+target fails. The same harness also passed at 6 cycles, in 3 minutes 40 seconds, which is too
+long to keep the target near five minutes, so ``ras_repair.sby`` stays at 5. In simulation the same property is checked by the testbench, which compares
 ``u_obs.ras_top`` and ``u_obs.ras_depth`` with its reference model after every redirect.
 
 Redirect bound
