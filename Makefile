@@ -15,7 +15,7 @@ SLANG     ?= slang
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # LINT
 lint: lint-verilator lint-slang
@@ -52,5 +52,6 @@ include dv/predecode/predecode.mk
 include dv/bpu/bpu.mk
 include dv/tcache/tcache.mk
 include dv/mutants/equiv.mk
+include formal/formal.mk
 include model/model.mk
 include tools/tools.mk
