@@ -26,7 +26,7 @@ UNITS = {
     "npc": (700, ["lfe_npc.v", "lfe_npc_p1.v", "lfe_npc_trn.v", "lfe_hist.v", "lfe_ubtb.v"]),
     "btb": (900, ["lfe_btb.v", "lfe_btb_update.v", "lfe_itt.v", "lfe_bank_arb.v"]),
     "tage": (1200, ["lfe_tage.v", "lfe_tage_hash.v", "lfe_tage_train.v"]),
-    "ras": (500, ["lfe_ras.v", "lfe_ras_find.v"]),
+    "ras": (500, ["lfe_ras.v", "lfe_ras_find.v", "lfe_ras_acts.v", "lfe_ras_apply.v"]),
     "ftq": (900, ["lfe_ftq.v"]),
     "itlb": (700, ["lfe_itlb.v"]),
     "icache": (1500, ["lfe_icache.v", "lfe_icache_fill.v", "lfe_pfetch.v"]),
@@ -169,12 +169,15 @@ def mutate(text, order):
     return None, None
 
 
-def draw(unit, test):
-    """Draw a unit's share, or only the rows it lacks after a row left the table."""
+def draw(unit, test, extra=0):
+    """Draw a unit's share, or only the rows it lacks after a row left the table. With extra,
+    draw that many rows beyond what the unit holds, for a unit whose logic has changed."""
     share = split_share()[unit]
     rows = read_table()
     held = [row for row in rows if row[0] == unit]
-    wanted = share - len(held)
+    wanted = extra if extra else share - len(held)
+    if extra:
+        share = len(held) + extra
     if wanted <= 0:
         sys.exit(f"{unit}: its share of {share} is drawn; later draws only add rows")
     taken = {(row[1], row[5]) for row in held}
@@ -341,6 +344,8 @@ def main():
     draw_cmd = sub.add_parser("draw")
     draw_cmd.add_argument("unit", choices=sorted(UNITS))
     draw_cmd.add_argument("test")
+    draw_cmd.add_argument("--extra", type=int, default=0,
+                          help="rows beyond those the unit holds, after its logic changed")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -349,7 +354,7 @@ def main():
     sub.add_parser("shares")
     args = parser.parse_args()
     if args.cmd == "draw":
-        draw(args.unit, args.test)
+        draw(args.unit, args.test, args.extra)
     elif args.cmd == "run":
         sys.exit(run(args.units, args.build, args.jobs, {int(row) for row in args.rows.split(",") if row}))
     else:
