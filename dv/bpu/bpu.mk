@@ -15,10 +15,8 @@ BPU_RUNS := random:1 random:2 random:3 slots:1 deep_calls:1 deep_calls:2 ras_wra
 # grows.
 BPU_TB := $(BPU_DIR)/lfe_bpu_model.sv $(BPU_DIR)/lfe_bpu_mon.sv $(BPU_DIR)/lfe_bpu_bind.sv \
   $(BPU_DIR)/lfe_bpu_tb.sv
-# The return-address input of the trace selection is connected once the design has it.
-BPU_DEFINES := $(if $(shell grep -s -l 'tc_xret' $(RTL_DIR)/lfe_npc.v),+define+LFE_BPU_TC_XRET)
 BPU_CHK := $(addprefix $(RTL_DIR)/chk/,lfe_npc_chk.sv lfe_ftq_chk.sv lfe_btb_chk.sv \
-  lfe_itt_chk.sv lfe_ras_chk.sv)
+  lfe_itt_chk.sv lfe_ras_chk.sv lfe_bank_arb_chk.sv)
 
 .PHONY: test-bpu
 
@@ -26,7 +24,7 @@ $(BPU_SIM): $(BPU_TB) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/sim/*
 	mkdir -p $(BPU_BUILD)
 	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 4 --x-assign unique \
 	  --x-initial unique -Wno-fatal -I$(RTL_DIR) -y $(RTL_DIR) -y $(RTL_DIR)/sim +libext+.v \
-	  --top-module lfe_bpu_tb --Mdir $(BPU_BUILD) -o Vlfe_bpu_tb $(BPU_DEFINES) \
+	  --top-module lfe_bpu_tb --Mdir $(BPU_BUILD) -o Vlfe_bpu_tb \
 	  $(RTL_DIR)/lfe_npc.v $(RTL_DIR)/lfe_ftq.v $(BPU_CHK) $(BPU_TB) \
 	  > $(BPU_BUILD)/build.log 2>&1 || (tail -40 $(BPU_BUILD)/build.log; \
 	  echo "bpu: build failed"; exit 1)

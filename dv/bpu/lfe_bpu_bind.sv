@@ -39,3 +39,4 @@ bind lfe_btb lfe_bpu_lk_mon #(
 bind lfe_btb lfe_btb_chk u_btb_chk (.*);
 bind lfe_itt lfe_itt_chk u_itt_chk (.*);
 bind lfe_ras lfe_ras_chk u_ras_chk (.*);
+bind lfe_bank_arb lfe_bank_arb_chk u_bank_arb_chk (.*);

@@ -274,9 +274,7 @@ module lfe_bpu_tb;
       .tc_len         (tc_len),
       .tc_path        (tc_path),
       .tc_xrec        (tc_xrec),
-`ifdef LFE_BPU_TC_XRET
       .tc_xret        (tc_xret),
-`endif
       .tc_exit_kind   (tc_exit_kind),
       .tc_exit_taken  (tc_exit_taken),
       .tc_exit_next   (tc_exit_next),
