@@ -1,0 +1,51 @@
+# LAYOUT: each unit synthesized on its own, then placed and routed by laypnr in the stock
+# OpenROAD flow with syn/config.mk. The run is too long for CI, so ci does not depend on it.
+
+LAYPNR ?= /usr/local/bin/laypnr
+PNR_OUT := $(BUILD)/pnr
+PNR_CORES ?= 3
+PNR_TIMEOUT ?= 5400
+PNR_CONFIG := $(abspath syn/config.mk)
+PNR_ALL_UNITS := lfe_regs lfe_uopq lfe_predecode lfe_itlb lfe_decode lfe_fseq lfe_tfill \
+  lfe_tcache lfe_icache lfe_ftq lfe_npc
+PNR_UNITS ?= lfe_regs lfe_predecode lfe_itlb lfe_decode lfe_tfill lfe_fseq lfe_uopq
+
+# The FTQ's entries are flops by design, as in make synth.
+UNIT_MEMORY_MAX_BITS ?= $(SYNTH_MEMORY_MAX_BITS)
+
+UNIT_SYNTH_FLAGS = $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
+  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') --sdc syn/lfe_unit.sdc \
+  --same-polarity --mem-max-bits $(UNIT_MEMORY_MAX_BITS) --threads $(PNR_CORES)
+
+# UNIT SYNTHESIS AND LAYOUT
+# Each unit has its own synthesis and flow folders. The stages folder guides the equivalence
+# check of the same netlist. One unit runs at a time, on PNR_CORES cores.
+define pnr_unit
+$(PNR_OUT)/$(1)/synth/net/$(1).v: $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) syn/lfe_unit.sdc
+	@rm -rf $(PNR_OUT)/$(1)/synth && mkdir -p $(PNR_OUT)/$(1)/synth/net
+	timeout $(SYNTH_TIMEOUT) $(GATESYN) --top $(1) $(UNIT_SYNTH_FLAGS) \
+	  --stages $(PNR_OUT)/$(1)/synth/net/stages --stat $(PNR_OUT)/$(1)/synth/cells.txt \
+	  -o $$@ -I$(RTL_DIR) -F $(RTL_F) > $(PNR_OUT)/$(1)/synth/synth.log 2>&1 \
+	  || { tail -20 $(PNR_OUT)/$(1)/synth/synth.log; rm -f $$@; exit 2; }
+
+PNR_FINAL_$(1) := $(PNR_OUT)/$(1)/flow/results/asap7/lfe/base/6_final.v
+
+$$(PNR_FINAL_$(1)): $(PNR_OUT)/$(1)/synth/net/$(1).v $(PNR_CONFIG) $(wildcard syn/*.tcl syn/floorplan/*.tcl)
+	@rm -rf $(PNR_OUT)/$(1)/flow && mkdir -p $(PNR_OUT)/$(1)/flow
+	cd $(PNR_OUT)/$(1)/flow && timeout $(PNR_TIMEOUT) $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(PNR_OUT))/$(1)/flow \
+	  LFE_UNIT=$(1) LFE_NETLIST=$(abspath $(PNR_OUT))/$(1)/synth/net/$(1).v \
+	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) TMPDIR=/tmp \
+	  > $(PNR_OUT)/$(1)/flow.log 2>&1 || { tail -30 $(PNR_OUT)/$(1)/flow.log; exit 2; }
+
+.PHONY: pnr-$(1)
+pnr-$(1): $$(PNR_FINAL_$(1))
+endef
+$(foreach unit,$(PNR_ALL_UNITS),$(eval $(call pnr_unit,$(unit))))
+
+.PHONY: pnr
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=2; done; \
+	$(PYTHON) syn/pnr_summary.py --out $(PNR_OUT) --units "$(PNR_UNITS)" || status=2; \
+	exit $$status
