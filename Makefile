@@ -52,3 +52,6 @@ include dv/tcache/tcache.mk
 include dv/mutants/equiv.mk
 include model/model.mk
 include tools/tools.mk
+include tools/pnr.mk
+include tools/eqcheck.mk
+include tools/gate.mk

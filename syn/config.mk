@@ -1,0 +1,47 @@
+# LAYOUT CONFIG
+# One configuration for every unit. The make include sets LFE_UNIT (the unit's module),
+# LFE_NETLIST (its synthesized netlist) and FLOW_VARIANT.
+LFE_SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = lfe
+export DESIGN_NAME = $(LFE_UNIT)
+
+export SYNTH_NETLIST_FILES = $(LFE_NETLIST)
+export SDC_FILE = $(LFE_SYN_DIR)lfe_unit.sdc
+
+# MACROS
+LFE_MACROS = fakeram7_256x256 fakeram7_256x34 fakeram7_64x256 fakeram_512x8
+export ADDITIONAL_LEFS = $(foreach m,$(LFE_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(LFE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# The units with macros are placed by hand, so that the named read paths stay short.
+LFE_MACRO_TCL = $(wildcard $(LFE_SYN_DIR)floorplan/$(LFE_UNIT).tcl)
+ifneq ($(LFE_MACRO_TCL),)
+export MACRO_PLACEMENT_TCL = $(LFE_MACRO_TCL)
+endif
+
+# CORNERS
+# Setup is signed off at WC and hold at BC. The fakeram Liberty files have one corner, so
+# both corners take them.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+# The decoders and the fetch sequencer are bound by their pins rather than their cells, so they get a
+# larger core, and every unit places pins on every track.
+LFE_UTILIZATION_lfe_decode = 15
+LFE_UTILIZATION_lfe_fseq = 30
+export CORE_UTILIZATION = $(or $(LFE_UTILIZATION_$(LFE_UNIT)),45)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT = 100
+
+# SIGNOFF REPORT
+export POST_FINAL_REPORT_TCL = $(LFE_SYN_DIR)signoff.tcl
