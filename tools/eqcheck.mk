@@ -15,13 +15,13 @@ EQ_COMBINATIONAL := lfe_decode
 
 # eqcheck refuses inputs in its working folder and paths through links, so each check runs
 # in the real folder $(EQ_OUT)/NAME with its inputs one folder below.
-# $(1) check name, $(2) unit, $(3) netlist
+# $(1) check name, $(2) module, $(3) netlist, $(4) stages folder, $(5) more reference options
 define eq_check
 $(EQ_OUT)/$(1)/result: $(3)
 	@rm -rf $(EQ_OUT)/$(1) && mkdir -p $(EQ_OUT)/$(1)/in
 	@cp $(3) $(EQ_OUT)/$(1)/in/net.v
-	@cp -r $(PNR_OUT)/$(2)/synth/net/stages $(EQ_OUT)/$(1)/in/stages
-	@$(GATESYN) ref --top $(2) $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
+	@cp -r $(4) $(EQ_OUT)/$(1)/in/stages
+	@$(GATESYN) ref --top $(2) $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) $(5) \
 	  -o $(EQ_OUT)/$(1)/in/ref.v --findings $(EQ_OUT)/$(1)/in/findings.txt \
 	  -I$(RTL_DIR) -F $(RTL_F) > $(EQ_OUT)/$(1)/ref.log 2>&1 \
 	  || { echo "$(1) REFUSED (no reference)" > $$@; cat $$@; exit 0; }
@@ -50,10 +50,24 @@ $(EQ_OUT)/$(1)/result: $(3)
 	  esac; echo "$(1) $$$$verdict" > result; cat result; }
 endef
 
-$(foreach unit,$(EQ_UNITS),$(eval $(call eq_check,$(unit),$(unit),$(PNR_OUT)/$(unit)/synth/net/$(unit).v)))
-$(foreach unit,$(EQ_ROUTED_UNITS),$(eval $(call eq_check,$(unit)_routed,$(unit),$$(PNR_FINAL_$(unit)))))
+# TOP GLUE
+# The top is proved with its units as black boxes, compared at their pins, so that the unit
+# checks and this one cover the design.
+EQ_BOXES := $(foreach unit,$(PNR_ALL_UNITS),--blackbox $(unit))
+EQ_TOP_NETLIST := $(EQ_OUT)/top_synth/net/$(TOP).v
 
-EQ_RESULTS := $(foreach unit,$(EQ_UNITS),$(EQ_OUT)/$(unit)/result) \
+$(EQ_TOP_NETLIST): $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) $(SYNTH_SDC)
+	@rm -rf $(EQ_OUT)/top_synth && mkdir -p $(EQ_OUT)/top_synth/net
+	timeout $(SYNTH_TIMEOUT) $(GATESYN) --top $(TOP) $(UNIT_SYNTH_FLAGS) $(EQ_BOXES) \
+	  --sdc $(SYNTH_SDC) --stages $(EQ_OUT)/top_synth/net/stages -o $@ \
+	  -I$(RTL_DIR) -F $(RTL_F) > $(EQ_OUT)/top_synth/synth.log 2>&1 \
+	  || { tail -20 $(EQ_OUT)/top_synth/synth.log; rm -f $@; exit 2; }
+
+$(foreach unit,$(EQ_UNITS),$(eval $(call eq_check,$(unit),$(unit),$(PNR_OUT)/$(unit)/synth/net/$(unit).v,$(PNR_OUT)/$(unit)/synth/net/stages,)))
+$(foreach unit,$(EQ_ROUTED_UNITS),$(eval $(call eq_check,$(unit)_routed,$(unit),$$(PNR_FINAL_$(unit)),$(PNR_OUT)/$(unit)/synth/net/stages,)))
+$(eval $(call eq_check,$(TOP)_glue,$(TOP),$(EQ_TOP_NETLIST),$(EQ_OUT)/top_synth/net/stages,$(EQ_BOXES)))
+
+EQ_RESULTS := $(EQ_OUT)/$(TOP)_glue/result $(foreach unit,$(EQ_UNITS),$(EQ_OUT)/$(unit)/result) \
   $(foreach unit,$(EQ_ROUTED_UNITS),$(EQ_OUT)/$(unit)_routed/result)
 
 # A routed check needs its unit's layout, which make runs first where it is missing.

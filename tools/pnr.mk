@@ -14,8 +14,8 @@ PNR_UNITS ?= lfe_regs lfe_predecode lfe_itlb lfe_decode lfe_tfill lfe_fseq lfe_u
 UNIT_MEMORY_MAX_BITS ?= $(SYNTH_MEMORY_MAX_BITS)
 
 UNIT_SYNTH_FLAGS = $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
-  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') --sdc syn/lfe_unit.sdc \
-  --same-polarity --mem-max-bits $(UNIT_MEMORY_MAX_BITS) --threads $(PNR_CORES)
+  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') --same-polarity \
+  --mem-max-bits $(UNIT_MEMORY_MAX_BITS) --threads $(PNR_CORES)
 
 # UNIT SYNTHESIS AND LAYOUT
 # Each unit has its own synthesis and flow folders. The stages folder guides the equivalence
@@ -23,14 +23,15 @@ UNIT_SYNTH_FLAGS = $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(
 define pnr_unit
 $(PNR_OUT)/$(1)/synth/net/$(1).v: $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) syn/lfe_unit.sdc
 	@rm -rf $(PNR_OUT)/$(1)/synth && mkdir -p $(PNR_OUT)/$(1)/synth/net
-	timeout $(SYNTH_TIMEOUT) $(GATESYN) --top $(1) $(UNIT_SYNTH_FLAGS) \
+	timeout $(SYNTH_TIMEOUT) $(GATESYN) --top $(1) $(UNIT_SYNTH_FLAGS) --sdc syn/lfe_unit.sdc \
 	  --stages $(PNR_OUT)/$(1)/synth/net/stages --stat $(PNR_OUT)/$(1)/synth/cells.txt \
 	  -o $$@ -I$(RTL_DIR) -F $(RTL_F) > $(PNR_OUT)/$(1)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_OUT)/$(1)/synth/synth.log; rm -f $$@; exit 2; }
 
 PNR_FINAL_$(1) := $(PNR_OUT)/$(1)/flow/results/asap7/lfe/base/6_final.v
 
-$$(PNR_FINAL_$(1)): $(PNR_OUT)/$(1)/synth/net/$(1).v $(PNR_CONFIG) $(wildcard syn/*.tcl syn/floorplan/*.tcl)
+$$(PNR_FINAL_$(1)): $(PNR_OUT)/$(1)/synth/net/$(1).v $(PNR_CONFIG) syn/signoff.tcl \
+  $(if $(wildcard syn/floorplan/$(1).tcl),syn/floorplan/$(1).tcl syn/floorplan/macros.tcl)
 	@rm -rf $(PNR_OUT)/$(1)/flow && mkdir -p $(PNR_OUT)/$(1)/flow
 	cd $(PNR_OUT)/$(1)/flow && timeout $(PNR_TIMEOUT) $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(PNR_OUT))/$(1)/flow \
