@@ -30,7 +30,7 @@ $(PNR_OUT)/$(1)/synth/net/$(1).v: $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/
 
 PNR_FINAL_$(1) := $(PNR_OUT)/$(1)/flow/results/asap7/lfe/base/6_final.v
 
-$$(PNR_FINAL_$(1)): $(PNR_OUT)/$(1)/synth/net/$(1).v $(PNR_CONFIG) syn/signoff.tcl \
+$$(PNR_FINAL_$(1)): $(PNR_OUT)/$(1)/synth/net/$(1).v $(PNR_CONFIG) syn/signoff.tcl syn/reset_timing.tcl \
   $(if $(wildcard syn/floorplan/$(1).tcl),syn/floorplan/$(1).tcl syn/floorplan/macros.tcl)
 	@rm -rf $(PNR_OUT)/$(1)/flow && mkdir -p $(PNR_OUT)/$(1)/flow
 	cd $(PNR_OUT)/$(1)/flow && timeout $(PNR_TIMEOUT) $(MAKE) -f $(FLOW_HOME)/Makefile \
