@@ -1666,3 +1666,39 @@ bits, source records and replacement state of the caches and predictors. Valid b
 useful bits and replacement state are reset. Payloads that are read only behind a valid bit or
 after a write (the micro-BTB entries, the return stack's addresses, the trace candidates) are
 not.
+
+Floorplan
+---------
+
+We lay out the design unit by unit, because the whole front end (about 640,000 cells and 76
+macros) is far larger than one layout run can take. Every unit uses the same flow
+configuration and the same unit constraints, which give the 2.5 ns clock and a fifth of the
+period at every port, as at the top. A unit without macros is placed freely in a square core.
+
+In the three units with macros, the macros stand in columns along the left and right core
+edges and the logic fills the space between them. Every fakeram pin lies on one edge of its
+macro, so the left columns are mirrored and all pins face the logic. Each column is centred on
+the core height, so no macro pin is more than half the core height from the middle of the
+unit, and a column that is full continues in a second column further in. The halo around a
+macro is 2 um.
+
+==============  ====================================  ====================================
+Unit            Left side (edge, then inward)         Right side (edge, then inward)
+==============  ====================================  ====================================
+``lfe_npc``     BTB bank 0, then TAGE and ITT bank 0  BTB bank 1, then TAGE and ITT bank 1
+``lfe_tcache``  trace data row 0, then tags 0 to 5    trace data row 1, then tags 6 to 11
+``lfe_icache``  data half 0 of the four ways          data half 1, then the probe tags, then
+                                                      the fetch tags
+==============  ====================================  ====================================
+
+The placement follows the read paths that the pipeline names:
+
+* The BTB, TAGE and ITT are all read in P0 and their data is registered in P1. Each bank keeps
+  its three arrays on one side, and the narrow TAGE and ITT macros take the inner columns,
+  where their many short reads are nearest the P1 logic.
+* The trace tag read (1.94 ns from the tag macro clock to the P1 registers in synthesis) is
+  tighter than the trace data read (0.76 ns), so the tags take the inner columns of the trace
+  cache and the data rows the edges.
+* The fetch tags feed the F1 hit compare, which selects the way of the I-cache read, so they
+  take the innermost column. The probe copy, which serves installs, invalidations and the
+  prefetch probe, stands between them and the data.

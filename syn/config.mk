@@ -1,6 +1,6 @@
-# LAYOUT CONFIG
-# One configuration for every unit. The make include sets LFE_UNIT (the unit's module),
-# LFE_NETLIST (its synthesized netlist) and FLOW_VARIANT.
+# UNIT
+# Every unit is laid out from this file. The caller sets LFE_UNIT (the unit's module) and
+# LFE_NETLIST (its synthesized netlist).
 LFE_SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM = asap7
@@ -9,6 +9,10 @@ export DESIGN_NAME = $(LFE_UNIT)
 
 export SYNTH_NETLIST_FILES = $(LFE_NETLIST)
 export SDC_FILE = $(LFE_SYN_DIR)lfe_unit.sdc
+
+# The FTQ's entry array stays in flops, because fetch, prefetch, repair and commit read it in
+# the same cycle, so the flow's memory limit is raised to admit it.
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 # MACROS
 LFE_MACROS = fakeram7_256x256 fakeram7_256x34 fakeram7_64x256 fakeram_512x8
@@ -32,8 +36,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-# The decoders and the fetch sequencer are bound by their pins rather than their cells, so they get a
-# larger core, and every unit places pins on every track.
+# The decoders and the fetch sequencer are bound by their pins rather than their cells, so
+# they get a larger core. Every unit places pins on every track for the same reason.
 LFE_UTILIZATION_lfe_decode = 15
 LFE_UTILIZATION_lfe_fseq = 30
 export CORE_UTILIZATION = $(or $(LFE_UTILIZATION_$(LFE_UNIT)),45)
@@ -43,5 +47,6 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 
-# SIGNOFF REPORT
+# HOOKS
+export PRE_CTS_TCL = $(LFE_SYN_DIR)reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(LFE_SYN_DIR)signoff.tcl
