@@ -13,7 +13,7 @@ GATE_NETLIST := $(GATE_OUT)/lfe_top.v
 # The observation points and the bound checkers read nets inside the units, which the
 # netlist does not keep, so the history and return-stack checks are off in these runs.
 GATE_DEFINES := +define+LFE_TB_NO_OBS +define+LFE_TB_COUNTERS
-GATE_SRC := $(GATE_CELLS) -F $(SIM_F) $(GATE_NETLIST) $(filter-out %.vlt,$(DV_TB_FILES))
+GATE_SRC := -I$(RTL_DIR) $(GATE_CELLS) -F $(SIM_F) $(GATE_NETLIST) $(filter-out %.vlt,$(DV_TB_FILES))
 
 $(GATE_NETLIST): $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) syn/lfe_top.sdc
 	@mkdir -p $(GATE_OUT)
