@@ -6,6 +6,7 @@ GATE_OUT := $(BUILD)/gate
 GATE_PROGRAM ?= loops
 GATE_SEED ?= 5
 GATE_TIMEOUT ?= 7200
+GATE_THREADS ?= 2
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
 GATE_NETLIST := $(GATE_OUT)/lfe_top.v
@@ -29,6 +30,7 @@ $(GATE_NETLIST): $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) syn/lfe_top
 $(GATE_OUT)/$(GATE_PROGRAM)_random.result: $(GATE_NETLIST) $(DV_OUT)/prog/$(GATE_PROGRAM).gold $(DV_TB_FILES)
 	@timeout $(GATE_TIMEOUT) $(POPPY) sim $(GATE_SRC) $(GATE_DEFINES) --top lfe_tb_top \
 	  --seed $(GATE_SEED) -nospecify --two-state=random:$(GATE_SEED) --two-state-module $(TOP) \
+	  --two-state-fast --threads $(GATE_THREADS) \
 	  +name=gate_$(GATE_PROGRAM) +stream=$(DV_OUT)/prog/$(GATE_PROGRAM).gold \
 	  +image=$(DV_OUT)/prog/$(GATE_PROGRAM).img > $(GATE_OUT)/$(GATE_PROGRAM)_random.log 2>&1 \
 	  && grep -q "^TEST PASSED gate_$(GATE_PROGRAM)$$" $(GATE_OUT)/$(GATE_PROGRAM)_random.log \
