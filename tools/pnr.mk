@@ -8,7 +8,9 @@ PNR_TIMEOUT ?= 5400
 PNR_CONFIG := $(abspath syn/config.mk)
 PNR_ALL_UNITS := lfe_regs lfe_uopq lfe_predecode lfe_itlb lfe_decode lfe_fseq lfe_tfill \
   lfe_tcache lfe_icache lfe_ftq lfe_npc
-PNR_UNITS ?= lfe_regs lfe_predecode lfe_itlb lfe_decode lfe_tfill lfe_fseq lfe_uopq
+# The four largest units (lfe_uopq, lfe_tcache, lfe_ftq, lfe_npc) are left out of the
+# default list and are built one at a time with make pnr-UNIT.
+PNR_UNITS ?= lfe_regs lfe_decode lfe_fseq lfe_predecode lfe_itlb lfe_tfill lfe_icache
 
 # The FTQ's entries are flops by design, as in make synth.
 UNIT_MEMORY_MAX_BITS ?= $(SYNTH_MEMORY_MAX_BITS)
