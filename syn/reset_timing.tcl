@@ -1,4 +1,7 @@
 # RESET TIMING
 # Placement has buffered the reset net by now, so from the clock tree on the reset input is
-# timed like any other port.
-unset_path_exceptions -from [get_ports -quiet rst_n]
+# timed like any other port. The decoders have no reset.
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  unset_path_exceptions -from $reset_port
+}
