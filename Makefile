@@ -55,3 +55,6 @@ include dv/mutants/equiv.mk
 include formal/formal.mk
 include model/model.mk
 include tools/tools.mk
+include tools/pnr.mk
+include tools/eqcheck.mk
+include tools/gate.mk
