@@ -1438,12 +1438,13 @@ Port                           Dir    Meaning
 ``p1_op``, ``p1_addr``                their addresses, the exit's action and push address
 ``p1_differs``                 out    in the block's first P1 cycle, its full actions leave
                                       another depth or top than its summary did
-``ovr_valid``                  in     override: restore the P1 block's start, apply its full actions
+``ovr_valid``                  in     override: restore the P1 block's start and apply its full
+                                      actions
 ``rep_valid``, ``rep_ckpt``    in     repair: restore a checkpoint; entries past its pointer are
                                       freed
 ``rep_pcnt``, ``rep_op``,      in     the number of the named block's own pushes applied again,
-``rep_addr_own``, ``rep_addr``        then the exit's action, and its push address (the block's
-                                      next own push when ``rep_addr_own`` is set)
+``rep_addr_own``,                     then the exit's action, and its push address (the block's
+``rep_addr``                          next own push when ``rep_addr_own`` is set)
 ``commit_valid``               in     a committed block pushed (from ``trn_valid`` and
                                       ``trn_blk``), in block order
 =============================  =====  ===========================================================
@@ -1996,7 +1997,7 @@ macro is 2 um.
 Unit            Left side (edge, then inward)         Right side (edge, then inward)
 ==============  ====================================  ====================================
 ``lfe_npc``     BTB bank 0, then TAGE and ITT bank 0  BTB bank 1, then TAGE and ITT bank 1
-``lfe_tcache``  trace data row 0, then tag ways 0 to 3  trace data row 1, then tag ways 4 to 7
+``lfe_tcache``  data row 0, then tag ways 0 to 3      data row 1, then tag ways 4 to 7
 ``lfe_icache``  data half 0 of the four ways          data half 1, then the probe tags, then
                                                       the fetch tags
 ==============  ====================================  ====================================
