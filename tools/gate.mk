@@ -39,8 +39,8 @@ $(GATE_OUT)/$(GATE_PROGRAM)_random.result: $(GATE_NETLIST) $(DV_OUT)/prog/$(GATE
 	@cat $@
 
 # Reset from X: every control output known once reset is released.
-$(GATE_OUT)/reset_from_x.result: $(GATE_NETLIST) $(DV_OUT)/prog/$(GATE_PROGRAM).gold $(DV_TB_FILES) syn/lfe_reset_check.sv
-	@timeout $(GATE_TIMEOUT) $(POPPY) sim $(GATE_SRC) syn/lfe_reset_check.sv $(GATE_DEFINES) \
+$(GATE_OUT)/reset_from_x.result: $(GATE_NETLIST) $(DV_OUT)/prog/$(GATE_PROGRAM).gold $(DV_TB_FILES) dv/gate/lfe_reset_check.sv
+	@timeout $(GATE_TIMEOUT) $(POPPY) sim $(GATE_SRC) dv/gate/lfe_reset_check.sv $(GATE_DEFINES) \
 	  --top lfe_tb_top --top lfe_reset_check --seed $(GATE_SEED) -nospecify \
 	  +name=gate_reset +stream=$(DV_OUT)/prog/$(GATE_PROGRAM).gold \
 	  +image=$(DV_OUT)/prog/$(GATE_PROGRAM).img > $(GATE_OUT)/reset_from_x.log 2>&1; \
