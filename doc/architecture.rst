@@ -623,13 +623,6 @@ history pointer, that window ends lie in the window and records are in program o
 lookup without priority goes only when every unit is ready, that an override is followed by a
 bubble, and that the micro-BTB never hits twice.
 
-We synthesized ``lfe_npc`` alone at the slow corner with a 2.5 ns clock and every other port
-given a fifth of the period (``tc_lk_pc`` and ``tc_lk_valid`` must leave by 1.6 ns and 1.75 ns).
-The lookup outputs meet their budget (``tc_lk_valid`` with 27 ps to spare). Still failing are
-the P1 override into the return-stack top (-351 ps, most of it inside ``lfe_ras``), the
-training inputs into the BTB and ITT queues (-505 ps and -101 ps) and the repair snapshot into
-the TAGE row address (-74 ps).
-
 The whole design's synthesis (``make synth``) put three failing paths into the return stack's
 restore-and-act cycle: the speculative depth to the top register (-300 ps), the commit port
 through the FTQ to the top (-240 ps) and the predecode redirect to the top (-79 ps). The return
