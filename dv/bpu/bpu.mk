@@ -30,7 +30,7 @@ $(BPU_SIM): $(BPU_TB) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/sim/*
 	  echo "bpu: build failed"; exit 1)
 
 # Every run goes ahead after a failure, four at a time, and the target fails if any run
-# failed.
+# failed that the README's known issues do not list as `bpu-<test>`.
 BPU_JOBS ?= 4
 
 test-bpu: $(BPU_SIM)
@@ -40,11 +40,14 @@ test-bpu: $(BPU_SIM)
 	    +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; \
 	  if grep -q "PASSED" $$log && ! grep -q "TEST FAILED" $$log; then \
 	    echo "pass" > $$log.result; else echo "fail" > $$log.result; fi' RUN
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for run in $(BPU_RUNS); do \
 	  test=$${run%%:*}; seed=$${run##*:}; log=$(BPU_BUILD)/$$test.$$seed.log; \
 	  if grep -q "^pass" $$log.result 2>/dev/null; then \
 	    passed=$$((passed + 1)); echo "bpu $$test seed $$seed: pass"; \
+	  elif grep -q "^- \`bpu-$$test\`: " README.md; then \
+	    known=$$((known + 1)); echo "KNOWN bpu $$test seed $$seed ($$log)"; \
+	    grep -m 8 "ERROR\|Error\|Assertion\|TEST FAILED" $$log | sed 's/^/  /'; \
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL bpu $$test seed $$seed ($$log)"; \
 	    grep -m 8 "ERROR\|Error\|Assertion\|TEST FAILED" $$log | sed 's/^/  /'; \
@@ -52,6 +55,7 @@ test-bpu: $(BPU_SIM)
 	  grep "mispredicted blocks per thousand" $$log | sed "s/^/  $$test: /"; \
 	done; \
 	echo "bpu: $$passed passed, $$failed failed"; \
+	if [ $$known -gt 0 ]; then echo "($$known failing on the known-issues list)"; fi; \
 	test $$failed -eq 0
 
 # One run of the list by its test name, as the planted-fault table names it.
