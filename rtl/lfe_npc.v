@@ -175,11 +175,6 @@ module lfe_npc (
   wire [CKPT_W-1:0] ras_ckpt;
   wire [FOLD_W-1:0] fold_now;
   wire [FOLD_W-1:0] fold_next;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the return stack takes a committed block's actions from trn_blk itself
-  wire ras_commit_valid;
-  wire [1:0] ras_commit_op;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire ras_p1_differs;
 
   // MICRO-BTB
@@ -626,9 +621,7 @@ module lfe_npc (
       .tage_cond_valid(tage_cond_valid),
       .tage_cond_taken(tage_cond_taken),
       .tage_cond_pred (tage_cond_pred),
-      .itt_valid      (itt_trn_valid),
-      .ras_valid      (ras_commit_valid),
-      .ras_op         (ras_commit_op)
+      .itt_valid      (itt_trn_valid)
   );
 
   // TAGE

@@ -1,4 +1,4 @@
-// Training fan-out of a committed FTQ entry to TAGE, the ITT and the return stack.
+// Training fan-out of a committed FTQ entry to TAGE and the ITT.
 `include "lfe_defs.vh"
 
 module lfe_npc_trn (
@@ -14,11 +14,7 @@ module lfe_npc_trn (
     output wire [`LFE_TAGE_SLOTS-1:0] tage_cond_pred,
 
     // ITT: a taken indirect exit to learn
-    output wire itt_valid,
-
-    // return stack: the exit's action
-    output wire       ras_valid,
-    output wire [1:0] ras_op
+    output wire itt_valid
 );
 
   // WIDTHS
@@ -30,11 +26,6 @@ module lfe_npc_trn (
   localparam integer TLEN_W = `LFE_TC_LEN_W;
   localparam integer SLOTS = `LFE_TAGE_SLOTS;
   localparam integer SLOT_CNT_W = 2;
-
-  localparam [1:0] RAS_NONE = 2'd0;
-  localparam [1:0] RAS_PUSH = 2'd1;
-  localparam [1:0] RAS_POP = 2'd2;
-  localparam [1:0] RAS_POP_PUSH = 2'd3;
 
   `include "lfe_hist_hash.vh"
 
@@ -120,19 +111,5 @@ module lfe_npc_trn (
 
   assign itt_valid = trn_valid && taken && ((kind == `LFE_XFER_JALR) || (kind == `LFE_XFER_ICALL) ||
       (is_return && (itt_hit || !exit_pair_ok)));
-
-  // RETURN STACK
-  reg [1:0] action;
-  always @* begin
-    case (kind)
-      `LFE_XFER_CALL, `LFE_XFER_ICALL: action = RAS_PUSH;
-      `LFE_XFER_RET: action = RAS_POP;
-      `LFE_XFER_CORET: action = RAS_POP_PUSH;
-      default: action = RAS_NONE;
-    endcase
-  end
-
-  assign ras_op = taken ? action : RAS_NONE;
-  assign ras_valid = trn_valid && (ras_op != RAS_NONE);
 
 endmodule
