@@ -631,8 +631,8 @@ ahead, an override takes its start state from registers, a repair's third search
 that register, each value passes a single select after the block's actions are worked out on
 their sources, and a commit reaches neither the top nor a restore. With these changes no path
 into the return stack is the worst of any unit. The worst path through ``lfe_npc`` is the BTB's
-P1 transfers into an FTQ entry (-41 ps), and every path through the fetch sequencer and
-predecode has at least 50 ps to spare.
+P1 transfers through the trace selection into the trace cache's read stop (-306 ps in
+``make synth``), and every path through predecode has at least 48 ps to spare.
 
 lfe_tage
 ~~~~~~~~
