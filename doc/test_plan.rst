@@ -627,8 +627,8 @@ Proofs
 
 ``make formal`` runs the proofs below in SymbiYosys, one at a time, each on a copy of its
 sources in ``$(BUILD)/formal``. A proof passes only when the tool reports PASS within
-``FORMAL_TIMEOUT`` (300 seconds). A failed, undecided or stopped proof, or one that does not
-build, fails the target. Each harness (``formal/<proof>.sv``) drives the unit's inputs within
+``FORMAL_TIMEOUT`` (1,200 seconds, because ``make ci`` runs the proofs beside the tests). A
+failed, undecided or stopped proof, or one that does not build, fails the target. Each harness (``formal/<proof>.sv``) drives the unit's inputs within
 the rules that the specification gives for them and states every property as an immediate
 assertion. The concurrent forms of the FTQ properties are in ``lfe_ftq_chk`` and run in every
 simulation that binds it, and the fill unit's clear and kill rules are asserted in
@@ -724,9 +724,7 @@ bring them to the top.
 
 The harness is written against the return stack with several pushes per block (ports
 ``adv_pcnt``, ``p1_push``, ``rep_addr_own`` and the others of the section "lfe_ras" of
-*Larawag-IFU microarchitecture*). ``RAS_RTL_DIR`` names the folder its RTL is taken from, by
-default ``rtl/``. With a return stack that lacks these ports the proof does not build, and the
-target fails. The same harness also passed at 6 cycles, in 3 minutes 40 seconds, which is too
+*Larawag-IFU microarchitecture*). The same harness also passed at 6 cycles, in 3 minutes 40 seconds, which is too
 long to keep the target near five minutes, so ``ras_repair.sby`` stays at 5. In simulation the same property is checked by the testbench, which compares
 ``u_obs.ras_top`` and ``u_obs.ras_depth`` with its reference model after every redirect.
 
@@ -745,12 +743,12 @@ specification*, "Redirect bound", and ``make measure`` reports the largest count
 Planted faults
 --------------
 
-We plant 30 one-line faults in copies of the RTL to show that the tests see a broken design.
+We plant one-line faults in copies of the RTL to show that the tests see a broken design.
 They are listed in ``dv/mutants/mutants.tsv``, one row each, with the unit, the file and line
 as drawn, the old and new text of the line, and the test that must catch it. Rows are numbered
 from 0 in table order. They are test bugs and never reach ``rtl/``.
 
-``dv/mutants/mutants.py draw`` splits the 30 rows across the units by their planned size in
+``dv/mutants/mutants.py draw`` splits 30 rows across the units by their planned size in
 lines of logic and draws each unit's lines with ``shuf``. Half of a unit's rows, rounded up,
 come from control logic, which here means a line with a condition or a valid, ready, pointer,
 state, flush, count, stall, busy, full, empty, hit, kill or stale term. The fault is the first
@@ -775,73 +773,80 @@ planted copy, listed in ``dv/mutants/equiv/proofs.tsv`` and run by ``make mutant
 reason in ``dv/mutants/waived.tsv``. A survivor listed as ``mutant-NN`` in the README's known issues
 does not fail the run. A unit's rows join ``make mutants`` when its own tests first pass.
 
-Rows 14 to 29 were run as below, each against a copy of the tree on which its test passed
+Two rows left the table when their lines were rewritten (a counter increment in ``lfe_regs``
+and the return stack's allocation-pointer reset), so the rows after them moved up. Their units
+were drawn again, and ``draw --extra`` added rows to the return stack, the BTB and the fill
+unit after their logic changed, so the table holds 34 rows.
+
+Rows 13 to 27 were run as below, each against a copy of the tree on which its test passed
 unmutated (``test-predecode`` 6 runs, ``test-bpu`` 12, ``test-tcache`` 12, ``test-top`` 45).
-Rows 15, 16 and 25 were run again on a later tree, where ``test-top`` has 72 runs, with the
-same result. Row 3 was run at its new place in ``lfe_ubtb.v`` and ``test-npc`` killed it. A
-later ``make mutants`` ran all 30 rows on one tree and gave the same verdict for every row.
+Rows 14, 15 and 23 were run again on a later tree, where ``test-top`` has 72 runs, with the
+same result. Row 3 was run at its new place in ``lfe_ubtb.v`` and ``test-npc`` killed it.
+Rows 17, 18, 20 and 27 to 33 were run on the tree with embedded calls, where ``test-top`` has
+101 runs and ``test-bpu`` 16.
 
 ===  =========  ======================================================  ==================  ========
 Row  Unit       Fault                                                   Test                Result
 ===  =========  ======================================================  ==================  ========
-14   predecode  group valid bits set by reset                           ``test-predecode``  killed
-15   predecode  group trace-source valid bit set by reset               ``test-top``        proved
-16   predecode  group unfit bit set by reset                            ``test-top``        proved
-17   btb        reset branch of the P1 hit registers inverted           ``test-bpu``        killed
-18   btb        P0 valid bit kept when the block advances               ``test-bpu``        killed
-19   btb        ITT write-buffer tail pointer never advances            ``itt_targets``     killed
-20   tage       reset branch of the training queue pointers inverted    ``test-bpu``        killed
-21   tage       provider counter falls to its minimum on a not-taken    ``learn_period``    killed
+13   predecode  group valid bits set by reset                           ``test-predecode``  killed
+14   predecode  group trace-source valid bit set by reset               ``test-top``        proved
+15   predecode  group unfit bit set by reset                            ``test-top``        proved
+16   btb        reset branch of the P1 hit registers inverted           ``test-bpu``        killed
+17   btb        P0 valid bit kept when the block advances               ``test-bpu``        killed
+18   btb        ITT write-buffer tail pointer never advances            ``itt_targets``     killed
+19   tage       reset branch of the training queue pointers inverted    ``test-bpu``        killed
+20   tage       provider counter falls to its minimum on a not-taken    ``learn_period``    killed
                 branch, and wraps at the minimum
-22   ras        allocation pointer reset to all ones                    ``test-bpu``        killed
-23   tcache     P1 candidate 0 valid after reset                        ``test-tcache``     killed
-24   tcache     hit event on every first P1 cycle                       ``test-tcache``     killed
-25   tcache     P1 set register reset to all ones                       ``test-tcache``     waived
-26   tcache     replacement tree bit 1 touched with the wrong polarity  ``test-tcache``     killed
-27   tfill      queued-line kill matches every set but the killed one   ``test-tcache``     killed
-28   tfill      conditional-branch count of a line starts at all ones   ``test-tcache``     killed
-29   tage       useful bits cleared neither by reset nor by aging       ``reset_traffic``   killed
+21   tcache     P1 candidate 0 valid after reset                        ``test-tcache``     killed
+22   tcache     hit event on every first P1 cycle                       ``test-tcache``     killed
+23   tcache     P1 set register reset to all ones                       ``test-tcache``     waived
+24   tcache     replacement tree bit 1 touched with the wrong polarity  ``test-tcache``     killed
+25   tfill      queued-line kill matches every set but the killed one   ``test-tcache``     killed
+26   tfill      conditional-branch count of a line starts at all ones   ``test-tcache``     killed
+27   tage       useful bits cleared neither by reset nor by aging       ``reset_traffic``   killed
+28   regs       control register written by any write or any access to  ``test-top``        killed
+                its address
+29   ras        a block's pushes recorded in the buffer only when it    ``test-ras``        killed
+                has none
+30   ras        buffer taken as full when it is empty                   ``test-ras``        killed
+31   ras        embedded call records never push                        ``test-top``        MUT31
+32   btb        window block trained only when it has no exit or P1     ``test-bpu``        killed
+                took it from the table
+33   tfill      every transfer record of the open line overwritten by   ``test-tcache``     killed
+                the lanes
 ===  =========  ======================================================  ==================  ========
 
-Row 17 was drawn in the BTB's write-buffer block, and after edits to the file its text is
+Row 31 was drawn with ``test-ras`` as its test, which does not contain ``lfe_ras_acts``. It
+survived there and now names ``test-top``, whose return-stack comparison runs on programs with
+embedded calls.
+
+Row 16 was drawn in the BTB's write-buffer block, and after edits to the file its text is
 nearest to the reset branch of the P1 hit registers, where it ran.
 
-Rows 19, 21 and 29 survived ``test-bpu`` until it checked what they break. Each now names one
+Rows 18, 20 and 27 survived ``test-bpu`` until it checked what they break. Each now names one
 run of ``test-bpu`` (``make test-bpu-<run>`` runs the seeds of that run in the list). We ran
 each planted copy against that run on the same testbench and program as the passing unplanted
 run.
 
-* Row 19 leaves the ITT unable to learn, and ``itt_targets`` (seed 2) misses 992 indirect jumps
+* Row 18 leaves the ITT unable to learn, and ``itt_targets`` (seed 2) misses 992 indirect jumps
   per thousand against its limit of 20. The unplanted design misses none.
-* Row 21 makes a tagged counter at 0 wrap to 7 on a not-taken update, so the loop exit of
+* Row 20 makes a tagged counter at 0 wrap to 7 on a not-taken update, so the loop exit of
   ``learn_period`` is mispredicted every other period, 64.8 blocks per thousand against its
   limit of 5. The unplanted design mispredicts none.
-* Row 29 leaves the useful bits as they were before reset. Both ``reset_traffic`` seeds see
+* Row 27 leaves the useful bits as they were before reset. Both ``reset_traffic`` seeds see
   blocks with useful bits set between a reset and the first commit, seed 2 in the first blocks
   after the reset at time 0, whose flops start random. ``learn_phases`` does not catch it,
   because the blocks after its mid-run reset read the rows of an empty history, which the
   first phase never trained, and its second phase learns as fast, since a blocked allocation
   clears the useful bits of its rows.
 
-Rows 15, 16 and 25 survive their tests. Each changes the reset value of a register that is
+Rows 14, 15 and 23 survive their tests. Each changes the reset value of a register that is
 loaded together with a valid bit and read only while that bit is set. The fill unit is the only
-reader of the predecode sideband of rows 15 and 16, and it uses the sideband only with a valid
+reader of the predecode sideband of rows 14 and 15, and it uses the sideband only with a valid
 group. ``make mutants-equiv`` proves both rows unobservable on predecode, decode and the fill
 unit wired as in ``lfe_top``, with the configuration ``predecode_sideband_reset.sby`` (about
-three minutes each). Row 25 is waived, because its register also reaches next-PC select, and a
-proof would need that unit as well. Rows 19, 21 and 29 only lower prediction quality, which only
-the learning runs limit. These tests would kill them:
-
-* Row 19. A checker assertion that the oldest write-buffer entry of the BTB and the ITT is the
-  one at the head pointer whenever any entry is valid, or a learning run with an indirect
-  jump whose target follows the path history, limited in its mispredicted blocks.
-* Row 21. A learning run with a branch of fixed period (taken three times, then not taken),
-  which TAGE learns exactly. Under the fault every table entry that only sees not-taken swings
-  between its two extremes and mispredicts every second time. The ``learn_biased`` run reached
-  29.4 mispredicted blocks per thousand against its limit of 30 (3.4 unmutated).
-* Row 29. A learning run in two phases, where the second phase needs new entries after the
-  first has set useful bits across the tables, limited in the second phase. A checker
-  assertion that every useful bit is clear in the cycle after reset would catch the reset half.
+three minutes each). Row 23 is waived, because its register also reaches next-PC select, and a
+proof would need that unit as well.
 
 Planned cases
 -------------

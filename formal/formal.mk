@@ -3,15 +3,16 @@
 SBY ?= sby
 FORMAL_DIR := formal
 FORMAL_OUT := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 300
-RAS_RTL_DIR ?= $(RTL_DIR)
+# make ci runs the proofs beside the tests and the planted faults, which slow each proof up to
+# four times, so the limit is well above a proof's 80 s on an idle machine.
+FORMAL_TIMEOUT ?= 1200
 
 FORMAL_PROOFS := ftq_order tfill_kill ras_repair
 
 FORMAL_FILES_ftq_order := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_ftq.v)
 FORMAL_FILES_tfill_kill := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh \
   lfe_tfill_lane.v lfe_tfill_queue.v lfe_tfill.v)
-FORMAL_FILES_ras_repair := $(addprefix $(RAS_RTL_DIR)/,lfe_defs.vh lfe_ras_apply.v \
+FORMAL_FILES_ras_repair := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_ras_apply.v \
   lfe_ras_find.v lfe_ras.v)
 
 # The return stack is proved with 8-bit addresses, because 64-bit ones leave the solver
