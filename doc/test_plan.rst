@@ -809,7 +809,7 @@ Row  Unit       Fault                                                   Test    
 29   ras        a block's pushes recorded in the buffer only when it    ``test-ras``        killed
                 has none
 30   ras        buffer taken as full when it is empty                   ``test-ras``        killed
-31   ras        embedded call records never push                        ``test-top``        MUT31
+31   ras        embedded call records never push                        ``test-top``        open
 32   btb        window block trained only when it has no exit or P1     ``test-bpu``        killed
                 took it from the table
 33   tfill      every transfer record of the open line overwritten by   ``test-tcache``     killed
@@ -818,7 +818,8 @@ Row  Unit       Fault                                                   Test    
 
 Row 31 was drawn with ``test-ras`` as its test, which does not contain ``lfe_ras_acts``. It
 survived there and now names ``test-top``, whose return-stack comparison runs on programs with
-embedded calls.
+embedded calls. Its run against ``test-top`` had not finished when this table was written, so
+the README lists it as ``mutant-31`` until a run shows its verdict.
 
 Row 16 was drawn in the BTB's write-buffer block, and after edits to the file its text is
 nearest to the reset branch of the P1 hit registers, where it ran.
