@@ -10,6 +10,7 @@ TOP   := lfe_top
 
 VERILATOR ?= verilator
 SLANG     ?= slang
+VL_JOBS   ?= 4
 
 .PHONY: all ci lint lint-verilator lint-slang test elab model mutants measure clean
 

@@ -74,7 +74,7 @@ dv-force:
 
 $(DV_SIM): $(DV_TB_FILES) $(DV_DEFINES_STAMP) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/chk/*.sv $(RTL_DIR)/sim/*.v)
 	@mkdir -p $(DV_OUT)/obj
-	$(VERILATOR) --binary --assert --timing -j 0 -O2 --top-module lfe_tb_top --timescale 1ns/1ps $(DV_VFLAGS) \
+	$(VERILATOR) --binary --assert --timing -j $(VL_JOBS) -O2 --top-module lfe_tb_top --timescale 1ns/1ps $(DV_VFLAGS) \
 	  -I$(RTL_DIR) -F $(RTL_F) -F $(SIM_F) $(DV_CHK) $(DV_TB_FILES) \
 	  --Mdir $(DV_OUT)/obj -o Vlfe_tb_top > $(DV_OUT)/obj/build.log 2>&1 \
 	  || (tail -40 $(DV_OUT)/obj/build.log; exit 1)

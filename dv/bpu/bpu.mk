@@ -22,7 +22,7 @@ BPU_CHK := $(addprefix $(RTL_DIR)/chk/,lfe_npc_chk.sv lfe_ftq_chk.sv lfe_btb_chk
 
 $(BPU_SIM): $(BPU_TB) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/sim/*.v) $(BPU_CHK)
 	mkdir -p $(BPU_BUILD)
-	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 4 --x-assign unique \
+	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j $(VL_JOBS) --x-assign unique \
 	  --x-initial unique -Wno-fatal -I$(RTL_DIR) -y $(RTL_DIR) -y $(RTL_DIR)/sim +libext+.v \
 	  --top-module lfe_bpu_tb --Mdir $(BPU_BUILD) -o Vlfe_bpu_tb \
 	  $(RTL_DIR)/lfe_npc.v $(RTL_DIR)/lfe_ftq.v $(BPU_CHK) $(BPU_TB) \

@@ -16,7 +16,7 @@ FTQ_CHK := $(wildcard $(RTL_DIR)/chk/lfe_ftq_chk.sv)
 
 $(FTQ_BUILD)/Vlfe_ftq_tb: $(FTQ_SOURCES) $(FTQ_CHK) $(FTQ_DIR)/lfe_ftq_bind.sv $(RTL_DIR)/lfe_defs.vh
 	mkdir -p $(FTQ_BUILD)
-	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 4 --x-assign unique --x-initial unique \
+	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j $(VL_JOBS) --x-assign unique --x-initial unique \
 	  -I$(RTL_DIR) --top-module lfe_ftq_tb --Mdir $(FTQ_BUILD) -o Vlfe_ftq_tb \
 	  $(RTL_DIR)/lfe_ftq.v $(FTQ_CHK) $(if $(FTQ_CHK),$(FTQ_DIR)/lfe_ftq_bind.sv) \
 	  $(FTQ_DIR)/lfe_ftq_model.sv $(FTQ_DIR)/lfe_ftq_tb.sv

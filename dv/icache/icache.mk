@@ -21,7 +21,7 @@ ICACHE_TB := $(ICACHE_DIR)/lfe_icache_model.sv $(ICACHE_DIR)/lfe_icache_tb.sv
 $(ICACHE_BUILD)/Vlfe_icache_tb: $(ICACHE_RTL) $(ICACHE_CHK) $(ICACHE_TB) $(RTL_DIR)/lfe_defs.vh \
   $(RTL_DIR)/lfe_macros_sim.f $(wildcard $(RTL_DIR)/sim/*.v)
 	mkdir -p $(ICACHE_BUILD)
-	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 0 --x-assign unique \
+	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j $(VL_JOBS) --x-assign unique \
 	  --x-initial unique -I$(RTL_DIR) --top-module lfe_icache_tb --Mdir $(ICACHE_BUILD) \
 	  -o Vlfe_icache_tb $(ICACHE_RTL) -F $(RTL_DIR)/lfe_macros_sim.f $(ICACHE_CHK) $(ICACHE_TB) \
 	  > $(ICACHE_BUILD)/build.log 2>&1 || (tail -40 $(ICACHE_BUILD)/build.log; \

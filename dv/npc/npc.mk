@@ -23,7 +23,7 @@ NPC_TB := $(NPC_DIR)/lfe_npc_model.sv $(NPC_DIR)/lfe_npc_tb.sv
 
 $(NPC_SIM): $(NPC_RTL) $(NPC_TB) $(RTL_DIR)/lfe_defs.vh $(wildcard $(RTL_DIR)/*.vh)
 	mkdir -p $(NPC_BUILD)
-	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 4 --x-assign unique \
+	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j $(VL_JOBS) --x-assign unique \
 	  --x-initial unique -I$(RTL_DIR) --top-module lfe_npc_tb --Mdir $(NPC_BUILD) \
 	  -o Vlfe_npc_tb $(NPC_RTL) $(NPC_MACROS) $(NPC_TB) > $(NPC_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(NPC_BUILD)/build.log; \

@@ -18,7 +18,7 @@ PREDECODE_TB := $(PREDECODE_DIR)/lfe_predecode_model.sv $(PREDECODE_DIR)/lfe_pre
 $(PREDECODE_BUILD)/Vlfe_predecode_tb: $(PREDECODE_RTL) $(PREDECODE_CHK) $(PREDECODE_TB) \
   $(RTL_DIR)/lfe_defs.vh
 	mkdir -p $(PREDECODE_BUILD)
-	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 0 --x-assign unique \
+	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j $(VL_JOBS) --x-assign unique \
 	  --x-initial unique -I$(RTL_DIR) --top-module lfe_predecode_tb --Mdir $(PREDECODE_BUILD) \
 	  -o Vlfe_predecode_tb $(PREDECODE_RTL) $(PREDECODE_CHK) $(PREDECODE_TB) \
 	  > $(PREDECODE_BUILD)/build.log 2>&1 || (tail -40 $(PREDECODE_BUILD)/build.log; \

@@ -15,7 +15,7 @@ RAS_RTL := $(addprefix $(RTL_DIR)/,lfe_ras_find.v lfe_ras_apply.v lfe_ras.v chk/
 
 $(RAS_SIM): $(RAS_RTL) $(RAS_DIR)/lfe_ras_tb.sv $(RTL_DIR)/lfe_defs.vh
 	mkdir -p $(RAS_BUILD)
-	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 4 --x-assign unique \
+	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j $(VL_JOBS) --x-assign unique \
 	  --x-initial unique -I$(RTL_DIR) --top-module lfe_ras_tb --Mdir $(RAS_BUILD) \
 	  -o Vlfe_ras_tb $(RAS_RTL) $(RAS_DIR)/lfe_ras_tb.sv > $(RAS_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(RAS_BUILD)/build.log; echo "ras: build failed"; exit 1)

@@ -21,7 +21,7 @@ TCACHE_TB := $(TCACHE_DIR)/lfe_tcache_model.sv $(TCACHE_DIR)/lfe_tcache_tb.sv
 $(TCACHE_BUILD)/Vlfe_tcache_tb: $(TCACHE_RTL) $(TCACHE_CHK) $(TCACHE_TB) $(RTL_DIR)/lfe_defs.vh \
   $(wildcard $(RTL_DIR)/*.vh) $(RTL_DIR)/lfe_macros_sim.f $(wildcard $(RTL_DIR)/sim/*.v)
 	mkdir -p $(TCACHE_BUILD)
-	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 4 --x-assign unique \
+	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j $(VL_JOBS) --x-assign unique \
 	  --x-initial unique -I$(RTL_DIR) --top-module lfe_tcache_tb --Mdir $(TCACHE_BUILD) \
 	  -o Vlfe_tcache_tb $(TCACHE_RTL) -F $(RTL_DIR)/lfe_macros_sim.f $(TCACHE_CHK) $(TCACHE_TB) \
 	  > $(TCACHE_BUILD)/build.log 2>&1 || (tail -40 $(TCACHE_BUILD)/build.log; \

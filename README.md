@@ -84,7 +84,8 @@ runs, a `TC_DISABLE` toggle variant of every directed run and the short forms of
 kernel suite), `elab` (the whole design read by synthesis, refusing latches, loops, undriven and
 multiply driven nets), `mutants` (the planted-fault table, deliberate test bugs each run on a
 copy of the RTL) and `formal` (the SymbiYosys proofs of FTQ ordering, the fill unit's kills and
-return-stack repair, listed in the test plan's "Proofs").
+return-stack repair, listed in the test plan's "Proofs"). Each Verilator build uses `VL_JOBS`
+threads (4 by default), so a shared machine can pass `VL_JOBS=2`.
 
 Outside CI:
 
