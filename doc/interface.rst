@@ -816,6 +816,12 @@ testbench the following signals without opening unit bodies.
      - 1
      - decoded micro-ops enter the micro-op queue at the end of this cycle, unless
        ``s_redirect_valid`` is high in it
+   * - ``u_obs.trace_ftq_idx``
+     - 6
+     - the FTQ index of the trace micro-ops of ``trace_wr``
+   * - ``u_obs.decode_ftq_idx``
+     - 6
+     - the FTQ index of the decoded micro-ops of ``decode_wr``
 
 The cycle accounting of the measurements also reads the following event signals. Each is high
 in the cycle whose edge the event belongs to, as the counter it feeds would count it.

@@ -26,6 +26,7 @@ DV_TB_FILES := \
   $(DV_DIR)/tb/lfe_tb_watchdog.sv \
   $(DV_DIR)/tb/lfe_tb_measure.sv \
   $(DV_DIR)/tb/lfe_tb_counters.sv \
+  $(DV_DIR)/tb/lfe_tb_cover.sv \
   $(DV_DIR)/tb/lfe_tb_top.sv
 
 # CHECKS THAT WAIT FOR A UNIT

@@ -89,7 +89,12 @@ module lfe_tb_backend (
     int              last_slot;
     longint unsigned last_deliver;
     int              delay;
-    int              conds;         // conditional branches delivered
+    int              conds;          // conditional branches delivered
+    int              taken;          // micro-ops predicted taken
+    bit              trace;          // delivered from the trace cache
+    bit              partial;        // as a partial hit
+    bit              embedded_call;  // a call followed by more micro-ops of the entry
+    bit [2:0]        last_xfer;
   } entry_t;
 
   typedef struct {
@@ -156,6 +161,11 @@ module lfe_tb_backend (
   // recent block starts, for the cover of starts that share their 4 KB page offset
   bit [63:0] recent_starts[$];
 
+  // correct-path deliveries of each PC, and the first micro-op after a redirect's cause
+  int pc_seen[bit [63:0]];
+  bit next_seen = 0;
+  bit next_trace = 0;
+
   assign finished = board != null && g_done >= board.gold.size() && entries.size() == 0;
 
   // LANE FIELDS
@@ -194,6 +204,16 @@ module lfe_tb_backend (
   function automatic int entry_pos(int serial);
     foreach (entries[i]) if (entries[i].serial == serial) return i;
     return -1;
+  endfunction
+
+  // An entry is complete once a micro-op of the next one has been transferred.
+  function automatic void close_entry(int pos);
+    if (entries[pos].closed) return;
+    entries[pos].closed = 1;
+    if (entries[pos].trace && entries[pos].embedded_call &&
+        entries[pos].last_xfer == `LFE_XFER_NONE) begin
+      board.reach("embedded_call_no_exit");
+    end
   endfunction
 
   // A store into a line that has been fetched patches code.
@@ -340,12 +360,18 @@ module lfe_tb_backend (
       if (pos >= 0 && entries[pos].idx != int'(u.ftq_idx)) entries[pos].closed = 1;
       return;
     end
-    if (!on_path) return;
+    if (!on_path) begin
+      if (pending && !next_seen && rob.size() != 0) begin
+        next_seen  = 1;
+        next_trace = u.ftq_idx != rob[$].uop.ftq_idx && board.entry_trace[u.ftq_idx];
+      end
+      return;
+    end
 
     // FTQ entry bookkeeping
     pos = entries.size() - 1;
     if (pos < 0 || entries[pos].closed || entries[pos].idx != int'(u.ftq_idx)) begin
-      if (pos >= 0) entries[pos].closed = 1;
+      if (pos >= 0) close_entry(pos);
       if (u.slot != 0) begin
         board.fail($sformatf(
                    "pc %h: first micro-op of FTQ entry %0d has slot %0d", u.pc, u.ftq_idx, u.slot));
@@ -359,7 +385,12 @@ module lfe_tb_backend (
           last_slot: int'(u.slot),
           last_deliver: cycle,
           delay: pick(commit_min, commit_max),
-          conds: 0
+          conds: 0,
+          taken: 0,
+          trace: board.entry_trace[u.ftq_idx],
+          partial: board.entry_partial[u.ftq_idx],
+          embedded_call: 0,
+          last_xfer: `LFE_XFER_NONE
       };
       entries.push_back(e);
       pos = entries.size() - 1;
@@ -378,6 +409,20 @@ module lfe_tb_backend (
     entries[pos].survivors++;
     entries[pos].last_deliver = cycle;
     if (u.xfer == `LFE_XFER_COND) entries[pos].conds++;
+
+    // transfers inside trace blocks
+    if (u.pred_taken) entries[pos].taken++;
+    if (entries[pos].taken >= 3) board.taken3_seen = 1;
+    if (entries[pos].trace && u.slot != 0 && entries[pos].last_xfer == `LFE_XFER_CALL) begin
+      entries[pos].embedded_call = 1;
+      board.reach("trace_embedded_call");
+    end
+    if (entries[pos].trace && entries[pos].embedded_call && u.xfer == `LFE_XFER_RET) begin
+      board.reach("return_to_own_push");
+    end
+    entries[pos].last_xfer = u.xfer;
+    if (!pc_seen.exists(u.pc)) pc_seen[u.pc] = 0;
+    pc_seen[u.pc]++;
 
     p = classify(g_next, u);
     if (!p.error_replay) begin
@@ -404,6 +449,7 @@ module lfe_tb_backend (
       p.rob_serial = rob_serial;
       pend = p;
       pending = 1;
+      next_seen = 0;
       port_busy = 0;
       port_done = p.port == PORT_NONE;
       fire_at = slot_entry.resolve;
@@ -428,6 +474,8 @@ module lfe_tb_backend (
     board.redirect_edges.push_back(longint'(cycle));
     if (board.first_redirect_edge == 0) board.first_redirect_edge = cycle;
     if (!m_redirect_ftq_valid) begin
+      board.ftq_full_seen = 0;
+      board.taken3_seen = 0;
       on_path = 1;
       return;
     end
@@ -445,7 +493,9 @@ module lfe_tb_backend (
     if (m_redirect_kind == `LFE_RDR_BRANCH && cause.uop.xfer == `LFE_XFER_COND && pos >= 0 &&
         entries[pos].conds >= 2) begin
       board.reach("second_branch_redirect");
+      if (entries[pos].trace && entries[pos].partial) board.reach("partial_second_branch_redirect");
     end
+    report_redirect(cause, pos);
 
     if (m_redirect_kind == `LFE_RDR_AT) begin
       void'(rob.pop_back());
@@ -616,6 +666,27 @@ module lfe_tb_backend (
     end
     fire_at = ~64'd0;
   endtask
+
+  // situations of the design review that a named redirect can show
+  function automatic void report_redirect(rob_t cause, int pos);
+    if (m_redirect_kind == `LFE_RDR_BRANCH) begin
+      if (m_redirect_taken && cause.uop.xfer == `LFE_XFER_COND && !cause.uop.pred_taken &&
+          pos >= 0 && !entries[pos].trace && next_seen && next_trace) begin
+        board.reach("nt_end_before_trace");
+      end
+      if (m_redirect_taken && pc_seen.exists(cause.uop.pc) && pc_seen[cause.uop.pc] == 1) begin
+        board.reach("unseen_taken_branch");
+      end
+      if (cause.uop.xfer == `LFE_XFER_RET && board.ras_top_before[cause.g] != pend.target) begin
+        board.reach("return_past_wrap");
+      end
+    end
+    if (pos == 0 && board.ftq_full_seen && board.taken3_seen) begin
+      board.reach("oldest_repair_full_taken3");
+    end
+    board.ftq_full_seen = 0;
+    board.taken3_seen   = 0;
+  endfunction
 
   function automatic void note_start(bit [63:0] pc);
     foreach (recent_starts[i]) begin

@@ -77,6 +77,7 @@ module lfe_tb_check #(
   bit ready_throughout;
   bit straddle;
   int older_entries;
+  int target_g;
   bit source_known;
   bit from_trace;
 
@@ -158,6 +159,10 @@ module lfe_tb_check #(
     if (!ready_throughout || older_entries >= `LFE_FTQ_DEPTH) return;
 
     board.bound_checked++;
+    if (target_g >= 0 && target_g < board.gold.size() && board.ras_depth_before[target_g] >= 32 &&
+        older_entries >= 16) begin
+      board.reach("deep_redirect_bound");
+    end
     if (latency > allowance) begin
       board.fail($sformatf(
                  "redirect at %0d to %h: first micro-op after %0d cycles, bound %0d",
@@ -168,6 +173,7 @@ module lfe_tb_check #(
                  ));
     end
     if (quiet && !straddle) begin
+      if (source_known && from_trace && latency <= 5) board.reach("trace_hit_redirect_bound");
       if (source_known && from_trace) board.trace_latency.push_back(int'(latency));
       else board.hit_latency.push_back(int'(latency));
     end
@@ -319,6 +325,7 @@ module lfe_tb_check #(
         source_known     = 0;
         from_trace       = 0;
         older_entries    = board.redirect_older_entries;
+        target_g         = board.redirect_target_g;
         straddle         = 0;
         if (target[4:0] == 5'd30 && board.redirect_target_g >= 0 &&
             board.redirect_target_g < board.gold.size()) begin

@@ -766,65 +766,73 @@ package lfe_tb_ref_pkg;
   class lfe_tb_board;
     lfe_tb_golden           gold;
     lfe_tb_mem              mem;
-    string                  name                                 = "test";
-    int                     errors                               = 0;
-    int                     error_limit                          = 10;
-    longint unsigned        cycle                                = 0;
+    string                  name                                             = "test";
+    int                     errors                                           = 0;
+    int                     error_limit                                      = 10;
+    longint unsigned        cycle                                            = 0;
 
     // correct-path history before each golden record, from the last origin
     bit              [63:0] history_before        [];
-    int                     history_origin                       = 0;
-    hist_expect_t           hist_expect           [$ ];
+    int                     history_origin                                   = 0;
+    hist_expect_t           hist_expect           [$             ];
 
     // correct-path return-stack top and depth before each golden record
     bit              [63:0] ras_top_before        [];
     int                     ras_depth_before      [];
-    int                     ras_checked                          = 0;
+    int                     ras_checked                                      = 0;
 
     // port events, by edge
-    longint                 ar_edge[bit                 [63:0]];
-    longint                 inval_edge[bit              [63:0]];
-    longint                 fencei_edge                          = -1;
-    longint                 trace_clear_edge                     = -1;
-    longint                 redirect_edges        [$ ];
-    bit                     errored_line[bit            [63:0]];
-    span_t                  spans                 [$ ];
-    sfence_t                sfences               [$ ];
-    walk_t                  walks                 [$ ];
+    longint                 ar_edge[bit                             [63:0]];
+    longint                 inval_edge[bit                          [63:0]];
+    longint                 fencei_edge                                      = -1;
+    longint                 trace_clear_edge                                 = -1;
+    longint                 redirect_edges        [$             ];
+    bit                     errored_line[bit                        [63:0]];
+    span_t                  spans                 [$             ];
+    sfence_t                sfences               [$             ];
+    walk_t                  walks                 [$             ];
 
     // what the back end put on the redirect port
-    int                     redirect_target_g                    = -1;
-    int                     redirect_older_entries               = 0;
+    int                     redirect_target_g                                = -1;
+    int                     redirect_older_entries                           = 0;
 
     // results
-    longint unsigned        uops_checked                         = 0;
-    longint unsigned        uops_committed                       = 0;
-    longint unsigned        first_redirect_edge                  = 0;
-    longint unsigned        last_commit_edge                     = 0;
-    int                     redirect_count        [4 ];
-    int                     hit_latency           [$ ];
-    int                     trace_latency         [$ ];
-    int                     bound_checked                        = 0;
-    int                     hist_checked                         = 0;
-    int                     fresh_checked                        = 0;
-    int                     tlb_checked                          = 0;
-    int                     fencei_during_fill                   = 0;
-    int                     sfence_during_walk                   = 0;
-    int                     replays                              = 0;
+    longint unsigned        uops_checked                                     = 0;
+    longint unsigned        uops_committed                                   = 0;
+    longint unsigned        first_redirect_edge                              = 0;
+    longint unsigned        last_commit_edge                                 = 0;
+    int                     redirect_count        [4             ];
+    int                     hit_latency           [$             ];
+    int                     trace_latency         [$             ];
+    int                     bound_checked                                    = 0;
+    int                     hist_checked                                     = 0;
+    int                     fresh_checked                                    = 0;
+    int                     tlb_checked                                      = 0;
+    int                     fencei_during_fill                               = 0;
+    int                     sfence_during_walk                               = 0;
+    int                     replays                                          = 0;
 
     // situations a run is meant to reach, counted from the ports and printed at the end
     int                     covers[string];
-    walk_t                  stale_walks           [$ ];
+    walk_t                  stale_walks           [$             ];
 
     // physical lines on the correct path: AR reads not yet delivered from, deliveries
-    bit                     ar_unused[bit               [63:0]];
-    longint                 delivered_edge[bit          [63:0]];
-    int                     delivered_count[bit         [63:0]];
-    int                     hot_lines_since_fencei               = 0;
+    bit                     ar_unused[bit                           [63:0]];
+    longint                 delivered_edge[bit                      [63:0]];
+    int                     delivered_count[bit                     [63:0]];
+    int                     hot_lines_since_fencei                           = 0;
+
+    // source of the micro-ops of each FTQ index, as last written into the micro-op queue
+    bit                     entry_trace           [`LFE_FTQ_DEPTH];
+    bit                     entry_partial         [`LFE_FTQ_DEPTH];
+
+    // since the last redirect: the FTQ was full, and an entry held three taken transfers
+    bit                     ftq_full_seen                                    = 0;
+    bit                     taken3_seen                                      = 0;
 
     // code patches handed to the L2 model, and those whose invalidation was accepted
-    int                     patches_handed                       = 0;
-    int                     patches_done                         = 0;
+    int                     patches_handed                                   = 0;
+    int                     patches_done                                     = 0;
 
     function new(lfe_tb_golden gold, lfe_tb_mem mem);
       this.gold = gold;

@@ -457,6 +457,56 @@ module lfe_tb_top;
 `endif
   );
 
+  lfe_tb_cover cover_points (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cycle            (cycle),
+      .uop_valid        (m_uop_valid),
+      .uop_ready        (m_uop_ready),
+      .uop_pc           (m_uop_pc),
+      .uop_rvc          (m_uop_rvc),
+      .uop_exc          (m_uop_exc),
+      .uop_exc_upper    (m_uop_exc_upper),
+      .fencei_valid     (s_fencei_valid),
+      .fencei_ready     (s_fencei_ready),
+      .sfence_valid     (s_sfence_valid),
+      .sfence_ready     (s_sfence_ready),
+      .sfence_addr_valid(s_sfence_addr_valid),
+      .sfence_asid_valid(s_sfence_asid_valid),
+      .ptw_req_valid    (m_ptw_req_valid),
+      .ptw_resp_valid   (s_ptw_resp_valid),
+      .ptw_resp_level   (s_ptw_resp_level),
+      .ptw_resp_status  (s_ptw_resp_status),
+      .fill_in_flight   (fill_in_flight),
+      .walk_in_flight   (walk_in_flight),
+`ifdef LFE_TB_NO_OBS
+      .block_taken      (1'b0),
+      .name_restart     (1'b0)
+`else
+      .block_taken      (dut.u_obs.block_taken),
+      .name_restart     (dut.u_obs.name_restart)
+`endif
+  );
+
+  // SOURCE OF EACH FTQ ENTRY, AND THE STATE OF THE COVERS OF A REDIRECT
+  longint last_trace_hit_edge = -100;
+`ifndef LFE_TB_NO_OBS
+  always @(posedge clk) begin
+    if (rst_n && board != null) begin
+      if (dut.u_obs.trace_wr) begin
+        board.entry_trace[dut.u_obs.trace_ftq_idx]   = 1;
+        board.entry_partial[dut.u_obs.trace_ftq_idx] = dut.u_obs.trace_partial;
+      end
+      if (dut.u_obs.decode_wr) begin
+        board.entry_trace[dut.u_obs.decode_ftq_idx]   = 0;
+        board.entry_partial[dut.u_obs.decode_ftq_idx] = 0;
+      end
+      if (dut.u_obs.trace_hit) last_trace_hit_edge = longint'(cycle);
+      if (dut.u_obs.ftq_full) board.ftq_full_seen = 1;
+    end
+  end
+`endif
+
   lfe_tb_counters counters (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -566,8 +616,10 @@ module lfe_tb_top;
       end
       if (s_reg_valid && s_reg_ready) begin
         if (reg_current.write && reg_current.addr == `LFE_REG_CTRL &&
-            reg_current.wdata[`LFE_CTRL_TC_DISABLE])
+            reg_current.wdata[`LFE_CTRL_TC_DISABLE]) begin
           board.trace_clear_edge = longint'(cycle);
+          if (longint'(cycle) - last_trace_hit_edge <= 16) board.reach("tc_disable_hot");
+        end
         reg_answer = reg_current;
         reg_wait   = 1;
         reg_busy   = 0;
@@ -664,6 +716,7 @@ module lfe_tb_top;
     counters.board = board;
     watchdog.board = board;
     measure.board = board;
+    cover_points.board = board;
 
     // knobs
     if ($value$plusargs("ready_pct=%d", value)) backend.ready_pct = value;
@@ -795,6 +848,10 @@ module lfe_tb_top;
       board.fail("no walk made stale by an sfence.vma was issued again");
     if (tc_toggle_per_mille != 0 && board.reached("tc_disable_set") == 0)
       board.fail("TC_DISABLE was never set in mid-run");
+`ifndef LFE_TB_NO_OBS
+    board.reach("fence_with_queued_line", int'(lfe_obs_pkg::fence_queued_lines));
+    board.reach("redirect_over_line_end_scan", int'(lfe_obs_pkg::flush_meets_scan));
+`endif
     foreach (required_covers[i]) begin
       if (board.reached(required_covers[i]) == 0)
         board.fail($sformatf("cover %s was never reached", required_covers[i]));

@@ -147,6 +147,8 @@ bind lfe_top lfe_obs u_obs (
     .ras_depth           (u_npc.u_ras.top_depth),
     .trace_wr            (|trace_uop_valid),
     .decode_wr           (|uop_valid),
+    .trace_group         (trace_uop_lane),
+    .decode_group        (uop_lane),
     .trace_lanes         (trace_uop_valid),
     .decode_lanes        (uop_valid),
     .block_taken         (block_event),
@@ -164,4 +166,41 @@ bind lfe_top lfe_obs u_obs (
     .train               (trn_valid),
     .btb_train_drop      (u_npc.u_btb.trn_drop_event),
     .tage_train_drop     (u_npc.u_tage.trn_drop_event)
+);
+
+// Cover points and clear checks on the ports of the fill unit and the trace cache.
+bind lfe_tfill lfe_obs_tfill u_obs_tfill (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .tc_disable  (tc_disable),
+    .fence_clear (fence_clear),
+    .fl_valid    (fl_valid),
+    .fl_uop      (fl_uop),
+    .fl_src_valid(fl_src_valid),
+    .fl_src_set  (fl_src_set),
+    .fl_src_way  (fl_src_way),
+    .fl_unfit    (fl_unfit),
+    .be_flush    (be_flush),
+    .kill_valid  (kill_valid),
+    .kill_set    (kill_set),
+    .kill_way    (kill_way),
+    .wr_valid    (wr_valid),
+    .wr_ready    (wr_ready)
+);
+
+bind lfe_tcache lfe_obs_tcache u_obs_tcache (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .tc_disable (tc_disable),
+    .fence_clear(fence_clear),
+    .lk_valid   (lk_valid),
+    .lk_prio    (lk_prio),
+    .rd_valid   (rd_valid),
+    .rd_set     (rd_set),
+    .rd_way     (rd_way),
+    .rd_ok      (rd_ok),
+    .wr_valid   (wr_valid),
+    .wr_ready   (wr_ready),
+    .chg_vec    (chg_vec),
+    .fill_event (fill_event)
 );

@@ -15,5 +15,8 @@ lfe_ras_chk.sv
 lfe_tage_chk.sv
 lfe_tcache_chk.sv
 lfe_tfill_chk.sv
+lfe_obs_pkg.sv
 lfe_obs.sv
+lfe_obs_tfill.sv
+lfe_obs_tcache.sv
 lfe_binds.sv

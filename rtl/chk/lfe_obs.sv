@@ -2,16 +2,18 @@
 `include "lfe_defs.vh"
 
 module lfe_obs (
-    input wire                        clk,
-    input wire                        rst_n,
-    input wire                        s_redirect_valid,
-    input wire                        s_redirect_ftq_valid,
-    input wire [  `LFE_GHIST_LEN-1:0] ghist_ring,
-    input wire [`LFE_GHIST_PTR_W-1:0] ghist_ptr,
-    input wire [       `LFE_VA_W-1:0] ras_top,
-    input wire [`LFE_RAS_DEPTH_W-1:0] ras_depth,
-    input wire                        trace_wr,
-    input wire                        decode_wr,
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire                             s_redirect_valid,
+    input wire                             s_redirect_ftq_valid,
+    input wire [       `LFE_GHIST_LEN-1:0] ghist_ring,
+    input wire [     `LFE_GHIST_PTR_W-1:0] ghist_ptr,
+    input wire [            `LFE_VA_W-1:0] ras_top,
+    input wire [     `LFE_RAS_DEPTH_W-1:0] ras_depth,
+    input wire                             trace_wr,
+    input wire                             decode_wr,
+    input wire [`LFE_LANES*`LFE_UOP_W-1:0] trace_group,
+    input wire [`LFE_LANES*`LFE_UOP_W-1:0] decode_group,
 
     // ACCOUNTING EVENTS
     input wire [`LFE_LANES-1:0] trace_lanes,
@@ -40,6 +42,8 @@ module lfe_obs (
   logic [                 3:0] trace_uops;
   logic [                 3:0] decode_uops;
   logic                        tag_refused;
+  logic [  `LFE_FTQ_IDX_W-1:0] trace_ftq_idx;
+  logic [  `LFE_FTQ_IDX_W-1:0] decode_ftq_idx;
 
   // NEWEST BITS BELOW THE POINTER
   always_comb begin
@@ -60,13 +64,17 @@ module lfe_obs (
     end
   end
 
-  assign hist_check  = named_q2;
+  assign hist_check = named_q2;
 
   // QUEUE WRITES AND REFUSED TAG LOOKUPS
   // The trace tag lookup is valid only in a cycle in which it goes, so a refused lookup shows
   // as the port not ready with no lookup.
-  assign trace_uops  = trace_wr ? 4'($countones(trace_lanes)) : 4'd0;
+  assign trace_uops = trace_wr ? 4'($countones(trace_lanes)) : 4'd0;
   assign decode_uops = decode_wr && !s_redirect_valid ? 4'($countones(decode_lanes)) : 4'd0;
   assign tag_refused = !tag_lookup && !tag_ready;
+
+  // FTQ ENTRY OF EACH QUEUE WRITE
+  assign trace_ftq_idx = trace_group[`LFE_PDI_FTQ_LSB+:`LFE_FTQ_IDX_W];
+  assign decode_ftq_idx = decode_group[`LFE_PDI_FTQ_LSB+:`LFE_FTQ_IDX_W];
 
 endmodule
