@@ -10,7 +10,8 @@ and the bandwidth targets are judged on the integer kernel suite. Its reviewer w
 requirements and the changed plan only.
 
 The last column names the unit test, run or program that drives each case, with the model
-check that would catch it. It does not say whether the run passes, which the known issues in
+check that would catch it. The cover point that shows each case was reached is listed in the
+test plan, "Cover points". It does not say whether the run passes, which the known issues in
 the README record. ``test-bpu``, ``test-tcache`` and ``test-trace`` are targets of their own,
 and ``make test`` runs the first two and every run of the third.
 
@@ -33,7 +34,8 @@ and ``make test`` runs the first two and every run of the third.
        before its last micro-op.
      - ``redirect_positions`` (``test-tcache``, redirects at every position of an open line
        and on a line completing in the repair cycle, each line compared with the model's),
-       ``tc_partial`` (``test-trace``)
+       ``tc_partial`` (``test-trace``), ``nt_branch_end`` (``test-top``, later passes over the
+       line compared with the stream)
    * - 2
      - A branch the BTB never saw resolves taken. The redirect names only the FTQ index and
        slot, so history repair cannot hash its PC, the RAS cannot push ``PC + 2`` or
@@ -54,8 +56,8 @@ and ``make test`` runs the first two and every run of the third.
        commit stack's slot k when there is none. An entry freed by commit is never found, and
        the commit stack holds the same address.
      - ``deep_calls`` and ``ras_wrap`` (``test-bpu``, restores with 33 or more live pushes and
-       after the buffer wrapped), ``recursion`` and ``callloop`` (``test-top``, return-stack
-       check)
+       after the buffer wrapped), ``recursion``, ``callloop`` and ``ras_commit_wrap``
+       (``test-top``, return-stack check)
    * - 4
      - A trace line embeds a direct call and ends inside the callee. No return address is
        pushed, so the callee's return mispredicts and repair restores a stack one entry short.
@@ -86,7 +88,8 @@ and ``make test`` runs the first two and every run of the third.
        write in progress and mark F1 to F3 unfit.
      - ``kill_fence_storm`` and ``prio_backpressure`` (``test-tcache``, fences with lines
        queued, every line handed over compared with the model's), ``tc_fencei_fill`` and
-       ``tc_inval_smc`` (``test-trace``)
+       ``tc_inval_smc`` (``test-trace``), ``fence_queued`` (``test-top``, no line taken before
+       a fence becomes valid)
    * - 7
      - With the FTQ full of blocks of three taken transfers, the blocks in P0 and P1 overwrite
        history bits behind the oldest snapshot, and repair of the oldest entry folds wrong bits.
@@ -94,8 +97,8 @@ and ``make test`` runs the first two and every run of the third.
      - The history ring holds at least the longest history plus 52 x 6 bits (1,024 bits are
        built).
      - ``test-npc`` (ring writes, three pairs in one repair across the ring end, FTQ-full
-       stalls). No test yet fills the FTQ with trace blocks of three taken transfers and then
-       repairs the oldest entry.
+       stalls), ``ftq_full_taken3`` (``test-top``, history check after a repair of the oldest
+       entry with trace blocks of three taken transfers in the full FTQ)
    * - 8
      - Fill buffer 0 has a read in flight and the block alone is reset. After reset buffer 0
        reuses ID 0 and takes the old line's beats as the new line. The walker port has the same
@@ -122,7 +125,7 @@ and ``make test`` runs the first two and every run of the third.
        blocks in flight. The bound's preconditions are stated.
      - ``deep_calls`` and ``ras_wrap`` (``test-bpu``, recursion up to 96 deep with commit
        delayed up to 150 cycles, where the return-stack checker asserts that the buffer never
-       fills), ``recursion`` (``test-top``, redirect bound)
+       fills), ``recursion`` and ``deep_bound`` (``test-top``, redirect bound)
    * - R1
      - Window block X is in F0 and gets the old page from the ITLB while an sfence.vma is
        accepted. Only F1 to F3 are marked unfit, so X builds a trace line with the old

@@ -243,7 +243,7 @@ what the two units use.
 Top level
 ---------
 
-``test-top`` runs every program in ``dv/tests/cases/`` but the trace-cache ones (``tc*``) on
+``test-top`` runs the feature programs of the first table below on
 three seeds with random rename stalls, random L2 and walk latency and random back-end delays,
 in Verilator. ``test-sim2`` runs each of those programs once, the directed runs, and one run
 from a random two-state start in the second simulator. The reference model checks the four invariants of the specification: the delivered
@@ -282,6 +282,82 @@ Program or run      Case
 ``measure_*``       the measurement conditions of the specification, with the cycle accounting
                     (``make measure``)
 ==================  ============================================================================
+
+Directed cases
+~~~~~~~~~~~~~~
+
+Six directed runs drive cases of the design review that need the trace cache, the return stack
+with its buffer, or a full FTQ. Each has a program of its own, which runs only in its run and
+the run's ``_tctoggle`` variant, and each fails unless it reached the cover named in the last
+column.
+
+=======================  ==============  ==========================================  ===========================
+Run                      Program         Case and check                              Required cover
+=======================  ==============  ==========================================  ===========================
+``nt_branch_end``        ``ntbranch``    A not-taken branch ends a window block and  ``nt_end_before_trace``
+                                         the open fill line, the next block is
+                                         delivered from the trace cache, and the
+                                         branch resolves taken. Six cells of one
+                                         window each end in a branch taken one
+                                         time in eight, replays restart fetch
+                                         inside the cells and invalidations kill
+                                         single cells. A line that held the taken
+                                         path delivers the wrong micro-ops on a
+                                         later pass, which the stream compare sees.
+``fence_queued``         ``fencequeue``  A completed line waits in the write queue   ``fence_with_queued_line``
+                                         when fence.i or sfence.vma is accepted. A
+                                         straight run decoded after every fence
+                                         fills the queue, a patched function is
+                                         called just before its store and fence.i,
+                                         and random fences resolve late. The line
+                                         must never be written, checked by
+                                         ``lfe_obs_tcache`` (no line becomes valid
+                                         unless it was taken after the last clear)
+                                         and by the stream compare on the patched
+                                         code.
+``ras_commit_wrap``      ``raswrap``     A call commits and frees its buffer entry,  ``return_past_wrap``
+                                         33 to 40 calls follow, then the returns.
+                                         Commit comes 1 to 4 cycles after
+                                         delivery. The outer return pops a slot
+                                         that the chain wrote again, and the return
+                                         stack must equal the correct path's after
+                                         every redirect (``+require_ras_checks``).
+``deep_bound``           ``deeprec``     Recursion 56 deep with a random branch at   ``deep_redirect_bound``
+                                         every level, commit 30 to 60 cycles after
+                                         delivery and rename always ready. The
+                                         redirect bound must hold on every
+                                         mispredict, with the return-stack
+                                         comparison on.
+``ftq_full_taken3``      ``taken3``      Trace lines of three taken transfers each   ``oldest_repair_full_taken3``
+                                         (``jal`` hops and a taken branch). Rename
+                                         is held 150 cycles in every 300, so the
+                                         FTQ fills, and replays then name the
+                                         oldest entry. The history must equal the
+                                         correct path's after every redirect.
+``tc_disable_traffic``   ``chicken``     ``TC_DISABLE`` set and cleared at random    ``tc_disable_hot``
+                                         points while a hot loop hits the trace
+                                         cache. Every line must be cleared and
+                                         fills must stop, checked by
+                                         ``lfe_obs_tcache`` and ``lfe_obs_tfill``
+                                         (below).
+=======================  ==============  ==========================================  ===========================
+
+``nt_branch_end`` cannot see the fill unit's open line from the ports, so its cover takes the
+nearest situation that is visible: a Branch redirect, taken, at a conditional branch predicted
+not taken that is the last micro-op of a window block, whose next block was delivered from the
+trace cache before the redirect.
+
+``lfe_obs_tcache`` and ``lfe_obs_tfill`` are bound into the trace cache and the fill unit and
+read only the ports of *Larawag-IFU microarchitecture*, sections "lfe_tcache" and "lfe_tfill".
+They assert in every top-level run that:
+
+* ``fill_event`` is high only when a line was taken (``wr_valid`` and ``wr_ready``) after the
+  last cycle with ``fence_clear`` or ``tc_disable``;
+* ``fill_event`` stays low from the second cycle of ``tc_disable`` on;
+* a read (``rd_valid``) in a cycle with ``tc_disable`` gives no ``rd_ok``;
+* a read with ``rd_ok`` names a line whose ``chg_vec`` bit was set since the last such clear,
+  so that no line from before a clear is read;
+* ``wr_valid`` is low once ``tc_disable`` has been high for three cycles.
 
 Trace-cache runs
 ----------------
@@ -364,6 +440,84 @@ Every directed run, the ones above and those of ``test-top``, also has a ``_tcto
 in ``DV_TRACE_RUNS`` that writes ``CTRL`` at random points (``+tc_toggle_per_mille=5``) and
 fails unless ``TC_DISABLE`` was set at least once. It expects the last value written when
 ``CTRL`` is read at the end.
+
+Cover points
+------------
+
+Every corner case of the specification and every row of the design review has a functional
+cover point, a concurrent ``cover property`` named ``cov_<name>``, so that Verilator's coverage
+data holds it. The points taken from the ports and ``u_obs`` are in ``dv/tb/lfe_tb_cover.sv``.
+Those that need the fill unit or the trace cache are in ``lfe_obs_tfill`` and
+``lfe_obs_tcache``, bound into those units. A point marked *model* rises when the back-end
+model or the checker finds the situation, because only the golden stream tells it apart.
+
+===========  ===================================  ================================================  ==============================
+Case or row  Cover                                Situation                                         Hit by
+===========  ===================================  ================================================  ==============================
+corner       ``cov_straddle_upper_fault``         a micro-op with a fetch fault on its upper half   ``straddle_fault``,
+                                                  (``exc_upper``) transfers                         ``sfence_walk``, ``sv39``
+corner       ``cov_partial_second_branch``        *model*, Branch redirect at the second            ``nt_branch_end``,
+                                                  conditional branch of a block delivered as a      ``straddle_fault``,
+                                                  partial trace hit                                 ``callloop``
+corner       ``cov_redirect_fill_complete``       ``be_flush`` at the fill unit in the cycle that   ``inval_race``,
+                                                  scans a fit group holding a ``jalr`` kind,        ``deep_bound``, ``callloop``
+                                                  which completes the open line
+corner       ``cov_fencei_during_fill``           fence.i accepted with an AXI read in flight       ``fencei_fill``,
+                                                                                                    ``tc_fencei_fill``
+corner       ``cov_asid_sfence_during_walk``      sfence.vma with an ASID accepted while a walk     ``sfence_walk``,
+                                                  is requested or in flight                         ``reset_traffic``
+1            ``cov_nt_end_before_trace``          *model*, the case of ``nt_branch_end`` (above)    ``nt_branch_end``,
+                                                                                                    ``axi_error``, ``loops``
+2            ``cov_unseen_taken_branch``          *model*, Branch redirect, taken, at a PC          every feature program
+                                                  delivered once on the correct path
+3            ``cov_return_past_wrap``             *model*, Branch redirect at a return whose        ``ras_commit_wrap``,
+                                                  correct-path stack top was written again by a     ``deep_bound``,
+                                                  deeper chain                                      ``recursion``
+4            ``cov_trace_embedded_call``          *model*, a trace block delivers a micro-op after  ``tc_callloop``,
+                                                  a call inside it                                  ``suite_*``
+5            ``cov_kill_meets_group``             an I-cache kill in the cycle in which a group
+                                                  from the killed location reaches the fill unit
+6            ``cov_fence_with_queued_line``       fence.i or sfence.vma accepted while a line       ``fence_queued``
+                                                  offered and not taken in the cycle before waits
+                                                  in the write queue
+7            ``cov_oldest_repair_full_taken3``    *model*, a redirect names the oldest              ``ftq_full_taken3``,
+                                                  uncommitted entry after the FTQ was full and a    ``tc_inval_smc``
+                                                  block with three taken transfers was delivered
+8            ``cov_reset_with_fill_and_walk``     reset asserted with an AXI read and a walk in     ``reset_traffic``
+                                                  flight
+9            ``cov_trace_hit_redirect_bound``     *model*, a redirect whose first micro-op came     every feature program
+                                                  from the trace cache within 5 cycles
+10           ``cov_deep_redirect_bound``          *model*, redirect bound checked with 16 or more   ``deep_bound``,
+                                                  older entries held and a correct-path stack       ``recursion``
+                                                  depth of 32 or more
+R1           ``cov_sfence_in_f0``                 sfence.vma accepted in the cycle in which fetch   ``nt_branch_end``,
+                                                  takes an FTQ entry (``u_obs.block_taken``)        ``fencei_fill``, ``loops``
+R2           ``cov_name_restart_without_clear``   a name-mismatch restart with no invalidation,     ``inval_race``,
+                                                  fence or ``TC_DISABLE`` write in the 16 cycles    ``tc_inval_smc``,
+                                                  before, so from a rewrite                         ``callloop``
+R3           ``cov_window_straddle``              a 32-bit micro-op at window offset 30 transfers   every feature program
+R4           ``cov_straddle_upper_fault``         as the first corner case                          ``straddle_fault``
+R5           ``cov_giant_sfence``                 sfence.vma by address after a 512 GB leaf was     ``sfence_giant``, ``sv48``
+                                                  installed
+R6           ``cov_prio_lookup_during_write``     a trace lookup with ``lk_prio`` while a line is   every feature program
+                                                  being written (``wr_ready`` low)
+11           ``cov_embedded_call_no_exit``        *model*, a trace block with a call inside it      ``suite_*``
+                                                  that ends without an exit transfer
+12           ``cov_return_to_own_push``           *model*, a trace block whose return follows a     ``tc_callloop``
+                                                  call inside the same block
+13           none                                 the row is about how the targets are judged, not
+                                                  a situation in the design
+14           none                                 the same, the kernels' own branch bounds
+planned      ``cov_tc_disable_hot``               *model*, ``TC_DISABLE`` written with a trace hit  ``tc_disable_traffic``,
+                                                  in the 16 cycles before                           every ``_tctoggle`` run
+===========  ===================================  ================================================  ==============================
+
+The runs named are those of ``test-top`` whose coverage data held the point, from one pass of
+every ``test-top`` run on a build with ``--coverage-user``. A model point counts what the
+testbench can tell from the ports. ``cov_nt_end_before_trace`` cannot see whether the fill
+unit's line was open, and ``cov_redirect_fill_complete`` takes a group holding a ``jalr`` kind
+for one that completes the line, so it misses lines that end at eight micro-ops or three
+transfers and counts groups that arrive with no line open.
 
 Integer kernel suite
 --------------------
@@ -848,22 +1002,3 @@ group. ``make mutants-equiv`` proves both rows unobservable on predecode, decode
 unit wired as in ``lfe_top``, with the configuration ``predecode_sideband_reset.sby`` (about
 three minutes each). Row 23 is waived, because its register also reaches next-PC select, and a
 proof would need that unit as well.
-
-Planned cases
--------------
-
-These cases wait for units that are not built yet. Each becomes a directed test when its unit
-lands.
-
-* A not-taken branch ends an open trace fill line, the next block hits the trace cache, and the
-  branch resolves taken. The line must not hold the taken path.
-* A completed trace line waits in the write queue when fence.i or sfence.vma is accepted. It
-  must never be written.
-* A call commits and frees its return-stack buffer entry, followed by 32 more calls, then the
-  return. The return stack must equal the correct path's after every redirect.
-* Deep recursion with delayed commit and a mispredict. The redirect bound must hold.
-* The FTQ is filled by holding rename, then a redirect names the oldest entry with blocks of
-  three taken transfers in flight (once blocks can hold more than one). The history must equal
-  the correct path's.
-* The chicken bit is set in mid-traffic. Every trace line must be cleared and fills must stop.
-  The ``_tctoggle`` runs drive this, but only the stream and the counters can show it.

@@ -84,7 +84,8 @@ $(DV_SIM): $(DV_TB_FILES) $(DV_DEFINES_STAMP) $(wildcard $(RTL_DIR)/*.v $(RTL_DI
 # Each run leaves NAME.log and NAME.result. The knobs of a run follow its program.
 DV_RANDOM_RUNS := $(foreach p,$(DV_PROGRAMS),$(foreach s,$(DV_SEEDS),$(p)_s$(s)))
 DV_DIRECTED_RUNS := straddle_fault fencei_fill sfence_walk axi_error inval_race reset_traffic \
-  sfence_giant sfence_remap sfence_remap48
+  sfence_giant sfence_remap sfence_remap48 nt_branch_end fence_queued ras_commit_wrap \
+  deep_bound ftq_full_taken3 tc_disable_traffic
 DV_MEASURE_RUNS := $(foreach k,$(DV_KERNELS),measure_$(k) measure_$(k)_tcoff)
 
 dv_program = $(firstword $(subst _, ,$(1)))
@@ -104,6 +105,30 @@ DV_ARGS_sfence_giant := +ready_pct=70 +interrupt_per_mille=0 +fence_per_mille=0 
 # makes a walk stale.
 DV_ARGS_sfence_remap := +fence_per_mille=0 +ptw_min=30 +ptw_max=80 +expect_stale_walk
 DV_ARGS_sfence_remap48 := +fence_per_mille=0 +ptw_min=30 +ptw_max=80 +expect_stale_walk
+# A not-taken branch at the end of a window block, the next block a stored line, then the
+# branch resolved taken. Replays restart fetch inside the cells and invalidations kill the
+# line of one cell, so that window blocks and trace blocks alternate.
+DV_ARGS_nt_branch_end := +interrupt_per_mille=30 +inval_per_mille=20 +inval_cold_pct=0 \
+  +resolve_min=6 +resolve_max=14 +require_cover=nt_end_before_trace
+# Random fences on top of the program's own fence.i, resolved late so that the front end
+# decodes ahead of each fence and the write queue fills.
+DV_ARGS_fence_queued := +fence_per_mille=40 +resolve_min=6 +resolve_max=20 \
+  +require_cover=fence_with_queued_line
+DV_ARGS_ras_commit_wrap := +commit_min=1 +commit_max=4 +interrupt_per_mille=8 \
+  +require_ras_checks +require_cover=return_past_wrap
+DV_ARGS_deep_bound := +ready_pct=100 +commit_min=30 +commit_max=60 +interrupt_per_mille=0 \
+  +fence_per_mille=0 +require_ras_checks +require_cover=deep_redirect_bound
+# Rename is held long enough for the FTQ to fill, and replays then name the oldest entry.
+DV_ARGS_ftq_full_taken3 := +ready_pct=100 +stall_every=300 +stall_length=150 \
+  +interrupt_per_mille=25 +fence_per_mille=0 +require_cover=oldest_repair_full_taken3
+DV_ARGS_tc_disable_traffic := +tc_toggle_per_mille=3 +fence_per_mille=0 \
+  +require_cover=tc_disable_hot
+DV_PROG_nt_branch_end := ntbranch
+DV_PROG_fence_queued := fencequeue
+DV_PROG_ras_commit_wrap := raswrap
+DV_PROG_deep_bound := deeprec
+DV_PROG_ftq_full_taken3 := taken3
+DV_PROG_tc_disable_traffic := chicken
 DV_PROG_straddle_fault := sv39
 DV_PROG_fencei_fill := smc
 DV_PROG_sfence_walk := sv39
