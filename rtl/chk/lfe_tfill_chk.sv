@@ -160,13 +160,16 @@ module lfe_tfill_chk #(
     return 0;
   endfunction
 
-  function automatic logic records_source(input logic [TFL_W-1:0] line);
+  // The location comes in as arguments, because an assertion samples a function's arguments
+  // but a simulator may read the signals named in its body after the clock edge.
+  function automatic logic records_source(input logic [TFL_W-1:0] line,
+                                          input logic [`LFE_IC_SET_W-1:0] set,
+                                          input logic [`LFE_IC_WAY_W-1:0] way);
     logic [SRC_W-1:0] src;
     records_source = 1'b0;
     for (int s = 0; s < SRCS; s++) begin
       src = line[`LFE_TFL_SRC_LSB+s*SRC_W+:SRC_W];
-      if (src[0] && src[1+:`LFE_IC_SET_W] == kill_set &&
-          src[1+`LFE_IC_SET_W+:`LFE_IC_WAY_W] == kill_way)
+      if (src[0] && src[1+:`LFE_IC_SET_W] == set && src[1+`LFE_IC_SET_W+:`LFE_IC_WAY_W] == way)
         records_source = 1'b1;
     end
   endfunction
@@ -286,7 +289,7 @@ module lfe_tfill_chk #(
 
   a_killed_not_written :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid && kill_valid |-> !records_source(
-      wr_line
+      wr_line, kill_set, kill_way
   ))
   else $error("killed trace line offered for writing");
 

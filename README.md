@@ -192,8 +192,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is met on crc (1.87) and matmul (1.67) and missed on the other eight kernels (worst 1.02 on hash, suite total 1.20), because both modes lose the same misprediction cycles and list, bits and hash lose most of their trace-cache gain to partial hits (`make measure`).
 - `target-timing`: `make synth` misses 2.5 ns at the slow corner by 306 ps on the netlist (ideal clock) and 5 ps in the layout estimate; the worst paths are P1's BTB transfers through the trace selection into the trace cache's read stop (-306 ps, 59 levels), the prefetch take cycle from the FTQ's prefetch pointer through the second ITLB port to the I-cache probe-tag address (-105 ps) and the FTQ's fetch pointer to its prefetch pointer (-54 ps); the counter, return-stack and commit-port paths that failed before are closed.
 - `second-path-loop`: on list's search loop, whose body is one block, the predicted path through the back edge is never built, because the second-path rule forces a single miss and the fill unit closes the new line at that block's end when the next block hits; the start keeps two lines that both end at the loop branch, so about 3,800 of 4,600 selections at that start are partial hits of 4 micro-ops instead of full hits of 6 (`measure_list`).
-- `p_fencei_fill`: in the second simulator the fill unit's checker sees a trace line that records a source killed in the same cycle offered for writing (`a_killed_not_written`, four times), since the fill-tracking and embedded-call changes; the golden-stream and fresh-line checks pass and the trace cache's own checker saw no killed line become valid, and the cause is not found.
-- `p_inval_race`: the same fill-unit assertion fires once in the second simulator on `callloop` with invalidations racing fills, with every golden-stream check passing; the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack.
 - `tc_callloop_tcoff`: the hot phase of `tccall` takes 381 P1 overrides against its limit of 103, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls; its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, which is the probable cause and is not proven.
 - `bpu-embedded_calls`: the run never holds 64 or more live return-stack pushes (it stays below 33), so its cover for a repair with a full speculative buffer fails; every history and return-stack check of the run passes.
