@@ -634,28 +634,41 @@ assertion. The concurrent forms of the FTQ properties are in ``lfe_ftq_chk`` and
 simulation that binds it, and the fill unit's clear and kill rules are asserted in
 ``lfe_tfill_chk`` in the same way.
 
-==============  ================  ========================================  =================
-Proof           Unit and size     What it proves                            Method
-==============  ================  ========================================  =================
-``ftq_order``   ``lfe_ftq``, 5    fetch, commit and truncation follow       induction
-                entries           allocation order                          (``abc pdr``)
-``tfill_kill``  ``lfe_tfill``,    no open or queued line holding bytes      bounded, 7 cycles
-                queue of 2 lines  from before a fence, clear or kill of     (``abc bmc3``)
-                                  their I-cache location is offered
-``ras_repair``  ``lfe_ras``,      top and depth equal the stack rebuilt     bounded, 5 cycles
-                8-bit addresses   from the committed blocks and the         (``smtbmc``)
-                                  correct path's actions
-==============  ================  ========================================  =================
+================  ================  ========================================  =================
+Proof             Unit and size     What it proves                            Method
+================  ================  ========================================  =================
+``ftq_order``     ``lfe_ftq``, 5    fetch, commit and truncation follow       induction
+                  entries           allocation order                          (``abc pdr``)
+``tfill_kill``    ``lfe_tfill``,    no open or queued line holding bytes      induction, depth
+                  queue of 2 lines  from before a fence, clear or kill of     2 (``smtbmc``)
+                                    their I-cache location is offered, and
+                                    every offered line records the location
+                                    of its bytes
+``tcache_inval``  ``lfe_tcache``,   no stored line or write in progress       induction, depth
+                  2 sets of 8 ways  holding bytes from before a fence, clear  2 (``smtbmc``)
+                                    or kill of their I-cache location is
+                                    delivered by a fetch read
+``ras_repair``    ``lfe_ras``,      top and depth equal the stack rebuilt     bounded, 5 cycles
+                  8-bit addresses   from the committed blocks and the         (``smtbmc``)
+                                    correct path's actions
+================  ================  ========================================  =================
 
 A bounded depth counts cycles from the first, in which reset is asserted. Induction covers
-every reachable state. ``make formal`` took 3 minutes 28 seconds on a loaded machine (45, 78
-and 84 seconds for the three proofs), so it is part of ``make ci``.
+every reachable state. ``make formal`` took 41, 22, 52 and 87 seconds for the four proofs, in
+table order, on a machine with a load average near 25, so it is part of ``make ci``.
 
 Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
 its proof: for ``ftq_order`` a commit taken without checking the fetch pointer, an At at slot 0
 that does not remove its entry, and a repair that leaves the fetch pointer in place; for
-``tfill_kill`` a write queue that ignores the clear; for ``ras_repair`` a repair that restores
-the depth without applying the block's actions again.
+``tfill_kill`` a write queue that ignores the clear and a group taken into a line in the cycle
+that kills its source; for ``tcache_inval`` a writer that takes a line whose source is killed
+in that cycle, a data write that sets the valid bit in a kill cycle, valid bits that ignore
+kills, and a write in progress that a kill of its own source does not cancel; for
+``ras_repair`` a repair that restores the depth without applying the block's actions again. The
+faults of ``tfill_kill`` and ``tcache_inval`` were run as bounded proofs of 9 and 12 cycles,
+which gave a trace for each. Leaving the change vector out of the fetch read's stop bit does
+not fail ``tcache_inval``, because a kill or clear in the read cycle already clears the valid
+bit that is read with the data. The stop bit serves lines held stale in P1.
 
 FTQ order
 ~~~~~~~~~
@@ -695,14 +708,57 @@ decoded from it with bit 31 of their instruction, which the fill unit only copie
 at the first fence.i or sfence.vma (``fence_clear``), cycle with ``tc_disable`` set, or kill of
 that location after a marked micro-op has entered. From the next cycle on no line offered to
 the trace cache (``wr_valid``) may hold a marked micro-op. A line offered in the cycle of the
-fence or kill itself is dropped by the trace cache, which is not part of this proof.
+fence or kill itself is dropped by the trace cache, which the next proof covers. In every cycle
+an offered line with a marked micro-op must also list the marked location among its sources,
+because the trace cache finds the lines to kill by their sources.
 
-The trace cache's valid bits, its writer and the fetch read are not proved. They hold 512 lines
-of source records behind two RAM macros, which is beyond what the tools decide here, and a
-smaller trace cache would need other ways and sets than the replacement tree and the set hash
-are written for. They are covered by the trace-cache unit testbench, by the ``lfe_tcache_chk``
-assertions (a valid bit falls only with its change-vector bit, every source of a valid line is
-valid in the I-cache) and by the self-modifying-code programs at the top level.
+The proof is by k-induction at depth 2, with the harness read by ``read_slang`` as in the next
+proof. Its invariants say that a marked group in the group register that is fit comes from the
+location, and none is fit once the location is stale; that the open line's sources are packed
+from the first up to its source count; and that the open line and every live queue slot that
+hold marks list the location, and hold none once it is stale.
+
+Trace-line invalidation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``tcache_inval`` proves the trace cache's half: the valid bits and source records, the writer
+with its write in progress, the data array and the fetch read. The proof's copies of the
+sources set 2 sets of the 8 ways (16 lines), 16-bit addresses and I-cache locations of 2 set
+bits and 1 way bit, and raise the RAM wrapper's flop limit so that the data array is the
+wrapper's flop model instead of macros. The replacement tree and the set hash work unchanged
+at this size. The lookup is cut away, so its P0 results, P1 candidates and stale flags are
+free in every cycle, and so are the writer's way choice and its check for a name the set
+already holds. A free value can only add behaviour, so the property holds for any lookup
+result and any replacement choice.
+
+The harness marks lines as the fill-unit proof does: one I-cache location is picked, and a
+marked line has bit 31 of an instruction set, which the trace cache only stores. It assumes of
+the write port what the fill-unit proof shows, namely that a marked line lists the location
+among its sources and that none is offered after the cycle of the first fence.i or
+sfence.vma, cycle with ``tc_disable`` set or kill of the location that follows a marked
+offer. From the next cycle on, no fetch read may succeed (``rd_ok``) with a marked micro-op.
+A read that returns data in the cycle of the fence or kill was made before it.
+
+The proof is by k-induction at depth 2. The harness is read with ``read_slang``, so that it
+can name the unit's registers, and it holds the watched location in a register with a free
+start value, because ``read_slang`` drops the ``anyconst`` attribute. The following invariants, each an assertion of its own, make
+the property inductive:
+
+* a busy writer that holds a marked line lists the location, and holds none once the location
+  is stale;
+* the line of a pending data write is not valid;
+* while the chicken bit stays set, no line is valid and the writer is idle;
+* a valid line with marks lists the location, and no valid line holds marks once the location
+  is stale;
+* once the location is stale, a read that can still succeed holds no marks.
+
+The I-cache sends a replacement of a valid line and an L2 invalidation that hits as the same
+kill broadcast, so one kill rule covers both. The two proofs meet at the write port: every
+line the fill unit offers meets the trace-cache proof's assumptions. Together they show that
+no micro-op of an open line, a queued line, a line being written or a stored line that was
+built before a fence.i, a chicken-bit clear, or a replacement or invalidation of one of its
+I-cache lines reaches the micro-op queue from the trace cache. Both halves hold in every
+reachable state.
 
 Return-stack repair
 ~~~~~~~~~~~~~~~~~~~

@@ -7,17 +7,32 @@ FORMAL_OUT := $(BUILD)/formal
 # four times, so the limit is well above a proof's 80 s on an idle machine.
 FORMAL_TIMEOUT ?= 1200
 
-FORMAL_PROOFS := ftq_order tfill_kill ras_repair
+FORMAL_PROOFS := ftq_order tfill_kill tcache_inval ras_repair
 
 FORMAL_FILES_ftq_order := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_ftq.v)
 FORMAL_FILES_tfill_kill := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh \
   lfe_tfill_lane.v lfe_tfill_queue.v lfe_tfill.v)
+FORMAL_FILES_tcache_inval := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_tcache_desc.vh \
+  lfe_ram_1rw.v lfe_tcache_lookup.v lfe_tcache_select.v lfe_tcache_write.v lfe_tcache.v)
 FORMAL_FILES_ras_repair := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_ras_apply.v \
   lfe_ras_find.v lfe_ras.v)
 
 # The return stack is proved with 8-bit addresses, because 64-bit ones leave the solver
 # undecided within the time limit. Only the copy of the defines is changed.
 FORMAL_EDIT_ras_repair := sed -i 's/^`define LFE_VA_W .*/`define LFE_VA_W 8/' lfe_defs.vh &&
+
+# The trace cache is proved with 2 sets of 8 ways, 16-bit addresses and I-cache locations of
+# 2 set bits and 1 way bit, and its RAMs as flops. The edits of the copies are checked, so
+# that a changed line fails the proof instead of leaving the full size in place.
+FORMAL_TC_DEFS := LFE_VA_W=16 LFE_TC_SETS=2 LFE_TC_SET_W=1 LFE_TC_LINES=16 LFE_TC_LINE_W=4 \
+  LFE_IC_SET_W=2 LFE_IC_WAY_W=1
+FORMAL_EDIT_tcache_inval := \
+  $(foreach d,$(FORMAL_TC_DEFS),sed -i 's/^`define $(word 1,$(subst =, ,$(d))) .*/`define $(subst =, ,$(d))/' lfe_defs.vh && \
+  grep -q '^`define $(subst =, ,$(d))$$' lfe_defs.vh &&) \
+  sed -i 's/^`define LFE_TC_TAG_W .*/`define LFE_TC_TAG_W 14/' lfe_tcache_desc.vh && \
+  grep -q '^`define LFE_TC_TAG_W 14$$' lfe_tcache_desc.vh && \
+  sed -i 's/FLOP_MAX_BITS = 4096;/FLOP_MAX_BITS = 1 << 20;/' lfe_ram_1rw.v && \
+  grep -q 'FLOP_MAX_BITS = 1 << 20;' lfe_ram_1rw.v &&
 
 # A proof passes only when the tool reports PASS within FORMAL_TIMEOUT seconds. A failed,
 # undecided, stopped or unreadable run fails the target after every proof has run.

@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 7
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_verilog -formal lfe_tfill_lane.v lfe_tfill_queue.v lfe_tfill.v tfill_kill.sv
+read_slang --top tfill_kill lfe_tfill_lane.v lfe_tfill_queue.v lfe_tfill.v tfill_kill.sv
 prep -top tfill_kill
 
 [files]

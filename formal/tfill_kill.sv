@@ -19,6 +19,9 @@ module tfill_kill #(
     input wire                              fl_unfit,
     input wire                              fl_gap,
 
+    input wire                      tr_valid,
+    input wire [`LFE_FTQ_IDX_W-1:0] tr_idx,
+
     input wire                      rep_valid,
     input wire                      rep_none,
     input wire [`LFE_FTQ_IDX_W-1:0] rep_idx,
@@ -38,9 +41,28 @@ module tfill_kill #(
   localparam integer UOP_W = `LFE_UOP_W;
   localparam integer UOPS = `LFE_TC_UOPS;
   localparam integer TCU_W = `LFE_TCU_W;
+  localparam integer SRCS = `LFE_TC_SRCS;
+  localparam integer SRC_W = `LFE_TC_SRC_W;
   // Bit 31 of the instruction is payload to the fill unit, so it marks the watched micro-ops.
   localparam integer MARK_UOP = `LFE_PDI_INSTR_LSB + `LFE_INSTR_W - 1;
   localparam integer MARK_TCU = `LFE_TCU_INSTR_LSB + `LFE_INSTR_W - 1;
+  localparam integer SRCS_W = SRCS * SRC_W;
+
+  function automatic logic uops_marked(input logic [UOPS*TCU_W-1:0] uops);
+    uops_marked = 1'b0;
+    for (int i = 0; i < UOPS; i++) if (uops[i*TCU_W+MARK_TCU]) uops_marked = 1'b1;
+  endfunction
+
+  function automatic logic srcs_record(input logic [SRCS_W-1:0] srcs,
+                                       input logic [`LFE_IC_SET_W-1:0] set,
+                                       input logic [`LFE_IC_WAY_W-1:0] way);
+    srcs_record = 1'b0;
+    for (int i = 0; i < SRCS; i++) begin
+      if (srcs[i*SRC_W] && srcs[i*SRC_W+1+:`LFE_IC_SET_W] == set &&
+          srcs[i*SRC_W+1+`LFE_IC_SET_W+:`LFE_IC_WAY_W] == way)
+        srcs_record = 1'b1;
+    end
+  endfunction
 
   wire wr_valid;
   wire [`LFE_TFL_W-1:0] wr_line;
@@ -60,6 +82,8 @@ module tfill_kill #(
       .fl_src_way  (fl_src_way),
       .fl_unfit    (fl_unfit),
       .fl_gap      (fl_gap),
+      .tr_valid    (tr_valid),
+      .tr_idx      (tr_idx),
       .rep_valid   (rep_valid),
       .rep_none    (rep_none),
       .rep_idx     (rep_idx),
@@ -79,8 +103,14 @@ module tfill_kill #(
   // WATCHED BYTES
   // Micro-ops decoded from one I-cache location carry the mark until the first fence, clear or
   // kill of that location. From then on no mark is sent, and none may reach the trace cache.
-  (* anyconst *) reg [`LFE_IC_SET_W-1:0] watch_set;
-  (* anyconst *) reg [`LFE_IC_WAY_W-1:0] watch_way;
+  // The location is held from a free start value, because read_slang keeps no anyconst.
+  reg [`LFE_IC_SET_W-1:0] watch_set;
+  reg [`LFE_IC_WAY_W-1:0] watch_way;
+
+  always @(posedge clk) begin
+    watch_set <= watch_set;
+    watch_way <= watch_way;
+  end
 
   reg started_reg;
   reg seen_reg;  // a marked micro-op has entered
@@ -108,12 +138,14 @@ module tfill_kill #(
   end
 
   reg line_marked;
+  reg line_records;  // the line lists the watched location as a source
   integer u;
   always @* begin
     line_marked = 1'b0;
     for (u = 0; u < UOPS; u = u + 1) begin
       if (wr_line[`LFE_TFL_UOP_LSB+u*TCU_W+MARK_TCU]) line_marked = 1'b1;
     end
+    line_records = srcs_record(wr_line[`LFE_TFL_SRC_LSB+:SRCS_W], watch_set, watch_way);
   end
 
   // INPUT RULES
@@ -130,11 +162,61 @@ module tfill_kill #(
     end
   end
 
-  // PROPERTY
+  // PROPERTIES
   // A line offered in the cycle of the fence, clear or kill itself is dropped by the trace
-  // cache, so the check starts in the next cycle.
+  // cache, so the first check starts in the next cycle. The second lets the trace cache find
+  // the line by its sources.
   always @* begin
     if (rst_n && started_reg && stale_reg) assert (!(wr_valid && line_marked));
+    if (rst_n && started_reg && wr_valid && line_marked) assert (line_records);
+  end
+
+  // INVARIANTS
+  // These make the properties inductive. They cover the registered group, the open line and
+  // every queue slot.
+  localparam integer INSTR_TOP = `LFE_INSTR_W - 1;
+
+  logic grp_marked;
+  logic open_marked;
+  logic [SRCS_W-1:0] open_srcs;
+  logic [QUEUE_DEPTH-1:0] slot_marked;
+  logic [QUEUE_DEPTH-1:0] slot_records;
+
+  always_comb begin
+    grp_marked = 1'b0;
+    for (int i = 0; i < LANES; i++) begin
+      if (dut.grp_valid_reg[i] && dut.grp_instr_reg[i][INSTR_TOP]) grp_marked = 1'b1;
+    end
+    open_marked = 1'b0;
+    for (int i = 0; i < UOPS; i++) if (dut.line_uop_reg[i][MARK_TCU]) open_marked = 1'b1;
+    for (int i = 0; i < SRCS; i++) open_srcs[i*SRC_W+:SRC_W] = dut.line_src_reg[i];
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      slot_marked[e] = uops_marked(dut.u_queue.line_reg[e][`LFE_TFL_UOP_LSB+:UOPS*TCU_W]);
+      slot_records[e] =
+          srcs_record(dut.u_queue.line_reg[e][`LFE_TFL_SRC_LSB+:SRCS_W], watch_set, watch_way);
+    end
+  end
+
+  always @* begin
+    if (rst_n && started_reg) begin
+      // a fit marked group comes from the location, and none is fit once it is stale
+      if (grp_marked && dut.grp_fit_reg)
+        assert (dut.grp_set_reg == watch_set && dut.grp_way_reg == watch_way);
+      if (grp_marked && stale_reg) assert (!dut.grp_fit_reg);
+
+      // the open line, with its sources packed from the first
+      for (int i = 0; i < SRCS; i++) begin
+        if (dut.line_valid_reg) assert (dut.line_src_reg[i][0] == (i < int'(dut.line_srcs_reg)));
+      end
+      if (dut.line_valid_reg && open_marked) assert (srcs_record(open_srcs, watch_set, watch_way));
+      if (dut.line_valid_reg && stale_reg) assert (!open_marked);
+
+      // queued lines
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        if (dut.u_queue.live_reg[e] && slot_marked[e]) assert (slot_records[e]);
+        if (dut.u_queue.live_reg[e] && stale_reg) assert (!slot_marked[e]);
+      end
+    end
   end
 
 endmodule

@@ -1,0 +1,24 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top tcache_inval lfe_ram_1rw.v lfe_tcache_lookup.v lfe_tcache_select.v lfe_tcache_write.v lfe_tcache.v tcache_inval.sv
+prep -top tcache_inval
+cutpoint w:dut.p1_cand_0 w:dut.p1_cand_1 w:dut.p1_better w:dut.p1_set w:dut.p1_first
+cutpoint w:dut.p1_stale w:dut.p0_fresh w:dut.p0_dropped
+cutpoint w:dut.u_write.way_choice w:dut.u_write.name_any
+opt_clean
+
+[files]
+lfe_defs.vh
+lfe_tcache_desc.vh
+lfe_ram_1rw.v
+lfe_tcache_lookup.v
+lfe_tcache_select.v
+lfe_tcache_write.v
+lfe_tcache.v
+tcache_inval.sv

@@ -83,9 +83,10 @@ top-level golden-stream tests in Verilator and in the second simulator, with the
 runs, a `TC_DISABLE` toggle variant of every directed run and the short forms of the integer
 kernel suite), `elab` (the whole design read by synthesis, refusing latches, loops, undriven and
 multiply driven nets), `mutants` (the planted-fault table, deliberate test bugs each run on a
-copy of the RTL) and `formal` (the SymbiYosys proofs of FTQ ordering, the fill unit's kills and
-return-stack repair, listed in the test plan's "Proofs"). Each Verilator build uses `VL_JOBS`
-threads (4 by default), so a shared machine can pass `VL_JOBS=2`.
+copy of the RTL) and `formal` (the SymbiYosys proofs of FTQ ordering, trace-line invalidation
+in the fill unit and the trace cache, and return-stack repair, listed in the test plan's
+"Proofs"). Each Verilator build uses `VL_JOBS` threads (4 by default), so a shared machine can
+pass `VL_JOBS=2`.
 
 Outside CI:
 
@@ -197,7 +198,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `bpu-embedded_calls`: the run never holds 64 or more live return-stack pushes (it stays below 33), so its cover for a repair with a full speculative buffer fails; every history and return-stack check of the run passes.
 - `itt_trace_exits`: this predictor-testbench case is not in the run list, because every seed tried puts two indirect-jump contexts in one ITT row, so the trace-exit target limit cannot be judged until its program avoids row sharing.
 - `formal-bound`: the redirect bound is not proved, because it spans every unit from next-PC select to the micro-op queue, beyond the proof tools at any size the design allows; it is checked on every redirect of the top-level runs instead.
-- `formal-tcache`: the trace cache's valid bits, write in progress and fetch read are not proved, because its 512 lines of source records and its RAM macros are beyond the proof tools; only the fill unit's open line and queue are proved, bounded at 7 cycles.
 - `pnr-large-units`: `lfe_uopq`, `lfe_tcache`, `lfe_ftq` and `lfe_npc` are not laid out, because a 32,000-cell unit took 30 minutes on the shared machine; the `lfe_npc` floorplan has never been run, and the `lfe_tcache` one was run before the tag array became one RAM per way.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
 - `synth-slew`: synthesis leaves 6,634 nets over the maximum slew and 161 over the maximum capacitance, mostly mid-fan-out logic nets and the unbuffered reset, which are left to the layout's repair.
