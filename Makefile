@@ -30,7 +30,7 @@ lint-slang:
 	$(SLANG) -q --top $(TOP) -I$(RTL_DIR) -F $(RTL_F) -F $(SIM_F) -F $(CHK_F)
 
 # TESTS
-test: test-units test-top test-sim2
+test: test-units test-regs test-top test-sim2
 
 test-units: test-ftq test-npc test-ras test-icache test-predecode test-bpu test-tcache
 
@@ -52,6 +52,7 @@ include dv/icache/icache.mk
 include dv/predecode/predecode.mk
 include dv/bpu/bpu.mk
 include dv/tcache/tcache.mk
+include dv/regs/regs.mk
 include dv/mutants/equiv.mk
 include formal/formal.mk
 include model/model.mk
