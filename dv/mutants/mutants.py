@@ -249,7 +249,9 @@ def run_base(test, build, tree):
     copy = os.path.join(build, f"base_{test}")
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(os.path.join(tree, "rtl"), os.path.join(copy, "rtl"))
-    return run_test(copy, tree, test), fired_logs(copy)
+    code, fired = run_test(copy, tree, test), fired_logs(copy)
+    print(f"base {test} done: exit {code}, {len(fired)} runs with a failed check", flush=True)
+    return code, fired
 
 
 def run_one(index, row, build, tree):
@@ -267,9 +269,14 @@ def run_one(index, row, build, tree):
     lines[line_no - 1] = new
     with open(target, "w") as source:
         source.write("\n".join(lines))
+    # Each row is reported as it ends, so that a long run shows its progress.
     if run_test(copy, tree, test) == 0:
+        print(f"row {index:02d} done at {place}: passed {test}", flush=True)
         return "SURVIVED", set(), place
-    return "failed", fired_logs(copy), place
+    fired = fired_logs(copy)
+    print(f"row {index:02d} done at {place}: failed {test}, checks fired in "
+          f"{', '.join(sorted(fired)) or 'no run'}", flush=True)
+    return "failed", fired, place
 
 
 def snapshot(build):
@@ -286,6 +293,8 @@ def snapshot(build):
 def run(units, build, jobs, only):
     rows = [(index, row) for index, row in enumerate(read_table())
             if (not units or row[0] in units) and (not only or index in only)]
+    if only:
+        rows.sort(key=lambda item: only.index(item[0]))
     if not rows:
         sys.exit("no mutant rows to run")
     build = os.path.abspath(build)
@@ -349,14 +358,15 @@ def main():
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    run_cmd.add_argument("--rows", default="", help="run only these row numbers, as 3,15,16")
+    run_cmd.add_argument("--rows", default="",
+                         help="run only these row numbers, in this order, as 3,15,16")
     run_cmd.add_argument("units", nargs="*")
     sub.add_parser("shares")
     args = parser.parse_args()
     if args.cmd == "draw":
         draw(args.unit, args.test, args.extra)
     elif args.cmd == "run":
-        sys.exit(run(args.units, args.build, args.jobs, {int(row) for row in args.rows.split(",") if row}))
+        sys.exit(run(args.units, args.build, args.jobs, [int(row) for row in args.rows.split(",") if row]))
     else:
         for unit, count in split_share().items():
             print(f"{unit}\t{count}")
