@@ -78,7 +78,8 @@ make ci
 ```
 
 It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the unit testbenches of
-the FTQ, next-PC select, return stack, I-cache, predecode, predictor and trace cache, and the
+the FTQ, next-PC select, return stack, I-cache, predecode, predictor and trace cache, a compile
+of `sw/lfe_regs.h` against the register map and the specification's register table, and the
 top-level golden-stream tests in Verilator and in the second simulator, with the trace-cache
 runs, a `TC_DISABLE` toggle variant of every directed run and the short forms of the integer
 kernel suite), `elab` (the whole design read by synthesis, refusing latches, loops, undriven and
