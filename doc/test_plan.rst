@@ -475,9 +475,11 @@ corner       ``cov_asid_sfence_during_walk``      sfence.vma with an ASID accept
                                                   deeper chain                                      ``recursion``
 4            ``cov_trace_embedded_call``          *model*, a trace block delivers a micro-op after  ``tc_callloop``,
                                                   a call inside it                                  ``suite_*``
-5            ``cov_kill_meets_group``             an I-cache kill in the cycle in which a group
-                                                  from the killed location reaches the fill unit
-6            ``cov_fence_with_queued_line``       fence.i or sfence.vma accepted while a line       ``fence_queued``
+5            ``cov_kill_meets_group``             an I-cache kill in the cycle in which a group     ``inval_race``,
+                                                  from the killed location reaches the fill unit    ``tc_inval_smc``,
+                                                                                                    ``tc_name_mismatch``
+6            ``cov_fence_with_queued_line``       fence.i or sfence.vma accepted while a line       ``fence_queued``,
+                                                                                                    ``tc_fencei_fill``, ``smc``
                                                   offered and not taken in the cycle before waits
                                                   in the write queue
 7            ``cov_oldest_repair_full_taken3``    *model*, a redirect names the oldest              ``ftq_full_taken3``,
@@ -513,7 +515,9 @@ planned      ``cov_tc_disable_hot``               *model*, ``TC_DISABLE`` writte
 ===========  ===================================  ================================================  ==============================
 
 The runs named are those of ``test-top`` whose coverage data held the point, from one pass of
-every ``test-top`` run on a build with ``--coverage-user``. A model point counts what the
+every ``test-top`` run on a build with ``--coverage-user``. Rows 5 and 6 come from a second
+pass of nine runs, after their covers had been corrected (a fill-unit group that meets its
+kill is already unfit, and a line is never offered in the cycle that clears it). A model point counts what the
 testbench can tell from the ports. ``cov_nt_end_before_trace`` cannot see whether the fill
 unit's line was open, and ``cov_redirect_fill_complete`` takes a group holding a ``jalr`` kind
 for one that completes the line, so it misses lines that end at eight micro-ops or three
