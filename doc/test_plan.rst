@@ -330,7 +330,7 @@ Run                      Program         Case and check                         
                                          comparison on.
 ``ftq_full_taken3``      ``taken3``      Trace lines of three taken transfers each   ``oldest_repair_full_taken3``
                                          (``jal`` hops and a taken branch). Rename
-                                         is held 150 cycles in every 300, so the
+                                         is held 120 cycles in every 200, so the
                                          FTQ fills, and replays then name the
                                          oldest entry. The history must equal the
                                          correct path's after every redirect.

@@ -119,8 +119,8 @@ DV_ARGS_ras_commit_wrap := +commit_min=1 +commit_max=4 +interrupt_per_mille=8 \
 DV_ARGS_deep_bound := +ready_pct=100 +commit_min=30 +commit_max=60 +interrupt_per_mille=0 \
   +fence_per_mille=0 +require_ras_checks +require_cover=deep_redirect_bound
 # Rename is held long enough for the FTQ to fill, and replays then name the oldest entry.
-DV_ARGS_ftq_full_taken3 := +ready_pct=100 +stall_every=300 +stall_length=150 \
-  +interrupt_per_mille=25 +fence_per_mille=0 +require_cover=oldest_repair_full_taken3
+DV_ARGS_ftq_full_taken3 := +ready_pct=100 +stall_every=200 +stall_length=120 \
+  +interrupt_per_mille=40 +fence_per_mille=0 +require_cover=oldest_repair_full_taken3
 DV_ARGS_tc_disable_traffic := +tc_toggle_per_mille=3 +fence_per_mille=0 \
   +require_cover=tc_disable_hot
 DV_PROG_nt_branch_end := ntbranch

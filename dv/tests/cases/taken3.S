@@ -1,6 +1,6 @@
 #include "common.h"
 
-#define ITERATIONS 400
+#define ITERATIONS 1500
 
   TEST_START fail_trap
 
