@@ -287,9 +287,9 @@ Directed cases
 ~~~~~~~~~~~~~~
 
 Six directed runs drive cases of the design review that need the trace cache, the return stack
-with its buffer, or a full FTQ. Each has a program of its own, which runs only in its run and
-the run's ``_tctoggle`` variant, and each fails unless it reached the cover named in the last
-column.
+with its buffer, or a full FTQ. Each has a program of its own, which runs only in that run,
+its ``_tctoggle`` variant and its run in the second simulator, and each fails unless it
+reached the cover named in the last column.
 
 =======================  ==============  ==========================================  ===========================
 Run                      Program         Case and check                              Required cover
