@@ -677,7 +677,8 @@ module lfe_tb_backend (
       if (m_redirect_taken && pc_seen.exists(cause.uop.pc) && pc_seen[cause.uop.pc] == 1) begin
         board.reach("unseen_taken_branch");
       end
-      if (cause.uop.xfer == `LFE_XFER_RET && board.ras_top_before[cause.g] != pend.target) begin
+      if (cause.uop.xfer == `LFE_XFER_RET && board.ras_depth_before[cause.g] != 0 &&
+          board.ras_top_before[cause.g] != pend.target) begin
         board.reach("return_past_wrap");
       end
     end
