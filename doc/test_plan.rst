@@ -631,8 +631,10 @@ sources in ``$(BUILD)/formal``. A proof passes only when the tool reports PASS w
 failed, undecided or stopped proof, or one that does not build, fails the target. Each harness (``formal/<proof>.sv``) drives the unit's inputs within
 the rules that the specification gives for them and states every property as an immediate
 assertion. The concurrent forms of the FTQ properties are in ``lfe_ftq_chk`` and run in every
-simulation that binds it, and the fill unit's clear and kill rules are asserted in
-``lfe_tfill_chk`` in the same way.
+simulation that binds it. The fill unit's clear and kill rules are asserted in
+``lfe_tfill_chk`` in the same way, and ``lfe_tcache_chk`` asserts that a fetch read succeeds
+only while no source recorded by the line's data write has been killed and no clear has come
+since that write (``a_read_fresh``).
 
 ================  ================  ========================================  =================
 Proof             Unit and size     What it proves                            Method

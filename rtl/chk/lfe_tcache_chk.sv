@@ -351,6 +351,38 @@ module lfe_tcache_chk (
       rd_valid
   ) && valid_reg[rd_line_reg]);
 
+  // A line reads out only while no source that its data write recorded has been killed and no
+  // clear has come since that write. A kill in the read's data cycle itself does not count.
+  logic [ LINES-1:0] fresh_reg;
+  logic [SRCS_W-1:0] written_src[LINES];
+
+  always_ff @(posedge clk) begin
+    if (data_commit) written_src[data_line] <= write_line[`LFE_TFL_SRC_LSB+:SRCS_W];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_reg <= '0;
+    end else begin
+      for (int line = 0; line < LINES; line++) begin
+        logic hit;
+        hit = 1'b0;
+        for (int src = 0; src < SRCS; src++) begin
+          logic [SRC_W-1:0] rec;
+          rec = written_src[line][src*SRC_W+:SRC_W];
+          if (rec[0] && rec[1+:IC_SET_W] == kill_set && rec[1+IC_SET_W+:IC_WAY_W] == kill_way)
+            hit = 1'b1;
+        end
+        if (clear_now || (kill_valid && hit)) fresh_reg[line] <= 1'b0;
+      end
+      if (data_commit) fresh_reg[data_line] <= 1'b1;
+    end
+  end
+
+  a_read_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ok |-> fresh_reg[rd_line_reg])
+  else $error("trace line read out after a kill of its source or a clear");
+
   // SOURCES VALID IN THE I-CACHE
   // Every location recorded by a valid line, or by the write in progress, holds a valid
   // I-cache line.
