@@ -650,6 +650,8 @@ Proof             Unit and size     What it proves                            Me
                   2 sets of 8 ways  holding bytes from before a fence, clear  2 (``smtbmc``)
                                     or kill of their I-cache location is
                                     delivered by a fetch read
+``uopq_first``    ``lfe_uopq``, 32  the first group after a flush is on the   induction, depth
+                  entries           output in the next cycle                  2 (``smtbmc``)
 ``ras_repair``    ``lfe_ras``,      top and depth equal the stack rebuilt     bounded, 5 cycles
                   8-bit addresses   from the committed blocks and the         (``smtbmc``)
                                     correct path's actions
@@ -786,17 +788,60 @@ The harness is written against the return stack with several pushes per block (p
 long to keep the target near five minutes, so ``ras_repair.sby`` stays at 5. In simulation the same property is checked by the testbench, which compares
 ``u_obs.ras_top`` and ``u_obs.ras_depth`` with its reference model after every redirect.
 
+First group after a flush
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``uopq_first`` runs the micro-op queue at full size with every input free, apart from the
+rules its writers keep: a group is packed from lane 0, a decoded and a trace group never come
+in the same cycle, and a group never holds more micro-ops than ``free_count``. From a flush or
+reset until a group is written, the queue is empty. In the cycle after the first group is
+written, ``m_uop_valid`` must equal that group's lanes and lane 0 must hold its first micro-op.
+An invariant (both pointers equal and the output register empty while the queue is empty)
+makes the property inductive at depth 2. A queue that loads its output register only while
+rename is ready fails the proof with a trace of 3 cycles.
+
 Redirect bound
 ~~~~~~~~~~~~~~
 
 The bound on the first micro-op after a redirect is not proved. It is stated at the ports of
-``lfe_top`` and depends on next-PC select, the predictors, the FTQ, the ITLB, the I-cache,
-predecode, decode and the micro-op queue in turn, which together are far beyond these tools.
-At a smaller boundary, ``lfe_npc`` with ``lfe_ftq``, the path holds the BTB, TAGE and return
-stack arrays, whose responses would all have to be abstracted, and the proof would then show
-little more than the two registered stages. The bound is measured instead on every redirect of
-every top-level run, where the testbench checks the limits of *Larawag-IFU interface
-specification*, "Redirect bound", and ``make measure`` reports the largest count.
+``lfe_top``, and the whole path is far beyond these tools at any size the design allows. We
+split it instead into one latency per unit along the I-cache-hit path of *Larawag-IFU
+microarchitecture*, "Pipeline", under the specification's preconditions (rename ready, ITLB and
+I-cache hits, the FTQ not full of entries older than the redirect point):
+
+====================  ============================  =================================  =============
+Step                  Units                         Latency                            Proved
+====================  ============================  =================================  =============
+redirect to repair    ``lfe_ftq``                   repair in the cycle after the      ``ftq_order``
+                                                    redirect is sampled
+repair to FTQ write   ``lfe_npc``                   P0 and P1 in the next two cycles,  no
+                                                    entry written at the end of P1
+FTQ write to fetch    ``lfe_ftq``                   entry offered in the next cycle,   ``ftq_order``
+                                                    room for the write
+fetch to bundle       ``lfe_fseq``, ``lfe_itlb``,   F0 and F1                          no
+                      ``lfe_icache``
+bundle to group       ``lfe_predecode``             F2                                 no
+group to rename       ``lfe_decode``,               F3, output register, transfer at   ``uopq_first``
+                      ``lfe_uopq``                  the next edge
+====================  ============================  =================================  =============
+
+The latencies add up to the 8 cycles of the limit, because each step starts in the cycle after
+the previous one ends and the steps pass one block along without waiting on each other. Three
+steps are proved. ``ftq_order`` shows, in every reachable state of a 5-entry FTQ, that
+``rep_valid`` is asserted exactly in the cycle after a back-end redirect is registered,
+``fetch_valid`` exactly while an unfetched entry exists and no repair is applied, and
+``bpu_wr_ready`` exactly while the FTQ is not full and no repair is applied. ``uopq_first``
+shows that the first group written into the micro-op queue after a flush or reset is on
+``m_uop_valid`` in the next cycle with its first micro-op in lane 0, so it transfers at the
+next edge while rename is ready. Decode has no register on this step. Of the other steps,
+P0 and P1 depend on the BTB, ITT, TAGE, return-stack and trace tag arrays accepting the first
+lookup after a repair, and F0 and F1 on the ITLB and the I-cache macros answering with a hit.
+A proof of each would need its arrays cut at their ports and their answers assumed. These
+harnesses are not written, and neither is one for predecode's step. The trace-hit path also
+passes the trace cache's write hold and the bypass read, which are not proved either. The bound
+is measured instead on every redirect of every top-level run, where the testbench checks the
+limits of *Larawag-IFU interface specification*, "Redirect bound", and ``make measure`` reports
+the largest count.
 
 Planted faults
 --------------
