@@ -58,11 +58,19 @@ module lfe_ftq_chk #(
   int bpu_dist;
   int fetch_dist;
   int pf_dist;
+  // The distances of named entries are worked out here, not in the assertions, because a
+  // simulator may read the commit pointer inside a function after the clock edge.
+  int redirect_dist;
+  int dec_dist;
+  int trc_dist;
 
   always_comb begin
-    bpu_dist   = ptr_dist(bpu_ptr_reg);
-    fetch_dist = ptr_dist(fetch_ptr_reg);
-    pf_dist    = ptr_dist(pf_ptr_reg);
+    bpu_dist      = ptr_dist(bpu_ptr_reg);
+    fetch_dist    = ptr_dist(fetch_ptr_reg);
+    pf_dist       = ptr_dist(pf_ptr_reg);
+    redirect_dist = idx_dist(s_redirect_ftq_idx);
+    dec_dist      = idx_dist(dec_rdr_idx);
+    trc_dist      = idx_dist(trc_rdr_idx);
   end
 
   logic [DEPTH-1:0] fetched_reg;  // taken by fetch since written or since the last repair
@@ -161,23 +169,17 @@ module lfe_ftq_chk #(
   a_redirect_fetched :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_redirect_valid && s_redirect_ftq_valid |->
-      s_redirect_ftq_idx <= LAST_IDX && idx_dist(
-      s_redirect_ftq_idx
-  ) < fetch_dist)
+      s_redirect_ftq_idx <= LAST_IDX && redirect_dist < fetch_dist)
   else $error("ftq: redirect names entry %0d, not a fetched live entry", s_redirect_ftq_idx);
 
   a_dec_redirect_fetched :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_rdr_valid |-> dec_rdr_idx <= LAST_IDX && idx_dist(
-      dec_rdr_idx
-  ) < fetch_dist)
+      dec_rdr_valid |-> dec_rdr_idx <= LAST_IDX && dec_dist < fetch_dist)
   else $error("ftq: decode redirect names entry %0d, not a fetched live entry", dec_rdr_idx);
 
   a_trc_redirect_fetched :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trc_rdr_valid |-> trc_rdr_idx <= LAST_IDX && idx_dist(
-      trc_rdr_idx
-  ) < fetch_dist)
+      trc_rdr_valid |-> trc_rdr_idx <= LAST_IDX && trc_dist < fetch_dist)
   else $error("ftq: trace redirect names entry %0d, not a fetched live entry", trc_rdr_idx);
 
   a_suppress_trace_only :
