@@ -658,8 +658,9 @@ Proof             Unit and size     What it proves                            Me
 ================  ================  ========================================  =================
 
 A bounded depth counts cycles from the first, in which reset is asserted. Induction covers
-every reachable state. ``make formal`` took 41, 22, 52 and 87 seconds for the four proofs, in
-table order, on a machine with a load average near 25, so it is part of ``make ci``.
+every reachable state. ``make formal`` took 3 minutes 31 seconds (38, 25, 51, 13 and 83 seconds
+for the five proofs, in table order) on a machine with a load average near 25, so it is part of
+``make ci``.
 
 Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
 its proof: for ``ftq_order`` a commit taken without checking the fetch pointer, an At at slot 0
@@ -668,9 +669,10 @@ that does not remove its entry, and a repair that leaves the fetch pointer in pl
 that kills its source; for ``tcache_inval`` a writer that takes a line whose source is killed
 in that cycle, a data write that sets the valid bit in a kill cycle, valid bits that ignore
 kills, and a write in progress that a kill of its own source does not cancel; for
-``ras_repair`` a repair that restores the depth without applying the block's actions again. The
-faults of ``tfill_kill`` and ``tcache_inval`` were run as bounded proofs of 9 and 12 cycles,
-which gave a trace for each. Leaving the change vector out of the fetch read's stop bit does
+``uopq_first`` an output register loaded only while rename is ready; for ``ras_repair`` a
+repair that restores the depth without applying the block's actions again. The faults of
+``tfill_kill``, ``tcache_inval`` and ``uopq_first`` were run as bounded proofs of 9, 12 and 6
+cycles, which gave a trace for each. Leaving the change vector out of the fetch read's stop bit does
 not fail ``tcache_inval``, because a kill or clear in the read cycle already clears the valid
 bit that is read with the data. The stop bit serves lines held stale in P1.
 
@@ -797,8 +799,7 @@ in the same cycle, and a group never holds more micro-ops than ``free_count``. F
 reset until a group is written, the queue is empty. In the cycle after the first group is
 written, ``m_uop_valid`` must equal that group's lanes and lane 0 must hold its first micro-op.
 An invariant (both pointers equal and the output register empty while the queue is empty)
-makes the property inductive at depth 2. A queue that loads its output register only while
-rename is ready fails the proof with a trace of 3 cycles.
+makes the property inductive at depth 2.
 
 Redirect bound
 ~~~~~~~~~~~~~~
