@@ -636,26 +636,28 @@ simulation that binds it. The fill unit's clear and kill rules are asserted in
 only while no source recorded by the line's data write has been killed and no clear has come
 since that write (``a_read_fresh``).
 
-================  ================  ========================================  =================
-Proof             Unit and size     What it proves                            Method
-================  ================  ========================================  =================
-``ftq_order``     ``lfe_ftq``, 5    fetch, commit and truncation follow       induction
-                  entries           allocation order                          (``abc pdr``)
-``tfill_kill``    ``lfe_tfill``,    no open or queued line holding bytes      induction, depth
-                  queue of 2 lines  from before a fence, clear or kill of     2 (``smtbmc``)
-                                    their I-cache location is offered, and
-                                    every offered line records the location
-                                    of its bytes
-``tcache_inval``  ``lfe_tcache``,   no stored line or write in progress       induction, depth
-                  2 sets of 8 ways  holding bytes from before a fence, clear  2 (``smtbmc``)
-                                    or kill of their I-cache location is
-                                    delivered by a fetch read
-``uopq_first``    ``lfe_uopq``, 32  the first group after a flush is on the   induction, depth
-                  entries           output in the next cycle                  2 (``smtbmc``)
-``ras_repair``    ``lfe_ras``,      top and depth equal the stack rebuilt     bounded, 5 cycles
-                  8-bit addresses   from the committed blocks and the         (``smtbmc``)
-                                    correct path's actions
-================  ================  ========================================  =================
+===================  =================  ========================================  =================
+Proof                Unit and size      What it proves                            Method
+===================  =================  ========================================  =================
+``ftq_order``        ``lfe_ftq``, 5     fetch, commit and truncation follow       induction
+                     entries            allocation order                          (``abc pdr``)
+``tfill_kill``       ``lfe_tfill``,     no open or queued line holding bytes      induction, depth
+                     queue of 2 lines   from before a fence, clear or kill of     2 (``smtbmc``)
+                                        their I-cache location is offered, and
+                                        every offered line records the location
+                                        of its bytes
+``tcache_inval``     ``lfe_tcache``,    no stored line or write in progress       induction, depth
+                     2 sets of 8 ways   holding bytes from before a fence, clear  2 (``smtbmc``)
+                                        or kill of their I-cache location is
+                                        delivered by a fetch read
+``predecode_first``  ``lfe_predecode``  the first bundle after a flush gives its  induction, depth
+                                        group in the next cycle                   2 (``smtbmc``)
+``uopq_first``       ``lfe_uopq``, 32   the first group after a flush is on the   induction, depth
+                     entries            output in the next cycle                  2 (``smtbmc``)
+``ras_repair``       ``lfe_ras``,       top and depth equal the stack rebuilt     bounded, 5 cycles
+                     8-bit addresses    from the committed blocks and the         (``smtbmc``)
+                                        correct path's actions
+===================  =================  ========================================  =================
 
 A bounded depth counts cycles from the first, in which reset is asserted. Induction covers
 every reachable state. ``make formal`` took 3 minutes 31 seconds (38, 25, 51, 13 and 83 seconds
@@ -669,10 +671,11 @@ that does not remove its entry, and a repair that leaves the fetch pointer in pl
 that kills its source; for ``tcache_inval`` a writer that takes a line whose source is killed
 in that cycle, a data write that sets the valid bit in a kill cycle, valid bits that ignore
 kills, and a write in progress that a kill of its own source does not cancel; for
-``uopq_first`` an output register loaded only while rename is ready; for ``ras_repair`` a
-repair that restores the depth without applying the block's actions again. The faults of
-``tfill_kill``, ``tcache_inval`` and ``uopq_first`` were run as bounded proofs of 9, 12 and 6
-cycles, which gave a trace for each. Leaving the change vector out of the fetch read's stop bit does
+``predecode_first`` a group emitted only in the second cycle of a bundle; for ``uopq_first``
+an output register loaded only while rename is ready; for ``ras_repair`` a repair that restores
+the depth without applying the block's actions again. The faults of ``tfill_kill``,
+``tcache_inval``, ``predecode_first`` and ``uopq_first`` were run as bounded proofs of 9, 12, 6
+and 6 cycles, which gave a trace for each. Leaving the change vector out of the fetch read's stop bit does
 not fail ``tcache_inval``, because a kill or clear in the read cycle already clears the valid
 bit that is read with the data. The stop bit serves lines held stale in P1.
 
@@ -790,8 +793,17 @@ The harness is written against the return stack with several pushes per block (p
 long to keep the target near five minutes, so ``ras_repair.sby`` stays at 5. In simulation the same property is checked by the testbench, which compares
 ``u_obs.ras_top`` and ``u_obs.ras_depth`` with its reference model after every redirect.
 
-First group after a flush
-~~~~~~~~~~~~~~~~~~~~~~~~~
+First bundle and first group after a flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``predecode_first`` runs predecode at full size with every input free. From a flush or reset
+until the fetch buffer offers a bundle, predecode holds nothing. The first bundle is taken to
+meet the preconditions of the redirect bound: it is not the second half of a straddling
+instruction, its first instruction ends inside the window and inside the block, no flush or
+repair comes in its cycle, and the micro-op queue is empty, as it is after the flush. In the
+next cycle ``pd_valid`` must hold lane 0. An invariant (no second phase, drop or carried half
+while no bundle has come) makes the property inductive at depth 2.
+
 
 ``uopq_first`` runs the micro-op queue at full size with every input free, apart from the
 rules its writers keep: a group is packed from lane 0, a decoded and a trace group never come
@@ -821,28 +833,29 @@ FTQ write to fetch    ``lfe_ftq``                   entry offered in the next cy
                                                     room for the write
 fetch to bundle       ``lfe_fseq``, ``lfe_itlb``,   F0 and F1                          no
                       ``lfe_icache``
-bundle to group       ``lfe_predecode``             F2                                 no
+bundle to group       ``lfe_predecode``             F2                                 ``predecode_first``
 group to rename       ``lfe_decode``,               F3, output register, transfer at   ``uopq_first``
                       ``lfe_uopq``                  the next edge
 ====================  ============================  =================================  =============
 
 The latencies add up to the 8 cycles of the limit, because each step starts in the cycle after
-the previous one ends and the steps pass one block along without waiting on each other. Three
+the previous one ends and the steps pass one block along without waiting on each other. Four
 steps are proved. ``ftq_order`` shows, in every reachable state of a 5-entry FTQ, that
 ``rep_valid`` is asserted exactly in the cycle after a back-end redirect is registered,
 ``fetch_valid`` exactly while an unfetched entry exists and no repair is applied, and
-``bpu_wr_ready`` exactly while the FTQ is not full and no repair is applied. ``uopq_first``
-shows that the first group written into the micro-op queue after a flush or reset is on
-``m_uop_valid`` in the next cycle with its first micro-op in lane 0, so it transfers at the
-next edge while rename is ready. Decode has no register on this step. Of the other steps,
-P0 and P1 depend on the BTB, ITT, TAGE, return-stack and trace tag arrays accepting the first
-lookup after a repair, and F0 and F1 on the ITLB and the I-cache macros answering with a hit.
-A proof of each would need its arrays cut at their ports and their answers assumed. These
-harnesses are not written, and neither is one for predecode's step. The trace-hit path also
-passes the trace cache's write hold and the bypass read, which are not proved either. The bound
-is measured instead on every redirect of every top-level run, where the testbench checks the
-limits of *Larawag-IFU interface specification*, "Redirect bound", and ``make measure`` reports
-the largest count.
+``bpu_wr_ready`` exactly while the FTQ is not full and no repair is applied.
+``predecode_first`` shows that the first bundle after a flush gives its group in the next
+cycle, and ``uopq_first`` that the first group written into the micro-op queue after a flush
+is on ``m_uop_valid`` in the next cycle with its first micro-op in lane 0, so it transfers at
+the next edge while rename is ready. Decode has no register on this step. The two remaining
+steps depend on arrays: P0 and P1 on the BTB, ITT, TAGE, return-stack and trace tag arrays
+accepting the first lookup after a repair, and F0 and F1 on the ITLB and the I-cache macros
+answering with a hit. A proof of each would need its arrays cut at their ports and their
+answers assumed, and these harnesses are not written. The trace-hit path also passes the trace
+cache's write hold and the bypass read, which are not proved either. The bound is measured
+instead on every redirect of every top-level run, where the testbench checks the limits of
+*Larawag-IFU interface specification*, "Redirect bound", and ``make measure`` reports the
+largest count.
 
 Planted faults
 --------------

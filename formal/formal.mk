@@ -7,13 +7,15 @@ FORMAL_OUT := $(BUILD)/formal
 # four times, so the limit is well above a proof's 80 s on an idle machine.
 FORMAL_TIMEOUT ?= 1200
 
-FORMAL_PROOFS := ftq_order tfill_kill tcache_inval uopq_first ras_repair
+FORMAL_PROOFS := ftq_order tfill_kill tcache_inval predecode_first uopq_first ras_repair
 
 FORMAL_FILES_ftq_order := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_ftq.v)
 FORMAL_FILES_tfill_kill := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh \
   lfe_tfill_lane.v lfe_tfill_queue.v lfe_tfill.v)
 FORMAL_FILES_tcache_inval := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_tcache_desc.vh \
   lfe_ram_1rw.v lfe_tcache_lookup.v lfe_tcache_select.v lfe_tcache_write.v lfe_tcache.v)
+FORMAL_FILES_predecode_first := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_rvc_expand.v \
+  lfe_predecode.v)
 FORMAL_FILES_uopq_first := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_uopq.v)
 FORMAL_FILES_ras_repair := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_ras_apply.v \
   lfe_ras_find.v lfe_ras.v)
