@@ -38,6 +38,10 @@ Target              Unit                What it drives
                                         expansion table, right and wrong predictions, straddles
                                         with and without a faulting continuation, first-window
                                         faults, credit stalls, flushes and kills
+``test-regs``       ``sw/lfe_regs.h``   a C compile of the header with one static assertion per
+                                        offset of the RTL's register map and of the register table
+                                        in the interface specification, the ``TC_DISABLE`` bit and
+                                        the hart ID width, and a count of the offsets on each side
 ==================  ==================  ============================================================
 
 Predictor unit testbench
