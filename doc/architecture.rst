@@ -399,7 +399,6 @@ Port                   Dir    Meaning
 ``tc_hit`` ...         in     trace selection for the block in P1 (hit, partial, way, set, len,
 ``tc_exit_end``               path, records, exit kind, direction, next, fall and end)
 ``tc_xret``            in     return address of each record of kind ``CALL``, zero for others
-``tc_suppress``        out    the block in P1 ignores its trace hit
 ``override_event``     out    P1 overrode in this cycle
 =====================  =====  ===================================================================
 
@@ -566,7 +565,7 @@ Repair and commit
 
 A repair sets ``pc_reg`` to ``rep_target``, empties P1, restores the history and the return
 stack and trains the micro-BTB, all in the repair cycle. With ``rep_tc_suppress`` the next block
-ignores its trace hit, and ``tc_suppress`` shows it while that block is in P1.
+ignores its trace hit.
 
 The return stack is restored to the named entry's checkpoint, and the actions of the corrected
 entry (``rep_blk``) are applied again, so the stack is exact at every slot. The FTQ cuts the
@@ -834,7 +833,7 @@ Port                       Dir    Meaning
 ``rep_*``                  out    repair, see ``lfe_npc``
 ``rep_idx``,               out    the named entry, slot and whether the slot is squashed, for the
 ``rep_slot``, ``rep_at``          fill unit
-``trn_valid/idx/blk``,     out    committed entry, one per cycle, for training
+``trn_valid/blk``,         out    committed entry, one per cycle, for training
 ``trn_fall``
 =========================  =====  ===============================================================
 
@@ -1488,7 +1487,6 @@ Port                              Dir    Meaning
 ``kill_valid/set/way``            in     I-cache kill broadcast
 ``chg_vec``                       out    lines killed, cleared or rewritten (one bit per
                                          ``{set, way}``)
-``hit_event``, ``partial_event``  out    a full or partial hit in the first P1 cycle of a block
 ``fill_event``                    out    a line became valid
 ``kill_event``                    out    a kill cleared at least one valid line
 ================================  =====  =========================================================
@@ -1610,9 +1608,7 @@ recorded by the fill unit, which npc replaces with the RAS or ITT target.
 **Changes in P1.** A candidate whose line is killed, cleared or rewritten while A is in P1
 stays in ``chg_vec`` in every cycle from the next one until the following ``adv`` edge. The FTQ
 therefore marks A's entry in the cycle it is written, however long P1 waits. The extra bits
-can only mark entries that name the old content of that line. ``hit_event`` and
-``partial_event`` are high in the first cycle after ``adv`` when the selection gives a full or
-a partial hit, whether the block is later written or not.
+can only mark entries that name the old content of that line.
 
 Writes
 ^^^^^^

@@ -198,8 +198,8 @@ The checks are these:
   compared in every cycle with a model of the writer, the valid bits, the replacement trees and
   the candidates held in P0 and P1.
 * For every block in P1 the selection is compared with the one computed from the model's lines
-  and ``p1_pred`` (miss, full hit, partial hit with its prefix and exit), in every P1 cycle,
-  with ``hit_event`` and ``partial_event`` in the first. The model keeps each line's
+  and ``p1_pred`` (miss, full hit, partial hit with its prefix and exit), in every P1 cycle.
+  The model keeps each line's
   disagreement count and leaves a line out of the compare as the unit section says, and the
   random runs must reach such a forced miss and a refused lookup.
 * Every data read is checked for ``rd_ok``, and ``rd_uops`` must equal the line written there
@@ -677,7 +677,8 @@ that:
 * the repair source and the named entry follow the priority of back-end, decode and trace
   redirects;
 * a commit retires the oldest entry, and only once fetch has taken it, so commit never passes an
-  unfetched entry;
+  unfetched entry (each block carries its entry's index in the low bits of its start, so the
+  training read-out shows which entry it retires);
 * after a repair exactly the entries up to the named one are left (the named one too, unless
   an At at slot 0 removes it), which the checks above then see.
 

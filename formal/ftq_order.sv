@@ -55,7 +55,7 @@ module ftq_order #(
   wire                  rep_none;
   wire [     IDX_W-1:0] rep_idx;
   wire                  trn_valid;
-  wire [     IDX_W-1:0] trn_idx;
+  wire [`LFE_BLK_W-1:0] trn_blk;
 
   lfe_ftq #(
       .DEPTH(DEPTH),
@@ -116,8 +116,7 @@ module ftq_order #(
       .rep_slot            (),
       .rep_at              (),
       .trn_valid           (trn_valid),
-      .trn_idx             (trn_idx),
-      .trn_blk             (),
+      .trn_blk             (trn_blk),
       .trn_fall            ()
   );
 
@@ -273,6 +272,10 @@ module ftq_order #(
 
       // the trace bypass takes a block only when nothing is left to fetch
       if (bpu_wr_take) assume (bpu_wr_valid && fetched_reg == count_reg);
+
+      // Each block carries the index of its entry in the low bits of its start, so that the
+      // training read-out shows which entry it retires.
+      if (bpu_wr_valid) assume (bpu_wr_blk[`LFE_BLK_START_LSB+:IDX_W] == idx_at(head_reg, count_reg));
     end
   end
 
@@ -299,7 +302,7 @@ module ftq_order #(
 
       // commit retires the oldest entry, and only once it has been fetched
       assert (trn_valid == exp_trn_valid_reg);
-      if (trn_valid) assert (trn_idx == exp_trn_idx_reg);
+      if (trn_valid) assert (trn_blk[`LFE_BLK_START_LSB+:IDX_W] == exp_trn_idx_reg);
 
       // shadow queue stays in range
       assert (count_reg <= FULL && fetched_reg <= count_reg && head_reg <= LAST_IDX);

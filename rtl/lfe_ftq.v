@@ -86,7 +86,6 @@ module lfe_ftq #(
 
     // training read-out
     output wire                  trn_valid,
-    output wire [     IDX_W-1:0] trn_idx,
     output wire [`LFE_BLK_W-1:0] trn_blk,
     output wire [ `LFE_VA_W-1:0] trn_fall
 );
@@ -548,7 +547,6 @@ module lfe_ftq #(
   wire trn_fixed = rep_rewrite && (rep_idx == trn_idx_reg);
 
   assign trn_valid = trn_valid_reg;
-  assign trn_idx   = trn_idx_reg;
   assign trn_blk   = trn_fixed ? fix_blk : entry_view[trn_idx_reg];
   assign trn_fall  = trn_fixed ? {rep_ras_addr[VA_W-1:1], 1'b0} : {fall_view[trn_idx_reg], 1'b0};
 

@@ -62,7 +62,6 @@ module lfe_npc (
     input  wire [             `LFE_VA_W-1:0] tc_exit_next,
     input  wire [             `LFE_VA_W-1:0] tc_exit_fall,
     input  wire [                       3:0] tc_exit_end,
-    output wire                              tc_suppress,
 
     // events
     output wire override_event
@@ -713,7 +712,6 @@ module lfe_npc (
   assign tc_lk_pc = lk_pc;
   assign tc_adv = adv;
   assign tc_pred = tage_pred;
-  assign tc_suppress = p1_valid_reg && p1_suppress_reg;
 
   assign override_event = override;
 

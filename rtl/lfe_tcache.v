@@ -54,8 +54,6 @@ module lfe_tcache (
     output wire                     wr_abort,
 
     // events
-    output wire hit_event,
-    output wire partial_event,
     output wire fill_event,
     output wire kill_event
 );
@@ -546,8 +544,6 @@ module lfe_tcache (
   assign rd_uops = data_rdata[`LFE_TCW_UOP_LSB+:UOPS_W];
 
   // EVENTS
-  assign hit_event = p1_first && p1_hit && !p1_partial;
-  assign partial_event = p1_first && p1_partial;
   assign fill_event = data_commit;
   assign kill_event = |killed;
 

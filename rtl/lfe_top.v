@@ -143,11 +143,9 @@ module lfe_top (
   wire                                  rep_tc_suppress;
   wire [                 `LFE_VA_W-1:0] ftq_wr_fall;
   wire [                 `LFE_VA_W-1:0] trn_fall;
-  wire                                  tc_suppress;
   wire                                  override_event;
 
   wire                                  trn_valid;
-  wire [            `LFE_FTQ_IDX_W-1:0] trn_idx;
   wire [                `LFE_BLK_W-1:0] trn_blk;
 
   wire                                  dec_rdr_valid;
@@ -261,8 +259,6 @@ module lfe_top (
   wire                                  tc_wr_ready;
   wire [                `LFE_TFL_W-1:0] tc_wr_line;
   wire                                  tc_wr_abort;
-  wire                                  tc_lookup_hit_event;
-  wire                                  tc_lookup_partial_event;
   wire                                  tc_fill_event;
   wire                                  tc_kill_event;
   wire                                  tc_drop_event;
@@ -321,7 +317,6 @@ module lfe_top (
       .tc_exit_next   (tc_exit_next),
       .tc_exit_fall   (tc_exit_fall),
       .tc_exit_end    (tc_exit_end),
-      .tc_suppress    (tc_suppress),
       .override_event (override_event)
   );
 
@@ -381,7 +376,6 @@ module lfe_top (
       .rep_ras_addr        (rep_ras_addr),
       .rep_tc_suppress     (rep_tc_suppress),
       .trn_valid           (trn_valid),
-      .trn_idx             (trn_idx),
       .trn_blk             (trn_blk),
       .trn_fall            (trn_fall)
   );
@@ -592,8 +586,6 @@ module lfe_top (
       .kill_way     (kill_way),
       .chg_vec      (tc_chg_vec),
       .wr_abort     (tc_wr_abort),
-      .hit_event    (tc_lookup_hit_event),
-      .partial_event(tc_lookup_partial_event),
       .fill_event   (tc_fill_event),
       .kill_event   (tc_kill_event)
   );

@@ -160,7 +160,6 @@ module lfe_bpu_tb;
   va_t tc_lk_pc;
   logic tc_adv;
   logic [`LFE_TAGE_SLOTS-1:0] tc_pred;
-  logic tc_suppress;
   logic override_event;
   logic tc_hit;
   logic tc_partial;
@@ -234,10 +233,12 @@ module lfe_bpu_tb;
       .rep_slot            (rep_slot),
       .rep_at              (rep_at),
       .trn_valid           (trn_valid),
-      .trn_idx             (trn_idx),
       .trn_blk             (trn_blk),
       .trn_fall            (trn_fall)
   );
+
+  // training index, read inside the FTQ because no unit takes it
+  assign trn_idx = u_ftq.trn_idx_reg;
 
   lfe_npc u_npc (
       .clk            (clk),
@@ -280,7 +281,6 @@ module lfe_bpu_tb;
       .tc_exit_next   (tc_exit_next),
       .tc_exit_fall   (tc_exit_fall),
       .tc_exit_end    (tc_exit_end),
-      .tc_suppress    (tc_suppress),
       .override_event (override_event)
   );
 

@@ -134,10 +134,12 @@ module lfe_ftq_tb;
       .rep_slot            (rep_slot),
       .rep_at              (rep_at),
       .trn_valid           (trn_valid),
-      .trn_idx             (trn_idx),
       .trn_blk             (trn_blk),
       .trn_fall            (trn_fall)
   );
+
+  // training index, read inside the FTQ because no unit takes it
+  assign trn_idx = u_dut.trn_idx_reg;
 
   // MODEL AND BOOKKEEPING
   lfe_ftq_model model;

@@ -48,7 +48,6 @@ package lfe_npc_test_pkg;
     logic obs_lk_prio;
     va_t obs_lk_pc;
     logic obs_adv;
-    logic obs_suppress;
     logic obs_override;
     logic [`LFE_TAGE_SLOTS-1:0] obs_tc_pred;
     logic [`LFE_TAGE_SLOTS-1:0] obs_tage_pred;
@@ -378,9 +377,6 @@ package lfe_npc_test_pkg;
         if (obs_override !== model.override_now) begin
           fail("override_event", $sformatf(
                "override_event %b, expected %b", obs_override, model.override_now));
-        end
-        if (obs_suppress !== (model.p1_valid && model.p1_suppress)) begin
-          fail("tc_suppress", $sformatf("tc_suppress %b", obs_suppress));
         end
         if (obs_tc_pred !== obs_tage_pred) begin
           fail("tc_pred", $sformatf("tc_pred %b, TAGE gives %b", obs_tc_pred, obs_tage_pred));
@@ -1796,7 +1792,6 @@ module lfe_npc_tb;
   logic                                      tc_adv;
   logic       [         `LFE_TAGE_SLOTS-1:0] tc_pred;
   trace_t                                    tc;
-  logic                                      tc_suppress;
   logic                                      override_event;
 
   always #5 clk = ~clk;
@@ -1842,7 +1837,6 @@ module lfe_npc_tb;
       .tc_exit_next   (tc.exit_next),
       .tc_exit_fall   (tc.exit_fall),
       .tc_exit_end    (tc.exit_end),
-      .tc_suppress    (tc_suppress),
       .override_event (override_event)
   );
 
@@ -1893,7 +1887,6 @@ module lfe_npc_tb;
     env.obs_lk_prio      = tc_lk_prio;
     env.obs_lk_pc        = tc_lk_pc;
     env.obs_adv          = tc_adv;
-    env.obs_suppress     = tc_suppress;
     env.obs_override     = override_event;
     env.obs_tc_pred      = tc_pred;
     env.obs_tage_pred    = u_dut.tage_pred;

@@ -1205,8 +1205,6 @@ package lfe_tcache_model_pkg;
     int kill_set;
     int kill_way;
     logic [Lines-1:0] chg_vec;
-    bit hit_event;
-    bit partial_event;
     bit fill_event;
     bit kill_event;
   } cache_obs_t;
@@ -1657,8 +1655,7 @@ package lfe_tcache_model_pkg;
       if (!o.rst_n) begin
         board.check(!o.lk_ready && !o.wr_ready, "tcache: lk_ready or wr_ready high in reset");
         board.check(
-            !in_reset || !(o.wr_abort || o.fill_event || o.kill_event || o.hit_event ||
-                                   o.partial_event),
+            !in_reset || !(o.wr_abort || o.fill_event || o.kill_event),
             "tcache: an event in reset");
         reset();
         in_reset = 1;
@@ -1703,16 +1700,6 @@ package lfe_tcache_model_pkg;
         check_p1(o);
         if (board.cycle == p1_first) begin
           first_sel = expected_sel(o.p1_pred);
-          board.check(
-              o.hit_event == (first_sel.hit && !first_sel.partial) &&
-                      o.partial_event == (first_sel.hit && first_sel.partial),
-              $sformatf(
-              "tcache: hit_event %0d partial_event %0d in the first P1 cycle, expected %0d %0d",
-              o.hit_event,
-              o.partial_event,
-              first_sel.hit && !first_sel.partial,
-              first_sel.hit && first_sel.partial
-              ));
           if (hold && p1_id == hold_id) begin
             if (!first_sel.hit) hold_ends = 1;
             else hold_line = p1_set * Ways + first_sel.way;
@@ -1723,12 +1710,9 @@ package lfe_tcache_model_pkg;
             use_way.push_back(first_sel.way);
             use_partial.push_back(first_sel.partial);
           end
-        end else
-          board.check(!o.hit_event && !o.partial_event,
-                      "tcache: hit_event or partial_event after the first P1 cycle");
+        end
       end else begin
         board.check(!o.p1_hit, "tcache: p1_hit with no block in P1");
-        board.check(!o.hit_event && !o.partial_event, "tcache: hit event with no block in P1");
       end
 
       if (holding && (board.cycle >= hold_limit ||

@@ -48,8 +48,6 @@ module lfe_tcache_tb;
   logic [            `LFE_IC_SET_W-1:0] kill_set = '0;
   logic [            `LFE_IC_WAY_W-1:0] kill_way = '0;
   wire  [            `LFE_TC_LINES-1:0] chg_vec;
-  wire                                  hit_event;
-  wire                                  partial_event;
   wire                                  fill_event;
   wire                                  kill_event;
   logic [               `LFE_LANES-1:0] fl_valid = '0;
@@ -113,8 +111,6 @@ module lfe_tcache_tb;
       .kill_way     (kill_way),
       .chg_vec      (chg_vec),
       .wr_abort     (wr_abort),
-      .hit_event    (hit_event),
-      .partial_event(partial_event),
       .fill_event   (fill_event),
       .kill_event   (kill_event)
   );
@@ -1011,8 +1007,6 @@ module lfe_tcache_tb;
       c.kill_set = int'(kill_set);
       c.kill_way = int'(kill_way);
       c.chg_vec = chg_vec;
-      c.hit_event = hit_event;
-      c.partial_event = partial_event;
       c.fill_event = fill_event;
       c.kill_event = kill_event;
 

@@ -33,7 +33,7 @@ module lfe_ftq_chk #(
     input wire [  IDX_W:0] commit_ptr_reg,
     input wire             commit_fire,
     input wire             trn_valid,
-    input wire [IDX_W-1:0] trn_idx,
+    input wire [IDX_W-1:0] trn_idx_reg,
     input wire [IDX_W-1:0] rep_idx,
     input wire             rep_remove,
     input wire             rdr_valid_reg,
@@ -201,7 +201,7 @@ module lfe_ftq_chk #(
 
   a_commit_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_commit_valid && fetch_dist > 0 |=> trn_valid && trn_idx == $past(
+      s_commit_valid && fetch_dist > 0 |=> trn_valid && trn_idx_reg == $past(
       commit_ptr_reg[IDX_W-1:0]
   ))
   else $error("ftq: commit did not retire the oldest fetched entry");
