@@ -1053,58 +1053,94 @@ planted copy, listed in ``dv/mutants/equiv/proofs.tsv`` and run by ``make mutant
 reason in ``dv/mutants/waived.tsv``. A survivor listed as ``mutant-NN`` in the README's known issues
 does not fail the run. A unit's rows join ``make mutants`` when its own tests first pass.
 
-Two rows left the table when their lines were rewritten (a counter increment in ``lfe_regs``
-and the return stack's allocation-pointer reset), so the rows after them moved up. Their units
-were drawn again, and ``draw --extra`` added rows to the return stack, the BTB and the fill
-unit after their logic changed, so the table holds 34 rows.
+Three rows have left the table, each because its line was gone: a counter increment in
+``lfe_regs``, the return stack's allocation-pointer reset and the trace cache's hit event, an
+output that was removed because nothing read it. The rows after each moved up. Their units were
+drawn again, and ``draw --extra`` added rows to the return stack, the BTB and the fill unit
+after their logic changed, so the table holds 34 rows.
 
-Rows 13 to 27 were run as below, each against a copy of the tree on which its test passed
-unmutated (``test-predecode`` 6 runs, ``test-bpu`` 12, ``test-tcache`` 12, ``test-top`` 45).
-Rows 14, 15 and 23 were run again on a later tree, where ``test-top`` has 72 runs, with the
-same result. Row 3 was run at its new place in ``lfe_ubtb.v`` and ``test-npc`` killed it.
-Rows 17, 18, 20 and 27 to 33 were run on the tree with embedded calls, where ``test-top`` has
-101 runs and ``test-bpu`` 16.
+Each result below comes from ``mutants.py run`` on the tree in the last column, where the row's
+test passed unmutated, and a proved row's from ``make mutants-equiv`` on that tree. ``34a329b``
+is the tree on which the unread outputs of the trace cache, next-PC select and the FTQ were
+removed, and ``797a629`` the one before it, with the same ``test-top`` of 101 runs. On
+``34a329b`` the unmutated ``tc_callloop_tcoff`` fails, as the README's known issues list, so
+that run kills no row there. Earlier trees are named by the runs of ``test-top`` they had: T45
+(``test-bpu`` 12 runs and ``test-tcache`` 12), T72, and T101, the tree with embedded calls
+(``test-bpu`` 16). The text of every row is still in the RTL of ``34a329b``, and the run prints
+the line it used. A row marked "not run" has no result on any tree named here.
 
-===  =========  ======================================================  ==================  ========
-Row  Unit       Fault                                                   Test                Result
-===  =========  ======================================================  ==================  ========
-13   predecode  group valid bits set by reset                           ``test-predecode``  killed
-14   predecode  group trace-source valid bit set by reset               ``test-top``        proved
-15   predecode  group unfit bit set by reset                            ``test-top``        proved
-16   btb        reset branch of the P1 hit registers inverted           ``test-bpu``        killed
-17   btb        P0 valid bit kept when the block advances               ``test-bpu``        killed
-18   btb        ITT write-buffer tail pointer never advances            ``itt_targets``     killed
-19   tage       reset branch of the training queue pointers inverted    ``test-bpu``        killed
-20   tage       provider counter falls to its minimum on a not-taken    ``learn_period``    killed
-                branch, and wraps at the minimum
-21   tcache     P1 candidate 0 valid after reset                        ``test-tcache``     killed
-22   tcache     hit event on every first P1 cycle                       ``test-tcache``     killed
-23   tcache     P1 set register reset to all ones                       ``test-tcache``     waived
-24   tcache     replacement tree bit 1 touched with the wrong polarity  ``test-tcache``     killed
-25   tfill      queued-line kill matches every set but the killed one   ``test-tcache``     killed
-26   tfill      conditional-branch count of a line starts at all ones   ``test-tcache``     killed
-27   tage       useful bits cleared neither by reset nor by aging       ``reset_traffic``   killed
-28   regs       control register written by any write or any access to  ``test-top``        killed
-                its address
-29   ras        a block's pushes recorded in the buffer only when it    ``test-ras``        killed
-                has none
-30   ras        buffer taken as full when it is empty                   ``test-ras``        killed
-31   ras        embedded call records never push                        ``test-top``        open
-32   btb        window block trained only when it has no exit or P1     ``test-bpu``        killed
-                took it from the table
-33   tfill      every transfer record of the open line overwritten by   ``test-tcache``     killed
-                the lanes
-===  =========  ======================================================  ==================  ========
+===  =========  ==================================================  ==================  =========  =========
+Row  Unit       Fault                                               Test                Result     Tree
+===  =========  ==================================================  ==================  =========  =========
+0    ftq        back-end redirect pointer reset to all ones         ``test-ftq``        proved     34a329b
+1    ftq        a named back-end redirect trains only when it is    ``test-ftq``        not run    -
+                an At
+2    npc        reset branch of the P0 and P1 control registers     ``test-top``        killed     34a329b
+                inverted
+3    npc        old counter of a micro-BTB training hit read as     ``test-npc``        killed     earlier
+                all ones
+4    decode     AMO widths W and D illegal and every other width    ``test-top``        killed     34a329b
+                legal
+5    decode     under funct7 0100000, ``sub`` illegal and every     ``test-top``        not run    -
+                other funct3 legal
+6    itlb       walker request valid in every cycle out of reset    ``test-top``        not run    -
+7    itlb       sfence.vma by address matches a walk whose upper    ``test-top``        not run    -
+                VPN differs
+8    uopq       reset branch of the fetch sequencer's control       ``test-top``        not run    -
+                registers inverted
+9    icache     fill buffer freed only when stale and also flushed  ``test-icache``     not run    -
+                with an error
+10   icache     fill buffer made stale only by fence.i and a        ``test-icache``     not run    -
+                matching invalidation together
+11   icache     critical-half flags of the fill buffers set by      ``test-icache``     proved     34a329b
+                reset
+12   icache     data macro of the other half enabled on a request   ``test-icache``     not run    -
+13   predecode  group valid bits set by reset                       ``test-predecode``  killed     T45
+14   predecode  group trace-source valid bit set by reset           ``test-top``        proved     34a329b
+15   predecode  group unfit bit set by reset                        ``test-top``        proved     34a329b
+16   btb        reset branch of the P1 hit registers inverted       ``test-bpu``        killed     T45
+17   btb        P0 valid bit kept when the block advances           ``test-bpu``        killed     T101
+18   btb        ITT write-buffer tail pointer never advances        ``itt_targets``     killed     T101
+19   tage       reset branch of the training queue pointers         ``test-bpu``        killed     T45
+                inverted
+20   tage       provider counter falls to its minimum on a          ``learn_period``    killed     T101
+                not-taken branch, and wraps at the minimum
+21   tcache     P1 candidate 0 valid after reset                    ``test-tcache``     killed     T45
+22   tcache     P1 set register reset to all ones                   ``test-tcache``     waived     T72
+23   tcache     replacement tree bit 1 touched with the wrong       ``test-tcache``     killed     T45
+                polarity
+24   tfill      queued-line kill matches every set but the killed   ``test-tcache``     killed     T45
+                one
+25   tfill      conditional-branch count of a line starts at all    ``test-tcache``     killed     T45
+                ones
+26   tage       useful bits cleared neither by reset nor by aging   ``reset_traffic``   killed     T101
+27   regs       control register written by any write or any        ``test-top``        killed     T101
+                access to its address
+28   ras        a block's pushes recorded in the buffer only when   ``test-ras``        killed     T101
+                it has none
+29   ras        buffer taken as full when it is empty               ``test-ras``        killed     T101
+30   ras        embedded call records never push                    ``test-top``        killed     797a629
+31   btb        window block trained only when it has no exit or    ``test-bpu``        killed     T101
+                P1 took it from the table
+32   tfill      every micro-op of the open line taken from the      ``test-tcache``     killed     T101
+                lanes
+33   tcache     replacement touch pending after reset               ``test-tcache``     not run    -
+===  =========  ==================================================  ==================  =========  =========
 
-Row 31 was drawn with ``test-ras`` as its test, which does not contain ``lfe_ras_acts``. It
-survived there and now names ``test-top``, whose return-stack comparison runs on programs with
-embedded calls. Its run against ``test-top`` had not finished when this table was written, so
-the README lists it as ``mutant-31`` until a run shows its verdict.
+Row 3 was killed by ``test-npc`` at its place in ``lfe_ubtb.v`` on an earlier tree that this
+plan does not name. Rows 1, 3, 5 to 10, 12, 27 and 33 were queued behind the ``test-top`` rows
+on ``34a329b`` and had not ended when this table was written. Row 33 was drawn on that tree.
+
+Row 30 was drawn with ``test-ras`` as its test, which does not contain ``lfe_ras_acts``. It
+survived there and now names ``test-top``. There the trace blocks of ``tc_callloop`` push zero
+for their embedded calls, and the return-stack comparison after a redirect sees a top of zero
+where the correct path has the call's return address (six times). The unplanted tree passes
+that run.
 
 Row 16 was drawn in the BTB's write-buffer block, and after edits to the file its text is
 nearest to the reset branch of the P1 hit registers, where it ran.
 
-Rows 18, 20 and 27 survived ``test-bpu`` until it checked what they break. Each now names one
+Rows 18, 20 and 26 survived ``test-bpu`` until it checked what they break. Each now names one
 run of ``test-bpu`` (``make test-bpu-<run>`` runs the seeds of that run in the list). We ran
 each planted copy against that run on the same testbench and program as the passing unplanted
 run.
@@ -1114,7 +1150,7 @@ run.
 * Row 20 makes a tagged counter at 0 wrap to 7 on a not-taken update, so the loop exit of
   ``learn_period`` is mispredicted every other period, 64.8 blocks per thousand against its
   limit of 5. The unplanted design mispredicts none.
-* Row 27 leaves the useful bits as they were before reset. Both ``reset_traffic`` seeds see
+* Row 26 leaves the useful bits as they were before reset. Both ``reset_traffic`` seeds see
   blocks with useful bits set between a reset and the first commit, seed 2 in the first blocks
   after the reset at time 0, whose flops start random. ``learn_phases`` does not catch it,
   because the blocks after its mid-run reset read the rows of an empty history, which the
