@@ -172,6 +172,7 @@ $(DV_OUT)/runs/$(1).result: $(DV_SIM) $(DV_OUT)/prog/$(2).gold
 	@mkdir -p $(DV_OUT)/runs
 	@timeout 600 $(DV_SIM) +verilator+seed+$(3) +name=$(1) \
 	  +stream=$(DV_OUT)/prog/$(2).gold +image=$(DV_OUT)/prog/$(2).img $(4) \
+	  $$(call cov_file,$(DV_OUT)/runs/$(1).dat) \
 	  > $(DV_OUT)/runs/$(1).log 2>&1 \
 	  && grep -q "^TEST PASSED $(1)$$$$" $(DV_OUT)/runs/$(1).log \
 	  && echo "$(1) PASS" > $$@ || echo "$(1) FAIL" > $$@

@@ -37,7 +37,8 @@ test-bpu: $(BPU_SIM)
 	@printf '%s\n' $(BPU_RUNS) | xargs -P $(BPU_JOBS) -I RUN sh -c '\
 	  test=$${0%%:*}; seed=$${0##*:}; log=$(BPU_BUILD)/$$test.$$seed.log; \
 	  timeout 600 $(BPU_SIM) +test=$$test +seed=$$seed +cycles=$(BPU_CYCLES) \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call cov_file,$(BPU_BUILD)/$$test.$$seed.dat) > $$log 2>&1; \
 	  if grep -q "PASSED" $$log && ! grep -q "TEST FAILED" $$log; then \
 	    echo "pass" > $$log.result; else echo "fail" > $$log.result; fi' RUN
 	@passed=0; failed=0; known=0; \

@@ -26,7 +26,8 @@ test-ftq: $(FTQ_BUILD)/Vlfe_ftq_tb
 	@passed=0; failed=0; \
 	for seed in $(FTQ_SEEDS); do \
 	  if $(FTQ_BUILD)/Vlfe_ftq_tb +seed=$$seed +cycles=$(FTQ_CYCLES) $(FTQ_PLUSARGS) \
-	       +verilator+seed+$$seed +verilator+rand+reset+2 > $(FTQ_BUILD)/seed$$seed.log 2>&1 \
+	       +verilator+seed+$$seed +verilator+rand+reset+2 \
+	       $(call cov_file,$(FTQ_BUILD)/seed$$seed.dat) > $(FTQ_BUILD)/seed$$seed.log 2>&1 \
 	     && grep -q "PASSED" $(FTQ_BUILD)/seed$$seed.log; then \
 	    passed=$$((passed + 1)); echo "ftq seed $$seed: pass"; \
 	  else \

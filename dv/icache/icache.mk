@@ -33,7 +33,8 @@ test-icache: $(ICACHE_BUILD)/Vlfe_icache_tb
 	for seed in $(ICACHE_SEEDS); do \
 	  log=$(ICACHE_BUILD)/seed$$seed.log; \
 	  if timeout 300 $(ICACHE_BUILD)/Vlfe_icache_tb +seed=$$seed +cycles=$(ICACHE_CYCLES) \
-	       +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	       +verilator+seed+$$seed +verilator+rand+reset+2 \
+	       $(call cov_file,$(ICACHE_BUILD)/seed$$seed.dat) > $$log 2>&1 \
 	     && grep -q "passed, 0 failed" $$log && ! grep -q "TEST FAILED" $$log; then \
 	    passed=$$((passed + 1)); echo "icache seed $$seed: pass"; \
 	  else \
@@ -44,7 +45,7 @@ test-icache: $(ICACHE_BUILD)/Vlfe_icache_tb
 	for test in $(ICACHE_TESTS); do \
 	  log=$(ICACHE_BUILD)/$$test.log; \
 	  if timeout 60 $(ICACHE_BUILD)/Vlfe_icache_tb +test=$$test +verilator+seed+1 \
-	       +verilator+rand+reset+2 > $$log 2>&1 \
+	       +verilator+rand+reset+2 $(call cov_file,$(ICACHE_BUILD)/$$test.dat) > $$log 2>&1 \
 	     && grep -q "passed, 0 failed" $$log && ! grep -q "TEST FAILED" $$log; then \
 	    passed=$$((passed + 1)); echo "icache $$test: pass"; \
 	  else \

@@ -35,7 +35,8 @@ test-npc: $(NPC_SIM)
 	for run in $(NPC_RUNS); do \
 	  test=$${run%%:*}; seed=$${run##*:}; log=$(NPC_BUILD)/$$test.$$seed.log; \
 	  if timeout 120 $(NPC_SIM) +test=$$test +seed=$$seed +cycles=$(NPC_CYCLES) \
-	       +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	       +verilator+seed+$$seed +verilator+rand+reset+2 \
+	       $(call cov_file,$(NPC_BUILD)/$$test.$$seed.dat) > $$log 2>&1 \
 	     && grep -q "PASSED" $$log && ! grep -q "TEST FAILED" $$log; then \
 	    passed=$$((passed + 1)); echo "npc $$test seed $$seed: pass"; \
 	  else \

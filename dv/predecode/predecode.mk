@@ -30,7 +30,8 @@ test-predecode: $(PREDECODE_BUILD)/Vlfe_predecode_tb
 	for seed in $(PREDECODE_SEEDS); do \
 	  log=$(PREDECODE_BUILD)/seed$$seed.log; \
 	  if timeout 300 $(PREDECODE_BUILD)/Vlfe_predecode_tb +seed=$$seed +cycles=$(PREDECODE_CYCLES) \
-	       +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	       +verilator+seed+$$seed +verilator+rand+reset+2 \
+	       $(call cov_file,$(PREDECODE_BUILD)/seed$$seed.dat) > $$log 2>&1 \
 	     && grep -q "passed, 0 failed" $$log && ! grep -q "TEST FAILED" $$log; then \
 	    passed=$$((passed + 1)); echo "predecode seed $$seed: pass"; \
 	  else \

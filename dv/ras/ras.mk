@@ -26,7 +26,7 @@ test-ras: $(RAS_SIM)
 	for seed in $(RAS_SEEDS); do \
 	  log=$(RAS_BUILD)/ras.$$seed.log; \
 	  if timeout 900 $(RAS_SIM) +seed=$$seed +cycles=$(RAS_CYCLES) +verilator+seed+$$seed \
-	       +verilator+rand+reset+2 > $$log 2>&1 && grep -q "^TEST PASSED ras$$" $$log; then \
+	       +verilator+rand+reset+2 $(call cov_file,$(RAS_BUILD)/ras.$$seed.dat) > $$log 2>&1 && grep -q "^TEST PASSED ras$$" $$log; then \
 	    passed=$$((passed + 1)); echo "ras seed $$seed: pass"; \
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL ras seed $$seed ($$log)"; \

@@ -33,7 +33,8 @@ test-tcache: $(TCACHE_BUILD)/Vlfe_tcache_tb
 	for seed in $(TCACHE_SEEDS); do \
 	  log=$(TCACHE_BUILD)/seed$$seed.log; \
 	  if timeout 600 $(TCACHE_BUILD)/Vlfe_tcache_tb +seed=$$seed +cycles=$(TCACHE_CYCLES) \
-	       +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	       +verilator+seed+$$seed +verilator+rand+reset+2 \
+	       $(call cov_file,$(TCACHE_BUILD)/seed$$seed.dat) > $$log 2>&1 \
 	     && grep -q "passed, 0 failed" $$log && ! grep -q "TEST FAILED" $$log; then \
 	    passed=$$((passed + 1)); echo "tcache seed $$seed: pass"; \
 	  else \
@@ -44,7 +45,8 @@ test-tcache: $(TCACHE_BUILD)/Vlfe_tcache_tb
 	for test in $(TCACHE_TESTS); do \
 	  log=$(TCACHE_BUILD)/$$test.log; \
 	  if timeout 600 $(TCACHE_BUILD)/Vlfe_tcache_tb +test=$$test +seed=7 +cycles=$(TCACHE_CYCLES) \
-	       +verilator+seed+7 +verilator+rand+reset+2 > $$log 2>&1 \
+	       +verilator+seed+7 +verilator+rand+reset+2 \
+	       $(call cov_file,$(TCACHE_BUILD)/$$test.dat) > $$log 2>&1 \
 	     && grep -q "passed, 0 failed" $$log && ! grep -q "TEST FAILED" $$log; then \
 	    passed=$$((passed + 1)); echo "tcache $$test: pass"; \
 	  else \
