@@ -38,6 +38,10 @@ Target              Unit                What it drives
                                         expansion table, right and wrong predictions, straddles
                                         with and without a faulting continuation, first-window
                                         faults, credit stalls, flushes and kills
+``test-regs``       ``sw/lfe_regs.h``   a C compile of the header with one static assertion per
+                                        offset of the RTL's register map and of the register table
+                                        in the interface specification, the ``TC_DISABLE`` bit and
+                                        the hart ID width, and a count of the offsets on each side
 ==================  ==================  ============================================================
 
 Predictor unit testbench
@@ -194,8 +198,8 @@ The checks are these:
   compared in every cycle with a model of the writer, the valid bits, the replacement trees and
   the candidates held in P0 and P1.
 * For every block in P1 the selection is compared with the one computed from the model's lines
-  and ``p1_pred`` (miss, full hit, partial hit with its prefix and exit), in every P1 cycle,
-  with ``hit_event`` and ``partial_event`` in the first. The model keeps each line's
+  and ``p1_pred`` (miss, full hit, partial hit with its prefix and exit), in every P1 cycle.
+  The model keeps each line's
   disagreement count and leaves a line out of the compare as the unit section says, and the
   random runs must reach such a forced miss and a refused lookup.
 * Every data read is checked for ``rd_ok``, and ``rd_uops`` must equal the line written there
@@ -243,7 +247,7 @@ what the two units use.
 Top level
 ---------
 
-``test-top`` runs every program in ``dv/tests/cases/`` but the trace-cache ones (``tc*``) on
+``test-top`` runs the feature programs of the first table below on
 three seeds with random rename stalls, random L2 and walk latency and random back-end delays,
 in Verilator. ``test-sim2`` runs each of those programs once, the directed runs, and one run
 from a random two-state start in the second simulator. The reference model checks the four invariants of the specification: the delivered
@@ -282,6 +286,82 @@ Program or run      Case
 ``measure_*``       the measurement conditions of the specification, with the cycle accounting
                     (``make measure``)
 ==================  ============================================================================
+
+Directed cases
+~~~~~~~~~~~~~~
+
+Six directed runs drive cases of the design review that need the trace cache, the return stack
+with its buffer, or a full FTQ. Each has a program of its own, which runs only in that run,
+its ``_tctoggle`` variant and its run in the second simulator, and each fails unless it
+reached the cover named in the last column.
+
+=======================  ==============  ==========================================  ===========================
+Run                      Program         Case and check                              Required cover
+=======================  ==============  ==========================================  ===========================
+``nt_branch_end``        ``ntbranch``    A not-taken branch ends a window block and  ``nt_end_before_trace``
+                                         the open fill line, the next block is
+                                         delivered from the trace cache, and the
+                                         branch resolves taken. Six cells of one
+                                         window each end in a branch taken one
+                                         time in eight, replays restart fetch
+                                         inside the cells and invalidations kill
+                                         single cells. A line that held the taken
+                                         path delivers the wrong micro-ops on a
+                                         later pass, which the stream compare sees.
+``fence_queued``         ``fencequeue``  A completed line waits in the write queue   ``fence_with_queued_line``
+                                         when fence.i or sfence.vma is accepted. A
+                                         straight run decoded after every fence
+                                         fills the queue, a patched function is
+                                         called just before its store and fence.i,
+                                         and random fences resolve late. The line
+                                         must never be written, checked by
+                                         ``lfe_obs_tcache`` (no line becomes valid
+                                         unless it was taken after the last clear)
+                                         and by the stream compare on the patched
+                                         code.
+``ras_commit_wrap``      ``raswrap``     A call commits and frees its buffer entry,  ``return_past_wrap``
+                                         33 to 40 calls follow, then the returns.
+                                         Commit comes 1 to 4 cycles after
+                                         delivery. The outer return pops a slot
+                                         that the chain wrote again, and the return
+                                         stack must equal the correct path's after
+                                         every redirect (``+require_ras_checks``).
+``deep_bound``           ``deeprec``     Recursion 56 deep with a random branch at   ``deep_redirect_bound``
+                                         every level, commit 30 to 60 cycles after
+                                         delivery and rename always ready. The
+                                         redirect bound must hold on every
+                                         mispredict, with the return-stack
+                                         comparison on.
+``ftq_full_taken3``      ``taken3``      Trace lines of three taken transfers each   ``oldest_repair_full_taken3``
+                                         (``jal`` hops and a taken branch). Rename
+                                         is held 120 cycles in every 200, so the
+                                         FTQ fills, and replays then name the
+                                         oldest entry. The history must equal the
+                                         correct path's after every redirect.
+``tc_disable_traffic``   ``chicken``     ``TC_DISABLE`` set and cleared at random    ``tc_disable_hot``
+                                         points while a hot loop hits the trace
+                                         cache. Every line must be cleared and
+                                         fills must stop, checked by
+                                         ``lfe_obs_tcache`` and ``lfe_obs_tfill``
+                                         (below).
+=======================  ==============  ==========================================  ===========================
+
+``nt_branch_end`` cannot see the fill unit's open line from the ports, so its cover takes the
+nearest situation that is visible: a Branch redirect, taken, at a conditional branch predicted
+not taken that is the last micro-op of a window block, whose next block was delivered from the
+trace cache before the redirect.
+
+``lfe_obs_tcache`` and ``lfe_obs_tfill`` are bound into the trace cache and the fill unit and
+read only the ports of *Larawag-IFU microarchitecture*, sections "lfe_tcache" and "lfe_tfill".
+They assert in every top-level run that:
+
+* ``fill_event`` is high only when a line was taken (``wr_valid`` and ``wr_ready``) after the
+  last cycle with ``fence_clear`` or ``tc_disable``;
+* ``fill_event`` stays low from the second cycle of ``tc_disable`` on;
+* a read (``rd_valid``) in a cycle with ``tc_disable`` gives no ``rd_ok``;
+* a read with ``rd_ok`` names a line whose ``chg_vec`` bit was set since the last such clear,
+  so that no line from before a clear is read;
+* ``wr_valid`` is low once ``tc_disable`` has been high for three cycles.
 
 Trace-cache runs
 ----------------
@@ -364,6 +444,88 @@ Every directed run, the ones above and those of ``test-top``, also has a ``_tcto
 in ``DV_TRACE_RUNS`` that writes ``CTRL`` at random points (``+tc_toggle_per_mille=5``) and
 fails unless ``TC_DISABLE`` was set at least once. It expects the last value written when
 ``CTRL`` is read at the end.
+
+Cover points
+------------
+
+Every corner case of the specification and every row of the design review has a functional
+cover point, a concurrent ``cover property`` named ``cov_<name>``, so that Verilator's coverage
+data holds it. The points taken from the ports and ``u_obs`` are in ``dv/tb/lfe_tb_cover.sv``.
+Those that need the fill unit or the trace cache are in ``lfe_obs_tfill`` and
+``lfe_obs_tcache``, bound into those units. A point marked *model* rises when the back-end
+model or the checker finds the situation, because only the golden stream tells it apart.
+
+===========  ===================================  ================================================  ==============================
+Case or row  Cover                                Situation                                         Hit by
+===========  ===================================  ================================================  ==============================
+corner       ``cov_straddle_upper_fault``         a micro-op with a fetch fault on its upper half   ``straddle_fault``,
+                                                  (``exc_upper``) transfers                         ``sfence_walk``, ``sv39``
+corner       ``cov_partial_second_branch``        *model*, Branch redirect at the second            ``nt_branch_end``,
+                                                  conditional branch of a block delivered as a      ``straddle_fault``,
+                                                  partial trace hit                                 ``callloop``
+corner       ``cov_redirect_fill_complete``       ``be_flush`` at the fill unit in the cycle that   ``inval_race``,
+                                                  scans a fit group holding a ``jalr`` kind,        ``deep_bound``, ``callloop``
+                                                  which completes the open line
+corner       ``cov_fencei_during_fill``           fence.i accepted with an AXI read in flight       ``fencei_fill``,
+                                                                                                    ``tc_fencei_fill``
+corner       ``cov_asid_sfence_during_walk``      sfence.vma with an ASID accepted while a walk     ``sfence_walk``,
+                                                  is requested or in flight                         ``reset_traffic``
+1            ``cov_nt_end_before_trace``          *model*, the case of ``nt_branch_end`` (above)    ``nt_branch_end``,
+                                                                                                    ``axi_error``, ``loops``
+2            ``cov_unseen_taken_branch``          *model*, Branch redirect, taken, at a PC          every feature program
+                                                  delivered once on the correct path
+3            ``cov_return_past_wrap``             *model*, Branch redirect at a return whose        ``ras_commit_wrap``,
+                                                  correct-path stack top was written again by a     ``deep_bound``,
+                                                  deeper chain                                      ``recursion``
+4            ``cov_trace_embedded_call``          *model*, a trace block delivers a micro-op after  ``tc_callloop``,
+                                                  a call inside it                                  ``suite_*``
+5            ``cov_kill_meets_group``             an I-cache kill in the cycle in which a group     ``inval_race``,
+                                                  from the killed location reaches the fill unit    ``tc_inval_smc``,
+                                                                                                    ``tc_name_mismatch``
+6            ``cov_fence_with_queued_line``       fence.i or sfence.vma accepted while a line       ``fence_queued``,
+                                                                                                    ``tc_fencei_fill``, ``smc``
+                                                  offered and not taken in the cycle before waits
+                                                  in the write queue
+7            ``cov_oldest_repair_full_taken3``    *model*, a redirect names the oldest              ``ftq_full_taken3``,
+                                                  uncommitted entry after the FTQ was full and a    ``tc_inval_smc``
+                                                  block with three taken transfers was delivered
+8            ``cov_reset_with_fill_and_walk``     reset asserted with an AXI read and a walk in     ``reset_traffic``
+                                                  flight
+9            ``cov_trace_hit_redirect_bound``     *model*, a redirect whose first micro-op came     every feature program
+                                                  from the trace cache within 5 cycles
+10           ``cov_deep_redirect_bound``          *model*, redirect bound checked with 16 or more   ``deep_bound``,
+                                                  older entries held and a correct-path stack       ``recursion``
+                                                  depth of 32 or more
+R1           ``cov_sfence_in_f0``                 sfence.vma accepted in the cycle in which fetch   ``nt_branch_end``,
+                                                  takes an FTQ entry (``u_obs.block_taken``)        ``fencei_fill``, ``loops``
+R2           ``cov_name_restart_without_clear``   a name-mismatch restart with no invalidation,     ``inval_race``,
+                                                  fence or ``TC_DISABLE`` write in the 16 cycles    ``tc_inval_smc``,
+                                                  before, so from a rewrite                         ``callloop``
+R3           ``cov_window_straddle``              a 32-bit micro-op at window offset 30 transfers   every feature program
+R4           ``cov_straddle_upper_fault``         as the first corner case                          ``straddle_fault``
+R5           ``cov_giant_sfence``                 sfence.vma by address after a 512 GB leaf was     ``sfence_giant``, ``sv48``
+                                                  installed
+R6           ``cov_prio_lookup_during_write``     a trace lookup with ``lk_prio`` while a line is   every feature program
+                                                  being written (``wr_ready`` low)
+11           ``cov_embedded_call_no_exit``        *model*, a trace block with a call inside it      ``suite_*``
+                                                  that ends without an exit transfer
+12           ``cov_return_to_own_push``           *model*, a trace block whose return follows a     ``tc_callloop``
+                                                  call inside the same block
+13           none                                 the row is about how the targets are judged, not
+                                                  a situation in the design
+14           none                                 the same, the kernels' own branch bounds
+planned      ``cov_tc_disable_hot``               *model*, ``TC_DISABLE`` written with a trace hit  ``tc_disable_traffic``,
+                                                  in the 16 cycles before                           every ``_tctoggle`` run
+===========  ===================================  ================================================  ==============================
+
+The runs named are those of ``test-top`` whose coverage data held the point, from one pass of
+every ``test-top`` run on a build with ``--coverage-user``. Rows 5 and 6 come from a second
+pass of nine runs, after their covers had been corrected (a fill-unit group that meets its
+kill is already unfit, and a line is never offered in the cycle that clears it). A model point counts what the
+testbench can tell from the ports. ``cov_nt_end_before_trace`` cannot see whether the fill
+unit's line was open, and ``cov_redirect_fill_complete`` takes a group holding a ``jalr`` kind
+for one that completes the line, so it misses lines that end at eight micro-ops or three
+transfers and counts groups that arrive with no line open.
 
 Integer kernel suite
 --------------------
@@ -631,31 +793,53 @@ sources in ``$(BUILD)/formal``. A proof passes only when the tool reports PASS w
 failed, undecided or stopped proof, or one that does not build, fails the target. Each harness (``formal/<proof>.sv``) drives the unit's inputs within
 the rules that the specification gives for them and states every property as an immediate
 assertion. The concurrent forms of the FTQ properties are in ``lfe_ftq_chk`` and run in every
-simulation that binds it, and the fill unit's clear and kill rules are asserted in
-``lfe_tfill_chk`` in the same way.
+simulation that binds it. The fill unit's clear and kill rules are asserted in
+``lfe_tfill_chk`` in the same way, and ``lfe_tcache_chk`` asserts that a fetch read succeeds
+only while no source recorded by the line's data write has been killed and no clear has come
+since that write (``a_read_fresh``).
 
-==============  ================  ========================================  =================
-Proof           Unit and size     What it proves                            Method
-==============  ================  ========================================  =================
-``ftq_order``   ``lfe_ftq``, 5    fetch, commit and truncation follow       induction
-                entries           allocation order                          (``abc pdr``)
-``tfill_kill``  ``lfe_tfill``,    no open or queued line holding bytes      bounded, 7 cycles
-                queue of 2 lines  from before a fence, clear or kill of     (``abc bmc3``)
-                                  their I-cache location is offered
-``ras_repair``  ``lfe_ras``,      top and depth equal the stack rebuilt     bounded, 5 cycles
-                8-bit addresses   from the committed blocks and the         (``smtbmc``)
-                                  correct path's actions
-==============  ================  ========================================  =================
+===================  =================  ========================================  =================
+Proof                Unit and size      What it proves                            Method
+===================  =================  ========================================  =================
+``ftq_order``        ``lfe_ftq``, 5     fetch, commit and truncation follow       induction
+                     entries            allocation order                          (``abc pdr``)
+``tfill_kill``       ``lfe_tfill``,     no open or queued line holding bytes      induction, depth
+                     queue of 2 lines   from before a fence, clear or kill of     2 (``smtbmc``)
+                                        their I-cache location is offered, and
+                                        every offered line records the location
+                                        of its bytes
+``tcache_inval``     ``lfe_tcache``,    no stored line or write in progress       induction, depth
+                     2 sets of 8 ways   holding bytes from before a fence, clear  2 (``smtbmc``)
+                                        or kill of their I-cache location is
+                                        delivered by a fetch read
+``predecode_first``  ``lfe_predecode``  the first bundle after a flush gives its  induction, depth
+                                        group in the next cycle                   2 (``smtbmc``)
+``uopq_first``       ``lfe_uopq``, 32   the first group after a flush is on the   induction, depth
+                     entries            output in the next cycle                  2 (``smtbmc``)
+``ras_repair``       ``lfe_ras``,       top and depth equal the stack rebuilt     bounded, 5 cycles
+                     8-bit addresses    from the committed blocks and the         (``smtbmc``)
+                                        correct path's actions
+===================  =================  ========================================  =================
 
 A bounded depth counts cycles from the first, in which reset is asserted. Induction covers
-every reachable state. ``make formal`` took 3 minutes 28 seconds on a loaded machine (45, 78
-and 84 seconds for the three proofs), so it is part of ``make ci``.
+every reachable state. ``make formal`` took 3 minutes 31 seconds (38, 25, 51, 13 and 83 seconds
+for the five proofs, in table order) on a machine with a load average near 25, so it is part of
+``make ci``.
 
 Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
 its proof: for ``ftq_order`` a commit taken without checking the fetch pointer, an At at slot 0
 that does not remove its entry, and a repair that leaves the fetch pointer in place; for
-``tfill_kill`` a write queue that ignores the clear; for ``ras_repair`` a repair that restores
-the depth without applying the block's actions again.
+``tfill_kill`` a write queue that ignores the clear and a group taken into a line in the cycle
+that kills its source; for ``tcache_inval`` a writer that takes a line whose source is killed
+in that cycle, a data write that sets the valid bit in a kill cycle, valid bits that ignore
+kills, and a write in progress that a kill of its own source does not cancel; for
+``predecode_first`` a group emitted only in the second cycle of a bundle; for ``uopq_first``
+an output register loaded only while rename is ready; for ``ras_repair`` a repair that restores
+the depth without applying the block's actions again. The faults of ``tfill_kill``,
+``tcache_inval``, ``predecode_first`` and ``uopq_first`` were run as bounded proofs of 9, 12, 6
+and 6 cycles, which gave a trace for each. Leaving the change vector out of the fetch read's stop bit does
+not fail ``tcache_inval``, because a kill or clear in the read cycle already clears the valid
+bit that is read with the data. The stop bit serves lines held stale in P1.
 
 FTQ order
 ~~~~~~~~~
@@ -673,7 +857,8 @@ that:
 * the repair source and the named entry follow the priority of back-end, decode and trace
   redirects;
 * a commit retires the oldest entry, and only once fetch has taken it, so commit never passes an
-  unfetched entry;
+  unfetched entry (each block carries its entry's index in the low bits of its start, so the
+  training read-out shows which entry it retires);
 * after a repair exactly the entries up to the named one are left (the named one too, unless
   an At at slot 0 removes it), which the checks above then see.
 
@@ -695,14 +880,57 @@ decoded from it with bit 31 of their instruction, which the fill unit only copie
 at the first fence.i or sfence.vma (``fence_clear``), cycle with ``tc_disable`` set, or kill of
 that location after a marked micro-op has entered. From the next cycle on no line offered to
 the trace cache (``wr_valid``) may hold a marked micro-op. A line offered in the cycle of the
-fence or kill itself is dropped by the trace cache, which is not part of this proof.
+fence or kill itself is dropped by the trace cache, which the next proof covers. In every cycle
+an offered line with a marked micro-op must also list the marked location among its sources,
+because the trace cache finds the lines to kill by their sources.
 
-The trace cache's valid bits, its writer and the fetch read are not proved. They hold 512 lines
-of source records behind two RAM macros, which is beyond what the tools decide here, and a
-smaller trace cache would need other ways and sets than the replacement tree and the set hash
-are written for. They are covered by the trace-cache unit testbench, by the ``lfe_tcache_chk``
-assertions (a valid bit falls only with its change-vector bit, every source of a valid line is
-valid in the I-cache) and by the self-modifying-code programs at the top level.
+The proof is by k-induction at depth 2, with the harness read by ``read_slang`` as in the next
+proof. Its invariants say that a marked group in the group register that is fit comes from the
+location, and none is fit once the location is stale; that the open line's sources are packed
+from the first up to its source count; and that the open line and every live queue slot that
+hold marks list the location, and hold none once it is stale.
+
+Trace-line invalidation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``tcache_inval`` proves the trace cache's half: the valid bits and source records, the writer
+with its write in progress, the data array and the fetch read. The proof's copies of the
+sources set 2 sets of the 8 ways (16 lines), 16-bit addresses and I-cache locations of 2 set
+bits and 1 way bit, and raise the RAM wrapper's flop limit so that the data array is the
+wrapper's flop model instead of macros. The replacement tree and the set hash work unchanged
+at this size. The lookup is cut away, so its P0 results, P1 candidates and stale flags are
+free in every cycle, and so are the writer's way choice and its check for a name the set
+already holds. A free value can only add behaviour, so the property holds for any lookup
+result and any replacement choice.
+
+The harness marks lines as the fill-unit proof does: one I-cache location is picked, and a
+marked line has bit 31 of an instruction set, which the trace cache only stores. It assumes of
+the write port what the fill-unit proof shows, namely that a marked line lists the location
+among its sources and that none is offered after the cycle of the first fence.i or
+sfence.vma, cycle with ``tc_disable`` set or kill of the location that follows a marked
+offer. From the next cycle on, no fetch read may succeed (``rd_ok``) with a marked micro-op.
+A read that returns data in the cycle of the fence or kill was made before it.
+
+The proof is by k-induction at depth 2. The harness is read with ``read_slang``, so that it
+can name the unit's registers, and it holds the watched location in a register with a free
+start value, because ``read_slang`` drops the ``anyconst`` attribute. The following invariants, each an assertion of its own, make
+the property inductive:
+
+* a busy writer that holds a marked line lists the location, and holds none once the location
+  is stale;
+* the line of a pending data write is not valid;
+* while the chicken bit stays set, no line is valid and the writer is idle;
+* a valid line with marks lists the location, and no valid line holds marks once the location
+  is stale;
+* once the location is stale, a read that can still succeed holds no marks.
+
+The I-cache sends a replacement of a valid line and an L2 invalidation that hits as the same
+kill broadcast, so one kill rule covers both. The two proofs meet at the write port: every
+line the fill unit offers meets the trace-cache proof's assumptions. Together they show that
+no micro-op of an open line, a queued line, a line being written or a stored line that was
+built before a fence.i, a chicken-bit clear, or a replacement or invalidation of one of its
+I-cache lines reaches the micro-op queue from the trace cache. Both halves hold in every
+reachable state.
 
 Return-stack repair
 ~~~~~~~~~~~~~~~~~~~
@@ -728,17 +956,69 @@ The harness is written against the return stack with several pushes per block (p
 long to keep the target near five minutes, so ``ras_repair.sby`` stays at 5. In simulation the same property is checked by the testbench, which compares
 ``u_obs.ras_top`` and ``u_obs.ras_depth`` with its reference model after every redirect.
 
+First bundle and first group after a flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``predecode_first`` runs predecode at full size with every input free. From a flush or reset
+until the fetch buffer offers a bundle, predecode holds nothing. The first bundle is taken to
+meet the preconditions of the redirect bound: it is not the second half of a straddling
+instruction, its first instruction ends inside the window and inside the block, no flush or
+repair comes in its cycle, and the micro-op queue is empty, as it is after the flush. In the
+next cycle ``pd_valid`` must hold lane 0. An invariant (no second phase, drop or carried half
+while no bundle has come) makes the property inductive at depth 2.
+
+
+``uopq_first`` runs the micro-op queue at full size with every input free, apart from the
+rules its writers keep: a group is packed from lane 0, a decoded and a trace group never come
+in the same cycle, and a group never holds more micro-ops than ``free_count``. From a flush or
+reset until a group is written, the queue is empty. In the cycle after the first group is
+written, ``m_uop_valid`` must equal that group's lanes and lane 0 must hold its first micro-op.
+An invariant (both pointers equal and the output register empty while the queue is empty)
+makes the property inductive at depth 2.
+
 Redirect bound
 ~~~~~~~~~~~~~~
 
 The bound on the first micro-op after a redirect is not proved. It is stated at the ports of
-``lfe_top`` and depends on next-PC select, the predictors, the FTQ, the ITLB, the I-cache,
-predecode, decode and the micro-op queue in turn, which together are far beyond these tools.
-At a smaller boundary, ``lfe_npc`` with ``lfe_ftq``, the path holds the BTB, TAGE and return
-stack arrays, whose responses would all have to be abstracted, and the proof would then show
-little more than the two registered stages. The bound is measured instead on every redirect of
-every top-level run, where the testbench checks the limits of *Larawag-IFU interface
-specification*, "Redirect bound", and ``make measure`` reports the largest count.
+``lfe_top``, and the whole path is far beyond these tools at any size the design allows. We
+split it instead into one latency per unit along the I-cache-hit path of *Larawag-IFU
+microarchitecture*, "Pipeline", under the specification's preconditions (rename ready, ITLB and
+I-cache hits, the FTQ not full of entries older than the redirect point):
+
+====================  ============================  =================================  =============
+Step                  Units                         Latency                            Proved
+====================  ============================  =================================  =============
+redirect to repair    ``lfe_ftq``                   repair in the cycle after the      ``ftq_order``
+                                                    redirect is sampled
+repair to FTQ write   ``lfe_npc``                   P0 and P1 in the next two cycles,  no
+                                                    entry written at the end of P1
+FTQ write to fetch    ``lfe_ftq``                   entry offered in the next cycle,   ``ftq_order``
+                                                    room for the write
+fetch to bundle       ``lfe_fseq``, ``lfe_itlb``,   F0 and F1                          no
+                      ``lfe_icache``
+bundle to group       ``lfe_predecode``             F2                                 ``predecode_first``
+group to rename       ``lfe_decode``,               F3, output register, transfer at   ``uopq_first``
+                      ``lfe_uopq``                  the next edge
+====================  ============================  =================================  =============
+
+The latencies add up to the 8 cycles of the limit, because each step starts in the cycle after
+the previous one ends and the steps pass one block along without waiting on each other. Four
+steps are proved. ``ftq_order`` shows, in every reachable state of a 5-entry FTQ, that
+``rep_valid`` is asserted exactly in the cycle after a back-end redirect is registered,
+``fetch_valid`` exactly while an unfetched entry exists and no repair is applied, and
+``bpu_wr_ready`` exactly while the FTQ is not full and no repair is applied.
+``predecode_first`` shows that the first bundle after a flush gives its group in the next
+cycle, and ``uopq_first`` that the first group written into the micro-op queue after a flush
+is on ``m_uop_valid`` in the next cycle with its first micro-op in lane 0, so it transfers at
+the next edge while rename is ready. Decode has no register on this step. The two remaining
+steps depend on arrays: P0 and P1 on the BTB, ITT, TAGE, return-stack and trace tag arrays
+accepting the first lookup after a repair, and F0 and F1 on the ITLB and the I-cache macros
+answering with a hit. A proof of each would need its arrays cut at their ports and their
+answers assumed, and these harnesses are not written. The trace-hit path also passes the trace
+cache's write hold and the bypass read, which are not proved either. The bound is measured
+instead on every redirect of every top-level run, where the testbench checks the limits of
+*Larawag-IFU interface specification*, "Redirect bound", and ``make measure`` reports the
+largest count.
 
 Planted faults
 --------------
@@ -848,22 +1128,3 @@ group. ``make mutants-equiv`` proves both rows unobservable on predecode, decode
 unit wired as in ``lfe_top``, with the configuration ``predecode_sideband_reset.sby`` (about
 three minutes each). Row 23 is waived, because its register also reaches next-PC select, and a
 proof would need that unit as well.
-
-Planned cases
--------------
-
-These cases wait for units that are not built yet. Each becomes a directed test when its unit
-lands.
-
-* A not-taken branch ends an open trace fill line, the next block hits the trace cache, and the
-  branch resolves taken. The line must not hold the taken path.
-* A completed trace line waits in the write queue when fence.i or sfence.vma is accepted. It
-  must never be written.
-* A call commits and frees its return-stack buffer entry, followed by 32 more calls, then the
-  return. The return stack must equal the correct path's after every redirect.
-* Deep recursion with delayed commit and a mispredict. The redirect bound must hold.
-* The FTQ is filled by holding rename, then a redirect names the oldest entry with blocks of
-  three taken transfers in flight (once blocks can hold more than one). The history must equal
-  the correct path's.
-* The chicken bit is set in mid-traffic. Every trace line must be cleared and fills must stop.
-  The ``_tctoggle`` runs drive this, but only the stream and the counters can show it.
