@@ -12,11 +12,11 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 VL_JOBS   ?= 4
 
-.PHONY: all ci lint lint-verilator lint-slang test elab model mutants measure clean
+.PHONY: all ci lint lint-verilator lint-slang test elab model mutants measure coverage clean
 
 all: lint test elab
 
-ci: lint test elab mutants formal
+ci: lint test elab mutants formal coverage
 
 # LINT
 lint: lint-verilator lint-slang
@@ -53,6 +53,7 @@ include dv/predecode/predecode.mk
 include dv/bpu/bpu.mk
 include dv/tcache/tcache.mk
 include dv/regs/regs.mk
+include dv/coverage/coverage.mk
 include dv/mutants/equiv.mk
 include formal/formal.mk
 include model/model.mk

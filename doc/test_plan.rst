@@ -1020,6 +1020,46 @@ instead on every redirect of every top-level run, where the testbench checks the
 *Larawag-IFU interface specification*, "Redirect bound", and ``make measure`` reports the
 largest count.
 
+Coverage
+--------
+
+``make coverage`` builds every Verilator testbench of ``make test`` again with line and
+cover-point coverage (``--coverage-line --coverage-user``), runs the same runs as the Verilator
+part of ``make test``, and merges the data files of the runs with ``verilator_coverage``. The
+second simulator counts no coverage. ``dv/scripts/coverage.py`` then reports the RTL alone, per
+unit of ``dv/coverage/units.tsv``: the units that ``lfe_top`` instantiates, each with its files
+in ``rtl/``, and ``lfe_top``, the RAM wrapper and the shared definitions as three more. The
+testbenches, the checkers in ``rtl/chk/`` and the macro models in ``rtl/sim/`` are left out.
+Counts are summed over runs and over every instance of a module.
+
+* A line is covered when at least one of Verilator's points that lists it was hit.
+* A branch is one of Verilator's ``if``, ``else``, ``elsif`` and ``case`` points, so an ``if``
+  without an ``else`` gives two branches, and a ``case`` one branch per item. The points of the
+  ``?:`` operator count toward lines only.
+
+The target fails when any unit is below 90 % of its lines or of its branches, when a run leaves
+no data file, when a line of the merged data cannot be read, when an RTL file with points
+belongs to no unit, when an exclusion matches nothing, and when a test of the runs fails. It
+writes every uncovered line and branch to ``uncovered.txt`` in its build folder.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row each, with the file, the
+point (``line`` for the line and every branch on it, or one branch kind), the text of the line
+as it stands in the file and the reason. The reason is either that the line cannot be reached
+by construction, with the construction named, or a proof, with the proof named. A line is
+never excluded only because no test reaches it. The report prints how many lines and branches
+the list removed.
+
+The report also lists every ``cover property`` of the checkers and testbenches with its count.
+Every cover named ``cov_<name>`` is a required cover, which includes those of "Cover points"
+above. It fails the target when its count is 0, unless the README lists ``cov_<name>`` as a
+known issue, and a ``cov_<name>`` that this plan or *Larawag-IFU design review* names but the
+data lacks fails as well. The checkers' ``c_<name>`` covers are listed for reading and are not
+required.
+
+A run that stops on a failed check writes no data file. Such a run is no failure of the report
+when the README lists it as a known issue, under its own name, as ``coverage-<run>`` for a
+failure seen only in the coverage build, or as ``<testbench>-<test>`` for a unit testbench.
+
 Planted faults
 --------------
 

@@ -225,7 +225,7 @@ dv-golden: $(DV_GOLDEN)
 dv-sim: $(DV_SIM)
 
 test-top: $(DV_TEST_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
+	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(DV_SUMMARY_ARGS) \
 	  $(DV_TEST_RESULTS)
 
 test-trace: $(DV_TRACE_RESULTS)

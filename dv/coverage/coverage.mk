@@ -27,12 +27,13 @@ COV_FILES = \
 
 # The runs go on after a failing test, so that the report still sees every data file, and a
 # failing test fails the target afterwards. Old data files are removed first, because a run
-# that stops before its end writes none.
+# that stops before its end writes none. The top level goes first, because its build takes
+# longest.
 coverage:
 	@rm -rf $(COV_FILES) $(COV_OUT)/top/runs
 	@status=0; \
 	$(MAKE) --no-print-directory -k BUILD=$(COV_OUT) VERILATOR="$(COV_VERILATOR)" COV_DATA=1 \
-	  test-units test-top || status=1; \
+	  DV_SUMMARY_ARGS="--build-tag coverage" test-top test-units || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; fi; \
 	exit $$status

@@ -95,9 +95,17 @@ def main():
     args = parser.parse_args()
 
     # DATA FILES
-    missing = [path for path in args.data if not pathlib.Path(path).is_file()]
+    # A run that stops on a failed check writes no data, so a run on the known-issues list
+    # (by its own name, as coverage-<run> or as <testbench>-<test>) may leave none.
+    known = read_known(args.known)
+    missing = [pathlib.Path(path) for path in args.data if not pathlib.Path(path).is_file()]
     for path in missing:
-        fail(f"no data file {path}")
+        names = {path.stem, f"coverage-{path.stem}",
+                 f"{path.parent.name}-{path.stem.partition('.')[0]}"}
+        if names & known:
+            print(f"KNOWN no data file {path} ({', '.join(sorted(names & known))})")
+        else:
+            fail(f"no data file {path}")
     print(f"{len(args.data) - len(missing)} of {len(args.data)} data files merged")
     if not pathlib.Path(args.merged).is_file():
         sys.exit(f"coverage: no merged data file {args.merged}")
@@ -164,8 +172,11 @@ def main():
         totals[units[name]][2] += count > 0
         totals[units[name]][3] += 1
     print(f"{'unit':<16}{'lines':>16}{'%':>8}{'branches':>16}{'%':>8}")
-    for unit in sorted(totals):
+    for unit in sorted(set(units.values())):
         line_hit, line_all, branch_hit, branch_all = totals[unit]
+        if not line_all and not branch_all:
+            print(f"{unit:<16}{'no points':>16}")
+            continue
         line_pct = 100.0 * line_hit / line_all if line_all else 100.0
         branch_pct = 100.0 * branch_hit / branch_all if branch_all else 100.0
         verdict = "" if line_pct >= LIMIT and branch_pct >= LIMIT else "  below 90 %"
@@ -186,7 +197,6 @@ def main():
         print(f"uncovered lines and branches listed in {args.uncovered}")
 
     # COVER POINTS
-    known = read_known(args.known)
     planned = set()
     for plan in args.plans:
         planned.update(COVER_NAME.findall(pathlib.Path(plan).read_text()))

@@ -229,10 +229,15 @@ def main():
     parser.add_argument("--measure", help="folder of the measurement logs")
     parser.add_argument("--features", default=" ".join(FEATURES),
                         help="feature programs, tabled apart from the suite")
+    parser.add_argument("--build-tag", help="a known issue named TAG-<run> also applies")
     parser.add_argument("results", nargs="+")
     args = parser.parse_args()
 
     known = read_known(args.known)
+    if args.build_tag:
+        prefix = f"{args.build_tag}-"
+        known.update({name[len(prefix):]: reason for name, reason in known.items()
+                      if name.startswith(prefix)})
     counts = {"passed": 0, "failed": 0, "known": 0}
     for result in args.results:
         path = pathlib.Path(result)

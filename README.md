@@ -84,9 +84,13 @@ top-level golden-stream tests in Verilator and in the second simulator, with the
 runs, a `TC_DISABLE` toggle variant of every directed run and the short forms of the integer
 kernel suite), `elab` (the whole design read by synthesis, refusing latches, loops, undriven and
 multiply driven nets), `mutants` (the planted-fault table, deliberate test bugs each run on a
-copy of the RTL) and `formal` (the SymbiYosys proofs of FTQ ordering, trace-line invalidation
-in the fill unit and the trace cache, and return-stack repair, listed in the test plan's
-"Proofs"). Each Verilator build uses `VL_JOBS` threads (4 by default), so a shared machine can
+copy of the RTL), `formal` (the SymbiYosys proofs of FTQ ordering, trace-line invalidation in
+the fill unit and the trace cache, and return-stack repair, listed in the test plan's "Proofs")
+and `coverage`. The coverage target builds the Verilator testbenches of `test` again with line
+and cover-point coverage, runs the same runs and prints the line and branch coverage of the RTL
+per unit, with every `cover property` and its count (the test plan's "Coverage"). It fails
+below 90 % of the lines or of the branches of any unit, and on a required cover that was never
+reached. Each Verilator build uses `VL_JOBS` threads (4 by default), so a shared machine can
 pass `VL_JOBS=2`.
 
 Outside CI:
@@ -189,7 +193,7 @@ below).
 
 Each line names the test, run or target that shows the issue, then the reason.
 
-- `flow`: the coverage target is not built, so line and branch coverage is not measured and the test plan's cover points are not collected in one report.
+- `coverage-tc_name_mismatch`: in the line-coverage build of `make coverage` this run stops on a redirect at cycle 18,713 whose first micro-op came 37 cycles later against its bound of 31, while the plain build passes on the same seed; every top-level run takes a different number of cycles in that build (`loops_s1` 3,256 against 3,416, while the cover-point-only build matches the plain one), so the simulation depends on the order in which Verilator evaluates some part of the design or testbench, and that part is not found.
 - `target-bandwidth`: the 4.5 micro-ops per cycle target is met on crc (5.263) and matmul (4.961) and missed on the other eight kernels (worst 1.049 on sort, suite total 1.987) in the first round of changes on the suite; back-end misprediction recovery takes 20 to 85 % of the cycles of those eight, and partial-hit truncation takes 61 % of list's cycles and 33 % of bits' (`make measure`, cycle accounting).
 - `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is met on crc (1.87) and matmul (1.67) and missed on the other eight kernels (worst 1.02 on hash, suite total 1.20), because both modes lose the same misprediction cycles and list, bits and hash lose most of their trace-cache gain to partial hits (`make measure`).
 - `target-timing`: `make synth` misses 2.5 ns at the slow corner by 306 ps on the netlist (ideal clock) and 5 ps in the layout estimate; the worst paths are P1's BTB transfers through the trace selection into the trace cache's read stop (-306 ps, 59 levels), the prefetch take cycle from the FTQ's prefetch pointer through the second ITLB port to the I-cache probe-tag address (-105 ps) and the FTQ's fetch pointer to its prefetch pointer (-54 ps); the counter, return-stack and commit-port paths that failed before are closed.
