@@ -1060,6 +1060,39 @@ A run that stops on a failed check writes no data file. Such a run is no failure
 when the README lists it as a known issue, under its own name, as ``coverage-<run>`` for a
 failure seen only in the coverage build, or as ``<testbench>-<test>`` for a unit testbench.
 
+We measured the figures below with the builds and runs of ``make coverage`` on the RTL as it
+stood before the unread trace-cache lookup events, trace-suppress output and FTQ training index
+were removed, and before the directed runs of "Cover points" joined ``test-top``. No unit was
+below 90 %, so no test was added for coverage. ``exclusions.tsv`` removed 9 lines and 6
+branches, all in ``hist_length`` of ``lfe_hist``. Two top-level runs stopped and left no data,
+``tc_callloop_tcoff`` and, in this build only, ``tc_name_mismatch`` (see the README's known
+issues).
+
+=================  ========================  ========================
+Unit               Lines                     Branches
+=================  ========================  ========================
+``lfe_npc``        1,086 of 1,087 (99.9 %)   302 of 303 (99.7 %)
+``lfe_ftq``        162 of 162 (100 %)        48 of 48 (100 %)
+``lfe_fseq``       113 of 113 (100 %)        39 of 39 (100 %)
+``lfe_itlb``       139 of 148 (93.9 %)       41 of 44 (93.2 %)
+``lfe_icache``     269 of 269 (100 %)        86 of 86 (100 %)
+``lfe_predecode``  261 of 261 (100 %)        88 of 88 (100 %)
+``lfe_decode``     213 of 218 (97.7 %)       58 of 63 (92.1 %)
+``lfe_uopq``       42 of 42 (100 %)          10 of 10 (100 %)
+``lfe_tcache``     394 of 394 (100 %)        113 of 113 (100 %)
+``lfe_tfill``      376 of 376 (100 %)        86 of 86 (100 %)
+``lfe_regs``       36 of 36 (100 %)          14 of 14 (100 %)
+``lfe_ram_1rw``    3 of 3 (100 %)            2 of 2 (100 %)
+definitions        3 of 3 (100 %)            none
+``lfe_top``        none                      none
+=================  ========================  ========================
+
+``lfe_top`` holds only continuous assignments, which Verilator gives no points. What no run
+reaches is the ITLB's fault on a non-canonical address and on a physical address that fails
+its check, an access fault returned by the walker, the default arm of the walker's state
+machine, five illegal-encoding arms of the decoders and one select arm of the BTB's read
+request. The checkers' ``c_age`` (TAGE's useful-bit aging) was never reached.
+
 Planted faults
 --------------
 

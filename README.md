@@ -184,6 +184,7 @@ netlist equal to that RTL.
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc and matmul, missed on eight kernels (1.02 at worst, suite total 1.20) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed by 306 ps on the netlist with an ideal clock, by 5 ps in synthesis's estimate with layout wires | `make synth` |
 | Layout at 2.5 ns | every unit | met on the seven units laid out, the other four not laid out | `make pnr` |
+| Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`), measured on the RTL before the unread trace-cache and FTQ outputs were removed | `make coverage` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
 end does, by the arithmetic of `make suite-bound` on their own branches (the `risk-*` lines
@@ -193,7 +194,7 @@ below).
 
 Each line names the test, run or target that shows the issue, then the reason.
 
-- `coverage-tc_name_mismatch`: in the line-coverage build of `make coverage` this run stops on a redirect at cycle 18,713 whose first micro-op came 37 cycles later against its bound of 31, while the plain build passes on the same seed; every top-level run takes a different number of cycles in that build (`loops_s1` 3,256 against 3,416, while the cover-point-only build matches the plain one), so the simulation depends on the order in which Verilator evaluates some part of the design or testbench, and that part is not found.
+- `coverage-tc_name_mismatch`: in the line-coverage build of `make coverage` this run stops on a redirect at cycle 18,713 whose first micro-op came 37 cycles later against its bound of 31, while the plain build passes on the same seed; every top-level run takes a different number of cycles in that build (`loops_s1` 3,256 against 3,416), so the simulation depends on the order in which Verilator evaluates some part of the design or testbench, and that part is not found.
 - `target-bandwidth`: the 4.5 micro-ops per cycle target is met on crc (5.263) and matmul (4.961) and missed on the other eight kernels (worst 1.049 on sort, suite total 1.987) in the first round of changes on the suite; back-end misprediction recovery takes 20 to 85 % of the cycles of those eight, and partial-hit truncation takes 61 % of list's cycles and 33 % of bits' (`make measure`, cycle accounting).
 - `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is met on crc (1.87) and matmul (1.67) and missed on the other eight kernels (worst 1.02 on hash, suite total 1.20), because both modes lose the same misprediction cycles and list, bits and hash lose most of their trace-cache gain to partial hits (`make measure`).
 - `target-timing`: `make synth` misses 2.5 ns at the slow corner by 306 ps on the netlist (ideal clock) and 5 ps in the layout estimate; the worst paths are P1's BTB transfers through the trace selection into the trace cache's read stop (-306 ps, 59 levels), the prefetch take cycle from the FTQ's prefetch pointer through the second ITLB port to the I-cache probe-tag address (-105 ps) and the FTQ's fetch pointer to its prefetch pointer (-54 ps); the counter, return-stack and commit-port paths that failed before are closed.
