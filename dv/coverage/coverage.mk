@@ -4,6 +4,8 @@ PYTHON ?= python3
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_DIR := dv/coverage
 COV_OUT = $(BUILD)/coverage
+# With line coverage Verilator reports a combinational loop through next-PC select's
+# return-stack pushes (UNOPTFLAT) that the plain build does not, so that warning is let pass.
 COV_VERILATOR = $(VERILATOR) --coverage-line --coverage-user -Wno-UNOPTFLAT
 
 # Each run writes its own data file when the submake sets COV_DATA.
@@ -27,8 +29,8 @@ COV_FILES = \
 
 # The runs go on after a failing test, so that the report still sees every data file, and a
 # failing test fails the target afterwards. Old data files are removed first, because a run
-# that stops before its end writes none. The top level goes first, because its build takes
-# longest.
+# that stops before its end writes none. The top level is named first, so that its long build
+# can start early.
 coverage:
 	@rm -rf $(COV_FILES) $(COV_OUT)/top/runs
 	@status=0; \
@@ -42,5 +44,5 @@ coverage-report:
 	$(VERILATOR_COVERAGE) --write $(COV_OUT)/merged.dat $(wildcard $(COV_FILES))
 	$(PYTHON) dv/scripts/coverage.py --units $(COV_DIR)/units.tsv \
 	  --exclusions $(COV_DIR)/exclusions.tsv --known README.md \
-	  --plans doc/test_plan.rst doc/design_review.rst --merged $(COV_OUT)/merged.dat --uncovered $(COV_OUT)/uncovered.txt \
-	  $(COV_FILES)
+	  --plans doc/test_plan.rst doc/design_review.rst --merged $(COV_OUT)/merged.dat \
+	  --uncovered $(COV_OUT)/uncovered.txt $(COV_FILES)
