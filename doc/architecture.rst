@@ -1562,15 +1562,25 @@ the ``adv`` cycle, because A's FTQ entry does not exist yet to be marked.
 
 **Second path.** Every line has a disagreement count of 2 bits. In the cycle after a block's
 first P1 cycle, a partial hit raises the count of the selected line (up to 3) and a full hit
-clears it. A line whose count is 3 is left out of the compare of the next lookup without
-``lk_prio`` in its first P0 cycle, and its count is cleared. The first lookup after a repair
-never leaves a line out, because its block must meet the trace-hit limit on the first
-micro-op. That block then misses unless the start's other line
-matches, so it is fetched through the I-cache and the fill unit builds the path the
-predictions take. The writer keeps both paths of the start (below). A tag write clears the
-count of its way. So a start whose only line disagreed with the predictions at three
-selections in a row gets its second path built, and a correctly predicted path then hits in
-full.
+clears the counts of both candidates. A start whose other line is selected as a partial hit
+only at some lookups, for example at a loop exit, therefore never reaches 3. When a line
+whose count is 3 matches a lookup without ``lk_prio`` in its first P0 cycle, that lookup
+starts a miss run, and the count of every such matching line is cleared.
+The block of that lookup and the lookups after it miss, whatever their start, until three
+blocks that missed for the run have moved to P1. A lookup replaced in P0 is not counted,
+because its block never reaches fetch. A tag write clears the count of its way. The first
+lookup after a repair never misses for a run, because its block must meet the trace-hit
+limit on the first micro-op, and it ends the run.
+
+The blocks of a run are fetched through the I-cache, so the fill unit sees three blocks of
+the predicted path in a row and builds it, and the writer keeps both paths of the start
+(below). Missing at the start alone is not enough. The typical case is a loop whose body is
+one block. Its start holds the exit path and a line closed at the loop branch because the
+next block hit (``fl_gap``), and both deliver the same prefix. Leaving out one line selects
+the other, and a single miss builds the short line again. Three blocks in a row give the
+line through the back edge and the line that starts behind it. So a start whose selections
+disagreed with the predictions three times in a row gets the predicted path built, and that
+path then hits in full.
 
 The candidates are kept in registers from the first P0 cycle on, because the writer may use
 the tag port while A waits in P0 and the array output is then lost. ``adv`` loads them into the
@@ -1645,8 +1655,12 @@ line whose path equals that of a line of the other start, and keeps every rule o
 paths.
 
 * With two or more ways of the same start, the lowest of them that is not the younger, else
-  the lowest. The younger is the one written later, kept in one flop per line. A tag write
-  sets its own flop and clears those of the other ways of the same start.
+  the lowest. The younger is the one written or hit in full later, kept in one flop per line.
+  A tag write sets its own flop and clears those of the other ways of the same start. A full
+  hit with two candidates sets the flop of the selected line and clears the other's, in the
+  cycle after its first P1 cycle, and wins over a tag write in that cycle. The line that serves
+  the predicted path is then kept when the start's other path is built again, for example
+  the exit path of a loop.
 * The lowest invalid way.
 * The tree's victim. When that way holds the one line of the same start and context, the other
   way of its pair is taken instead, so that both paths stay.
@@ -1700,7 +1714,7 @@ Reset, timing and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 Reset clears the valid bits, the source records, the younger bits, the disagreement counts,
-the trees, the writer, the write hold and the lookup state. The folds and paths are read only
+the miss run, the trees, the writer, the write hold and the lookup state. The folds and paths are read only
 behind a valid bit and are not reset. The arrays and the payload registers of the candidates and of the line in progress
 are not reset, because they are read only behind a valid bit. ``lk_ready`` and ``wr_ready`` are
 low during reset and high in the first cycle after it.
@@ -1725,7 +1739,8 @@ data macro clock to ``rd_ok``                                      R+1     0.76
 These paths were timed before the tag array was split into one RAM per way. The way is now
 chosen from flops (writer registers and the set's folds to the tag macro pins), which
 replaced the path from the tag macro clock to its write data (1.83 ns). That path has not been
-timed since.
+timed since. The miss run puts an OR of the eight way matches and one gate per way on the
+path from the tag macro clock to the P1 registers, which has not been timed either.
 
 The bound checker ``lfe_tcache_chk`` asserts the port rules above (``lk_ready`` with
 ``lk_prio`` and ``lk_valid``, no lookup refused outside reset, no tag write beside a
@@ -1734,7 +1749,8 @@ progress, no data write beside a fetch read, no tag access during a write hold a
 at most eight cycles), that no line becomes valid after a kill of one of its sources or a
 clear since it was taken, the shape of every line
 taken, that a valid bit falls only with its ``chg_vec`` bit and rises only by a data write, that
-at most two ways match a lookup, that a hit names A's start and context, that ``p1_*`` hold
+at most two ways match a lookup, that a lookup leaves out every matching way or none, and
+none with ``lk_prio``, that a hit names A's start and context, that ``p1_*`` hold
 while A waits in P1, that no two valid lines of a set share a name, and that every source of a
 valid line and of the line in progress is valid in the I-cache (``ic_valid``, the I-cache's
 valid bits by ``{set, way}``).
@@ -1914,8 +1930,8 @@ each is stated in detail in the unit section named.
   marked, and a marked entry takes the name-mismatch redirect whatever name it finds
   (`lfe_ftq`_). A line changed while its block waits in P0 or P1 is dropped from the selection
   or kept in ``chg_vec`` until the block is written.
-* A start whose line was selected as a partial hit three times in a row misses once, so that
-  its second path is built from the I-cache (`lfe_tcache`_).
+* A start whose selections were partial hits three times in a row starts a miss run of three
+  blocks, so that its predicted path is built from the I-cache (`lfe_tcache`_).
 * Trace lookups are never refused. A trace tag write goes ahead beside a lookup, which then
   does not see the written way (`lfe_tcache`_).
 * The first prediction read after a redirect (``lk_prio``) has priority over trace-tag writes

@@ -196,7 +196,7 @@ The checks are these:
 * For every block in P1 the selection is compared with the one computed from the model's lines
   and ``p1_pred`` (miss, full hit, partial hit with its prefix and exit), in every P1 cycle,
   with ``hit_event`` and ``partial_event`` in the first. The model keeps each line's
-  disagreement count and leaves a line out of the compare as the unit section says, and the
+  disagreement count and makes lookups miss in a run as the unit section says, and the
   random runs must reach such a forced miss and a refused lookup.
 * Every data read is checked for ``rd_ok``, and ``rd_uops`` must equal the line written there
   when ``rd_ok`` is high. Reads come from P1 selections marked by ``chg_vec`` as the FTQ does,
@@ -228,10 +228,14 @@ seeds 1 to 6                random traffic in busy and calm phases: back-end red
 ``queue_strict``            the unit section's queue timing: a line closed before an
                             exception lane is queued in the next cycle, and a killed line
                             frees its place a cycle after the kill
-``embedded_calls``          denser calls and most functions starting with a conditional
+``embedded_calls``          denser calls and many functions starting with a conditional
                             branch: lines across embedded calls, partial hits whose prefix
                             ends before an embedded call, at the branch it leads to and at
                             a later branch, and kills of lines that embed a call
+``miss_run``                lookups that come back to one start, so that a line is selected
+                            as a partial hit three times in a row and starts a miss run,
+                            with lookups of other starts left out during the run and a
+                            lookup with ``lk_prio`` that ends it
 ==========================  ===============================================================
 
 Every run holds the fill unit to the same rules (decode repairs drop the open line, a line

@@ -199,9 +199,9 @@ module lfe_tcache (
   reg  [      WAYS-1:0] p0_skip;
   integer               skip_index;
 
-  // A line that was selected as a partial hit DISAGREE_MAX times in a row is left out of the
-  // next compare of its start, so that the block misses and the fill unit builds the path
-  // that the predictions follow.
+  // A line that was selected as a partial hit DISAGREE_MAX times in a row starts a miss run
+  // at the next compare of its start, so that the fill unit builds the path that the
+  // predictions follow.
   always @* begin
     for (skip_index = 0; skip_index < WAYS; skip_index = skip_index + 1) begin
       p0_skip[skip_index] =
@@ -431,10 +431,20 @@ module lfe_tcache (
     end
   end
 
+  // Both candidates are kept for the disagreement counts.
+  reg             touch_cand_0_reg;
+  reg             touch_cand_1_reg;
+  reg [WAY_W-1:0] touch_way_0_reg;
+  reg [WAY_W-1:0] touch_way_1_reg;
+
   always @(posedge clk) begin
     touch_partial_reg <= p1_partial;
     touch_set_reg     <= p1_set;
     touch_way_reg     <= p1_way;
+    touch_cand_0_reg  <= p1_cand_0[`LFE_TCC_VALID_BIT];
+    touch_cand_1_reg  <= p1_cand_1[`LFE_TCC_VALID_BIT];
+    touch_way_0_reg   <= p1_cand_0[`LFE_TCC_WAY_LSB+:WAY_W];
+    touch_way_1_reg   <= p1_cand_1[`LFE_TCC_WAY_LSB+:WAY_W];
   end
 
   always @* begin
@@ -449,17 +459,27 @@ module lfe_tcache (
   end
 
   // DISAGREEMENT COUNTS
-  // A full hit clears the count of its line, a partial hit raises it, and a new tag or a
-  // compare that left the line out clears it.
+  // A partial hit raises the count of its line. A full hit clears the counts of both
+  // candidates, so that a start whose other line is selected as a partial hit at some of its
+  // lookups, for example at a loop exit, never starts a miss run. A new tag or a compare that
+  // started a run clears the count of its line.
   wire [ LINE_W-1:0] touch_line = {touch_set_reg, touch_way_reg};
+  wire [ LINE_W-1:0] touch_line_0 = {touch_set_reg, touch_way_0_reg};
+  wire [ LINE_W-1:0] touch_line_1 = {touch_set_reg, touch_way_1_reg};
   wire [DISAGREE_W-1:0] touch_count = disagree_reg[touch_line*DISAGREE_W+:DISAGREE_W];
   integer drop_index;
 
   always @* begin
     disagree_next = disagree_reg;
-    if (touch_valid_reg) begin
-      disagree_next[touch_line*DISAGREE_W+:DISAGREE_W] = !touch_partial_reg ? {DISAGREE_W{1'b0}} :
+    if (touch_valid_reg && touch_partial_reg) begin
+      disagree_next[touch_line*DISAGREE_W+:DISAGREE_W] =
           (touch_count == DISAGREE_MAX) ? DISAGREE_MAX : touch_count + DISAGREE_ONE;
+    end
+    if (touch_valid_reg && !touch_partial_reg && touch_cand_0_reg) begin
+      disagree_next[touch_line_0*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
+    end
+    if (touch_valid_reg && !touch_partial_reg && touch_cand_1_reg) begin
+      disagree_next[touch_line_1*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
     end
     for (drop_index = 0; drop_index < WAYS; drop_index = drop_index + 1) begin
       if (p0_fresh && p0_dropped[drop_index]) begin
@@ -496,6 +516,11 @@ module lfe_tcache (
             young_reg[tag_set*WAYS+partner_index] <= 1'b0;
           end
         end
+      end
+      // A full hit makes its line the younger of the two, so the writer replaces the other.
+      if (touch_valid_reg && !touch_partial_reg && touch_cand_0_reg && touch_cand_1_reg) begin
+        young_reg[touch_line_0] <= (touch_way_0_reg == touch_way_reg);
+        young_reg[touch_line_1] <= (touch_way_1_reg == touch_way_reg);
       end
       if (data_commit) begin
         src_reg[data_line*SRCS_W+:SRCS_W] <= data_src;

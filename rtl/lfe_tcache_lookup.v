@@ -43,7 +43,7 @@ module lfe_tcache_lookup (
     output wire                     p1_first,
     output wire [              1:0] p1_stale,
 
-    // matching ways left out of this compare for their disagreement count
+    // matching ways whose disagreement count started a miss run in this compare
     output wire                     p0_fresh,
     output wire [ `LFE_TC_WAYS-1:0] p0_dropped
 );
@@ -93,6 +93,37 @@ module lfe_tcache_lookup (
 
   assign p0_set = p0_set_reg;
 
+  // MISS RUN
+  // A matching line whose disagreement count is full makes its block and the next
+  // MISS_RUN - 1 blocks miss, whatever their start. A loop whose body is one or two blocks
+  // then goes through the I-cache for long enough that the fill unit builds the predicted
+  // path across the back edge, and the line that starts after it. Only blocks that advance
+  // to P1 are counted, because a lookup replaced in P0 delivers nothing to the fill unit. A
+  // lookup with lk_prio never misses for this and ends the run.
+  localparam integer RUN_W = 2;
+  localparam [RUN_W-1:0] MISS_RUN = 2'd3;
+  localparam [RUN_W-1:0] RUN_ONE = 2'd1;
+
+  reg [RUN_W-1:0] run_left_reg;  // blocks that still miss, the one in P0 included
+  reg p0_run_reg;  // the block in P0 misses for the run
+  wire run_start;
+  wire run_miss = p0_fresh_reg && !p0_prio_reg && (run_start || (run_left_reg != {RUN_W{1'b0}}));
+  wire run_adv = adv && (p0_fresh_reg ? run_miss : p0_run_reg);
+  wire [RUN_W-1:0] run_base = (p0_fresh_reg && !p0_prio_reg && run_start) ? MISS_RUN :
+      run_left_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_left_reg <= {RUN_W{1'b0}};
+      p0_run_reg   <= 1'b0;
+    end else begin
+      if (p0_fresh_reg && p0_prio_reg) run_left_reg <= {RUN_W{1'b0}};
+      else if (run_adv && (run_base != {RUN_W{1'b0}})) run_left_reg <= run_base - RUN_ONE;
+      else run_left_reg <= run_base;
+      if (p0_fresh_reg) p0_run_reg <= run_miss;
+    end
+  end
+
   // P0 COMPARE
   // At most two ways hold a start under one context. The lowest and the highest matching way
   // become the two candidates.
@@ -115,8 +146,13 @@ module lfe_tcache_lookup (
       match[way_index] = p0_valid[way_index] && !p0_blind[way_index] && !tc_disable &&
           (tag_rdata[way_index*DESC_W+`LFE_TCD_TAG_LSB+:TAG_W] == p0_tag_reg) &&
           (tag_rdata[way_index*DESC_W+`LFE_TCD_CTX_LSB+:CTX_W] == p0_ctx_reg);
-      pick[way_index] = match[way_index] && !(p0_skip[way_index] && !p0_prio_reg);
     end
+  end
+
+  assign run_start = |(match & p0_skip);
+
+  always @* begin
+    pick = match & {WAYS{!run_miss}};
 
     seen_low  = 1'b0;
     seen_high = 1'b0;

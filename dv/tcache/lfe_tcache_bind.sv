@@ -14,5 +14,7 @@ bind lfe_tcache lfe_tcache_chk u_tcache_chk (
     .write_line (u_write.line_reg),
     .p0_fresh   (u_lookup.p0_fresh_reg),
     .p0_match   (u_lookup.match),
+    .p0_pick    (u_lookup.pick),
+    .p0_prio    (u_lookup.p0_prio_reg),
     .ic_valid   (lfe_tcache_tb.ic_valid)
 );

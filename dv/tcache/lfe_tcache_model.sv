@@ -11,7 +11,8 @@ package lfe_tcache_model_pkg;
   localparam int Sources = `LFE_TC_SRCS;
   localparam longint Never = -1;
   localparam int FoldWidth = 10;  // bits of the start fold that the writer compares
-  localparam int DisagreeMax = 3;  // partial-hit selections in a row that force one miss
+  localparam int DisagreeMax = 3;  // partial-hit selections in a row that start a miss run
+  localparam int MissRun = 3;  // blocks that miss in a run
 
   typedef logic [`LFE_VA_W-1:0] va_t;
   typedef logic [`LFE_TFL_W-1:0] tfl_t;
@@ -1375,6 +1376,7 @@ package lfe_tcache_model_pkg;
     int cand[$];
     int blind_way;  // way written in the lookup cycle, not read for it
     bit prio;
+    bit in_run;  // missed for a miss run
   } lookup_t;
 
   class cache_model_c;
@@ -1386,7 +1388,8 @@ package lfe_tcache_model_pkg;
     cline_t data[Lines];  // last word written to the data array
     bit younger[Lines];
     int disagree[Lines];  // first P1 selections as a partial hit in a row
-    int skip_clear[$];  // lines left out of this cycle's compare
+    int skip_clear[$];  // lines whose count started a miss run in this cycle
+    int run_left;  // blocks that still miss in the run, the one in P0 included
     logic [6:0] tree[Sets];
     // writer
     int wstate;  // 0 idle, 1 tag write, 2 data
@@ -1404,6 +1407,8 @@ package lfe_tcache_model_pkg;
     int use_set[$];
     int use_way[$];
     bit use_partial[$];
+    int use_cand_0[$];  // lines of both candidates, -1 for none
+    int use_cand_1[$];
     bit tc_disable_last;
     bit strict_read;  // the port rule for rd_ok only
     // previous read
@@ -1448,9 +1453,12 @@ package lfe_tcache_model_pkg;
       use_set.delete();
       use_way.delete();
       use_partial.delete();
+      use_cand_0.delete();
+      use_cand_1.delete();
       rd_last = 0;
       tc_disable_last = 0;
       hold = 0;
+      run_left = 0;
     endfunction
 
     function int any_valid_line(rng_c rng);
@@ -1685,15 +1693,27 @@ package lfe_tcache_model_pkg;
             board.bump("lookups_blind_way");
           end
         end
-        // a line that kept disagreeing is left out once, so that its start misses, but not
-        // by the first lookup after a repair
+        // a line that kept disagreeing starts a run of MissRun blocks that miss, whatever
+        // their start, counted as they advance to P1; the first lookup after a repair never
+        // misses for it and ends the run
         skip_clear.delete();
-        for (int i = 0; i < p0.cand.size(); i++) begin
-          if (disagree[p0.cand[i]] == DisagreeMax && !p0.prio) begin
-            skip_clear.push_back(p0.cand[i]);
-            p0.cand.delete(i);
-            i--;
+        p0.in_run = 0;
+        if (p0.prio) begin
+          if (run_left > 0) board.bump("miss_run_ended_by_prio");
+          run_left = 0;
+        end else begin
+          foreach (p0.cand[i]) begin
+            if (disagree[p0.cand[i]] == DisagreeMax) skip_clear.push_back(p0.cand[i]);
+          end
+          if (skip_clear.size() > 0) begin
+            run_left = MissRun;
             board.bump("lookups_second_path");
+          end else if (run_left > 0 && p0.cand.size() > 0) begin
+            board.bump("miss_run_later_hit_left_out");
+          end
+          if (run_left > 0) begin
+            p0.cand.delete();
+            p0.in_run = 1;
           end
         end
       end
@@ -1722,6 +1742,8 @@ package lfe_tcache_model_pkg;
             use_set.push_back(p1_set);
             use_way.push_back(first_sel.way);
             use_partial.push_back(first_sel.partial);
+            use_cand_0.push_back(p1_cand.size() > 0 ? p1_cand[0] : -1);
+            use_cand_1.push_back(p1_cand.size() > 1 ? p1_cand[1] : -1);
           end
         end else
           board.check(!o.hit_event && !o.partial_event,
@@ -1908,10 +1930,22 @@ package lfe_tcache_model_pkg;
           board.note($sformatf("hit use set %0d way %0d", use_set[0], use_way[0]));
         tree_use(use_set[0], use_way[0]);
         begin
+          // a full hit clears the counts of both candidates, a partial hit raises its own
           int line = use_set[0] * Ways + use_way[0];
-          if (!use_partial[0]) disagree[line] = 0;
-          else if (disagree[line] < DisagreeMax) disagree[line]++;
+          if (use_partial[0]) begin
+            if (disagree[line] < DisagreeMax) disagree[line]++;
+          end else begin
+            if (use_cand_0[0] >= 0) disagree[use_cand_0[0]] = 0;
+            if (use_cand_1[0] >= 0) disagree[use_cand_1[0]] = 0;
+            // and makes its line the younger of the two, after any tag write of the cycle
+            if (use_cand_0[0] >= 0 && use_cand_1[0] >= 0) begin
+              younger[use_cand_0[0]] = use_cand_0[0] == line;
+              younger[use_cand_1[0]] = use_cand_1[0] == line;
+            end
+          end
         end
+        void'(use_cand_0.pop_front());
+        void'(use_cand_1.pop_front());
         void'(use_cycle.pop_front());
         void'(use_set.pop_front());
         void'(use_way.pop_front());
@@ -1952,6 +1986,7 @@ package lfe_tcache_model_pkg;
         if (cleared[p1_cand[i]] || tag_line == p1_cand[i]) p1_stale[i] = 1;
       end
       if (o.adv && p0.valid) begin
+        if (p0.in_run && run_left > 0) run_left--;
         p1_valid = 1;
         p1_set   = tc_set_of(p0.pc);
         p1_cand  = p0.cand;

@@ -188,6 +188,7 @@ module lfe_tcache_tb;
   int           reset_gap_min;
   int           reset_gap_max;
   int           ctx_change_pm;
+  int           repeat_pm;  // lookup of the last start again
 
   function automatic void pick_knobs(bit busy);
     group_gap_pm = busy ? rng.between(0, 200) : rng.between(200, 600);
@@ -798,8 +799,12 @@ module lfe_tcache_tb;
   bit drove_lookup;
   bit drove_adv;
 
+  va_t last_lookup_pc = '0;
+
   function automatic va_t pick_lookup_pc();
-    int pick = rng.below(100);
+    int pick;
+    if (repeat_pm > 0 && last_lookup_pc != '0 && rng.chance(repeat_pm)) return last_lookup_pc;
+    pick = rng.below(100);
     if (pick < 55) begin
       int line = cache.any_valid_line(rng);
       if (line >= 0) return cache.lines[line].start;
@@ -931,6 +936,7 @@ module lfe_tcache_tb;
       else if (traffic_on && rng.below(10000) < prio_storm_pm) prio_left = rng.between(5, 60);
       lk_prio = rep_valid || (prio_left > 0 && want_lookup);
       lk_pc = pick_lookup_pc();
+      if (want_lookup) last_lookup_pc = lk_pc;
       adv = want_adv;
       if (want_adv || rng.chance(150)) p1_pred = `LFE_TAGE_SLOTS'(rng.next());
 
@@ -1158,7 +1164,7 @@ module lfe_tcache_tb;
         need_covers = '{"queued_line_killed", "close_exception", "queue_full_push"};
       end
       "embedded_calls": begin
-        // Calls are denser and most functions start with a conditional branch, so partial
+        // Calls are denser and many functions start with a conditional branch, so partial
         // hits end before, at and after a call that the line embeds.
         kill_pm = 20;
         kill_target_pm = 800;
@@ -1169,6 +1175,21 @@ module lfe_tcache_tb;
             "cover_partial_at_call",
             "cover_partial_after_call",
             "cover_kill_line_with_call"
+        };
+      end
+      "miss_run": begin
+        // Lookups come back to one start, so a line is selected as a partial hit several
+        // times in a row and starts a miss run that later lookups of other starts fall into.
+        repeat_pm = 750;
+        lookup_pm = 900;
+        stall_pm = 60;
+        squash_pm = 20;
+        need_covers = '{
+            "lookups_second_path",
+            "miss_run_later_hit_left_out",
+            "miss_run_ended_by_prio",
+            "p1_partial_hits",
+            "p1_full_hits"
         };
       end
       "reset_traffic": begin
@@ -1186,8 +1207,10 @@ module lfe_tcache_tb;
     board = new();
     prog  = new(rng);
     if (test_name == "embedded_calls") begin
+      // A function that starts without a branch gives partial hits after the call, which the
+      // second path of a start otherwise makes rare.
       prog.call_pm = 50;
-      prog.branch_entry_pm = 600;
+      prog.branch_entry_pm = 350;
     end
     prog.build(8, 30, 90);
     fill  = new(board, QueueDepth);

@@ -65,6 +65,8 @@ module lfe_tcache_chk (
     input logic [  `LFE_TFL_W-1:0] write_line,
     input logic                    p0_fresh,
     input logic [`LFE_TC_WAYS-1:0] p0_match,
+    input logic [`LFE_TC_WAYS-1:0] p0_pick,
+    input logic                    p0_prio,
 
     // I-cache valid bits, {set, way}
     input logic [`LFE_IC_SETS*`LFE_IC_WAYS-1:0] ic_valid
@@ -232,6 +234,15 @@ module lfe_tcache_chk (
   a_two_paths :
   assert property (@(posedge clk) disable iff (!rst_n) p0_fresh |-> $countones(p0_match) <= 2);
 
+  // a miss run leaves out every matching line or none, and never a prioritised lookup's
+  a_run_whole_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p0_fresh |-> (p0_pick == p0_match) || (p0_pick == '0));
+
+  a_prio_never_left_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p0_fresh && p0_prio |-> p0_pick == p0_match);
+
   a_hit_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       p1_hit |-> (p1_len >= 1) && (p1_len <= `LFE_TC_UOPS));
@@ -383,6 +394,9 @@ module lfe_tcache_chk (
   cover property (@(posedge clk) disable iff (!rst_n) p1_first_reg && p1_partial);
   c_two_paths :
   cover property (@(posedge clk) disable iff (!rst_n) p0_fresh && ($countones(p0_match) == 2));
+  c_miss_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p0_fresh && (p0_match != '0) && (p0_pick == '0));
   c_prio_restart :
   cover property (@(posedge clk) disable iff (!rst_n) lk_prio && lk_valid && write_state == 2'd1);
 
