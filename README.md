@@ -120,31 +120,31 @@ instructions each):
 
 | Kernel | Micro-ops per cycle | With `TC_DISABLE` | Ratio | Back-end recovery, % of cycles | Partial-hit truncation, % of cycles |
 | --- | --- | --- | --- | --- | --- |
-| list | 3.185 | 2.981 | 1.07 | 20.0 | 61.1 |
-| matmul | 4.961 | 2.975 | 1.67 | 25.3 | 2.8 |
-| lexer | 1.467 | 1.269 | 1.16 | 62.8 | 0.6 |
-| crc | 5.263 | 2.814 | 1.87 | 1.0 | 22.5 |
-| sort | 1.049 | 0.883 | 1.19 | 84.5 | 3.6 |
-| strings | 1.706 | 1.336 | 1.28 | 65.2 | 4.9 |
-| hash | 1.768 | 1.738 | 1.02 | 47.4 | 8.6 |
-| interp | 3.033 | 2.595 | 1.17 | 24.3 | 3.0 |
-| tree | 1.079 | 0.896 | 1.20 | 75.9 | 3.2 |
-| bits | 2.649 | 2.471 | 1.07 | 32.3 | 32.8 |
-| suite total | 1.987 | 1.662 | 1.20 | | |
+| list | 4.323 | 2.981 | 1.45 | 28.3 | 0.1 |
+| matmul | 5.018 | 2.975 | 1.69 | 25.6 | 0.9 |
+| lexer | 1.454 | 1.269 | 1.15 | 62.5 | 0.5 |
+| crc | 5.683 | 2.814 | 2.02 | 1.1 | 0.0 |
+| sort | 1.096 | 0.883 | 1.24 | 85.1 | 0.3 |
+| strings | 1.806 | 1.336 | 1.35 | 65.5 | 0.2 |
+| hash | 1.855 | 1.738 | 1.07 | 46.8 | 0.8 |
+| interp | 3.109 | 2.595 | 1.20 | 24.8 | 0.2 |
+| tree | 1.132 | 0.896 | 1.26 | 78.5 | 0.5 |
+| bits | 3.446 | 2.471 | 1.39 | 38.6 | 0.1 |
+| suite total | 2.134 | 1.662 | 1.28 | | |
 
 The feature programs, short tests rather than kernels:
 
 | Program | Micro-ops per cycle | With `TC_DISABLE` | Ratio |
 | --- | --- | --- | --- |
-| callloop | 1.577 | 1.546 | 1.02 |
-| loops | 1.127 | 0.940 | 1.20 |
+| callloop | 1.693 | 1.546 | 1.10 |
+| loops | 1.252 | 0.940 | 1.33 |
 | recursion | 2.115 | 1.835 | 1.15 |
-| rvc | 1.394 | 1.609 | 0.87 |
-| switch | 0.532 | 0.441 | 1.21 |
+| rvc | 1.415 | 1.609 | 0.88 |
+| switch | 0.523 | 0.441 | 1.19 |
 
 `make measure` prints the full accounting of every run. Over the suite, no lookup is refused,
 the BTB drops no training update, and P1 overrides cost 0 to 12 % of the cycles. Every redirect
-served from the I-cache delivered its first micro-op in 8 cycles, and every one of the 122,763
+served from the I-cache delivered its first micro-op in 8 cycles, and every one of the 121,330
 served from the trace cache in 5.
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
@@ -174,8 +174,8 @@ netlist equal to that RTL.
 | --- | --- | --- | --- |
 | Redirect to first micro-op, I-cache hit | at most 8 cycles | met, 8 at most | `make measure` |
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
-| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.049 at worst, suite total 1.987) | `make measure` |
-| Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc and matmul, missed on eight kernels (1.02 at worst, suite total 1.20) | `make measure` |
+| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.096 at worst, suite total 2.134) | `make measure` |
+| Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc, matmul and list, missed on seven kernels (1.07 at worst, suite total 1.28) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed by 306 ps on the netlist with an ideal clock, by 5 ps in synthesis's estimate with layout wires | `make synth` |
 | Layout at 2.5 ns | every unit | met on the seven units laid out, the other four not laid out | `make pnr` |
 
@@ -188,10 +188,10 @@ below).
 Each line names the test, run or target that shows the issue, then the reason.
 
 - `flow`: the coverage target is not built, so line and branch coverage is not measured and the test plan's cover points are not collected in one report.
-- `target-bandwidth`: the 4.5 micro-ops per cycle target is met on crc (5.263) and matmul (4.961) and missed on the other eight kernels (worst 1.049 on sort, suite total 1.987) in the first round of changes on the suite; back-end misprediction recovery takes 20 to 85 % of the cycles of those eight, and partial-hit truncation takes 61 % of list's cycles and 33 % of bits' (`make measure`, cycle accounting).
-- `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is met on crc (1.87) and matmul (1.67) and missed on the other eight kernels (worst 1.02 on hash, suite total 1.20), because both modes lose the same misprediction cycles and list, bits and hash lose most of their trace-cache gain to partial hits (`make measure`).
+- `target-bandwidth`: the 4.5 micro-ops per cycle target is met on crc (5.683) and matmul (5.018) and missed on the other eight kernels (worst 1.096 on sort, suite total 2.134) after the second round of changes on the suite; back-end misprediction recovery takes 25 to 85 % of the cycles of seven of them, and list (4.323) loses 55 % of its cycles to an empty FTQ, because prediction delivers fewer than one block per cycle while its six-micro-op trace blocks hit in full (`make measure`, cycle accounting).
+- `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`).
 - `target-timing`: `make synth` misses 2.5 ns at the slow corner by 306 ps on the netlist (ideal clock) and 5 ps in the layout estimate; the worst paths are P1's BTB transfers through the trace selection into the trace cache's read stop (-306 ps, 59 levels), the prefetch take cycle from the FTQ's prefetch pointer through the second ITLB port to the I-cache probe-tag address (-105 ps) and the FTQ's fetch pointer to its prefetch pointer (-54 ps); the counter, return-stack and commit-port paths that failed before are closed.
-- `second-path-loop`: on list's search loop, whose body is one block, the predicted path through the back edge is never built, because the second-path rule forces a single miss and the fill unit closes the new line at that block's end when the next block hits; the start keeps two lines that both end at the loop branch, so about 3,800 of 4,600 selections at that start are partial hits of 4 micro-ops instead of full hits of 6 (`measure_list`).
+- `lexer-miss-run`: `measure_lexer` takes 449,552 cycles (1.454 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule, the one kernel of the suite that drops; its decode-redirect share rose from 0.6 to 0.9 % of the cycles, and the cause is not found.
 - `p_fencei_fill`: in the second simulator the fill unit's checker sees a trace line that records a source killed in the same cycle offered for writing (`a_killed_not_written`, four times), since the fill-tracking and embedded-call changes; the golden-stream and fresh-line checks pass and the trace cache's own checker saw no killed line become valid, and the cause is not found.
 - `p_inval_race`: the same fill-unit assertion fires once in the second simulator on `callloop` with invalidations racing fills, with every golden-stream check passing; the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack.
