@@ -78,14 +78,16 @@ make ci
 ```
 
 It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the unit testbenches of
-the FTQ, next-PC select, return stack, I-cache, predecode, predictor and trace cache, and the
+the FTQ, next-PC select, return stack, I-cache, predecode, predictor and trace cache, a compile
+of `sw/lfe_regs.h` against the register map and the specification's register table, and the
 top-level golden-stream tests in Verilator and in the second simulator, with the trace-cache
 runs, a `TC_DISABLE` toggle variant of every directed run and the short forms of the integer
 kernel suite), `elab` (the whole design read by synthesis, refusing latches, loops, undriven and
 multiply driven nets), `mutants` (the planted-fault table, deliberate test bugs each run on a
-copy of the RTL) and `formal` (the SymbiYosys proofs of FTQ ordering, the fill unit's kills and
-return-stack repair, listed in the test plan's "Proofs"). Each Verilator build uses `VL_JOBS`
-threads (4 by default), so a shared machine can pass `VL_JOBS=2`.
+copy of the RTL) and `formal` (the SymbiYosys proofs of FTQ ordering, trace-line invalidation
+in the fill unit and the trace cache, and return-stack repair, listed in the test plan's
+"Proofs"). Each Verilator build uses `VL_JOBS` threads (4 by default), so a shared machine can
+pass `VL_JOBS=2`.
 
 Outside CI:
 
@@ -192,19 +194,15 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`).
 - `target-timing`: `make synth` misses 2.5 ns at the slow corner by 306 ps on the netlist (ideal clock) and 5 ps in the layout estimate; the worst paths are P1's BTB transfers through the trace selection into the trace cache's read stop (-306 ps, 59 levels), the prefetch take cycle from the FTQ's prefetch pointer through the second ITLB port to the I-cache probe-tag address (-105 ps) and the FTQ's fetch pointer to its prefetch pointer (-54 ps); the counter, return-stack and commit-port paths that failed before are closed.
 - `lexer-miss-run`: `measure_lexer` takes 449,552 cycles (1.454 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule, the one kernel of the suite that drops; its decode-redirect share rose from 0.6 to 0.9 % of the cycles, and the cause is not found.
-- `p_fencei_fill`: in the second simulator the fill unit's checker sees a trace line that records a source killed in the same cycle offered for writing (`a_killed_not_written`, four times), since the fill-tracking and embedded-call changes; the golden-stream and fresh-line checks pass and the trace cache's own checker saw no killed line become valid, and the cause is not found.
-- `p_inval_race`: the same fill-unit assertion fires once in the second simulator on `callloop` with invalidations racing fills, with every golden-stream check passing; the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack.
 - `tc_callloop_tcoff`: the hot phase of `tccall` takes 381 P1 overrides against its limit of 103, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls; its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, which is the probable cause and is not proven.
 - `bpu-embedded_calls`: the run never holds 64 or more live return-stack pushes (it stays below 33), so its cover for a repair with a full speculative buffer fails; every history and return-stack check of the run passes.
 - `itt_trace_exits`: this predictor-testbench case is not in the run list, because every seed tried puts two indirect-jump contexts in one ITT row, so the trace-exit target limit cannot be judged until its program avoids row sharing.
-- `formal-bound`: the redirect bound is not proved, because it spans every unit from next-PC select to the micro-op queue, beyond the proof tools at any size the design allows; it is checked on every redirect of the top-level runs instead.
-- `formal-tcache`: the trace cache's valid bits, write in progress and fetch read are not proved, because its 512 lines of source records and its RAM macros are beyond the proof tools; only the fill unit's open line and queue are proved, bounded at 7 cycles.
+- `formal-bound`: the redirect bound is not proved; of the per-unit steps it is split into (test plan, "Redirect bound") the FTQ's repair and fetch steps (`ftq_order`), predecode's step (`predecode_first`) and the micro-op queue's step (`uopq_first`) are proved, and next-PC select and fetch with the ITLB and I-cache have no harness, because their arrays would have to be cut at their ports; the bound is checked on every redirect of the top-level runs instead.
 - `pnr-large-units`: `lfe_uopq`, `lfe_tcache`, `lfe_ftq` and `lfe_npc` are not laid out, because a 32,000-cell unit took 30 minutes on the shared machine; the `lfe_npc` floorplan has never been run, and the `lfe_tcache` one was run before the tag array became one RAM per way.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
 - `synth-slew`: synthesis leaves 6,634 nets over the maximum slew and 161 over the maximum capacitance, mostly mid-fan-out logic nets and the unbuffered reset, which are left to the layout's repair.
 - `sim2-measure-figures`: `measure_loops` gives 1.031 micro-ops per cycle in the second simulator and 1.125 in Verilator under the same conditions, because state that reset leaves unset (predictor and trace payloads) starts differently; this changes performance only.
-- `mutant-31`: the planted fault that stops embedded calls from pushing in `lfe_ras_acts` survived `test-ras`, which does not contain that unit; it now names `test-top`, whose run against it had not finished when this list was written.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle), and 645 cycles in chicken-bit mode (1.28 times).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle), and 996 cycles in chicken-bit mode (1.26 times).
 - `risk-strings`: the parser's byte loops over random keys and values mispredict 19.0 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.64 + 15 x 19.0 + 0.6 = 416 cycles (at most 2.40 per cycle).
