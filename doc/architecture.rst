@@ -1471,7 +1471,7 @@ Port                              Dir    Meaning
 ``tc_disable``                    in     chicken bit (level), a rise clears every line
 ``fence_clear``                   in     fence.i or sfence.vma accepted this cycle
 ``lk_valid``, ``lk_pc``           in     lookup of block start A in cycle N
-``lk_prio``                       in     first lookup after a repair, forces ``lk_ready`` high
+``lk_prio``                       in     first lookup after a repair, only with ``lk_valid``
 ``lk_ready``                      out    high outside reset, lookups are never refused
 ``adv``                           in     A moves from P0 to P1 at the end of this cycle
 ``p1_pred``                       in     TAGE's directions for A, slot k for branch k
@@ -1625,9 +1625,10 @@ line taken while ``tc_disable`` is set, in a ``fence_clear`` cycle, in a cycle w
 
 #. **Tag write.** The way is chosen from the valid bits, the folds, the paths, the younger
    bits and the tree of the set, and the descriptor is written to that way's RAM. The step
-   waits while a write hold (below) is in force and in a cycle with ``lk_valid`` and
-   ``lk_prio`` both high. The written way's valid bit is cleared and its bit is set in
-   ``chg_vec``. When a valid way of the set has the line's fold and path, the line is
+   waits while a write hold (below) is in force and in a cycle with ``lk_prio`` high. The
+   writer reads ``lk_prio`` without ``lk_valid``, which comes late out of P1's override, so
+   that no change vector waits for it. The written way's valid bit is cleared and its bit is
+   set in ``chg_vec``. When a valid way of the set has the line's fold and path, the line is
    dropped in this step instead, without ``wr_abort``. A rewrite would clear a line in use and
    mark every FTQ entry that names it, for a line that can differ only in length.
 #. **Data.** The data word is written in the first cycle without ``rd_valid``. The valid bit is
@@ -1694,7 +1695,10 @@ A read in cycle R addresses ``{rd_set, rd_way}`` and registers the name, ``rd_ma
 line's ``chg_vec`` bit. In R+1 ``rd_ok`` is high when the line's valid bit is set in R+1, the
 name copy equals ``rd_name``, ``rd_mark`` was low and the line was not in ``chg_vec`` in R.
 Reading the valid bit in R+1 makes a kill, a clear or a tag write in R fail the read.
-``rd_uops`` is the stored word, whatever ``rd_ok``.
+``rd_uops`` is the stored word, whatever ``rd_ok``. The registered ``chg_vec`` bit is formed
+from two parts: the line's bit of the kills, clears and stale candidates, and a compare of the
+read line with the line of a tag write in R. The writer's way choice settles late in R, so this
+keeps it off the 512-line select.
 
 Reset, timing and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -331,7 +331,6 @@ module lfe_tcache (
       .wr_ready   (wr_ready),
       .wr_line    (wr_line),
       .wr_abort   (wr_abort),
-      .lk_valid   (lk_valid),
       .lk_prio    (lk_prio),
       .tag_hold   (tag_hold),
       .tag_we     (tag_we),
@@ -381,6 +380,10 @@ module lfe_tcache (
   wire [ LINES-1:0] stale_1 = p1_stale[1] ? (LINE_ONE << stale_line_1) : {LINES{1'b0}};
 
   assign chg_vec = killed | cleared | tag_onehot | stale_0 | stale_1;
+
+  // The fetch read tests the tag write's line apart from the rest of the vector, because the
+  // writer's way choice settles late and would otherwise wait for the 512-line select.
+  wire [ LINES-1:0] chg_early = killed | cleared | stale_0 | stale_1;
 
   // VALID BITS
   // A tag write invalidates its way until the data write sets it again. A clear wins over
@@ -528,7 +531,8 @@ module lfe_tcache (
     end else begin
       rd_pending_reg <= rd_valid;
       if (rd_valid) begin
-        rd_stop_reg <= rd_mark || chg_vec[{rd_set, rd_way}];
+        rd_stop_reg <= rd_mark || chg_early[{rd_set, rd_way}] ||
+            (tag_we && (tag_line == {rd_set, rd_way}));
         rd_line_reg <= {rd_set, rd_way};
       end
     end

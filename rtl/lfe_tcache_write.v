@@ -20,7 +20,6 @@ module lfe_tcache_write (
     output wire                  wr_abort,
 
     // tag/descriptor writes, beside the lookup
-    input  wire                      lk_valid,
     input  wire                      lk_prio,
     input  wire                      tag_hold,
     output wire                      tag_we,
@@ -315,7 +314,9 @@ module lfe_tcache_write (
   // which then does not see the written way. The write keeps off a prioritised lookup and a
   // write hold. A line whose name the set already holds is dropped instead of rewritten,
   // because the rewrite would clear a line in use and mark every FTQ entry that names it.
-  wire tag_go = (state_reg == ST_WRITE) && !tag_hold && !(lk_valid && lk_prio);
+  // lk_prio comes only with lk_valid and settles long before it, so the port test reads
+  // lk_prio alone. This keeps P1's late lookup decision off the change vector.
+  wire tag_go = (state_reg == ST_WRITE) && !tag_hold && !lk_prio;
 
   assign tag_we = tag_go && !name_any;
   assign tag_wdata = desc;

@@ -89,6 +89,10 @@ module lfe_tcache_chk (
   a_lookup_ready :
   assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> lk_ready);
 
+  // the writer keeps off the tag port on lk_prio alone
+  a_prio_with_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_prio |-> lk_valid);
+
   // The sampled reset is part of the antecedent, because the disable condition is taken at the
   // edge itself and lk_ready is still low from reset in the sampled values of the release edge.
   a_lookup_never_refused :
