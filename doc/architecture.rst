@@ -1033,10 +1033,11 @@ Prefetch
 ^^^^^^^^
 
 The prefetcher (``rtl/lfe_pfetch.v``) walks the FTQ from its prefetch pointer, which the FTQ
-keeps at or ahead of the fetch pointer, and holds at most one block at a time. It takes the entry
-on ``pf_valid`` whenever it holds nothing or decides its block in that cycle. A window block is
-looked up in the ITLB's second port in the cycle it is taken, and the line of its first window
-is then probed in the second tag copy. The half of that window is the fill's critical half. A
+keeps at or ahead of the fetch pointer. It holds one block in a take register and at most one
+line to probe. It takes the entry on ``pf_valid`` whenever it holds no line or decides its line
+in that cycle, and the block in the take register moves on in that cycle. A window block is
+looked up in the ITLB's second port from the take register, in the cycles after it is taken, and
+the line of its first window is probed in the second tag copy in the cycle it moves on. The half of that window is the fill's critical half. A
 continuation line is not prefetched, because the block that follows a straddling block usually
 starts in it and is prefetched itself.
 
@@ -1100,8 +1101,9 @@ mux:
 ``lfe_icache_chk`` asserts that the install kill and the probed valid bits equal the array
 whenever they are used.
 
-**Timing.** The take cycle runs from the prefetch pointer through the FTQ read mux and the
-second ITLB compare to the tag macro address, the same depth as F0. The decision cycle runs
+**Timing.** The take cycle runs from the prefetch pointer through the FTQ read mux to the take
+register. The lookup cycle runs from the take register through the second ITLB compare to the
+tag macro address, a shorter path than F0's. The decision cycle runs
 from the tag macro through the compare and the buffer checks to the buffer and AR registers, as
 F1's miss path does, plus the gate on F1's own allocation. The decision also reaches
 ``pf_ready`` and the FTQ's prefetch pointer in that cycle, as F1's hit reaches ``fetch_ready``.

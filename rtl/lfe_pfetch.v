@@ -62,18 +62,50 @@ module lfe_pfetch (
   wire retire = cand_valid & cand_done;
   wire keep = held_reg & ~retire & ~passed & ~flush;
 
-  // FTQ TAKE
-  // A trace block, a block without a translation, and a block that fetch takes in the same
-  // cycle are taken from the FTQ and dropped.
-  wire blk_trace = pf_blk[`LFE_BLK_TRACE_BIT];
-  wire [VA_W-1:WIN_LSB] blk_win = pf_blk[`LFE_BLK_START_LSB+WIN_LSB+:VA_W-WIN_LSB];
+  // TAKE REGISTER
+  // The entry is registered when it is taken and looked up in the ITLB from the next cycle on,
+  // so that the FTQ read mux and the ITLB compare fall in different cycles. The register
+  // moves on with pf_ready, and a fetch take of its entry in any cycle before that passes it.
+  reg                   take_valid_reg;
+  reg                   take_trace_reg;
+  reg                   take_passed_reg;
+  reg  [     IDX_W-1:0] take_idx_reg;
+  reg  [VA_W-1:WIN_LSB] take_win_reg;
 
-  assign pf_ready  = rst_n & ~keep & ~flush;
-  assign tlb_valid = pf_valid & ~blk_trace;
-  assign tlb_va    = {blk_win, {WIN_LSB{1'b0}}};
+  wire                  take_passed = take_passed_reg | (fetch_take & (fetch_idx == take_idx_reg));
 
-  wire take_passed = fetch_take & (fetch_idx == pf_idx);
-  wire load = pf_valid & pf_ready & tlb_valid & tlb_hit & ~take_passed;
+  assign pf_ready = rst_n & ~keep & ~flush;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_valid_reg  <= 1'b0;
+      take_trace_reg  <= 1'b0;
+      take_passed_reg <= 1'b0;
+    end else if (pf_ready) begin
+      take_valid_reg  <= pf_valid;
+      take_trace_reg  <= pf_blk[`LFE_BLK_TRACE_BIT];
+      take_passed_reg <= fetch_take & (fetch_idx == pf_idx);
+    end else begin
+      take_valid_reg  <= take_valid_reg & ~flush;
+      take_passed_reg <= take_passed;
+    end
+  end
+
+  // The index and start are read only behind take_valid_reg, so they are not reset.
+  always @(posedge clk) begin
+    if (pf_ready) begin
+      take_idx_reg <= pf_idx;
+      take_win_reg <= pf_blk[`LFE_BLK_START_LSB+WIN_LSB+:VA_W-WIN_LSB];
+    end
+  end
+
+  // LOOKUP
+  // A trace block, a block without a translation, and a passed block are dropped when the
+  // take register moves on.
+  assign tlb_valid = take_valid_reg & ~take_trace_reg;
+  assign tlb_va    = {take_win_reg, {WIN_LSB{1'b0}}};
+
+  wire load = pf_ready & tlb_valid & tlb_hit & ~take_passed;
 
   // PROBE REQUEST
   // A held line is probed again in every cycle it waits, because a line installed in the
@@ -91,7 +123,7 @@ module lfe_pfetch (
       held_reg  <= load | keep;
       fresh_reg <= (load | keep) & probe_grant;
       if (load) begin
-        idx_reg <= pf_idx;
+        idx_reg <= take_idx_reg;
         pa_reg  <= tlb_pa[PA_W-1:WIN_LSB];
       end
     end

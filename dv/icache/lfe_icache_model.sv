@@ -232,6 +232,13 @@ package lfe_icache_model_pkg;
     cand_c cands[$];
     int pf_mark[line_t];
 
+    // the block in the prefetcher's take register, looked up in the ITLB until it moves on
+    bit take_valid;
+    bit take_trace;
+    bit take_passed;
+    int take_idx;
+    logic [63:0] take_start;
+
     // lines known to sit in a way
     line_t way_line[Sets][Ways];
     bit way_known[Sets][Ways];
@@ -379,6 +386,7 @@ package lfe_icache_model_pkg;
     function void clear_state();
       fills.delete();
       cands.delete();
+      take_valid = 0;
       pf_mark.delete();
       expects.delete();
       install_history.delete();
@@ -620,27 +628,29 @@ package lfe_icache_model_pkg;
     endfunction
 
     // PREFETCH PORT
-    // A block is held until the cycle in which pf_ready is high again, and it is dropped at a
-    // flush, a repair or a fetch take of its entry. ARVALID low in a cycle proves that every
-    // allocation of an earlier cycle has issued its read, so older blocks without a prefetch AR
-    // are known to have allocated nothing.
+    // A taken block waits in the take register, which is looked up in the ITLB in every cycle
+    // from the next one on and moves on in the next cycle with pf_ready high. A block that
+    // moves on with a translation becomes the held line, and it is held until the cycle in
+    // which pf_ready is high again. Both are dropped at a flush, a repair or a fetch take of
+    // their entry. ARVALID low in a cycle proves that every allocation of an earlier cycle has
+    // issued its read, so older blocks without a prefetch AR are known to have allocated
+    // nothing.
     function void on_prefetch_port(obs_t o);
       bit flush = o.be_flush === 1'b1 || o.rep_valid === 1'b1;
       bit held = 0;
 
       check(o.access_event === (o.req_valid === 1'b1 && o.req_ready === 1'b1),
             "access_event differs from the accepted request");
-      check(o.pf_tlb_valid === (o.pf_valid === 1'b1 && o.pf_trace !== 1'b1), $sformatf(
-            "ITLB prefetch lookup valid %b for pf_valid %b and a %s block",
+      check(o.pf_tlb_valid === (take_valid && !take_trace), $sformatf(
+            "ITLB prefetch lookup valid %b with %s in the take register",
             o.pf_tlb_valid,
-            o.pf_valid,
-            o.pf_trace ? "trace" : "window"
+            !take_valid ? "no block" : take_trace ? "a trace block" : "a window block"
             ));
       if (o.pf_tlb_valid === 1'b1)
-        check(o.pf_tlb_va == {o.pf_start[63:5], 5'd0}, $sformatf(
+        check(o.pf_tlb_va == {take_start[63:5], 5'd0}, $sformatf(
               "ITLB prefetch lookup of 0x%016h for a block starting at 0x%016h",
               o.pf_tlb_va,
-              o.pf_start
+              take_start
               ));
       if (flush) check(o.pf_ready !== 1'b1, "pf_ready high in a flush or repair cycle");
 
@@ -668,20 +678,32 @@ package lfe_icache_model_pkg;
         check(held, "pf_ready low outside a flush with no prefetch block held");
       if (held) bump("pf_held_cycles");
 
-      if (o.pf_valid === 1'b1 && o.pf_ready === 1'b1) begin
-        bump("pf_takes");
-        if (o.pf_trace === 1'b1) bump("pf_trace_skipped");
-        else if (o.pf_tlb_hit !== 1'b1) bump("pf_tlb_skipped");
-        else if (o.fetch_take === 1'b1 && o.fetch_idx == o.pf_idx) bump("pf_passed_at_take");
-        else begin
-          cand_c c = new();
-          c.line = line_t'(o.pf_tlb_pa[47:6]);
-          c.half = int'(o.pf_tlb_pa[5]);
-          c.idx = int'(o.pf_idx);
-          c.take = cycle;
-          c.last = Never;
-          c.matched = 0;
-          cands.push_back(c);
+      if (take_valid && o.fetch_take === 1'b1 && int'(o.fetch_idx) == take_idx) take_passed = 1;
+      if (flush) begin
+        take_valid = 0;
+      end else if (o.pf_ready === 1'b1) begin
+        if (take_valid) begin
+          if (take_trace) bump("pf_trace_skipped");
+          else if (o.pf_tlb_hit !== 1'b1) bump("pf_tlb_skipped");
+          else if (take_passed) bump("pf_passed_at_take");
+          else begin
+            cand_c c = new();
+            c.line = line_t'(o.pf_tlb_pa[47:6]);
+            c.half = int'(o.pf_tlb_pa[5]);
+            c.idx = take_idx;
+            c.take = cycle;
+            c.last = Never;
+            c.matched = 0;
+            cands.push_back(c);
+          end
+        end
+        take_valid = o.pf_valid === 1'b1;
+        if (take_valid) begin
+          bump("pf_takes");
+          take_trace = o.pf_trace === 1'b1;
+          take_passed = o.fetch_take === 1'b1 && o.fetch_idx == o.pf_idx;
+          take_idx = int'(o.pf_idx);
+          take_start = o.pf_start;
         end
       end
 

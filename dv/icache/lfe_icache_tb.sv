@@ -1409,8 +1409,9 @@ module lfe_icache_tb;
   endtask
 
   // INVALIDATION OR FENCE.I RACING A PREFETCH FILL
-  // Phase 0 publishes in the cycle after the block is taken, which is the earliest allocation
-  // cycle, phase 1 after the AR, phase 2 between the beats.
+  // Phase 0 publishes in the earliest allocation cycle, two cycles after the block is taken
+  // (the take register's lookup and probe cycle comes between), phase 1 after the AR, phase 2
+  // between the beats.
   task automatic pf_publish_race(bit fence);
     for (int phase = 0; phase < 3; phase++) begin
       line_t line = line_in(72 + phase, fence ? 'h840 : 'h820);
@@ -1422,6 +1423,7 @@ module lfe_icache_tb;
 
       offer_prefetch(line, phase % 2, 7 + phase, 0, taken);
       if (phase == 0) begin
+        tick();
         model.store(line, model.cycle + 1);
         if (fence) s_fencei_valid = 1'b1;
         else begin
@@ -1431,7 +1433,7 @@ module lfe_icache_tb;
         tick();
         published = model.cycle;
         verify(fence ? last.fencei_ready === 1'b1 : last.inval_ready === 1'b1,
-               "publication not accepted in the cycle after the take");
+               "publication not accepted in the earliest allocation cycle");
         s_fencei_valid = 1'b0;
         s_inval_valid  = 1'b0;
       end
