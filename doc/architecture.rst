@@ -899,6 +899,11 @@ mismatch whatever the line holds.
 in the same cycle. It is allowed only when no unfetched entry exists, so the written entry is the
 one fetch would take next, and the checker asserts it.
 
+**Fetch read.** The fetch port reads the entries through a one-hot copy of the fetch index
+(``fetch_sel_reg``, 48 flops, reset to entry 0), because F0 continues from this read through the
+ITLB to the I-cache macro address. The copy follows every update of the fetch pointer, and a
+fetch move only rotates it. The checker asserts that it always equals the decoded index.
+
 **Storage.** The entries are flops (``entry_reg``, 48 x 417 = 20,016 bits, beside the
 fall-through array of 48 x 63 bits), although ``entry_reg`` is over the layout flow's
 4,096-bit memory limit. We keep them in flops because of their read ports:

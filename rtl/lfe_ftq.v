@@ -231,8 +231,21 @@ module lfe_ftq #(
   endgenerate
 
   // READ PORTS
+  // The fetch port reads through a one-hot copy of the fetch index, because F0 runs on from
+  // this read through the ITLB to the I-cache macro address.
+  reg [DEPTH-1:0] fetch_sel_reg;
+  reg [BLK_W-1:0] fetch_read;
+  integer read_index;
+
+  always @* begin
+    fetch_read = {BLK_W{1'b0}};
+    for (read_index = 0; read_index < DEPTH; read_index = read_index + 1) begin
+      fetch_read = fetch_read | ({BLK_W{fetch_sel_reg[read_index]}} & entry_reg[read_index]);
+    end
+  end
+
   assign fetch_idx = fetch_ptr_reg[IDX_W-1:0];
-  assign fetch_blk = entry_view[fetch_idx];
+  assign fetch_blk = fetch_read;
   assign pf_idx = pf_ptr_reg[IDX_W-1:0];
   assign pf_blk = entry_view[pf_idx];
 
@@ -426,6 +439,7 @@ module lfe_ftq #(
   wire [PTR_W-1:0] rep_bpu_key = ptr_key(rep_bpu_ptr, commit_ptr_reg);
 
   // POINTER UPDATE
+  wire pf_at_fetch = (pf_ptr_reg == fetch_ptr_reg);
   reg [PTR_W-1:0] pf_ptr_adv;
   always @* begin
     pf_ptr_adv = pf_fire ? ptr_inc(pf_ptr_reg) : pf_ptr_reg;
@@ -440,12 +454,34 @@ module lfe_ftq #(
     end else begin
       bpu_ptr_next   = bpu_fire ? ptr_inc(bpu_ptr_reg) : bpu_ptr_reg;
       fetch_ptr_next = (fetch_fire || take_fire) ? ptr_inc(fetch_ptr_reg) : fetch_ptr_reg;
-      // prefetch never trails fetch
-      if (ptr_key(pf_ptr_adv, commit_ptr_reg) < ptr_key(fetch_ptr_next, commit_ptr_reg)) begin
-        pf_ptr_next = fetch_ptr_next;
-      end else begin
-        pf_ptr_next = pf_ptr_adv;
-      end
+      // Prefetch never trails fetch. It is at or ahead of fetch, so only a fetch move from
+      // its own entry drags it, and no pointer compare waits for fetch_ready.
+      pf_ptr_next = (pf_at_fetch && (fetch_fire || take_fire)) ? ptr_inc(pf_ptr_reg) : pf_ptr_adv;
+    end
+  end
+
+  // The one-hot fetch index follows fetch_ptr_next, and a fetch move only rotates it.
+  localparam [DEPTH-1:0] SEL_FIRST = {{(DEPTH - 1) {1'b0}}, 1'b1};
+  reg [DEPTH-1:0] fetch_sel_next;
+
+  always @* begin
+    if (rep_none) begin
+      fetch_sel_next = SEL_FIRST << commit_ptr_next[IDX_W-1:0];
+    end else if (rep_named) begin
+      fetch_sel_next = (fetch_key < rep_bpu_key) ? fetch_sel_reg :
+          SEL_FIRST << rep_bpu_ptr[IDX_W-1:0];
+    end else if (fetch_fire || take_fire) begin
+      fetch_sel_next = {fetch_sel_reg[DEPTH-2:0], fetch_sel_reg[DEPTH-1]};
+    end else begin
+      fetch_sel_next = fetch_sel_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_sel_reg <= SEL_FIRST;
+    end else begin
+      fetch_sel_reg <= fetch_sel_next;
     end
   end
 

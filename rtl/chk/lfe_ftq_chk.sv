@@ -30,6 +30,7 @@ module lfe_ftq_chk #(
     input wire [  IDX_W:0] bpu_ptr_reg,
     input wire [  IDX_W:0] fetch_ptr_reg,
     input wire [  IDX_W:0] pf_ptr_reg,
+    input wire [  DEPTH-1:0] fetch_sel_reg,
     input wire [  IDX_W:0] commit_ptr_reg,
     input wire             commit_fire,
     input wire             trn_valid,
@@ -89,6 +90,11 @@ module lfe_ftq_chk #(
       bpu_ptr_reg[IDX_W-1:0] <= LAST_IDX && fetch_ptr_reg[IDX_W-1:0] <= LAST_IDX &&
       pf_ptr_reg[IDX_W-1:0] <= LAST_IDX && commit_ptr_reg[IDX_W-1:0] <= LAST_IDX)
   else $error("ftq: pointer index out of range");
+
+  a_fetch_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_sel_reg == DEPTH'(1) << fetch_ptr_reg[IDX_W-1:0])
+  else $error("ftq: one-hot fetch index disagrees with the fetch pointer");
 
   a_count_max :
   assert property (@(posedge clk) disable iff (!rst_n) bpu_dist >= 0 && bpu_dist <= DEPTH)
