@@ -479,8 +479,13 @@ One update per cycle applies up to three pairs to a base state with the same log
 
 The lookup of cycle N presents the state after this update. The ring is written at the same
 edge. The override's pairs settle late in P1, so ``lfe_hist`` forms the override's folds and
-the folds of a repair or an advance side by side, each with its own read of the ring, and the
-override selects between them last, just ahead of the array hashes.
+the folds of a repair or an advance side by side, and the override selects between them last,
+just ahead of the array hashes. The repair or advance reads its leaving bits from the ring in
+the update cycle. The override's leaving bits are read when its block enters P1 and held in a
+register (``ovr_leaving_reg``, 36 bits), which keeps the ring select behind the block's
+pointer off the override path. The block waits in P1 for at most the cycles until the FTQ
+takes it, and every write of that time lands at or ahead of its pointer, so the held bits
+equal the ring's.
 
 Return stack
 ^^^^^^^^^^^^

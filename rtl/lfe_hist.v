@@ -16,8 +16,9 @@ module lfe_hist (
     input wire [`LFE_BLK_HBITS_W-1:0] upd_bits,
 
     // override: the P1 block's final pairs applied to its start, wins over upd_valid
+    input wire                        ovr_load,   // a block enters P1 at this edge
+    input wire [`LFE_GHIST_PTR_W-1:0] ovr_start,  // its history pointer
     input wire                        ovr_valid,
-    input wire [`LFE_GHIST_PTR_W-1:0] ovr_ptr,
     input wire [     `LFE_FOLD_W-1:0] ovr_fold,
     input wire [ `LFE_BLK_HCNT_W-1:0] ovr_count,
     input wire [`LFE_BLK_HBITS_W-1:0] ovr_bits,
@@ -66,27 +67,59 @@ module lfe_hist (
   localparam integer CANDS = 2;
 
   reg [FOLD_W-1:0] fold_reg;
-  wire [CANDS*HPTR_W-1:0] cand_ptr = {ovr_ptr, base_ptr};
   wire [CANDS*FOLD_W-1:0] cand_fold = {ovr_fold, base_fold};
   wire [CANDS*`LFE_BLK_HCNT_W-1:0] cand_count = {ovr_count, upd_count};
   wire [CANDS*BITS_W-1:0] cand_bits = {ovr_bits, upd_bits};
   wire [CANDS*FOLD_W-1:0] advanced;
 
-  // PER TABLE
+  // LEAVING BITS
   // The bits leaving a table's history are the ones written LENGTH bits before each new bit,
-  // read from the ring behind the base pointer. The ring is long enough that repair never
-  // finds them overwritten.
+  // read from the ring behind the start pointer. The ring is long enough that repair never
+  // finds them overwritten. The override's bits are read when its block enters P1 and held,
+  // to keep the ring select off the override path. No write reaches them while the block
+  // waits in P1, because every write lands at or ahead of its pointer.
   genvar c;
   genvar t;
+  wire [CANDS*TABLES*BITS_W-1:0] cand_leaving;
+  reg [TABLES*BITS_W-1:0] ovr_leaving_reg;
+  wire [TABLES*BITS_W-1:0] load_leaving;
+
+  generate
+    for (t = 0; t < TABLES; t = t + 1) begin : g_leave
+      localparam integer LENGTH = hist_length(t);
+      localparam [HPTR_W-1:0] LENGTH_PTR = LENGTH[HPTR_W-1:0];
+
+      wire [HPTR_W-1:0] base_oldest = base_ptr - LENGTH_PTR;
+      wire [HPTR_W-1:0] load_oldest = ovr_start - LENGTH_PTR;
+      genvar b;
+
+      for (b = 0; b < BITS_W; b = b + 1) begin : g_bit
+        localparam [HPTR_W-1:0] STEP = b;
+        wire [HPTR_W-1:0] base_index = base_oldest + STEP;
+        wire [HPTR_W-1:0] load_index = load_oldest + STEP;
+
+        assign cand_leaving[t*BITS_W+b] = ring[base_index];
+        assign load_leaving[t*BITS_W+b] = ring[load_index];
+      end
+    end
+  endgenerate
+
+  // The held bits are read only with ovr_valid, which needs a block in P1, so they are not
+  // reset.
+  always @(posedge clk) begin
+    if (ovr_load) ovr_leaving_reg <= load_leaving;
+  end
+
+  assign cand_leaving[TABLES*BITS_W+:TABLES*BITS_W] = ovr_leaving_reg;
+
+  // PER TABLE
   generate
     for (c = 0; c < CANDS; c = c + 1) begin : g_cand
-      wire [HPTR_W-1:0] ptr = cand_ptr[c*HPTR_W+:HPTR_W];
       wire [`LFE_BLK_HCNT_W-1:0] count = cand_count[c*`LFE_BLK_HCNT_W+:`LFE_BLK_HCNT_W];
       wire [BITS_W-1:0] bits = cand_bits[c*BITS_W+:BITS_W];
 
       for (t = 0; t < TABLES; t = t + 1) begin : g_table
         localparam integer LENGTH = hist_length(t);
-        localparam [HPTR_W-1:0] LENGTH_PTR = LENGTH[HPTR_W-1:0];
         localparam integer IDX_OUT_INT = LENGTH % IDX_W;
         localparam integer TAGA_OUT_INT = LENGTH % TAGA_W;
         localparam integer TAGB_OUT_INT = LENGTH % TAGB_W;
@@ -95,18 +128,11 @@ module lfe_hist (
         localparam [3:0] TAGB_OUT = TAGB_OUT_INT[3:0];
         localparam integer FIELD = c * FOLD_W + t * TABLE_W;
 
-        wire [HPTR_W-1:0] oldest = ptr - LENGTH_PTR;
-        reg [BITS_W-1:0] leaving;
+        wire [BITS_W-1:0] leaving = cand_leaving[(c*TABLES+t)*BITS_W+:BITS_W];
         reg [IDX_W-1:0] idx_fold;
         reg [IDX_W-1:0] taga_fold;
         reg [IDX_W-1:0] tagb_fold;
         integer b;
-
-        always @* begin
-          for (b = 0; b < BITS_W; b = b + 1) begin
-            leaving[b] = ring[oldest+b[HPTR_W-1:0]];
-          end
-        end
 
         always @* begin
           idx_fold  = cand_fold[FIELD+IDX_LSB+:IDX_W];
