@@ -477,7 +477,9 @@ One update per cycle applies up to three pairs to a base state with the same log
 * An advance appends P0's pairs for the block moving to P1.
 
 The lookup of cycle N presents the state after this update. The ring is written at the same
-edge. The override's pairs settle late in P1, so ``lfe_hist`` forms the override's folds and
+edge. Every ring position compares its distance from the override's start and from the start
+of a repair or advance on its own, and the override then picks between the two written values,
+so that its late pairs never steer the position decode. The override's pairs settle late in P1, so ``lfe_hist`` forms the override's folds and
 the folds of a repair or an advance side by side, and the override selects between them last,
 just ahead of the array hashes. The repair or advance reads its leaving bits from the ring in
 the update cycle. The override's leaving bits are read when its block enters P1 and held in a

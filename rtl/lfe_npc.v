@@ -427,7 +427,6 @@ module lfe_npc (
   reg [PCNT_W-1:0] early_count;
   reg [PAIRS_W-1:0] early_bits;
   wire early_valid = rep_valid || adv_ready;
-  wire upd_valid = rep_valid || override || adv;
 
   always @* begin
     if (rep_valid) begin
@@ -451,10 +450,6 @@ module lfe_npc (
     end
   end
 
-  wire [ HPTR_W-1:0] base_ptr = override ? p1_hptr_reg : early_ptr;
-  wire [ PCNT_W-1:0] upd_count = override ? blk_count : early_count;
-  wire [PAIRS_W-1:0] upd_bits = override ? blk_bits : early_bits;
-
   lfe_hist u_hist (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -474,17 +469,50 @@ module lfe_npc (
       .fold_next(fold_next)
   );
 
-  // The ring length is a power of two, so the pointer wraps by itself.
-  integer b;
+  // The ring length is a power of two, so the pointer wraps by itself. Every position matches
+  // its offset from the override's start and from the early update's start apart, so that the
+  // late override picks between two written values instead of steering the position decode.
+  function pair_bit;
+    input [PAIRS_W-1:0] bits;
+    input [HPTR_W-1:0] offset;
+    integer k;
+    begin
+      pair_bit = 1'b0;
+      for (k = 0; k < PAIRS_W; k = k + 1) begin
+        if (offset == k[HPTR_W-1:0]) pair_bit = bits[k];
+      end
+    end
+  endfunction
+
+  wire early_write = rep_valid || adv;
+  wire [HPTR_W-1:0] ovr_span = {{(HPTR_W - PCNT_W - 1) {1'b0}}, blk_count, 1'b0};
+  wire [HPTR_W-1:0] early_span = {{(HPTR_W - PCNT_W - 1) {1'b0}}, early_count, 1'b0};
+  integer position;
+  reg [HPTR_W-1:0] ovr_offset;
+  reg [HPTR_W-1:0] early_offset;
+  reg [HIST_LEN-1:0] ring_next;
+
+  always @* begin
+    ring_next = ghist_ring_reg;
+    for (position = 0; position < HIST_LEN; position = position + 1) begin
+      ovr_offset   = position[HPTR_W-1:0] - p1_hptr_reg;
+      early_offset = position[HPTR_W-1:0] - early_ptr;
+      if (override) begin
+        if (ovr_offset < ovr_span) ring_next[position] = pair_bit(blk_bits, ovr_offset);
+      end else if (early_write) begin
+        if (early_offset < early_span) ring_next[position] = pair_bit(early_bits, early_offset);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ghist_ring_reg <= {HIST_LEN{1'b0}};
       ghist_ptr_reg  <= {HPTR_W{1'b0}};
-    end else if (upd_valid) begin
-      for (b = 0; b < PAIRS_W; b = b + 1) begin
-        if (b < 2 * upd_count) ghist_ring_reg[base_ptr+b[HPTR_W-1:0]] <= upd_bits[b];
-      end
-      ghist_ptr_reg <= base_ptr + {{(HPTR_W - PCNT_W - 1) {1'b0}}, upd_count, 1'b0};
+    end else begin
+      ghist_ring_reg <= ring_next;
+      if (override) ghist_ptr_reg <= p1_hptr_reg + ovr_span;
+      else if (early_write) ghist_ptr_reg <= early_ptr + early_span;
     end
   end
 
