@@ -477,9 +477,16 @@ One update per cycle applies up to three pairs to a base state with the same log
 * An advance appends P0's pairs for the block moving to P1.
 
 The lookup of cycle N presents the state after this update. The ring is written at the same
-edge. The override's pairs settle late in P1, so ``lfe_hist`` forms the override's folds and
-the folds of a repair or an advance side by side, each with its own read of the ring, and the
-override selects between them last, just ahead of the array hashes.
+edge. Every ring position compares its distance from the override's start and from the start
+of a repair or advance on its own, and the override then picks between the two written values,
+so that its late pairs never steer the position decode. The override's pairs settle late in P1, so ``lfe_hist`` forms the override's folds and
+the folds of a repair or an advance side by side, and the override selects between them last,
+just ahead of the array hashes. The repair or advance reads its leaving bits from the ring in
+the update cycle. The override's leaving bits are read when its block enters P1 and held in a
+register (``ovr_leaving_reg``, 36 bits), which keeps the ring select behind the block's
+pointer off the override path. The block waits in P1 for at most the cycles until the FTQ
+takes it, and every write of that time lands at or ahead of its pointer, so the held bits
+equal the ring's.
 
 Return stack
 ^^^^^^^^^^^^
@@ -898,6 +905,11 @@ mismatch whatever the line holds.
 in the same cycle. It is allowed only when no unfetched entry exists, so the written entry is the
 one fetch would take next, and the checker asserts it.
 
+**Fetch read.** The fetch port reads the entries through a one-hot copy of the fetch index
+(``fetch_sel_reg``, 48 flops, reset to entry 0), because F0 continues from this read through the
+ITLB to the I-cache macro address. The copy follows every update of the fetch pointer, and a
+fetch move only rotates it. The checker asserts that it always equals the decoded index.
+
 **Storage.** The entries are flops (``entry_reg``, 48 x 417 = 20,016 bits, beside the
 fall-through array of 48 x 63 bits), although ``entry_reg`` is over the layout flow's
 4,096-bit memory limit. We keep them in flops because of their read ports:
@@ -1032,10 +1044,11 @@ Prefetch
 ^^^^^^^^
 
 The prefetcher (``rtl/lfe_pfetch.v``) walks the FTQ from its prefetch pointer, which the FTQ
-keeps at or ahead of the fetch pointer, and holds at most one block at a time. It takes the entry
-on ``pf_valid`` whenever it holds nothing or decides its block in that cycle. A window block is
-looked up in the ITLB's second port in the cycle it is taken, and the line of its first window
-is then probed in the second tag copy. The half of that window is the fill's critical half. A
+keeps at or ahead of the fetch pointer. It holds one block in a take register and at most one
+line to probe. It takes the entry on ``pf_valid`` whenever it holds no line or decides its line
+in that cycle, and the block in the take register moves on in that cycle. A window block is
+looked up in the ITLB's second port from the take register, in the cycles after it is taken, and
+the line of its first window is probed in the second tag copy in the cycle it moves on. The half of that window is the fill's critical half. A
 continuation line is not prefetched, because the block that follows a straddling block usually
 starts in it and is prefetched itself.
 
@@ -1099,8 +1112,9 @@ mux:
 ``lfe_icache_chk`` asserts that the install kill and the probed valid bits equal the array
 whenever they are used.
 
-**Timing.** The take cycle runs from the prefetch pointer through the FTQ read mux and the
-second ITLB compare to the tag macro address, the same depth as F0. The decision cycle runs
+**Timing.** The take cycle runs from the prefetch pointer through the FTQ read mux to the take
+register. The lookup cycle runs from the take register through the second ITLB compare to the
+tag macro address, a shorter path than F0's. The decision cycle runs
 from the tag macro through the compare and the buffer checks to the buffer and AR registers, as
 F1's miss path does, plus the gate on F1's own allocation. The decision also reaches
 ``pf_ready`` and the FTQ's prefetch pointer in that cycle, as F1's hit reaches ``fetch_ready``.
@@ -1470,7 +1484,7 @@ Port                              Dir    Meaning
 ``tc_disable``                    in     chicken bit (level), a rise clears every line
 ``fence_clear``                   in     fence.i or sfence.vma accepted this cycle
 ``lk_valid``, ``lk_pc``           in     lookup of block start A in cycle N
-``lk_prio``                       in     first lookup after a repair, forces ``lk_ready`` high
+``lk_prio``                       in     first lookup after a repair, only with ``lk_valid``
 ``lk_ready``                      out    high outside reset, lookups are never refused
 ``adv``                           in     A moves from P0 to P1 at the end of this cycle
 ``p1_pred``                       in     TAGE's directions for A, slot k for branch k
@@ -1631,9 +1645,10 @@ line taken while ``tc_disable`` is set, in a ``fence_clear`` cycle, in a cycle w
 
 #. **Tag write.** The way is chosen from the valid bits, the folds, the paths, the younger
    bits and the tree of the set, and the descriptor is written to that way's RAM. The step
-   waits while a write hold (below) is in force and in a cycle with ``lk_valid`` and
-   ``lk_prio`` both high. The written way's valid bit is cleared and its bit is set in
-   ``chg_vec``. When a valid way of the set has the line's fold and path, the line is
+   waits while a write hold (below) is in force and in a cycle with ``lk_prio`` high. The
+   writer reads ``lk_prio`` without ``lk_valid``, which comes late out of P1's override, so
+   that no change vector waits for it. The written way's valid bit is cleared and its bit is
+   set in ``chg_vec``. When a valid way of the set has the line's fold and path, the line is
    dropped in this step instead, without ``wr_abort``. A rewrite would clear a line in use and
    mark every FTQ entry that names it, for a line that can differ only in length.
 #. **Data.** The data word is written in the first cycle without ``rd_valid``. The valid bit is
@@ -1704,7 +1719,10 @@ A read in cycle R addresses ``{rd_set, rd_way}`` and registers the name, ``rd_ma
 line's ``chg_vec`` bit. In R+1 ``rd_ok`` is high when the line's valid bit is set in R+1, the
 name copy equals ``rd_name``, ``rd_mark`` was low and the line was not in ``chg_vec`` in R.
 Reading the valid bit in R+1 makes a kill, a clear or a tag write in R fail the read.
-``rd_uops`` is the stored word, whatever ``rd_ok``.
+``rd_uops`` is the stored word, whatever ``rd_ok``. The registered ``chg_vec`` bit is formed
+from two parts: the line's bit of the kills, clears and stale candidates, and a compare of the
+read line with the line of a tag write in R. The writer's way choice settles late in R, so this
+keeps it off the 512-line select.
 
 Reset, timing and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^
