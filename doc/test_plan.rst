@@ -1063,9 +1063,11 @@ A run that stops on a failed check writes no data file. Such a run is no failure
 when the README lists it as a known issue, under its own name, as ``coverage-<run>`` for a
 failure seen only in the coverage build, or as ``<testbench>-<test>`` for a unit testbench.
 
-We measured the figures below with the builds and runs of ``make coverage`` on the RTL as it
-stood before the unread trace-cache lookup events, trace-suppress output and FTQ training index
-were removed, and before the directed runs of "Cover points" joined ``test-top``. No unit was
+We measured the figures below with the builds and runs of ``make coverage`` on the RTL and
+testbenches as they stood when the target was added. Since then the FTQ, next-PC select and its
+history folds, the prefetcher and the trace cache have changed, unread outputs have left
+``lfe_top``, and the directed runs of "Cover points" have joined ``test-top``, so the figures
+and the cover counts of those runs are still to be measured on the current tree. No unit was
 below 90 %, so no test was added for coverage. ``exclusions.tsv`` removed 9 lines and 6
 branches, all in ``hist_length`` of ``lfe_hist``. Two top-level runs stopped and left no data,
 ``tc_callloop_tcoff`` and, in this build only, ``tc_name_mismatch`` (see the README's known

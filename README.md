@@ -184,7 +184,7 @@ netlist equal to that RTL.
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc, matmul and list, missed on seven kernels (1.07 at worst, suite total 1.28) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed by 306 ps on the netlist with an ideal clock, by 5 ps in synthesis's estimate with layout wires | `make synth` |
 | Layout at 2.5 ns | every unit | met on the seven units laid out, the other four not laid out | `make pnr` |
-| Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`), measured on the RTL before the unread trace-cache and FTQ outputs were removed | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`), measured on the RTL before the latest changes to the FTQ, next-PC select, the prefetcher and the trace cache, not yet on the current tree | `make coverage` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
 end does, by the arithmetic of `make suite-bound` on their own branches (the `risk-*` lines
