@@ -199,9 +199,8 @@ The checks are these:
   the candidates held in P0 and P1.
 * For every block in P1 the selection is compared with the one computed from the model's lines
   and ``p1_pred`` (miss, full hit, partial hit with its prefix and exit), in every P1 cycle.
-  The model keeps each line's
-  disagreement count and leaves a line out of the compare as the unit section says, and the
-  random runs must reach such a forced miss and a refused lookup.
+  The model keeps each line's disagreement count and makes lookups miss in a run as the unit
+  section says, and the random runs must reach such a forced miss and a refused lookup.
 * Every data read is checked for ``rd_ok``, and ``rd_uops`` must equal the line written there
   when ``rd_ok`` is high. Reads come from P1 selections marked by ``chg_vec`` as the FTQ does,
   and from random sets, ways, names and marks.
@@ -232,10 +231,14 @@ seeds 1 to 6                random traffic in busy and calm phases: back-end red
 ``queue_strict``            the unit section's queue timing: a line closed before an
                             exception lane is queued in the next cycle, and a killed line
                             frees its place a cycle after the kill
-``embedded_calls``          denser calls and most functions starting with a conditional
+``embedded_calls``          denser calls and many functions starting with a conditional
                             branch: lines across embedded calls, partial hits whose prefix
                             ends before an embedded call, at the branch it leads to and at
                             a later branch, and kills of lines that embed a call
+``miss_run``                lookups that come back to one start, so that a line is selected
+                            as a partial hit three times in a row and starts a miss run,
+                            with lookups of other starts left out during the run and a
+                            lookup with ``lk_prio`` that ends it
 ==========================  ===============================================================
 
 Every run holds the fill unit to the same rules (decode repairs drop the open line, a line
@@ -1019,6 +1022,81 @@ cache's write hold and the bypass read, which are not proved either. The bound i
 instead on every redirect of every top-level run, where the testbench checks the limits of
 *Larawag-IFU interface specification*, "Redirect bound", and ``make measure`` reports the
 largest count.
+
+Coverage
+--------
+
+``make coverage`` builds every Verilator testbench of ``make test`` again with line and
+cover-point coverage (``--coverage-line --coverage-user``), runs the same runs as the Verilator
+part of ``make test``, and merges the data files of the runs with ``verilator_coverage``. The
+second simulator counts no coverage. ``dv/scripts/coverage.py`` then reports the RTL alone, per
+unit of ``dv/coverage/units.tsv``: the units that ``lfe_top`` instantiates, each with its files
+in ``rtl/``, and ``lfe_top``, the RAM wrapper and the shared definitions as three more. The
+testbenches, the checkers in ``rtl/chk/`` and the macro models in ``rtl/sim/`` are left out.
+Counts are summed over runs and over every instance of a module.
+
+* A line is covered when at least one of Verilator's points that lists it was hit.
+* A branch is one of Verilator's ``if``, ``else``, ``elsif`` and ``case`` points, so an ``if``
+  without an ``else`` gives two branches, and a ``case`` one branch per item. The points of the
+  ``?:`` operator count toward lines only.
+
+The target fails when any unit is below 90 % of its lines or of its branches, when a run leaves
+no data file, when a line of the merged data cannot be read, when an RTL file with points
+belongs to no unit, when an exclusion matches nothing, and when a test of the runs fails. It
+writes every uncovered line and branch to ``uncovered.txt`` in its build folder.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row each, with the file, the
+point (``line`` for the line and every branch on it, or one branch kind), the text of the line
+as it stands in the file and the reason. The reason is either that the line cannot be reached
+by construction, with the construction named, or a proof, with the proof named. A line is
+never excluded only because no test reaches it. The report prints how many lines and branches
+the list removed.
+
+The report also lists every ``cover property`` of the checkers and testbenches with its count.
+Every cover named ``cov_<name>`` is a required cover, which includes those of "Cover points"
+above. It fails the target when its count is 0, unless the README lists ``cov_<name>`` as a
+known issue, and a ``cov_<name>`` that this plan or *Larawag-IFU design review* names but the
+data lacks fails as well. The checkers' ``c_<name>`` covers are listed for reading and are not
+required.
+
+A run that stops on a failed check writes no data file. Such a run is no failure of the report
+when the README lists it as a known issue, under its own name, as ``coverage-<run>`` for a
+failure seen only in the coverage build, or as ``<testbench>-<test>`` for a unit testbench.
+
+We measured the figures below with the builds and runs of ``make coverage`` on the RTL and
+testbenches as they stood when the target was added. Since then the FTQ, next-PC select and its
+history folds, the prefetcher and the trace cache have changed, unread outputs have left
+``lfe_top``, and the directed runs of "Cover points" have joined ``test-top``, so the figures
+and the cover counts of those runs are still to be measured on the current tree. No unit was
+below 90 %, so no test was added for coverage. ``exclusions.tsv`` removed 9 lines and 6
+branches, all in ``hist_length`` of ``lfe_hist``. Two top-level runs stopped and left no data,
+``tc_callloop_tcoff`` and, in this build only, ``tc_name_mismatch`` (see the README's known
+issues).
+
+=================  ========================  ========================
+Unit               Lines                     Branches
+=================  ========================  ========================
+``lfe_npc``        1,086 of 1,087 (99.9 %)   302 of 303 (99.7 %)
+``lfe_ftq``        162 of 162 (100 %)        48 of 48 (100 %)
+``lfe_fseq``       113 of 113 (100 %)        39 of 39 (100 %)
+``lfe_itlb``       139 of 148 (93.9 %)       41 of 44 (93.2 %)
+``lfe_icache``     269 of 269 (100 %)        86 of 86 (100 %)
+``lfe_predecode``  261 of 261 (100 %)        88 of 88 (100 %)
+``lfe_decode``     213 of 218 (97.7 %)       58 of 63 (92.1 %)
+``lfe_uopq``       42 of 42 (100 %)          10 of 10 (100 %)
+``lfe_tcache``     394 of 394 (100 %)        113 of 113 (100 %)
+``lfe_tfill``      376 of 376 (100 %)        86 of 86 (100 %)
+``lfe_regs``       36 of 36 (100 %)          14 of 14 (100 %)
+``lfe_ram_1rw``    3 of 3 (100 %)            2 of 2 (100 %)
+definitions        3 of 3 (100 %)            none
+``lfe_top``        none                      none
+=================  ========================  ========================
+
+``lfe_top`` holds only continuous assignments, which Verilator gives no points. What no run
+reaches is the ITLB's fault on a non-canonical address and on a physical address that fails
+its check, an access fault returned by the walker, the default arm of the walker's state
+machine, five illegal-encoding arms of the decoders and one select arm of the BTB's read
+request. The checkers' ``c_age`` (TAGE's useful-bit aging) was never reached.
 
 Planted faults
 --------------
