@@ -1135,7 +1135,8 @@ Three rows have left the table, each because its line was gone: a counter increm
 ``lfe_regs``, the return stack's allocation-pointer reset and the trace cache's hit event, an
 output that was removed because nothing read it. The rows after each moved up. Their units were
 drawn again, and ``draw --extra`` added rows to the return stack, the BTB and the fill unit
-after their logic changed, so the table holds 34 rows.
+after their logic changed, and rows 34 to 37 to next-PC select, the trace cache, the FTQ and the
+I-cache after theirs did, so the table holds 38 rows.
 
 Each result below comes from ``mutants.py run`` on the tree in the last column, where the row's
 test passed unmutated, and a proved row's from ``make mutants-equiv`` on that tree. ``34a329b``
@@ -1144,8 +1145,8 @@ removed, and ``797a629`` the one before it, with the same ``test-top`` of 101 ru
 ``34a329b`` the unmutated ``tc_callloop_tcoff`` fails, as the README's known issues list, so
 that run kills no row there. Earlier trees are named by the runs of ``test-top`` they had: T45
 (``test-bpu`` 12 runs and ``test-tcache`` 12), T72, and T101, the tree with embedded calls
-(``test-bpu`` 16). The text of every row is still in the RTL of ``34a329b``, and the run prints
-the line it used. A row marked "not run" has no result on any tree named here.
+(``test-bpu`` 16). The text of every row is still in the RTL, and the run prints the line it
+used. A row marked "not run" has no result on any tree named here.
 
 ===  =========  ==================================================  ==================  =========  =========
 Row  Unit       Fault                                               Test                Result     Tree
@@ -1159,10 +1160,10 @@ Row  Unit       Fault                                               Test        
                 all ones
 4    decode     AMO widths W and D illegal and every other width    ``test-top``        killed     34a329b
                 legal
-5    decode     under funct7 0100000, ``sub`` illegal and every     ``test-top``        not run    -
+5    decode     under funct7 0100000, ``sub`` illegal and every     ``test-top``        killed     34a329b
                 other funct3 legal
-6    itlb       walker request valid in every cycle out of reset    ``test-top``        not run    -
-7    itlb       sfence.vma by address matches a walk whose upper    ``test-top``        not run    -
+6    itlb       walker request valid in every cycle out of reset    ``test-top``        killed     34a329b
+7    itlb       sfence.vma by address matches a walk whose upper    ``test-top``        killed     34a329b
                 VPN differs
 8    uopq       reset branch of the fetch sequencer's control       ``test-top``        not run    -
                 registers inverted
@@ -1203,11 +1204,24 @@ Row  Unit       Fault                                               Test        
 32   tfill      every micro-op of the open line taken from the      ``test-tcache``     killed     T101
                 lanes
 33   tcache     replacement touch pending after reset               ``test-tcache``     not run    -
+34   npc        next PC and suppress bit loaded only when an        ``test-npc``        not run    -
+                override meets an advance
+35   tcache     a committed data write leaves its line invalid      ``test-tcache``     not run    -
+36   ftq        one-hot fetch select moved only when a fetch and a  ``test-ftq``        not run    -
+                trace take meet
+37   icache     error of a fill buffer raised on a lookup match     ``test-icache``     not run    -
+                alone
 ===  =========  ==================================================  ==================  =========  =========
 
 Row 3 was killed by ``test-npc`` at its place in ``lfe_ubtb.v`` on an earlier tree that this
-plan does not name. Rows 1, 3, 5 to 10, 12, 27 and 33 were queued behind the ``test-top`` rows
-on ``34a329b`` and had not ended when this table was written. Row 33 was drawn on that tree.
+plan does not name. On ``34a329b`` the runs of rows 8 and 27 were stopped before they ended,
+and rows 1, 3, 9, 10, 12 and 33, queued behind them, never started. Row 33 was drawn on that
+tree.
+
+After ``34a329b`` the FTQ, next-PC select, the history ring, the prefetcher and the trace cache
+were changed around the lines of rows 0 to 2, 21 to 23 and 33, but none of those lines. These
+rows have not been run on the changed logic, and neither have rows 34 to 37, which were drawn on
+it.
 
 Row 30 was drawn with ``test-ras`` as its test, which does not contain ``lfe_ras_acts``. It
 survived there and now names ``test-top``. There the trace blocks of ``tc_callloop`` push zero
