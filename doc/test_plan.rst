@@ -95,6 +95,11 @@ The checks are these:
 * Every block written after a reset and up to the first commit carries TAGE metadata with
   every useful bit clear, because reset clears them and only training can set one. The first
   reset of every run starts from random flop values.
+* Every TAGE update moves each slot's provider counter of its metadata one step toward the
+  resolved direction, saturating as the tables do. A monitor bound into ``lfe_tage`` checks that
+  an update whose step changes a counter is queued or dropped, that a queued update writes the
+  provider exactly when a counter changes, and that the written counters are the stepped ones.
+  ``learn_biased`` must queue at least one such step.
 * TAGE, the BTB and the ITT never hold ``lk_ready`` low in two cycles running or with
   ``lk_prio``, as seen by a monitor bound into each unit. The BTB, ITT and return-stack
   checkers are bound as well. The TAGE checker takes internal names and runs only in the full

@@ -15,6 +15,21 @@ bind lfe_tage lfe_bpu_lk_mon #(
     .drop    (trn_drop_event)
 );
 
+bind lfe_tage lfe_bpu_tage_mon u_bpu_tage_mon (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_valid    (req_valid_reg),
+    .cond_valid   (req_cond_valid_reg),
+    .cond_taken   (req_cond_taken_reg),
+    .meta         (req_meta_reg),
+    .push         (u_train.push),
+    .drop         (trn_drop_event),
+    .entry_we     (u_train.entry_we),
+    .base_we      (u_train.base_we),
+    .provider_next(u_train.provider_next),
+    .base_next    (u_train.base_next)
+);
+
 bind lfe_itt lfe_bpu_lk_mon #(
     .UNIT(2)
 ) u_bpu_lk_mon (

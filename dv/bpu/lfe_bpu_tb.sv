@@ -1843,6 +1843,9 @@ module lfe_bpu_tb;
     foreach (required[i]) begin
       if (!covered.exists(required[i])) fail("stimulus", {"never reached: ", required[i]});
     end
+    if (test_name == "learn_biased") begin
+      require(tage_stepped > 0, "stimulus", "no TAGE update stepped a provider counter");
+    end
     if (test_name == "backpressure") begin
       require(commit_write_cycles * 4 > cycle, "stimulus", $sformatf(
               "commits with a block write in only %0d of %0d cycles", commit_write_cycles, cycle));
@@ -1883,6 +1886,11 @@ module lfe_bpu_tb;
             low_cycles[u],
             drops[u]
         );
+    end
+    $display("  TAGE updates checked %0d, queued with a provider step %0d, without one %0d",
+             tage_checked, tage_stepped, tage_unchanged);
+    if (tage_errors != 0) begin
+      fail("TAGE provider write", $sformatf("%0d updates differ from the model", tage_errors));
     end
     if (cfg.learn_limit >= 0) begin
       require(blocks_after_warm >= 1000, "learning", "fewer than 1000 blocks after warm-up");
