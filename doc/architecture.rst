@@ -399,7 +399,6 @@ Port                   Dir    Meaning
 ``tc_hit`` ...         in     trace selection for the block in P1 (hit, partial, way, set, len,
 ``tc_exit_end``               path, records, exit kind, direction, next, fall and end)
 ``tc_xret``            in     return address of each record of kind ``CALL``, zero for others
-``tc_suppress``        out    the block in P1 ignores its trace hit
 ``override_event``     out    P1 overrode in this cycle
 =====================  =====  ===================================================================
 
@@ -478,9 +477,16 @@ One update per cycle applies up to three pairs to a base state with the same log
 * An advance appends P0's pairs for the block moving to P1.
 
 The lookup of cycle N presents the state after this update. The ring is written at the same
-edge. The override's pairs settle late in P1, so ``lfe_hist`` forms the override's folds and
-the folds of a repair or an advance side by side, each with its own read of the ring, and the
-override selects between them last, just ahead of the array hashes.
+edge. Every ring position compares its distance from the override's start and from the start
+of a repair or advance on its own, and the override then picks between the two written values,
+so that its late pairs never steer the position decode. The override's pairs settle late in P1, so ``lfe_hist`` forms the override's folds and
+the folds of a repair or an advance side by side, and the override selects between them last,
+just ahead of the array hashes. The repair or advance reads its leaving bits from the ring in
+the update cycle. The override's leaving bits are read when its block enters P1 and held in a
+register (``ovr_leaving_reg``, 36 bits), which keeps the ring select behind the block's
+pointer off the override path. The block waits in P1 for at most the cycles until the FTQ
+takes it, and every write of that time lands at or ahead of its pointer, so the held bits
+equal the ring's.
 
 Return stack
 ^^^^^^^^^^^^
@@ -566,7 +572,7 @@ Repair and commit
 
 A repair sets ``pc_reg`` to ``rep_target``, empties P1, restores the history and the return
 stack and trains the micro-BTB, all in the repair cycle. With ``rep_tc_suppress`` the next block
-ignores its trace hit, and ``tc_suppress`` shows it while that block is in P1.
+ignores its trace hit.
 
 The return stack is restored to the named entry's checkpoint, and the actions of the corrected
 entry (``rep_blk``) are applied again, so the stack is exact at every slot. The FTQ cuts the
@@ -834,7 +840,7 @@ Port                       Dir    Meaning
 ``rep_*``                  out    repair, see ``lfe_npc``
 ``rep_idx``,               out    the named entry, slot and whether the slot is squashed, for the
 ``rep_slot``, ``rep_at``          fill unit
-``trn_valid/idx/blk``,     out    committed entry, one per cycle, for training
+``trn_valid/blk``,         out    committed entry, one per cycle, for training
 ``trn_fall``
 =========================  =====  ===============================================================
 
@@ -898,6 +904,11 @@ mismatch whatever the line holds.
 **Bypass.** ``bpu_wr_take`` with an accepted write moves the fetch pointer past the written entry
 in the same cycle. It is allowed only when no unfetched entry exists, so the written entry is the
 one fetch would take next, and the checker asserts it.
+
+**Fetch read.** The fetch port reads the entries through a one-hot copy of the fetch index
+(``fetch_sel_reg``, 48 flops, reset to entry 0), because F0 continues from this read through the
+ITLB to the I-cache macro address. The copy follows every update of the fetch pointer, and a
+fetch move only rotates it. The checker asserts that it always equals the decoded index.
 
 **Storage.** The entries are flops (``entry_reg``, 48 x 417 = 20,016 bits, beside the
 fall-through array of 48 x 63 bits), although ``entry_reg`` is over the layout flow's
@@ -1033,10 +1044,11 @@ Prefetch
 ^^^^^^^^
 
 The prefetcher (``rtl/lfe_pfetch.v``) walks the FTQ from its prefetch pointer, which the FTQ
-keeps at or ahead of the fetch pointer, and holds at most one block at a time. It takes the entry
-on ``pf_valid`` whenever it holds nothing or decides its block in that cycle. A window block is
-looked up in the ITLB's second port in the cycle it is taken, and the line of its first window
-is then probed in the second tag copy. The half of that window is the fill's critical half. A
+keeps at or ahead of the fetch pointer. It holds one block in a take register and at most one
+line to probe. It takes the entry on ``pf_valid`` whenever it holds no line or decides its line
+in that cycle, and the block in the take register moves on in that cycle. A window block is
+looked up in the ITLB's second port from the take register, in the cycles after it is taken, and
+the line of its first window is probed in the second tag copy in the cycle it moves on. The half of that window is the fill's critical half. A
 continuation line is not prefetched, because the block that follows a straddling block usually
 starts in it and is prefetched itself.
 
@@ -1100,8 +1112,9 @@ mux:
 ``lfe_icache_chk`` asserts that the install kill and the probed valid bits equal the array
 whenever they are used.
 
-**Timing.** The take cycle runs from the prefetch pointer through the FTQ read mux and the
-second ITLB compare to the tag macro address, the same depth as F0. The decision cycle runs
+**Timing.** The take cycle runs from the prefetch pointer through the FTQ read mux to the take
+register. The lookup cycle runs from the take register through the second ITLB compare to the
+tag macro address, a shorter path than F0's. The decision cycle runs
 from the tag macro through the compare and the buffer checks to the buffer and AR registers, as
 F1's miss path does, plus the gate on F1's own allocation. The decision also reaches
 ``pf_ready`` and the FTQ's prefetch pointer in that cycle, as F1's hit reaches ``fetch_ready``.
@@ -1471,7 +1484,7 @@ Port                              Dir    Meaning
 ``tc_disable``                    in     chicken bit (level), a rise clears every line
 ``fence_clear``                   in     fence.i or sfence.vma accepted this cycle
 ``lk_valid``, ``lk_pc``           in     lookup of block start A in cycle N
-``lk_prio``                       in     first lookup after a repair, forces ``lk_ready`` high
+``lk_prio``                       in     first lookup after a repair, only with ``lk_valid``
 ``lk_ready``                      out    high outside reset, lookups are never refused
 ``adv``                           in     A moves from P0 to P1 at the end of this cycle
 ``p1_pred``                       in     TAGE's directions for A, slot k for branch k
@@ -1488,7 +1501,6 @@ Port                              Dir    Meaning
 ``kill_valid/set/way``            in     I-cache kill broadcast
 ``chg_vec``                       out    lines killed, cleared or rewritten (one bit per
                                          ``{set, way}``)
-``hit_event``, ``partial_event``  out    a full or partial hit in the first P1 cycle of a block
 ``fill_event``                    out    a line became valid
 ``kill_event``                    out    a kill cleared at least one valid line
 ================================  =====  =========================================================
@@ -1562,15 +1574,25 @@ the ``adv`` cycle, because A's FTQ entry does not exist yet to be marked.
 
 **Second path.** Every line has a disagreement count of 2 bits. In the cycle after a block's
 first P1 cycle, a partial hit raises the count of the selected line (up to 3) and a full hit
-clears it. A line whose count is 3 is left out of the compare of the next lookup without
-``lk_prio`` in its first P0 cycle, and its count is cleared. The first lookup after a repair
-never leaves a line out, because its block must meet the trace-hit limit on the first
-micro-op. That block then misses unless the start's other line
-matches, so it is fetched through the I-cache and the fill unit builds the path the
-predictions take. The writer keeps both paths of the start (below). A tag write clears the
-count of its way. So a start whose only line disagreed with the predictions at three
-selections in a row gets its second path built, and a correctly predicted path then hits in
-full.
+clears the counts of both candidates. A start whose other line is selected as a partial hit
+only at some lookups, for example at a loop exit, therefore never reaches 3. When a line
+whose count is 3 matches a lookup without ``lk_prio`` in its first P0 cycle, that lookup
+starts a miss run, and the count of every such matching line is cleared.
+The block of that lookup and the lookups after it miss, whatever their start, until three
+blocks that missed for the run have moved to P1. A lookup replaced in P0 is not counted,
+because its block never reaches fetch. A tag write clears the count of its way. The first
+lookup after a repair never misses for a run, because its block must meet the trace-hit
+limit on the first micro-op, and it ends the run.
+
+The blocks of a run are fetched through the I-cache, so the fill unit sees three blocks of
+the predicted path in a row and builds it, and the writer keeps both paths of the start
+(below). Missing at the start alone is not enough. The typical case is a loop whose body is
+one block. Its start holds the exit path and a line closed at the loop branch because the
+next block hit (``fl_gap``), and both deliver the same prefix. Leaving out one line selects
+the other, and a single miss builds the short line again. Three blocks in a row give the
+line through the back edge and the line that starts behind it. So a start whose selections
+disagreed with the predictions three times in a row gets the predicted path built, and that
+path then hits in full.
 
 The candidates are kept in registers from the first P0 cycle on, because the writer may use
 the tag port while A waits in P0 and the array output is then lost. ``adv`` loads them into the
@@ -1610,9 +1632,7 @@ recorded by the fill unit, which npc replaces with the RAS or ITT target.
 **Changes in P1.** A candidate whose line is killed, cleared or rewritten while A is in P1
 stays in ``chg_vec`` in every cycle from the next one until the following ``adv`` edge. The FTQ
 therefore marks A's entry in the cycle it is written, however long P1 waits. The extra bits
-can only mark entries that name the old content of that line. ``hit_event`` and
-``partial_event`` are high in the first cycle after ``adv`` when the selection gives a full or
-a partial hit, whether the block is later written or not.
+can only mark entries that name the old content of that line.
 
 Writes
 ^^^^^^
@@ -1625,9 +1645,10 @@ line taken while ``tc_disable`` is set, in a ``fence_clear`` cycle, in a cycle w
 
 #. **Tag write.** The way is chosen from the valid bits, the folds, the paths, the younger
    bits and the tree of the set, and the descriptor is written to that way's RAM. The step
-   waits while a write hold (below) is in force and in a cycle with ``lk_valid`` and
-   ``lk_prio`` both high. The written way's valid bit is cleared and its bit is set in
-   ``chg_vec``. When a valid way of the set has the line's fold and path, the line is
+   waits while a write hold (below) is in force and in a cycle with ``lk_prio`` high. The
+   writer reads ``lk_prio`` without ``lk_valid``, which comes late out of P1's override, so
+   that no change vector waits for it. The written way's valid bit is cleared and its bit is
+   set in ``chg_vec``. When a valid way of the set has the line's fold and path, the line is
    dropped in this step instead, without ``wr_abort``. A rewrite would clear a line in use and
    mark every FTQ entry that names it, for a line that can differ only in length.
 #. **Data.** The data word is written in the first cycle without ``rd_valid``. The valid bit is
@@ -1645,8 +1666,12 @@ line whose path equals that of a line of the other start, and keeps every rule o
 paths.
 
 * With two or more ways of the same start, the lowest of them that is not the younger, else
-  the lowest. The younger is the one written later, kept in one flop per line. A tag write
-  sets its own flop and clears those of the other ways of the same start.
+  the lowest. The younger is the one written or hit in full later, kept in one flop per line.
+  A tag write sets its own flop and clears those of the other ways of the same start. A full
+  hit with two candidates sets the flop of the selected line and clears the other's, in the
+  cycle after its first P1 cycle, and wins over a tag write in that cycle. The line that serves
+  the predicted path is then kept when the start's other path is built again, for example
+  the exit path of a loop.
 * The lowest invalid way.
 * The tree's victim. When that way holds the one line of the same start and context, the other
   way of its pair is taken instead, so that both paths stay.
@@ -1694,13 +1719,16 @@ A read in cycle R addresses ``{rd_set, rd_way}`` and registers the name, ``rd_ma
 line's ``chg_vec`` bit. In R+1 ``rd_ok`` is high when the line's valid bit is set in R+1, the
 name copy equals ``rd_name``, ``rd_mark`` was low and the line was not in ``chg_vec`` in R.
 Reading the valid bit in R+1 makes a kill, a clear or a tag write in R fail the read.
-``rd_uops`` is the stored word, whatever ``rd_ok``.
+``rd_uops`` is the stored word, whatever ``rd_ok``. The registered ``chg_vec`` bit is formed
+from two parts: the line's bit of the kills, clears and stale candidates, and a compare of the
+read line with the line of a tag write in R. The writer's way choice settles late in R, so this
+keeps it off the 512-line select.
 
 Reset, timing and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 Reset clears the valid bits, the source records, the younger bits, the disagreement counts,
-the trees, the writer, the write hold and the lookup state. The folds and paths are read only
+the miss run, the trees, the writer, the write hold and the lookup state. The folds and paths are read only
 behind a valid bit and are not reset. The arrays and the payload registers of the candidates and of the line in progress
 are not reset, because they are read only behind a valid bit. ``lk_ready`` and ``wr_ready`` are
 low during reset and high in the first cycle after it.
@@ -1725,7 +1753,8 @@ data macro clock to ``rd_ok``                                      R+1     0.76
 These paths were timed before the tag array was split into one RAM per way. The way is now
 chosen from flops (writer registers and the set's folds to the tag macro pins), which
 replaced the path from the tag macro clock to its write data (1.83 ns). That path has not been
-timed since.
+timed since. The miss run puts an OR of the eight way matches and one gate per way on the
+path from the tag macro clock to the P1 registers, which has not been timed either.
 
 The bound checker ``lfe_tcache_chk`` asserts the port rules above (``lk_ready`` with
 ``lk_prio`` and ``lk_valid``, no lookup refused outside reset, no tag write beside a
@@ -1734,7 +1763,8 @@ progress, no data write beside a fetch read, no tag access during a write hold a
 at most eight cycles), that no line becomes valid after a kill of one of its sources or a
 clear since it was taken, the shape of every line
 taken, that a valid bit falls only with its ``chg_vec`` bit and rises only by a data write, that
-at most two ways match a lookup, that a hit names A's start and context, that ``p1_*`` hold
+at most two ways match a lookup, that a lookup leaves out every matching way or none, and
+none with ``lk_prio``, that a hit names A's start and context, that ``p1_*`` hold
 while A waits in P1, that no two valid lines of a set share a name, and that every source of a
 valid line and of the line in progress is valid in the I-cache (``ic_valid``, the I-cache's
 valid bits by ``{set, way}``).
@@ -1914,8 +1944,8 @@ each is stated in detail in the unit section named.
   marked, and a marked entry takes the name-mismatch redirect whatever name it finds
   (`lfe_ftq`_). A line changed while its block waits in P0 or P1 is dropped from the selection
   or kept in ``chg_vec`` until the block is written.
-* A start whose line was selected as a partial hit three times in a row misses once, so that
-  its second path is built from the I-cache (`lfe_tcache`_).
+* A start whose selections were partial hits three times in a row starts a miss run of three
+  blocks, so that its predicted path is built from the I-cache (`lfe_tcache`_).
 * Trace lookups are never refused. A trace tag write goes ahead beside a lookup, which then
   does not see the written way (`lfe_tcache`_).
 * The first prediction read after a redirect (``lk_prio``) has priority over trace-tag writes

@@ -54,8 +54,6 @@ module lfe_tcache (
     output wire                     wr_abort,
 
     // events
-    output wire hit_event,
-    output wire partial_event,
     output wire fill_event,
     output wire kill_event
 );
@@ -199,9 +197,9 @@ module lfe_tcache (
   reg  [      WAYS-1:0] p0_skip;
   integer               skip_index;
 
-  // A line that was selected as a partial hit DISAGREE_MAX times in a row is left out of the
-  // next compare of its start, so that the block misses and the fill unit builds the path
-  // that the predictions follow.
+  // A line that was selected as a partial hit DISAGREE_MAX times in a row starts a miss run
+  // at the next compare of its start, so that the fill unit builds the path that the
+  // predictions follow.
   always @* begin
     for (skip_index = 0; skip_index < WAYS; skip_index = skip_index + 1) begin
       p0_skip[skip_index] =
@@ -331,7 +329,6 @@ module lfe_tcache (
       .wr_ready   (wr_ready),
       .wr_line    (wr_line),
       .wr_abort   (wr_abort),
-      .lk_valid   (lk_valid),
       .lk_prio    (lk_prio),
       .tag_hold   (tag_hold),
       .tag_we     (tag_we),
@@ -382,6 +379,10 @@ module lfe_tcache (
 
   assign chg_vec = killed | cleared | tag_onehot | stale_0 | stale_1;
 
+  // The fetch read tests the tag write's line apart from the rest of the vector, because the
+  // writer's way choice settles late and would otherwise wait for the 512-line select.
+  wire [ LINES-1:0] chg_early = killed | cleared | stale_0 | stale_1;
+
   // VALID BITS
   // A tag write invalidates its way until the data write sets it again. A clear wins over
   // everything else in its cycle.
@@ -431,10 +432,20 @@ module lfe_tcache (
     end
   end
 
+  // Both candidates are kept for the disagreement counts.
+  reg             touch_cand_0_reg;
+  reg             touch_cand_1_reg;
+  reg [WAY_W-1:0] touch_way_0_reg;
+  reg [WAY_W-1:0] touch_way_1_reg;
+
   always @(posedge clk) begin
     touch_partial_reg <= p1_partial;
     touch_set_reg     <= p1_set;
     touch_way_reg     <= p1_way;
+    touch_cand_0_reg  <= p1_cand_0[`LFE_TCC_VALID_BIT];
+    touch_cand_1_reg  <= p1_cand_1[`LFE_TCC_VALID_BIT];
+    touch_way_0_reg   <= p1_cand_0[`LFE_TCC_WAY_LSB+:WAY_W];
+    touch_way_1_reg   <= p1_cand_1[`LFE_TCC_WAY_LSB+:WAY_W];
   end
 
   always @* begin
@@ -449,17 +460,27 @@ module lfe_tcache (
   end
 
   // DISAGREEMENT COUNTS
-  // A full hit clears the count of its line, a partial hit raises it, and a new tag or a
-  // compare that left the line out clears it.
+  // A partial hit raises the count of its line. A full hit clears the counts of both
+  // candidates, so that a start whose other line is selected as a partial hit at some of its
+  // lookups, for example at a loop exit, never starts a miss run. A new tag or a compare that
+  // started a run clears the count of its line.
   wire [ LINE_W-1:0] touch_line = {touch_set_reg, touch_way_reg};
+  wire [ LINE_W-1:0] touch_line_0 = {touch_set_reg, touch_way_0_reg};
+  wire [ LINE_W-1:0] touch_line_1 = {touch_set_reg, touch_way_1_reg};
   wire [DISAGREE_W-1:0] touch_count = disagree_reg[touch_line*DISAGREE_W+:DISAGREE_W];
   integer drop_index;
 
   always @* begin
     disagree_next = disagree_reg;
-    if (touch_valid_reg) begin
-      disagree_next[touch_line*DISAGREE_W+:DISAGREE_W] = !touch_partial_reg ? {DISAGREE_W{1'b0}} :
+    if (touch_valid_reg && touch_partial_reg) begin
+      disagree_next[touch_line*DISAGREE_W+:DISAGREE_W] =
           (touch_count == DISAGREE_MAX) ? DISAGREE_MAX : touch_count + DISAGREE_ONE;
+    end
+    if (touch_valid_reg && !touch_partial_reg && touch_cand_0_reg) begin
+      disagree_next[touch_line_0*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
+    end
+    if (touch_valid_reg && !touch_partial_reg && touch_cand_1_reg) begin
+      disagree_next[touch_line_1*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
     end
     for (drop_index = 0; drop_index < WAYS; drop_index = drop_index + 1) begin
       if (p0_fresh && p0_dropped[drop_index]) begin
@@ -497,6 +518,11 @@ module lfe_tcache (
           end
         end
       end
+      // A full hit makes its line the younger of the two, so the writer replaces the other.
+      if (touch_valid_reg && !touch_partial_reg && touch_cand_0_reg && touch_cand_1_reg) begin
+        young_reg[touch_line_0] <= (touch_way_0_reg == touch_way_reg);
+        young_reg[touch_line_1] <= (touch_way_1_reg == touch_way_reg);
+      end
       if (data_commit) begin
         src_reg[data_line*SRCS_W+:SRCS_W] <= data_src;
       end
@@ -528,7 +554,8 @@ module lfe_tcache (
     end else begin
       rd_pending_reg <= rd_valid;
       if (rd_valid) begin
-        rd_stop_reg <= rd_mark || chg_vec[{rd_set, rd_way}];
+        rd_stop_reg <= rd_mark || chg_early[{rd_set, rd_way}] ||
+            (tag_we && (tag_line == {rd_set, rd_way}));
         rd_line_reg <= {rd_set, rd_way};
       end
     end
@@ -546,8 +573,6 @@ module lfe_tcache (
   assign rd_uops = data_rdata[`LFE_TCW_UOP_LSB+:UOPS_W];
 
   // EVENTS
-  assign hit_event = p1_first && p1_hit && !p1_partial;
-  assign partial_event = p1_first && p1_partial;
   assign fill_event = data_commit;
   assign kill_event = |killed;
 

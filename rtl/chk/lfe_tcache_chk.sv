@@ -65,6 +65,8 @@ module lfe_tcache_chk (
     input logic [  `LFE_TFL_W-1:0] write_line,
     input logic                    p0_fresh,
     input logic [`LFE_TC_WAYS-1:0] p0_match,
+    input logic [`LFE_TC_WAYS-1:0] p0_pick,
+    input logic                    p0_prio,
 
     // I-cache valid bits, {set, way}
     input logic [`LFE_IC_SETS*`LFE_IC_WAYS-1:0] ic_valid
@@ -88,6 +90,10 @@ module lfe_tcache_chk (
 
   a_lookup_ready :
   assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> lk_ready);
+
+  // the writer keeps off the tag port on lk_prio alone
+  a_prio_with_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_prio |-> lk_valid);
 
   // The sampled reset is part of the antecedent, because the disable condition is taken at the
   // edge itself and lk_ready is still low from reset in the sampled values of the release edge.
@@ -232,6 +238,15 @@ module lfe_tcache_chk (
   a_two_paths :
   assert property (@(posedge clk) disable iff (!rst_n) p0_fresh |-> $countones(p0_match) <= 2);
 
+  // a miss run leaves out every matching line or none, and never a prioritised lookup's
+  a_run_whole_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p0_fresh |-> (p0_pick == p0_match) || (p0_pick == '0));
+
+  a_prio_never_left_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p0_fresh && p0_prio |-> p0_pick == p0_match);
+
   a_hit_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       p1_hit |-> (p1_len >= 1) && (p1_len <= `LFE_TC_UOPS));
@@ -351,6 +366,38 @@ module lfe_tcache_chk (
       rd_valid
   ) && valid_reg[rd_line_reg]);
 
+  // A line reads out only while no source that its data write recorded has been killed and no
+  // clear has come since that write. A kill in the read's data cycle itself does not count.
+  logic [ LINES-1:0] fresh_reg;
+  logic [SRCS_W-1:0] written_src[LINES];
+
+  always_ff @(posedge clk) begin
+    if (data_commit) written_src[data_line] <= write_line[`LFE_TFL_SRC_LSB+:SRCS_W];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_reg <= '0;
+    end else begin
+      for (int line = 0; line < LINES; line++) begin
+        logic hit;
+        hit = 1'b0;
+        for (int src = 0; src < SRCS; src++) begin
+          logic [SRC_W-1:0] rec;
+          rec = written_src[line][src*SRC_W+:SRC_W];
+          if (rec[0] && rec[1+:IC_SET_W] == kill_set && rec[1+IC_SET_W+:IC_WAY_W] == kill_way)
+            hit = 1'b1;
+        end
+        if (clear_now || (kill_valid && hit)) fresh_reg[line] <= 1'b0;
+      end
+      if (data_commit) fresh_reg[data_line] <= 1'b1;
+    end
+  end
+
+  a_read_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ok |-> fresh_reg[rd_line_reg])
+  else $error("trace line read out after a kill of its source or a clear");
+
   // SOURCES VALID IN THE I-CACHE
   // Every location recorded by a valid line, or by the write in progress, holds a valid
   // I-cache line.
@@ -383,6 +430,9 @@ module lfe_tcache_chk (
   cover property (@(posedge clk) disable iff (!rst_n) p1_first_reg && p1_partial);
   c_two_paths :
   cover property (@(posedge clk) disable iff (!rst_n) p0_fresh && ($countones(p0_match) == 2));
+  c_miss_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p0_fresh && (p0_match != '0) && (p0_pick == '0));
   c_prio_restart :
   cover property (@(posedge clk) disable iff (!rst_n) lk_prio && lk_valid && write_state == 2'd1);
 
