@@ -636,9 +636,10 @@ stack now keeps the slot below the top in a register and searches the slot below
 ahead, an override takes its start state from registers, a repair's third search goes only into
 that register, each value passes a single select after the block's actions are worked out on
 their sources, and a commit reaches neither the top nor a restore. With these changes no path
-into the return stack is the worst of any unit. The worst path through ``lfe_npc`` is the BTB's
-P1 transfers through the trace selection into the trace cache's read stop (-306 ps in
-``make synth``), and every path through predecode has at least 48 ps to spare.
+into the return stack is the worst of any unit. In ``make synth`` the worst path through
+``lfe_npc`` runs from the BTB's P1 transfers into the trace cache's P1 candidate registers,
+whose load waits for the block's advance, with 24 ps to spare, and every path through predecode
+has at least 119 ps to spare.
 
 lfe_tage
 ~~~~~~~~
@@ -1118,8 +1119,8 @@ tag macro address, a shorter path than F0's. The decision cycle runs
 from the tag macro through the compare and the buffer checks to the buffer and AR registers, as
 F1's miss path does, plus the gate on F1's own allocation. The decision also reaches
 ``pf_ready`` and the FTQ's prefetch pointer in that cycle, as F1's hit reaches ``fetch_ready``.
-In ``make synth`` the take cycle misses 2.5 ns by 84 ps at the tag macro address, and the
-decision cycle meets it.
+In ``make synth`` all three cycles meet 2.5 ns, and the worst path through the second ITLB
+port, from the take register to the held line's address, has 60 ps to spare.
 
 **Checks.** ``lfe_icache_chk`` asserts that no two live buffers hold one line, that a prefetch
 allocation leaves a buffer idle, names no line a busy buffer holds, and never meets a flush, a

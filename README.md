@@ -151,9 +151,10 @@ served from the trace cache in 5.
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
-(`syn/lfe_top.sdc`). It gives 775,988 cells (130,511 registers) and 204,492 um2 with the
-macros, and misses 2.5 ns by 306 ps on the netlist with an ideal clock (161 failing endpoints,
-7.8 ns of total negative slack) and by 5 ps in synthesis's estimate with layout wires.
+(`syn/lfe_top.sdc`). It gives 794,248 cells (130,663 registers) and 205,930 um2 with the
+macros, and meets 2.5 ns with 0.24 ps to spare on the netlist with an ideal clock (no failing
+endpoint) and with 51 ps in synthesis's estimate with layout wires. The worst path runs from
+the trace writer's line register through its way choice into the FTQ's trace marks.
 
 `make pnr` lays out seven of the eleven units, each alone with its ports given a fifth of the
 period (`syn/lfe_unit.sdc`), on the RTL before this round's changes to the counters, the
@@ -178,7 +179,7 @@ netlist equal to that RTL.
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
 | Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.049 at worst, suite total 1.987) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc and matmul, missed on eight kernels (1.02 at worst, suite total 1.20) | `make measure` |
-| Stage logic at the slow corner | 2.5 ns | missed by 306 ps on the netlist with an ideal clock, by 5 ps in synthesis's estimate with layout wires | `make synth` |
+| Stage logic at the slow corner | 2.5 ns | met, 0.24 ps to spare on the netlist with an ideal clock, 51 ps in synthesis's estimate with layout wires | `make synth` |
 | Layout at 2.5 ns | every unit | met on the seven units laid out, the other four not laid out | `make pnr` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
@@ -192,7 +193,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `flow`: the coverage target is not built, so line and branch coverage is not measured and the test plan's cover points are not collected in one report.
 - `target-bandwidth`: the 4.5 micro-ops per cycle target is met on crc (5.263) and matmul (4.961) and missed on the other eight kernels (worst 1.049 on sort, suite total 1.987) in the first round of changes on the suite; back-end misprediction recovery takes 20 to 85 % of the cycles of those eight, and partial-hit truncation takes 61 % of list's cycles and 33 % of bits' (`make measure`, cycle accounting).
 - `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is met on crc (1.87) and matmul (1.67) and missed on the other eight kernels (worst 1.02 on hash, suite total 1.20), because both modes lose the same misprediction cycles and list, bits and hash lose most of their trace-cache gain to partial hits (`make measure`).
-- `target-timing`: `make synth` misses 2.5 ns at the slow corner by 306 ps on the netlist (ideal clock) and 5 ps in the layout estimate; the worst paths are P1's BTB transfers through the trace selection into the trace cache's read stop (-306 ps, 59 levels), the prefetch take cycle from the FTQ's prefetch pointer through the second ITLB port to the I-cache probe-tag address (-105 ps) and the FTQ's fetch pointer to its prefetch pointer (-54 ps); the counter, return-stack and commit-port paths that failed before are closed.
 - `second-path-loop`: on list's search loop, whose body is one block, the predicted path through the back edge is never built, because the second-path rule forces a single miss and the fill unit closes the new line at that block's end when the next block hits; the start keeps two lines that both end at the loop branch, so about 3,800 of 4,600 selections at that start are partial hits of 4 micro-ops instead of full hits of 6 (`measure_list`).
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack.
 - `tc_callloop_tcoff`: the hot phase of `tccall` takes 381 P1 overrides against its limit of 103, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls; its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, which is the probable cause and is not proven.
@@ -201,7 +201,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `formal-bound`: the redirect bound is not proved; of the per-unit steps it is split into (test plan, "Redirect bound") the FTQ's repair and fetch steps (`ftq_order`), predecode's step (`predecode_first`) and the micro-op queue's step (`uopq_first`) are proved, and next-PC select and fetch with the ITLB and I-cache have no harness, because their arrays would have to be cut at their ports; the bound is checked on every redirect of the top-level runs instead.
 - `pnr-large-units`: `lfe_uopq`, `lfe_tcache`, `lfe_ftq` and `lfe_npc` are not laid out, because a 32,000-cell unit took 30 minutes on the shared machine; the `lfe_npc` floorplan has never been run, and the `lfe_tcache` one was run before the tag array became one RAM per way.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
-- `synth-slew`: synthesis leaves 6,634 nets over the maximum slew and 161 over the maximum capacitance, mostly mid-fan-out logic nets and the unbuffered reset, which are left to the layout's repair.
+- `synth-slew`: synthesis leaves 5,809 nets over the maximum slew and 182 over the maximum capacitance, mostly mid-fan-out logic nets and the unbuffered reset, which are left to the layout's repair.
+- `synth-margin`: `make synth` meets 2.5 ns with only 0.24 ps on the netlist, and in this round small RTL changes moved the worst path by up to 170 ps between runs (the history ring writes, the trace cache's P1 candidate load and the FTQ's trace marks each led one run), so any RTL change can bring a failing path back until those three are given margin.
 - `sim2-measure-figures`: `measure_loops` gives 1.031 micro-ops per cycle in the second simulator and 1.125 in Verilator under the same conditions, because state that reset leaves unset (predictor and trace payloads) starts differently; this changes performance only.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle), and 645 cycles in chicken-bit mode (1.28 times).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle), and 996 cycles in chicken-bit mode (1.26 times).
