@@ -155,9 +155,10 @@ served from the trace cache in 5.
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
-(`syn/lfe_top.sdc`). It gives 775,988 cells (130,511 registers) and 204,492 um2 with the
-macros, and misses 2.5 ns by 306 ps on the netlist with an ideal clock (161 failing endpoints,
-7.8 ns of total negative slack) and by 5 ps in synthesis's estimate with layout wires.
+(`syn/lfe_top.sdc`). It gives 794,248 cells (130,663 registers) and 205,930 um2 with the
+macros, and meets 2.5 ns with 0.24 ps to spare on the netlist with an ideal clock (no failing
+endpoint) and with 51 ps in synthesis's estimate with layout wires. The worst path runs from
+the trace writer's line register through its way choice into the FTQ's trace marks.
 
 `make pnr` lays out seven of the eleven units, each alone with its ports given a fifth of the
 period (`syn/lfe_unit.sdc`), on the RTL before this round's changes to the counters, the
@@ -182,7 +183,7 @@ netlist equal to that RTL.
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
 | Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.096 at worst, suite total 2.134) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc, matmul and list, missed on seven kernels (1.07 at worst, suite total 1.28) | `make measure` |
-| Stage logic at the slow corner | 2.5 ns | missed by 306 ps on the netlist with an ideal clock, by 5 ps in synthesis's estimate with layout wires | `make synth` |
+| Stage logic at the slow corner | 2.5 ns | met, 0.24 ps to spare on the netlist with an ideal clock, 51 ps in synthesis's estimate with layout wires | `make synth` |
 | Layout at 2.5 ns | every unit | met on the seven units laid out, the other four not laid out | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`), measured on the RTL before the latest changes to the FTQ, next-PC select, the prefetcher and the trace cache, not yet on the current tree | `make coverage` |
 
@@ -197,7 +198,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `coverage-tc_name_mismatch`: in the line-coverage build of `make coverage` this run stops on a redirect at cycle 18,713 whose first micro-op came 37 cycles later against its bound of 31, while the plain build passes on the same seed; every top-level run takes a different number of cycles in that build (`loops_s1` 3,256 against 3,416), so the simulation depends on the order in which Verilator evaluates some part of the design or testbench, and that part is not found.
 - `target-bandwidth`: the 4.5 micro-ops per cycle target is met on crc (5.683) and matmul (5.018) and missed on the other eight kernels (worst 1.096 on sort, suite total 2.134) after the second round of changes on the suite; back-end misprediction recovery takes 25 to 85 % of the cycles of seven of them, and list (4.323) loses 55 % of its cycles to an empty FTQ, because prediction delivers fewer than one block per cycle while its six-micro-op trace blocks hit in full (`make measure`, cycle accounting).
 - `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`).
-- `target-timing`: `make synth` misses 2.5 ns at the slow corner by 306 ps on the netlist (ideal clock) and 5 ps in the layout estimate; the worst paths are P1's BTB transfers through the trace selection into the trace cache's read stop (-306 ps, 59 levels), the prefetch take cycle from the FTQ's prefetch pointer through the second ITLB port to the I-cache probe-tag address (-105 ps) and the FTQ's fetch pointer to its prefetch pointer (-54 ps); the counter, return-stack and commit-port paths that failed before are closed.
 - `lexer-miss-run`: `measure_lexer` takes 449,552 cycles (1.454 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule, the one kernel of the suite that drops; its decode-redirect share rose from 0.6 to 0.9 % of the cycles, and the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack.
 - `tc_callloop_tcoff`: the hot phase of `tccall` takes 381 P1 overrides against its limit of 103, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls; its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, which is the probable cause and is not proven.
@@ -206,7 +206,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `formal-bound`: the redirect bound is not proved; of the per-unit steps it is split into (test plan, "Redirect bound") the FTQ's repair and fetch steps (`ftq_order`), predecode's step (`predecode_first`) and the micro-op queue's step (`uopq_first`) are proved, and next-PC select and fetch with the ITLB and I-cache have no harness, because their arrays would have to be cut at their ports; the bound is checked on every redirect of the top-level runs instead.
 - `pnr-large-units`: `lfe_uopq`, `lfe_tcache`, `lfe_ftq` and `lfe_npc` are not laid out, because a 32,000-cell unit took 30 minutes on the shared machine; the `lfe_npc` floorplan has never been run, and the `lfe_tcache` one was run before the tag array became one RAM per way.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
-- `synth-slew`: synthesis leaves 6,634 nets over the maximum slew and 161 over the maximum capacitance, mostly mid-fan-out logic nets and the unbuffered reset, which are left to the layout's repair.
+- `synth-slew`: synthesis leaves 5,809 nets over the maximum slew and 182 over the maximum capacitance, mostly mid-fan-out logic nets and the unbuffered reset, which are left to the layout's repair.
+- `synth-margin`: `make synth` meets 2.5 ns with only 0.24 ps on the netlist, and in this round small RTL changes moved the worst path by up to 170 ps between runs (the history ring writes, the trace cache's P1 candidate load and the FTQ's trace marks each led one run), so any RTL change can bring a failing path back until those three are given margin.
 - `sim2-measure-figures`: `measure_loops` gives 1.031 micro-ops per cycle in the second simulator and 1.125 in Verilator under the same conditions, because state that reset leaves unset (predictor and trace payloads) starts differently; this changes performance only.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle), and 645 cycles in chicken-bit mode (1.28 times).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle), and 996 cycles in chicken-bit mode (1.26 times).
