@@ -660,9 +660,9 @@ Proof                Unit and size      What it proves                          
 ===================  =================  ========================================  =================
 
 A bounded depth counts cycles from the first, in which reset is asserted. Induction covers
-every reachable state. ``make formal`` took 3 minutes 31 seconds (38, 25, 51, 13 and 83 seconds
-for the five proofs, in table order) on a machine with a load average near 25, so it is part of
-``make ci``.
+every reachable state. ``make formal`` took 3 minutes 50 seconds (35, 26, 51, 16, 14 and 87
+seconds for the six proofs, in table order) on a machine with a load average near 25, so it is
+part of ``make ci``.
 
 Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
 its proof: for ``ftq_order`` a commit taken without checking the fetch pointer, an At at slot 0
