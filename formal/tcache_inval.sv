@@ -98,8 +98,6 @@ module tcache_inval (
       .kill_way     (kill_way),
       .chg_vec      (),
       .wr_abort     (),
-      .hit_event    (),
-      .partial_event(),
       .fill_event   (),
       .kill_event   ()
   );
