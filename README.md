@@ -85,9 +85,9 @@ runs, a `TC_DISABLE` toggle variant of every directed run and the short forms of
 kernel suite), `elab` (the whole design read by synthesis, refusing latches, loops, undriven and
 multiply driven nets), `mutants` (the planted-fault table, deliberate test bugs each run on a
 copy of the RTL) and `formal` (the SymbiYosys proofs of FTQ ordering, trace-line invalidation
-in the fill unit and the trace cache, and return-stack repair, listed in the test plan's
-"Proofs"). Each Verilator build uses `VL_JOBS` threads (4 by default), so a shared machine can
-pass `VL_JOBS=2`.
+in the fill unit and the trace cache, the first group after a flush in predecode and the
+micro-op queue, and return-stack repair, listed in the test plan's "Proofs"). Each Verilator
+build uses `VL_JOBS` threads (4 by default), so a shared machine can pass `VL_JOBS=2`.
 
 Outside CI:
 
