@@ -9,7 +9,7 @@ TCACHE_BUILD := $(BUILD)/tcache
 TCACHE_SEEDS ?= 1 2 3 4 5 6
 TCACHE_CYCLES ?= 40000
 TCACHE_TESTS ?= redirect_positions prio_backpressure kill_fence_storm reset_traffic \
-  decode_repair_drop queue_strict embedded_calls
+  decode_repair_drop queue_strict embedded_calls miss_run
 TCACHE_RTL := $(RTL_DIR)/lfe_ram_1rw.v $(wildcard $(RTL_DIR)/lfe_tcache_*.v) \
   $(RTL_DIR)/lfe_tcache.v $(wildcard $(RTL_DIR)/lfe_tfill_*.v) $(RTL_DIR)/lfe_tfill.v
 TCACHE_CHK := $(RTL_DIR)/chk/lfe_tcache_chk.sv $(RTL_DIR)/chk/lfe_tfill_chk.sv \
@@ -33,7 +33,8 @@ test-tcache: $(TCACHE_BUILD)/Vlfe_tcache_tb
 	for seed in $(TCACHE_SEEDS); do \
 	  log=$(TCACHE_BUILD)/seed$$seed.log; \
 	  if timeout 600 $(TCACHE_BUILD)/Vlfe_tcache_tb +seed=$$seed +cycles=$(TCACHE_CYCLES) \
-	       +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 \
+	       +verilator+seed+$$seed +verilator+rand+reset+2 \
+	       $(call cov_file,$(TCACHE_BUILD)/seed$$seed.dat) > $$log 2>&1 \
 	     && grep -q "passed, 0 failed" $$log && ! grep -q "TEST FAILED" $$log; then \
 	    passed=$$((passed + 1)); echo "tcache seed $$seed: pass"; \
 	  else \
@@ -44,7 +45,8 @@ test-tcache: $(TCACHE_BUILD)/Vlfe_tcache_tb
 	for test in $(TCACHE_TESTS); do \
 	  log=$(TCACHE_BUILD)/$$test.log; \
 	  if timeout 600 $(TCACHE_BUILD)/Vlfe_tcache_tb +test=$$test +seed=7 +cycles=$(TCACHE_CYCLES) \
-	       +verilator+seed+7 +verilator+rand+reset+2 > $$log 2>&1 \
+	       +verilator+seed+7 +verilator+rand+reset+2 \
+	       $(call cov_file,$(TCACHE_BUILD)/$$test.dat) > $$log 2>&1 \
 	     && grep -q "passed, 0 failed" $$log && ! grep -q "TEST FAILED" $$log; then \
 	    passed=$$((passed + 1)); echo "tcache $$test: pass"; \
 	  else \
