@@ -825,8 +825,8 @@ Proof                Unit and size      What it proves                          
 ===================  =================  ========================================  =================
 
 A bounded depth counts cycles from the first, in which reset is asserted. Induction covers
-every reachable state. ``make formal`` took 5 minutes 12 seconds (89, 28, 56, 20, 15 and 103
-seconds for the six proofs, in table order) on a machine with a load average near 30, so it is
+every reachable state. ``make formal`` took 4 minutes 17 seconds (84, 25, 34, 18, 13 and 79
+seconds for the six proofs, in table order) on a machine with a load average near 25, so it is
 part of ``make ci``.
 
 Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
