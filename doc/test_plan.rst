@@ -99,6 +99,11 @@ The checks are these:
 * Every block written after a reset and up to the first commit carries TAGE metadata with
   every useful bit clear, because reset clears them and only training can set one. The first
   reset of every run starts from random flop values.
+* Every TAGE update moves each slot's provider counter of its metadata one step toward the
+  resolved direction, saturating as the tables do. A monitor bound into ``lfe_tage`` checks that
+  an update whose step changes a counter is queued or dropped, that a queued update writes the
+  provider exactly when a counter changes, and that the written counters are the stepped ones.
+  ``learn_biased`` must queue at least one such step.
 * TAGE, the BTB and the ITT never hold ``lk_ready`` low in two cycles running or with
   ``lk_prio``, as seen by a monitor bound into each unit. The BTB, ITT and return-stack
   checkers are bound as well. The TAGE checker takes internal names and runs only in the full
@@ -825,9 +830,9 @@ Proof                Unit and size      What it proves                          
 ===================  =================  ========================================  =================
 
 A bounded depth counts cycles from the first, in which reset is asserted. Induction covers
-every reachable state. ``make formal`` took 3 minutes 31 seconds (38, 25, 51, 13 and 83 seconds
-for the five proofs, in table order) on a machine with a load average near 25, so it is part of
-``make ci``.
+every reachable state. ``make formal`` took 4 minutes 17 seconds (84, 25, 34, 18, 13 and 79
+seconds for the six proofs, in table order) on a machine with a load average near 25, so it is
+part of ``make ci``.
 
 Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
 its proof: for ``ftq_order`` a commit taken without checking the fetch pointer, an At at slot 0
