@@ -637,9 +637,8 @@ ahead, an override takes its start state from registers, a repair's third search
 that register, each value passes a single select after the block's actions are worked out on
 their sources, and a commit reaches neither the top nor a restore. With these changes no path
 into the return stack is the worst of any unit. In ``make synth`` the worst path through
-``lfe_npc`` runs from the BTB's P1 transfers into the trace cache's P1 candidate registers,
-whose load waits for the block's advance, with 24 ps to spare, and every path through predecode
-has at least 119 ps to spare.
+``lfe_npc`` runs from the FTQ's BPU pointer through a repair's history into the TAGE macro
+address (-121 ps), and the worst path through predecode misses by 14 ps on the same path.
 
 lfe_tage
 ~~~~~~~~
@@ -1120,7 +1119,7 @@ from the tag macro through the compare and the buffer checks to the buffer and A
 F1's miss path does, plus the gate on F1's own allocation. The decision also reaches
 ``pf_ready`` and the FTQ's prefetch pointer in that cycle, as F1's hit reaches ``fetch_ready``.
 In ``make synth`` all three cycles meet 2.5 ns, and the worst path through the second ITLB
-port, from the take register to the held line's address, has 60 ps to spare.
+port, from the take register to the held line's address, has 218 ps to spare.
 
 **Checks.** ``lfe_icache_chk`` asserts that no two live buffers hold one line, that a prefetch
 allocation leaves a buffer idle, names no line a busy buffer holds, and never meets a flush, a

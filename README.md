@@ -155,10 +155,11 @@ served from the trace cache in 5.
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
-(`syn/lfe_top.sdc`). It gives 794,248 cells (130,663 registers) and 205,930 um2 with the
-macros, and meets 2.5 ns with 0.24 ps to spare on the netlist with an ideal clock (no failing
-endpoint) and with 51 ps in synthesis's estimate with layout wires. The worst path runs from
-the trace writer's line register through its way choice into the FTQ's trace marks.
+(`syn/lfe_top.sdc`). It gives 791,481 cells (130,674 registers) and 205,761 um2 with the
+macros, and misses 2.5 ns by 121 ps on the netlist with an ideal clock (110 failing endpoints,
+2.7 ns of total negative slack), while synthesis's estimate with layout wires meets it by 52 ps.
+The worst path runs from the FTQ's BPU pointer through a repair's history to the TAGE macro
+address.
 
 `make pnr` lays out seven of the eleven units, each alone with its ports given a fifth of the
 period (`syn/lfe_unit.sdc`), on the RTL before this round's changes to the counters, the
@@ -183,7 +184,7 @@ netlist equal to that RTL.
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
 | Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.096 at worst, suite total 2.134) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc, matmul and list, missed on seven kernels (1.07 at worst, suite total 1.28) | `make measure` |
-| Stage logic at the slow corner | 2.5 ns | met, 0.24 ps to spare on the netlist with an ideal clock, 51 ps in synthesis's estimate with layout wires | `make synth` |
+| Stage logic at the slow corner | 2.5 ns | missed by 121 ps on the netlist with an ideal clock, met by 52 ps in synthesis's estimate with layout wires | `make synth` |
 | Layout at 2.5 ns | every unit | met on the seven units laid out, the other four not laid out | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`), measured on the RTL before the latest changes to the FTQ, next-PC select, the prefetcher and the trace cache, not yet on the current tree | `make coverage` |
 
@@ -206,8 +207,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `formal-bound`: the redirect bound is not proved; of the per-unit steps it is split into (test plan, "Redirect bound") the FTQ's repair and fetch steps (`ftq_order`), predecode's step (`predecode_first`) and the micro-op queue's step (`uopq_first`) are proved, and next-PC select and fetch with the ITLB and I-cache have no harness, because their arrays would have to be cut at their ports; the bound is checked on every redirect of the top-level runs instead.
 - `pnr-large-units`: `lfe_uopq`, `lfe_tcache`, `lfe_ftq` and `lfe_npc` are not laid out, because a 32,000-cell unit took 30 minutes on the shared machine; the `lfe_npc` floorplan has never been run, and the `lfe_tcache` one was run before the tag array became one RAM per way.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
-- `synth-slew`: synthesis leaves 5,809 nets over the maximum slew and 182 over the maximum capacitance, mostly mid-fan-out logic nets and the unbuffered reset, which are left to the layout's repair.
-- `synth-margin`: `make synth` meets 2.5 ns with only 0.24 ps on the netlist, and in this round small RTL changes moved the worst path by up to 170 ps between runs (the history ring writes, the trace cache's P1 candidate load and the FTQ's trace marks each led one run), so any RTL change can bring a failing path back until those three are given margin.
+- `synth-slew`: synthesis leaves 6,536 nets over the maximum slew and 128 over the maximum capacitance, mostly mid-fan-out logic nets and the unbuffered reset, which are left to the layout's repair.
+- `target-timing`: `make synth` misses 2.5 ns by 121 ps on the netlist (110 endpoints, TNS 2.7 ns); the groups left are the FTQ's BPU pointer through a repair's history into the TAGE and ITT macro addresses and TAGE's P0 registers (-121 ps) and into the return stack (-48 ps), the trace writer's way choice into the FTQ's trace marks (-54 ps) and into the younger bits (-8 ps), the fill unit's group PC into its queue (-9 ps) and P1's BTB transfers into the return stack's buffer (-7 ps); the same RTL before the last merge of the trace-cache and fill-unit changes met 2.5 ns by 0.24 ps, and small RTL changes moved the worst path by up to 170 ps between runs.
 - `sim2-measure-figures`: `measure_loops` gives 1.031 micro-ops per cycle in the second simulator and 1.125 in Verilator under the same conditions, because state that reset leaves unset (predictor and trace payloads) starts differently; this changes performance only.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle), and 645 cycles in chicken-bit mode (1.28 times).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle), and 996 cycles in chicken-bit mode (1.26 times).
