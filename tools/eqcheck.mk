@@ -3,7 +3,10 @@
 
 EQCHECK ?= eqcheck
 EQ_OUT := $(BUILD)/eqcheck
-EQ_UNITS ?= $(PNR_ALL_UNITS)
+# Next-PC select and the trace cache are proved as their laid-out parts and their glue with
+# the parts as black boxes, and the FTQ at its full depth as well as at its layout depth.
+EQ_WHOLE_UNITS := $(filter-out lfe_npc lfe_tcache,$(PNR_ALL_UNITS))
+EQ_UNITS ?= $(EQ_WHOLE_UNITS) $(PNR_PARTS)
 EQ_ROUTED_UNITS ?= $(PNR_UNITS)
 EQ_BUDGET_S ?= 1800
 eq_comma := ,
@@ -11,7 +14,7 @@ eq_space := $(eq_empty) $(eq_empty)
 EQ_LIB_LIST := $(subst $(eq_space),$(eq_comma) ,$(strip $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)')))
 
 # units without a clock port
-EQ_COMBINATIONAL := lfe_decode
+EQ_COMBINATIONAL := lfe_decode lfe_npc_p1 lfe_tcache_select
 
 # eqcheck refuses inputs in its working folder and paths through links, so each check runs
 # in the real folder $(EQ_OUT)/NAME with its inputs one folder below.
@@ -50,24 +53,40 @@ $(EQ_OUT)/$(1)/result: $(3)
 	  esac; echo "$(1) $$$$verdict" > result; cat result; }
 endef
 
-# TOP GLUE
+# GLUE AND FULL-SIZE NETLISTS
 # The top is proved with its units as black boxes, compared at their pins, so that the unit
-# checks and this one cover the design.
+# checks and this one cover the design. Next-PC select and the trace cache are proved the same
+# way over their parts.
+# $(1) check name, $(2) module, $(3) synthesis options, $(4) constraints
+define eq_synth
+$(EQ_OUT)/$(1)_synth/net/$(2).v: $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) $(4)
+	@rm -rf $(EQ_OUT)/$(1)_synth && mkdir -p $(EQ_OUT)/$(1)_synth/net
+	timeout $(SYNTH_TIMEOUT) $(GATESYN) --top $(2) $(UNIT_SYNTH_FLAGS) $(3) \
+	  --sdc $(4) --stages $(EQ_OUT)/$(1)_synth/net/stages -o $$@ \
+	  -I$(RTL_DIR) -F $(RTL_F) > $(EQ_OUT)/$(1)_synth/synth.log 2>&1 \
+	  || { tail -20 $(EQ_OUT)/$(1)_synth/synth.log; rm -f $$@; exit 2; }
+endef
+
 EQ_BOXES := $(foreach unit,$(PNR_ALL_UNITS),--blackbox $(unit))
-EQ_TOP_NETLIST := $(EQ_OUT)/top_synth/net/$(TOP).v
+EQ_NPC_BOXES := $(foreach unit,$(PNR_NPC_PARTS),--blackbox $(unit))
+EQ_TCACHE_BOXES := $(foreach unit,$(PNR_TCACHE_PARTS),--blackbox $(unit))
 
-$(EQ_TOP_NETLIST): $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) $(SYNTH_SDC)
-	@rm -rf $(EQ_OUT)/top_synth && mkdir -p $(EQ_OUT)/top_synth/net
-	timeout $(SYNTH_TIMEOUT) $(GATESYN) --top $(TOP) $(UNIT_SYNTH_FLAGS) $(EQ_BOXES) \
-	  --sdc $(SYNTH_SDC) --stages $(EQ_OUT)/top_synth/net/stages -o $@ \
-	  -I$(RTL_DIR) -F $(RTL_F) > $(EQ_OUT)/top_synth/synth.log 2>&1 \
-	  || { tail -20 $(EQ_OUT)/top_synth/synth.log; rm -f $@; exit 2; }
+$(eval $(call eq_synth,$(TOP)_glue,$(TOP),$(EQ_BOXES),$(SYNTH_SDC)))
+$(eval $(call eq_synth,lfe_npc_glue,lfe_npc,$(EQ_NPC_BOXES),syn/lfe_unit.sdc))
+$(eval $(call eq_synth,lfe_tcache_glue,lfe_tcache,$(EQ_TCACHE_BOXES),syn/lfe_unit.sdc))
+$(eval $(call eq_synth,lfe_ftq_full,lfe_ftq,,syn/lfe_unit.sdc))
 
-$(foreach unit,$(EQ_UNITS),$(eval $(call eq_check,$(unit),$(unit),$(PNR_OUT)/$(unit)/synth/net/$(unit).v,$(PNR_OUT)/$(unit)/synth/net/stages,)))
-$(foreach unit,$(EQ_ROUTED_UNITS),$(eval $(call eq_check,$(unit)_routed,$(unit),$$(PNR_FINAL_$(unit)),$(PNR_OUT)/$(unit)/synth/net/stages,)))
-$(eval $(call eq_check,$(TOP)_glue,$(TOP),$(EQ_TOP_NETLIST),$(EQ_OUT)/top_synth/net/stages,$(EQ_BOXES)))
+EQ_GLUE_CHECKS := $(TOP)_glue:$(TOP):EQ_BOXES lfe_npc_glue:lfe_npc:EQ_NPC_BOXES \
+  lfe_tcache_glue:lfe_tcache:EQ_TCACHE_BOXES lfe_ftq_full:lfe_ftq:
+eq_word = $(word $(2),$(subst :, ,$(1)))
+$(foreach check,$(EQ_GLUE_CHECKS),$(eval $(call eq_check,$(call eq_word,$(check),1),$(call eq_word,$(check),2),$(EQ_OUT)/$(call eq_word,$(check),1)_synth/net/$(call eq_word,$(check),2).v,$(EQ_OUT)/$(call eq_word,$(check),1)_synth/net/stages,$($(call eq_word,$(check),3)))))
 
-EQ_RESULTS := $(EQ_OUT)/$(TOP)_glue/result $(foreach unit,$(EQ_UNITS),$(EQ_OUT)/$(unit)/result) \
+# UNIT NETLISTS
+$(foreach unit,$(EQ_UNITS),$(eval $(call eq_check,$(unit),$(unit),$(PNR_OUT)/$(unit)/synth/net/$(unit).v,$(PNR_OUT)/$(unit)/synth/net/stages,$(addprefix -G,$(PNR_PARAMS_$(unit))))))
+$(foreach unit,$(EQ_ROUTED_UNITS),$(eval $(call eq_check,$(unit)_routed,$(unit),$$(PNR_FINAL_$(unit)),$(PNR_OUT)/$(unit)/synth/net/stages,$(addprefix -G,$(PNR_PARAMS_$(unit))))))
+
+EQ_RESULTS := $(foreach check,$(EQ_GLUE_CHECKS),$(EQ_OUT)/$(call eq_word,$(check),1)/result) \
+  $(foreach unit,$(EQ_UNITS),$(EQ_OUT)/$(unit)/result) \
   $(foreach unit,$(EQ_ROUTED_UNITS),$(EQ_OUT)/$(unit)_routed/result)
 
 # A routed check needs its unit's layout, which make runs first where it is missing.

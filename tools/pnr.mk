@@ -8,9 +8,18 @@ PNR_TIMEOUT ?= 5400
 PNR_CONFIG := $(abspath syn/config.mk)
 PNR_ALL_UNITS := lfe_regs lfe_uopq lfe_predecode lfe_itlb lfe_decode lfe_fseq lfe_tfill \
   lfe_tcache lfe_icache lfe_ftq lfe_npc
-# The four largest units (lfe_uopq, lfe_tcache, lfe_ftq, lfe_npc) are left out of the
-# default list and are built one at a time with make pnr-UNIT.
-PNR_UNITS ?= lfe_regs lfe_decode lfe_fseq lfe_predecode lfe_itlb lfe_tfill lfe_icache
+# Next-PC select and the trace cache are laid out by their sub-units (the predictor tables, the
+# return stack and the P1 logic, and the trace lookup, selection and write logic). lfe_hist,
+# lfe_npc_trn and the two lfe_ras_acts stay with the glue of next-PC select.
+PNR_NPC_PARTS := lfe_btb lfe_tage lfe_itt lfe_ubtb lfe_ras lfe_npc_p1
+PNR_TCACHE_PARTS := lfe_tcache_lookup lfe_tcache_select lfe_tcache_write
+PNR_PARTS := $(PNR_NPC_PARTS) $(PNR_TCACHE_PARTS)
+PNR_UNITS ?= $(PNR_NPC_PARTS) lfe_ftq $(PNR_TCACHE_PARTS) lfe_uopq lfe_tfill lfe_icache \
+  lfe_itlb lfe_predecode lfe_fseq lfe_regs lfe_decode
+
+# The FTQ is laid out at half its depth (24 entries, a 5-bit index), which halves its cells and
+# takes one level off its entry reads.
+PNR_PARAMS_lfe_ftq := DEPTH=24 IDX_W=5
 
 # The FTQ's entries are flops by design, as in make synth.
 UNIT_MEMORY_MAX_BITS ?= $(SYNTH_MEMORY_MAX_BITS)
@@ -26,7 +35,7 @@ define pnr_unit
 $(PNR_OUT)/$(1)/synth/net/$(1).v: $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) syn/lfe_unit.sdc
 	@rm -rf $(PNR_OUT)/$(1)/synth && mkdir -p $(PNR_OUT)/$(1)/synth/net
 	timeout $(SYNTH_TIMEOUT) $(GATESYN) --top $(1) $(UNIT_SYNTH_FLAGS) --sdc syn/lfe_unit.sdc \
-	  --stages $(PNR_OUT)/$(1)/synth/net/stages --stat $(PNR_OUT)/$(1)/synth/cells.txt \
+	  $(addprefix -G,$(PNR_PARAMS_$(1))) --stages $(PNR_OUT)/$(1)/synth/net/stages --stat $(PNR_OUT)/$(1)/synth/cells.txt \
 	  -o $$@ -I$(RTL_DIR) -F $(RTL_F) > $(PNR_OUT)/$(1)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_OUT)/$(1)/synth/synth.log; rm -f $$@; exit 2; }
 
@@ -44,7 +53,7 @@ $$(PNR_FINAL_$(1)): $(PNR_OUT)/$(1)/synth/net/$(1).v $(PNR_CONFIG) syn/signoff.t
 .PHONY: pnr-$(1)
 pnr-$(1): $$(PNR_FINAL_$(1))
 endef
-$(foreach unit,$(PNR_ALL_UNITS),$(eval $(call pnr_unit,$(unit))))
+$(foreach unit,$(PNR_ALL_UNITS) $(PNR_PARTS),$(eval $(call pnr_unit,$(unit))))
 
 .PHONY: pnr
 pnr:
