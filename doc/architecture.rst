@@ -1979,7 +1979,25 @@ macros) is far larger than one layout run can take. Every unit uses the same flo
 configuration and the same unit constraints, which give the 2.5 ns clock and a fifth of the
 period at every port, as at the top. A unit without macros is placed freely in a square core.
 
-In the three units with macros, the macros stand in columns along the left and right core
+Two units are laid out in parts and one at a reduced size, each part again alone with a fifth
+of the period at its ports:
+
+==============  ===========================================================================
+Unit            Laid out as
+==============  ===========================================================================
+``lfe_npc``     its parts ``lfe_btb``, ``lfe_tage``, ``lfe_itt``, ``lfe_ubtb``, ``lfe_ras``
+                and ``lfe_npc_p1``
+``lfe_tcache``  whole, with its macros, and its parts ``lfe_tcache_lookup``,
+                ``lfe_tcache_select`` and ``lfe_tcache_write`` alone
+``lfe_ftq``     at 24 entries (``DEPTH`` 24, ``IDX_W`` 5), half its depth
+==============  ===========================================================================
+
+The glue of next-PC select (the history folds, the training fan-out, the two return-stack
+action rows and the next-PC select itself) is not laid out, and a path that crosses two
+parts of next-PC select is timed in synthesis only. The reduced FTQ keeps every field and port
+of the entry, and its entry reads are one mux level shorter than at 48 entries.
+
+In the units with macros, the macros stand in columns along the left and right core
 edges and the logic fills the space between them. Every fakeram pin lies on one edge of its
 macro, so the left columns are mirrored and all pins face the logic. Each column is centred on
 the core height, so no macro pin is more than half the core height from the middle of the
@@ -1989,20 +2007,26 @@ macro is 2 um.
 ==============  ====================================  ====================================
 Unit            Left side (edge, then inward)         Right side (edge, then inward)
 ==============  ====================================  ====================================
-``lfe_npc``     BTB bank 0, then TAGE and ITT bank 0  BTB bank 1, then TAGE and ITT bank 1
-``lfe_tcache``  data row 0, then tag ways 0 to 3      data row 1, then tag ways 4 to 7
+``lfe_btb``     bank 0                                bank 1
+``lfe_tage``    bank 0, base table, then tables 0     bank 1, base table, then tables 0
+                to 5                                  to 5
+``lfe_itt``     bank 0                                bank 1
+``lfe_tcache``  data row 0, then the tag RAMs of      data row 1, then the tag RAMs of
+                ways 0 to 3                           ways 4 to 7
 ``lfe_icache``  data half 0 of the four ways          data half 1, then the probe tags, then
                                                       the fetch tags
 ==============  ====================================  ====================================
 
+A whole-unit run of next-PC select (``make pnr-lfe_npc``) would keep each bank's BTB, TAGE
+and ITT on one side, with the BTB at the edge. We have not run it.
+
 The placement follows the read paths that the pipeline names:
 
-* The BTB, TAGE and ITT are all read in P0 and their data is registered in P1. Each bank keeps
-  its three arrays on one side, and the narrow TAGE and ITT macros take the inner columns,
-  where their many short reads are nearest the P1 logic.
+* The BTB, TAGE and ITT are all read in P0 and their data is registered in P1, inside each
+  part. One bank stands on each side, so that neither bank's read crosses the other's macros.
 * The trace tag read (1.94 ns from the tag macro clock to the P1 registers in synthesis) is
-  tighter than the trace data read (0.76 ns), so the tags take the inner columns of the trace
-  cache and the data rows the edges.
+  tighter than the trace data read (0.76 ns), so the tag RAMs take the inner columns of the
+  trace cache and the data rows the edges.
 * The fetch tags feed the F1 hit compare, which selects the way of the I-cache read, so they
   take the innermost column. The probe copy, which serves installs, invalidations and the
   prefetch probe, stands between them and the data.
