@@ -59,7 +59,7 @@ def parse_drc(path):
 
 def parse_cells(path):
     for line in read_lines(path):
-        match = re.match(rf"^\s*(\d+)\s+{NUMBER}\s+cells$", line)
+        match = re.match(rf"^\s*(\d+)\s+(?:{NUMBER}\s+)?cells$", line)
         if match:
             return int(match.group(1))
     raise ReportError(f"{path}: no cell count")
