@@ -7,7 +7,9 @@ EQ_OUT := $(BUILD)/eqcheck
 # the parts as black boxes, and the FTQ at its full depth as well as at its layout depth.
 EQ_WHOLE_UNITS := $(filter-out lfe_npc lfe_tcache,$(PNR_ALL_UNITS))
 EQ_UNITS ?= $(EQ_WHOLE_UNITS) $(PNR_PARTS)
-EQ_ROUTED_UNITS ?= $(PNR_UNITS)
+# The routed glue of next-PC select has the parts' pins as ports, which no RTL module has, so
+# lfe_npc_glue proves its synthesized form with the parts as black boxes instead.
+EQ_ROUTED_UNITS ?= $(filter-out lfe_npc_glue,$(PNR_UNITS))
 EQ_BUDGET_S ?= 1800
 eq_comma := ,
 eq_space := $(eq_empty) $(eq_empty)
