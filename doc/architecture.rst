@@ -1986,16 +1986,18 @@ of the period at its ports:
 Unit            Laid out as
 ==============  ===========================================================================
 ``lfe_npc``     its parts ``lfe_btb``, ``lfe_tage``, ``lfe_itt``, ``lfe_ubtb``, ``lfe_ras``
-                and ``lfe_npc_p1``
+                and ``lfe_npc_p1``, and the glue between them
 ``lfe_tcache``  whole, with its macros, and its parts ``lfe_tcache_lookup``,
                 ``lfe_tcache_select`` and ``lfe_tcache_write`` alone
 ``lfe_ftq``     at 24 entries (``DEPTH`` 24, ``IDX_W`` 5), half its depth
 ==============  ===========================================================================
 
-The glue of next-PC select (the history folds, the training fan-out, the two return-stack
-action rows and the next-PC select itself) is not laid out, and a path that crosses two
-parts of next-PC select is timed in synthesis only. The reduced FTQ keeps every field and port
-of the entry, and its entry reads are one mux level shorter than at 48 entries.
+The glue of next-PC select holds the history folds, the training fan-out, the two
+return-stack action rows and the select of the next PC (about 50,000 cells). It is synthesized
+with the parts as black boxes, and each part pin then becomes a port of the glue, so the glue
+gets the same port budget as a part. A path that crosses from one part through the glue to
+another is therefore timed whole in synthesis only. The reduced FTQ keeps every field and
+port of the entry, and its entry reads are one mux level shorter than at 48 entries.
 
 In the units with macros, the macros stand in columns along the left and right core
 edges and the logic fills the space between them. Every fakeram pin lies on one edge of its
