@@ -3,9 +3,9 @@
 
 EQCHECK ?= eqcheck
 EQ_OUT := $(BUILD)/eqcheck
-# Next-PC select and the trace cache are proved as their laid-out parts and their glue with
-# the parts as black boxes, and the FTQ at its full depth as well as at its layout depth.
-EQ_WHOLE_UNITS := $(filter-out lfe_npc lfe_tcache,$(PNR_ALL_UNITS))
+# Next-PC select is proved as its laid-out parts and its glue with the parts as black boxes,
+# and the FTQ at its full depth as well as at its layout depth.
+EQ_WHOLE_UNITS := $(filter-out lfe_npc,$(PNR_ALL_UNITS))
 EQ_UNITS ?= $(EQ_WHOLE_UNITS) $(PNR_PARTS)
 # The routed glue of next-PC select has the parts' pins as ports, which no RTL module has, so
 # lfe_npc_glue proves its synthesized form with the parts as black boxes instead.
@@ -57,8 +57,7 @@ endef
 
 # GLUE AND FULL-SIZE NETLISTS
 # The top is proved with its units as black boxes, compared at their pins, so that the unit
-# checks and this one cover the design. Next-PC select and the trace cache are proved the same
-# way over their parts.
+# checks and this one cover the design. Next-PC select is proved the same way over its parts.
 # $(1) check name, $(2) module, $(3) synthesis options, $(4) constraints
 define eq_synth
 $(EQ_OUT)/$(1)_synth/net/$(2).v: $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) $(4)
@@ -71,15 +70,13 @@ endef
 
 EQ_BOXES := $(foreach unit,$(PNR_ALL_UNITS),--blackbox $(unit))
 EQ_NPC_BOXES := $(foreach unit,$(PNR_NPC_PARTS),--blackbox $(unit))
-EQ_TCACHE_BOXES := $(foreach unit,$(PNR_TCACHE_PARTS),--blackbox $(unit))
 
 $(eval $(call eq_synth,$(TOP)_glue,$(TOP),$(EQ_BOXES),$(SYNTH_SDC)))
 $(eval $(call eq_synth,lfe_npc_glue,lfe_npc,$(EQ_NPC_BOXES),syn/lfe_unit.sdc))
-$(eval $(call eq_synth,lfe_tcache_glue,lfe_tcache,$(EQ_TCACHE_BOXES),syn/lfe_unit.sdc))
 $(eval $(call eq_synth,lfe_ftq_full,lfe_ftq,,syn/lfe_unit.sdc))
 
 EQ_GLUE_CHECKS := $(TOP)_glue:$(TOP):EQ_BOXES lfe_npc_glue:lfe_npc:EQ_NPC_BOXES \
-  lfe_tcache_glue:lfe_tcache:EQ_TCACHE_BOXES lfe_ftq_full:lfe_ftq:
+  lfe_ftq_full:lfe_ftq:
 eq_word = $(word $(2),$(subst :, ,$(1)))
 $(foreach check,$(EQ_GLUE_CHECKS),$(eval $(call eq_check,$(call eq_word,$(check),1),$(call eq_word,$(check),2),$(EQ_OUT)/$(call eq_word,$(check),1)_synth/net/$(call eq_word,$(check),2).v,$(EQ_OUT)/$(call eq_word,$(check),1)_synth/net/stages,$($(call eq_word,$(check),3)))))
 
