@@ -101,8 +101,8 @@ Outside CI:
   its own branches allow.
 - `make synth` synthesizes and times the whole design at the slow corner.
 - `make pnr` lays out the units one by one in the stock OpenROAD flow (`syn/config.mk`,
-  `syn/lfe_unit.sdc`), and `make pnr-UNIT` one of them. By default it builds the seven units
-  listed under the layout results below.
+  `syn/lfe_unit.sdc`), and `make pnr-UNIT` one of them. By default it builds every unit,
+  next-PC select as its parts and glue, and the trace cache whole and by its parts.
 - `make eqcheck` proves every unit's synthesized netlist, the top with its units as black
   boxes, and every routed netlist equal to the RTL.
 - `make gate-sim` runs the `loops` program on the synthesized netlist from a random two-state
@@ -129,30 +129,30 @@ instructions each):
 | --- | --- | --- | --- | --- | --- |
 | list | 4.323 | 2.981 | 1.45 | 28.3 | 0.1 |
 | matmul | 5.018 | 2.975 | 1.69 | 25.6 | 0.9 |
-| lexer | 1.454 | 1.269 | 1.15 | 62.5 | 0.5 |
+| lexer | 1.457 | 1.269 | 1.15 | 62.4 | 0.5 |
 | crc | 5.683 | 2.814 | 2.02 | 1.1 | 0.0 |
 | sort | 1.096 | 0.883 | 1.24 | 85.1 | 0.3 |
 | strings | 1.806 | 1.336 | 1.35 | 65.5 | 0.2 |
 | hash | 1.855 | 1.738 | 1.07 | 46.8 | 0.8 |
 | interp | 3.109 | 2.595 | 1.20 | 24.8 | 0.2 |
-| tree | 1.132 | 0.896 | 1.26 | 78.5 | 0.5 |
+| tree | 1.128 | 0.896 | 1.26 | 78.2 | 0.4 |
 | bits | 3.446 | 2.471 | 1.39 | 38.6 | 0.1 |
-| suite total | 2.134 | 1.662 | 1.28 | | |
+| suite total | 2.133 | 1.662 | 1.28 | | |
 
 The feature programs, short tests rather than kernels:
 
 | Program | Micro-ops per cycle | With `TC_DISABLE` | Ratio |
 | --- | --- | --- | --- |
-| callloop | 1.693 | 1.546 | 1.10 |
-| loops | 1.252 | 0.940 | 1.33 |
-| recursion | 2.115 | 1.835 | 1.15 |
-| rvc | 1.415 | 1.609 | 0.88 |
-| switch | 0.523 | 0.441 | 1.19 |
+| callloop | 1.726 | 1.546 | 1.12 |
+| loops | 1.202 | 0.940 | 1.28 |
+| recursion | 2.115 | 1.836 | 1.15 |
+| rvc | 1.415 | 1.611 | 0.88 |
+| switch | 0.515 | 0.441 | 1.17 |
 
 `make measure` prints the full accounting of every run. Over the suite, no lookup is refused,
-the BTB drops no training update, and P1 overrides cost 0 to 12 % of the cycles. Every redirect
-served from the I-cache delivered its first micro-op in 8 cycles, and every one of the 121,330
-served from the trace cache in 5.
+the BTB drops no training update, TAGE drops at most 165 (on list), and P1 overrides cost 0 to
+12 % of the cycles. Every redirect served from the I-cache delivered its first micro-op in 8
+cycles, and every one of the 121,257 served from the trace cache in 5.
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
@@ -162,31 +162,39 @@ macros, and misses 2.5 ns by 121 ps on the netlist with an ideal clock (110 fail
 The worst path runs from the FTQ's BPU pointer through a repair's history to the TAGE macro
 address.
 
-`make pnr` lays out seven of the eleven units, each alone with its ports given a fifth of the
-period (`syn/lfe_unit.sdc`), on the RTL before this round's changes to the counters, the
-I-cache, the ITLB, predecode and the fill unit. Every one is routed with no DRC or antenna
-violation and meets setup at the slow corner and hold at the fast corner. `make eqcheck`
-proved each unit's synthesized netlist, the top with its units as black boxes and each routed
-netlist equal to that RTL.
+`make pnr` lays out each unit alone with its ports given a fifth of the period
+(`syn/lfe_unit.sdc`, one config `syn/config.mk`). Next-PC select is laid out by its parts (the
+BTB, TAGE, ITT, micro-BTB, return stack and P1 logic) and the FTQ at half its depth, as the
+floorplan section of `doc/architecture.rst` says. `make eqcheck` proved the synthesized and the
+routed netlist of every unit in the table equal to its RTL. Every layout in the table is routed
+with no DRC or antenna violation. The last column says whether the unit's RTL is unchanged
+since its layout; the other units have not been laid out on their present RTL (the `pnr-*`
+known issues).
 
-| Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros |
-| --- | --- | --- | --- | --- | --- | --- |
-| lfe_regs | 5,778 | 256.7 | 35.9 | 1,742 | 48.9 % | 0 |
-| lfe_decode | 3,420 | 374.1 | 70.0 | 1,855 | 13.9 % | 0 |
-| lfe_fseq | 9,754 | 430.9 | 21.5 | 4,458 | 37.2 % | 0 |
-| lfe_predecode | 13,694 | 190.5 | 27.8 | 3,512 | 51.0 % | 0 |
-| lfe_itlb | 28,260 | 291.2 | 31.1 | 8,587 | 48.9 % | 0 |
-| lfe_tfill | 41,235 | 231.4 | 23.4 | 13,517 | 55.7 % | 0 |
-| lfe_icache | 32,334 | 372.2 | 35.6 | 65,834 | 46.6 % | 16 |
+| Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros | Present RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| lfe_ubtb (next-PC part) | 75,529 | 561.8 | 16.2 | 24,287 | 49.9 % | 0 | yes |
+| lfe_ras (next-PC part) | 118,143 | 147.2 | 41.9 | 36,048 | 51.7 % | 0 | yes |
+| lfe_btb (next-PC part) | 17,252 | 361.4 | 32.5 | 54,874 | 46.4 % | 8 | yes |
+| lfe_itt (next-PC part) | 6,114 | 1153.2 | 24.2 | 5,143 | 47.8 % | 4 | yes |
+| lfe_tage (next-PC part) | 42,647 | 803.5 | 12.5 | 23,868 | 47.7 % | 28 | yes |
+| lfe_tcache | 142,717 | -11.2 | 16.7 | 149,115 | 50.7 % | 24 | no |
+| lfe_decode | 3,420 | 374.1 | 70.0 | 1,855 | 13.9 % | 0 | yes |
+| lfe_regs | 6,281 | 986.8 | 36.4 | 1,923 | 47.3 % | 0 | yes |
+| lfe_fseq | 9,754 | 430.9 | 21.5 | 4,458 | 37.2 % | 0 | no |
+| lfe_predecode | 13,694 | 190.5 | 27.8 | 3,512 | 51.0 % | 0 | no |
+| lfe_itlb | 28,260 | 291.2 | 31.1 | 8,587 | 48.9 % | 0 | no |
+| lfe_tfill | 41,235 | 231.4 | 23.4 | 13,517 | 55.7 % | 0 | no |
+| lfe_icache | 32,334 | 372.2 | 35.6 | 65,834 | 46.6 % | 16 | no |
 
 | Target (specification) | Figure | Result | Measured by |
 | --- | --- | --- | --- |
 | Redirect to first micro-op, I-cache hit | at most 8 cycles | met, 8 at most | `make measure` |
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
-| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.096 at worst, suite total 2.134) | `make measure` |
+| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.096 at worst, suite total 2.133) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc, matmul and list, missed on seven kernels (1.07 at worst, suite total 1.28) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed by 121 ps on the netlist with an ideal clock, met by 52 ps in synthesis's estimate with layout wires | `make synth` |
-| Layout at 2.5 ns | every unit | met on the seven units laid out, the other four not laid out | `make pnr` |
+| Layout at 2.5 ns | every unit | met on twelve layouts, missed by 11.2 ps on `lfe_tcache`, and not run on the FTQ, the micro-op queue, next-PC select's glue and part of the present RTL | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`), measured on the RTL before the latest changes to the FTQ, next-PC select, the prefetcher and the trace cache, not yet on the current tree | `make coverage` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
@@ -198,21 +206,53 @@ below).
 Each line names the test, run or target that shows the issue, then the reason.
 
 - `coverage-tc_name_mismatch`: in the line-coverage build of `make coverage` this run stops on a redirect at cycle 18,713 whose first micro-op came 37 cycles later against its bound of 31, while the plain build passes on the same seed; every top-level run takes a different number of cycles in that build (`loops_s1` 3,256 against 3,416), so the simulation depends on the order in which Verilator evaluates some part of the design or testbench, and that part is not found.
-- `target-bandwidth`: the 4.5 micro-ops per cycle target is met on crc (5.683) and matmul (5.018) and missed on the other eight kernels (worst 1.096 on sort, suite total 2.134) after the second round of changes on the suite; back-end misprediction recovery takes 25 to 85 % of the cycles of seven of them, and list (4.323) loses 55 % of its cycles to an empty FTQ, because prediction delivers fewer than one block per cycle while its six-micro-op trace blocks hit in full (`make measure`, cycle accounting).
-- `target-ratio`: the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`).
-- `lexer-miss-run`: `measure_lexer` takes 449,552 cycles (1.454 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule, the one kernel of the suite that drops; its decode-redirect share rose from 0.6 to 0.9 % of the cycles, and the cause is not found.
-- `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack.
+- `target-bandwidth`: after two rounds of changes on the suite the 4.5 micro-ops per cycle target is met on crc (5.683) and matmul (5.018) and missed on the other eight kernels (worst 1.096 on sort, suite total 2.133); back-end misprediction recovery takes 25 to 85 % of the cycles of seven of them, and list (4.323) loses 55 % of its cycles to an empty FTQ, because prediction delivers fewer than one block per cycle while its six-micro-op trace blocks hit in full (`make measure`, accounting table below).
+- `target-ratio`: after two rounds of changes the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`, accounting table below).
+- `lexer-miss-run`: `measure_lexer` takes 448,855 cycles (1.457 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule, the one kernel of the suite that drops; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
+- `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
 - `tc_callloop_tcoff`: the hot phase of `tccall` takes 381 P1 overrides against its limit of 103, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls; its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, which is the probable cause and is not proven.
 - `bpu-embedded_calls`: the run never holds 64 or more live return-stack pushes (it stays below 33), so its cover for a repair with a full speculative buffer fails; every history and return-stack check of the run passes.
 - `itt_trace_exits`: this predictor-testbench case is not in the run list, because every seed tried puts two indirect-jump contexts in one ITT row, so the trace-exit target limit cannot be judged until its program avoids row sharing.
+- `bpu-learn_phases-seeds`: seeds 2 and 3 of the predictor-testbench case `learn_phases` fail (390 and 401 mispredictions at `0x8007e03c`, about 40 per thousand blocks against the case's limit of 10); only seed 1 is in the run list, and the cause is not found.
+- `hash-loop-exits`: hash mispredicts about 4,000 more conditional branches than the model predictor, nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe` 2,580 against 214, `0x800000ec` 991 against 232, `0x80000374` 897 against 75); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
+- `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (165 on list, 7,669 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
+- `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp), with 9,736 further cycles of ITT training refusals on interp.
 - `formal-bound`: the redirect bound is not proved; of the per-unit steps it is split into (test plan, "Redirect bound") the FTQ's repair and fetch steps (`ftq_order`), predecode's step (`predecode_first`) and the micro-op queue's step (`uopq_first`) are proved, and next-PC select and fetch with the ITLB and I-cache have no harness, because their arrays would have to be cut at their ports; the bound is checked on every redirect of the top-level runs instead.
-- `pnr-large-units`: `lfe_uopq`, `lfe_tcache`, `lfe_ftq` and `lfe_npc` are not laid out, because a 32,000-cell unit took 30 minutes on the shared machine; the `lfe_npc` floorplan has never been run, and the `lfe_tcache` one was run before the tag array became one RAM per way.
+- `pnr-tcache-setup`: `lfe_tcache` misses 2.5 ns at the slow corner by 11.2 ps (`make pnr-lfe_tcache`, one attempt), from the `rst_n` port through the reset buffer tree to the write unit's line register, on the trace-cache RTL before its latest changes; after clock-tree synthesis its input ports showed 14,648 hold violations that routing repaired, because the unit budget's 50 ps minimum input delay is counted from an ideal clock.
+- `pnr-not-run`: `lfe_icache`, `lfe_tfill`, `lfe_itlb`, `lfe_predecode`, `lfe_fseq`, `lfe_ftq` (half depth), `lfe_uopq`, next-PC select's glue (`lfe_npc_glue`), `lfe_npc_p1` and the trace cache's lookup, selection and write parts have no layout on the present RTL, because each large layout took 80 to 90 minutes on the loaded machine; the table's rows for the first five are on older RTL.
+- `eqcheck-partial`: the top with its units as black boxes, next-PC select's glue, the FTQ at both depths, `lfe_uopq`, `lfe_tfill` and the trace cache's lookup and write parts were not checked by `make eqcheck` on the present RTL, for the same reason.
+- `gate-sim-not-run`: `make gate-sim` was not run on the present RTL.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
 - `synth-slew`: synthesis leaves 6,536 nets over the maximum slew and 128 over the maximum capacitance, mostly mid-fan-out logic nets and the unbuffered reset, which are left to the layout's repair.
-- `target-timing`: `make synth` misses 2.5 ns by 121 ps on the netlist (110 endpoints, TNS 2.7 ns); the groups left are the FTQ's BPU pointer through a repair's history into the TAGE and ITT macro addresses and TAGE's P0 registers (-121 ps) and into the return stack (-48 ps), the trace writer's way choice into the FTQ's trace marks (-54 ps) and into the younger bits (-8 ps), the fill unit's group PC into its queue (-9 ps) and P1's BTB transfers into the return stack's buffer (-7 ps); the same RTL before the last merge of the trace-cache and fill-unit changes met 2.5 ns by 0.24 ps, and small RTL changes moved the worst path by up to 170 ps between runs.
+- `target-timing`: after two rounds of changes `make synth` misses 2.5 ns by 121 ps on the netlist (110 endpoints, TNS 2.7 ns); the groups left are the FTQ's BPU pointer through a repair's history into the TAGE and ITT macro addresses and TAGE's P0 registers (-121 ps) and into the return stack (-48 ps), the trace writer's way choice into the FTQ's trace marks (-54 ps) and into the younger bits (-8 ps), the fill unit's group PC into its queue (-9 ps) and P1's BTB transfers into the return stack's buffer (-7 ps); the same RTL before the last merge of the trace-cache and fill-unit changes met 2.5 ns by 0.24 ps, and small RTL changes moved the worst path by up to 170 ps between runs.
 - `sim2-measure-figures`: `measure_loops` gives 1.031 micro-ops per cycle in the second simulator and 1.125 in Verilator under the same conditions, because state that reset leaves unset (predictor and trace payloads) starts differently; this changes performance only.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle), and 645 cycles in chicken-bit mode (1.28 times).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle), and 996 cycles in chicken-bit mode (1.26 times).
 - `risk-strings`: the parser's byte loops over random keys and values mispredict 19.0 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.64 + 15 x 19.0 + 0.6 = 416 cycles (at most 2.40 per cycle).
 - `risk-hash`: hashing and comparing random words mispredicts 11.3 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.70 + 15 x 11.3 + 0.4 = 300 cycles (at most 3.33 per cycle), and 409 cycles in chicken-bit mode (1.36 times).
 - `risk-tree`: walks of a random search tree mispredict 35.9 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 6.63 + 15 x 35.9 + 1.4 = 690 cycles (at most 1.45 per cycle), and 920 cycles in chicken-bit mode (1.33 times).
+
+### Accounting of the kernels that miss
+
+Every cycle of each run that misses a bandwidth target, given to one cause at the rename interface,
+in % of the run's cycles (`make measure`, the test plan's "Cycle accounting"). A `_tcoff` row is
+the same kernel with `TC_DISABLE` set.
+
+| Run | Cycles | 8 micro-ops | Back-end | Miss | Decode | Mismatch | Override | Refusal | Partial | FTQ | Queue |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bits | 233,573 | 32.8 | 38.6 | 0.0 | 0.9 | 0.0 | 1.9 | 0.0 | 0.1 | 6.2 | 19.5 |
+| bits_tcoff | 325,770 | 9.3 | 35.6 | 0.0 | 0.4 | 0.0 | 2.4 | 0.0 | 0.0 | 4.6 | 47.7 |
+| hash | 513,200 | 13.3 | 46.8 | 0.0 | 0.3 | 0.0 | 4.0 | 0.0 | 0.8 | 7.7 | 27.1 |
+| hash_tcoff | 547,790 | 5.8 | 56.3 | 0.0 | 0.2 | 0.0 | 4.0 | 0.0 | 0.0 | 3.2 | 30.5 |
+| interp | 288,776 | 27.6 | 24.8 | 0.1 | 0.1 | 0.0 | 11.8 | 0.0 | 0.2 | 30.1 | 5.5 |
+| interp_tcoff | 346,025 | 1.7 | 24.9 | 0.1 | 0.1 | 0.0 | 16.3 | 0.0 | 0.0 | 18.9 | 38.1 |
+| lexer | 448,855 | 11.7 | 62.4 | 0.0 | 1.0 | 0.0 | 2.2 | 0.0 | 0.5 | 4.5 | 17.6 |
+| lexer_tcoff | 515,033 | 5.1 | 68.9 | 0.0 | 0.1 | 0.0 | 2.2 | 0.0 | 0.0 | 1.4 | 22.2 |
+| list | 208,341 | 16.0 | 28.3 | 0.0 | 0.0 | 0.0 | 0.2 | 0.0 | 0.1 | 55.4 | 0.1 |
+| list_tcoff | 302,183 | 1.1 | 24.0 | 0.0 | 0.0 | 0.0 | 0.2 | 0.0 | 0.0 | 17.8 | 56.8 |
+| sort | 550,618 | 9.0 | 85.1 | 0.0 | 0.1 | 0.0 | 1.0 | 0.0 | 0.3 | 4.0 | 0.5 |
+| sort_tcoff | 683,894 | 2.9 | 83.2 | 0.0 | 0.0 | 0.0 | 1.4 | 0.0 | 0.0 | 1.5 | 10.9 |
+| strings | 407,418 | 15.6 | 65.5 | 0.0 | 0.2 | 0.0 | 1.7 | 0.0 | 0.2 | 8.6 | 8.3 |
+| strings_tcoff | 550,603 | 2.9 | 63.0 | 0.0 | 0.0 | 0.0 | 2.2 | 0.0 | 0.0 | 2.4 | 29.4 |
+| tree | 741,502 | 5.6 | 78.2 | 0.0 | 0.3 | 0.0 | 2.5 | 0.0 | 0.4 | 9.6 | 3.5 |
+| tree_tcoff | 933,555 | 1.7 | 75.4 | 0.0 | 0.4 | 0.0 | 2.9 | 0.0 | 0.0 | 3.4 | 16.1 |
