@@ -1157,7 +1157,7 @@ used. A row marked "not run" has no result on any tree named here.
 Row  Unit       Fault                                               Test                Result     Tree
 ===  =========  ==================================================  ==================  =========  =========
 0    ftq        back-end redirect pointer reset to all ones         ``test-ftq``        proved     34a329b
-1    ftq        a named back-end redirect trains only when it is    ``test-ftq``        not run    -
+1    ftq        a named back-end redirect trains only when it is    ``test-ftq``        killed     6c91364
                 an At
 2    npc        reset branch of the P0 and P1 control registers     ``test-top``        killed     34a329b
                 inverted
@@ -1172,13 +1172,13 @@ Row  Unit       Fault                                               Test        
                 VPN differs
 8    uopq       reset branch of the fetch sequencer's control       ``test-top``        not run    -
                 registers inverted
-9    icache     fill buffer freed only when stale and also flushed  ``test-icache``     not run    -
+9    icache     fill buffer freed only when stale and also flushed  ``test-icache``     killed     6c91364
                 with an error
-10   icache     fill buffer made stale only by fence.i and a        ``test-icache``     not run    -
+10   icache     fill buffer made stale only by fence.i and a        ``test-icache``     killed     6c91364
                 matching invalidation together
 11   icache     critical-half flags of the fill buffers set by      ``test-icache``     proved     34a329b
                 reset
-12   icache     data macro of the other half enabled on a request   ``test-icache``     not run    -
+12   icache     data macro of the other half enabled on a request   ``test-icache``     killed     6c91364
 13   predecode  group valid bits set by reset                       ``test-predecode``  killed     T45
 14   predecode  group trace-source valid bit set by reset           ``test-top``        proved     34a329b
 15   predecode  group unfit bit set by reset                        ``test-top``        proved     34a329b
@@ -1208,20 +1208,23 @@ Row  Unit       Fault                                               Test        
                 P1 took it from the table
 32   tfill      every micro-op of the open line taken from the      ``test-tcache``     killed     T101
                 lanes
-33   tcache     replacement touch pending after reset               ``test-tcache``     not run    -
-34   npc        next PC and suppress bit loaded only when an        ``test-npc``        not run    -
+33   tcache     replacement touch pending after reset               ``test-tcache``     survived   6c91364
+34   npc        next PC and suppress bit loaded only when an        ``test-npc``        killed     6c91364
                 override meets an advance
-35   tcache     a committed data write leaves its line invalid      ``test-tcache``     not run    -
-36   ftq        one-hot fetch select moved only when a fetch and a  ``test-ftq``        not run    -
+35   tcache     a committed data write leaves its line invalid      ``test-tcache``     killed     6c91364
+36   ftq        one-hot fetch select moved only when a fetch and a  ``test-ftq``        killed     6c91364
                 trace take meet
-37   icache     error of a fill buffer raised on a lookup match     ``test-icache``     not run    -
+37   icache     error of a fill buffer raised on a lookup match     ``test-icache``     killed     6c91364
                 alone
 ===  =========  ==================================================  ==================  =========  =========
 
 Row 3 was killed by ``test-npc`` at its place in ``lfe_ubtb.v`` on an earlier tree that this
 plan does not name. On ``34a329b`` the runs of rows 8 and 27 were stopped before they ended,
 and rows 1, 3, 9, 10, 12 and 33, queued behind them, never started. Row 33 was drawn on that
-tree.
+tree. Rows 1, 9, 10, 12 and 33 to 37 were then run on ``6c91364``, the merged tree: row 33
+survives ``test-tcache`` and is listed in the README's known issues (``mutant-33``), because no
+case resets the trace cache right after a hit and then fills the set of that hit until a line
+is replaced, where the extra touch of the replacement tree would change the victim.
 
 After ``34a329b`` the FTQ, next-PC select, the history ring, the prefetcher and the trace cache
 were changed around the lines of rows 0 to 2, 21 to 23 and 33, but none of those lines. These
