@@ -1208,7 +1208,7 @@ Row  Unit       Fault                                               Test        
                 P1 took it from the table
 32   tfill      every micro-op of the open line taken from the      ``test-tcache``     killed     T101
                 lanes
-33   tcache     replacement touch pending after reset               ``test-tcache``     survived   6c91364
+33   tcache     replacement touch pending after reset               ``test-tcache``     killed     6c91364
 34   npc        next PC and suppress bit loaded only when an        ``test-npc``        killed     6c91364
                 override meets an advance
 35   tcache     a committed data write leaves its line invalid      ``test-tcache``     killed     6c91364
@@ -1221,10 +1221,12 @@ Row  Unit       Fault                                               Test        
 Row 3 was killed by ``test-npc`` at its place in ``lfe_ubtb.v`` on an earlier tree that this
 plan does not name. On ``34a329b`` the runs of rows 8 and 27 were stopped before they ended,
 and rows 1, 3, 9, 10, 12 and 33, queued behind them, never started. Row 33 was drawn on that
-tree. Rows 1, 9, 10, 12 and 33 to 37 were then run on ``6c91364``, the merged tree: row 33
-survives ``test-tcache`` and is listed in the README's known issues (``mutant-33``), because no
-case resets the trace cache right after a hit and then fills the set of that hit until a line
-is replaced, where the extra touch of the replacement tree would change the victim.
+tree. Rows 1, 9, 10, 12 and 33 to 37 were then run on ``6c91364``, the merged tree. Row 33
+survived ``test-tcache`` there, because no case resets the trace cache right after a hit and
+then fills the set of that hit until a line is replaced, where the extra touch of the
+replacement tree would change the victim. The trace cache's checker now asserts that the tree
+is touched only in the cycle after a hit (``a_touch_after_hit``), and every run of
+``test-tcache`` kills the row with it.
 
 After ``34a329b`` the FTQ, next-PC select, the history ring, the prefetcher and the trace cache
 were changed around the lines of rows 0 to 2, 21 to 23 and 33, but none of those lines. These

@@ -59,6 +59,8 @@ module lfe_tcache_chk (
     input logic [                           `LFE_TC_LINES-1:0] killed,
     input logic                                                tag_hold,
     input logic [                                         1:0] hold_state_reg,
+    input logic                                                p1_first,
+    input logic                                                touch_valid_reg,
 
     // inside the writer and the lookup, connected by name in the bind
     input logic [             1:0] write_state,
@@ -397,6 +399,14 @@ module lfe_tcache_chk (
   a_read_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) rd_ok |-> fresh_reg[rd_line_reg])
   else $error("trace line read out after a kill of its source or a clear");
+
+  // REPLACEMENT TOUCHES
+  // The replacement tree is touched only in the cycle after a hit's first P1 cycle, so a reset
+  // leaves no touch pending.
+  a_touch_after_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      touch_valid_reg |-> $past(rst_n) && $past(p1_first && p1_hit))
+  else $error("replacement tree touched without a hit in the cycle before");
 
   // SOURCES VALID IN THE I-CACHE
   // Every location recorded by a valid line, or by the write in progress, holds a valid
