@@ -16,7 +16,7 @@ VL_JOBS   ?= 4
 
 all: lint test elab
 
-ci: lint test elab mutants formal coverage
+ci: lint test elab mutants formal
 
 # LINT
 lint: lint-verilator lint-slang

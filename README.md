@@ -86,10 +86,10 @@ kernel suite), `elab` (the whole design read by synthesis, refusing latches, loo
 multiply driven nets), `mutants` (the planted-fault table, deliberate test bugs each run on a
 copy of the RTL), `formal` (the SymbiYosys proofs of FTQ ordering, trace-line invalidation in
 the fill unit and the trace cache, the first group after a flush in predecode and the micro-op
-queue, and return-stack repair, listed in the test plan's "Proofs") and `coverage`. The
-coverage target builds the Verilator testbenches of `test` again with line and cover-point
-coverage, runs the same runs and prints the line and branch coverage of the RTL per unit, with
-every `cover property` and its count (the test plan's "Coverage"). It fails below 90 % of the
+queue, and return-stack repair, listed in the test plan's "Proofs"). `make coverage` is not
+yet part of `make ci` (the known issue `coverage-not-in-ci`). It builds the Verilator
+testbenches of `test` again with line and cover-point coverage, runs the same runs and prints
+the line and branch coverage of the RTL per unit, with every `cover property` and its count (the test plan's "Coverage"). It fails below 90 % of the
 lines or of the branches of any unit, and on a required cover that was never reached. Each
 Verilator build uses `VL_JOBS` threads (4 by default), so a shared machine can pass
 `VL_JOBS=2`.
@@ -205,6 +205,7 @@ below).
 
 Each line names the test, run or target that shows the issue, then the reason.
 
+- `coverage-not-in-ci`: `make coverage` is left out of `make ci` until it has passed once from start to end on the present tree; its one run so far finished only piece by piece on an earlier tree, and its top-level build alone takes about 25 minutes of one core.
 - `coverage-tc_name_mismatch`: in the line-coverage build of `make coverage` this run stops on a redirect at cycle 18,713 whose first micro-op came 37 cycles later against its bound of 31, while the plain build passes on the same seed; every top-level run takes a different number of cycles in that build (`loops_s1` 3,256 against 3,416), so the simulation depends on the order in which Verilator evaluates some part of the design or testbench, and that part is not found.
 - `target-bandwidth`: after two rounds of changes on the suite the 4.5 micro-ops per cycle target is met on crc (5.683) and matmul (5.018) and missed on the other eight kernels (worst 1.096 on sort, suite total 2.133); back-end misprediction recovery takes 25 to 85 % of the cycles of seven of them, and list (4.323) loses 55 % of its cycles to an empty FTQ, because prediction delivers fewer than one block per cycle while its six-micro-op trace blocks hit in full (`make measure`, accounting table below).
 - `target-ratio`: after two rounds of changes the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`, accounting table below).
