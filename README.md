@@ -77,22 +77,22 @@ The test command, which `.ci/run` calls after installing the cross compiler and 
 make ci
 ```
 
-It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the unit testbenches of
-the FTQ, next-PC select, return stack, I-cache, predecode, predictor and trace cache, a compile
-of `sw/lfe_regs.h` against the register map and the specification's register table, and the
-top-level golden-stream tests in Verilator and in the second simulator, with the trace-cache
+It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the unit testbenches
+of the FTQ, next-PC select, return stack, I-cache, predecode, predictor and trace cache, a
+compile of `sw/lfe_regs.h` against the register map and the specification's register table, and
+the top-level golden-stream tests in Verilator and in the second simulator, with the trace-cache
 runs, a `TC_DISABLE` toggle variant of every directed run and the short forms of the integer
 kernel suite), `elab` (the whole design read by synthesis, refusing latches, loops, undriven and
 multiply driven nets), `mutants` (the planted-fault table, deliberate test bugs each run on a
 copy of the RTL), `formal` (the SymbiYosys proofs of FTQ ordering, trace-line invalidation in
 the fill unit and the trace cache, the first group after a flush in predecode and the micro-op
-queue, and return-stack repair, listed in the test plan's "Proofs"). `make coverage` is not
-yet part of `make ci` (the known issue `coverage-not-in-ci`). It builds the Verilator
-testbenches of `test` again with line and cover-point coverage, runs the same runs and prints
-the line and branch coverage of the RTL per unit, with every `cover property` and its count (the test plan's "Coverage"). It fails below 90 % of the
-lines or of the branches of any unit, and on a required cover that was never reached. Each
-Verilator build uses `VL_JOBS` threads (4 by default), so a shared machine can pass
-`VL_JOBS=2`.
+queue, and return-stack repair, listed in the test plan's "Proofs"). `make coverage` is not yet
+part of `make ci` (the known issue `coverage-not-in-ci`). It builds the Verilator testbenches of
+`test` again with line and cover-point coverage, runs the same runs and prints the line and
+branch coverage of the RTL per unit, with every `cover property` and its count (the test plan's
+"Coverage"). It fails below 90 % of the lines or of the branches of any unit, and on a required
+cover that was never reached. Each Verilator build uses `VL_JOBS` threads (4 by default), so a
+shared machine can pass `VL_JOBS=2`.
 
 Outside CI:
 
