@@ -1170,7 +1170,7 @@ Row  Unit       Fault                                               Test        
 6    itlb       walker request valid in every cycle out of reset    ``test-top``        killed     34a329b
 7    itlb       sfence.vma by address matches a walk whose upper    ``test-top``        killed     34a329b
                 VPN differs
-8    uopq       reset branch of the fetch sequencer's control       ``test-top``        not run    -
+8    uopq       reset branch of the fetch sequencer's control       ``test-top``        killed     ea793f7
                 registers inverted
 9    icache     fill buffer freed only when stale and also flushed  ``test-icache``     killed     6c91364
                 with an error
@@ -1219,7 +1219,8 @@ Row  Unit       Fault                                               Test        
 ===  =========  ==================================================  ==================  =========  =========
 
 Row 3 was killed by ``test-npc`` at its place in ``lfe_ubtb.v`` on an earlier tree that this
-plan does not name. On ``34a329b`` the runs of rows 8 and 27 were stopped before they ended,
+plan does not name. On ``34a329b`` the runs of rows 8 and 27 were stopped before they ended
+(both were killed by ``test-top`` when ``make mutants`` ran every row on ``ea793f7``),
 and rows 1, 3, 9, 10, 12 and 33, queued behind them, never started. Row 33 was drawn on that
 tree. Rows 1, 9, 10, 12 and 33 to 37 were then run on ``6c91364``, the merged tree. Row 33
 survived ``test-tcache`` there, because no case resets the trace cache right after a hit and
