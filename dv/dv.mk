@@ -213,12 +213,36 @@ $(foreach r,$(DV_TRACE_TCOFF),$(eval $(call dv_run,$(r)_tcoff,$(DV_PROG_$(r)),7,
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k),$(k),1,$(DV_MEASURE_ARGS))))
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_tcoff,$(k),1,$(DV_MEASURE_ARGS) +tc_disable)))
 
-DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS) \
+# RANDOM PROGRAMS
+# Every line of the seed list holds a seed and the plusargs of its two runs. The programs are
+# written by the generator at build time and are not kept in the tree.
+DV_RAND_LIST := $(DV_CASES)/rand_seeds.txt
+DV_RAND_SEEDS := $(shell awk '{ print $$1 }' $(DV_RAND_LIST))
+dv_rand_args = $(shell awk '$$1 == $(1) { $$1 = ""; print }' $(DV_RAND_LIST))
+DV_RAND_RUNS := $(foreach s,$(DV_RAND_SEEDS),rand_$(s) rand_$(s)_tctoggle)
+
+$(DV_OUT)/prog/rand_%.S: $(DV_DIR)/scripts/randprog.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $* --output $@
+
+$(DV_OUT)/prog/rand_%.elf: $(DV_OUT)/prog/rand_%.S $(DV_CASES)/common.h $(DV_CASES)/link.ld
+	$(RISCV_CC) -march=rv64gc -mabi=lp64d -mno-relax -nostdlib -nostartfiles \
+	  -T $(DV_CASES)/link.ld -I$(DV_CASES) $< -o $@
+
+.PRECIOUS: $(DV_OUT)/prog/rand_%.S $(DV_OUT)/prog/rand_%.elf
+
+$(foreach s,$(DV_RAND_SEEDS),$(eval $(call dv_run,rand_$(s),rand_$(s),$(s),$(call dv_rand_args,$(s)))))
+$(foreach s,$(DV_RAND_SEEDS),$(eval $(call dv_run,rand_$(s)_tctoggle,rand_$(s),$(s),$(call dv_rand_args,$(s)) $(DV_TCTOGGLE_ARGS))))
+
+DV_RAND_RESULTS := $(foreach r,$(DV_RAND_RUNS),$(DV_OUT)/runs/$(r).result)
+$(DV_RAND_RESULTS): $(DV_RAND_LIST)
+
+DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS) $(DV_RAND_RUNS) \
   $(if $(filter 1,$(DV_TRACE_IN_TOP)),$(DV_TRACE_RUNS)),$(DV_OUT)/runs/$(r).result)
 DV_MEASURE_RESULTS := $(foreach r,$(DV_MEASURE_RUNS),$(DV_OUT)/runs/$(r).result)
 DV_TRACE_RESULTS := $(foreach r,$(DV_TRACE_RUNS),$(DV_OUT)/runs/$(r).result)
 
-.PHONY: test-top test-trace test-tb measure dv-golden dv-sim
+.PHONY: test-top test-trace test-rand test-tb measure dv-golden dv-sim
 
 dv-golden: $(DV_GOLDEN)
 
@@ -227,6 +251,9 @@ dv-sim: $(DV_SIM)
 test-top: $(DV_TEST_RESULTS)
 	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(DV_SUMMARY_ARGS) \
 	  $(DV_TEST_RESULTS)
+
+test-rand: $(DV_RAND_RESULTS)
+	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(DV_RAND_RESULTS)
 
 test-trace: $(DV_TRACE_RESULTS)
 	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
