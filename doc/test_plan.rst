@@ -453,6 +453,75 @@ in ``DV_TRACE_RUNS`` that writes ``CTRL`` at random points (``+tc_toggle_per_mil
 fails unless ``TC_DISABLE`` was set at least once. It expects the last value written when
 ``CTRL`` is read at the end.
 
+Random programs
+---------------
+
+Every other top-level program was written by hand, so we also run programs drawn by
+``dv/scripts/randprog.py``. The generator takes a seed, uses only Python's standard library,
+and writes the same RV64GC assembly program for the same seed. The program is built, run on
+Spike and checked exactly like a hand-written one, and it ends with ``TEST_EXIT`` and the
+``fail_trap`` stub of ``common.h``. Programs are build products in ``$(BUILD)/top/prog`` and
+are not committed.
+
+A program is a main loop and a set of functions in three levels below it. A function calls only
+functions of deeper levels, so the call graph has no cycle except one recursive function. Every
+loop runs on a counter register of its own level and depth, so every program ends. The generator
+keeps a worst-case count of the instructions of every function and sets the trip count of the
+main loop so that this count stays near 60,000. The seeds below run 8,000 to 38,000
+instructions on Spike.
+
+Each function body is a sequence of items drawn with these weights:
+
+=====================  ======  ================================================================
+Item                   Weight  Code
+=====================  ======  ================================================================
+straight run           4       1 to 13 ALU, multiply, divide, load, store or FP-move
+                               instructions on ``x8`` to ``x15``
+conditional            4       a branch forward over a body, with or without an else part, on
+                               bits of an xorshift register, on two data registers, or on the
+                               loop counter
+call                   3       ``jal ra`` to a deeper function
+indirect call          2       ``jalr ra`` or ``c.jalr`` through a four-entry table of deeper
+                               functions, indexed by the xorshift register
+switch                 2       ``jr`` through a table of 2, 4 or 8 cases (``jr t0``, a return
+                               by the hint rules, in about one switch in seven)
+loop                   2       1 to 8 trips drawn from the xorshift register, body of 1 to 4
+                               items
+hot loop               1       12 to 48 trips of a short body with a periodic branch and a call
+                               to a leaf, so that trace lines repeat
+line straddle          1       code aligned to 64 bytes, then exactly 62 bytes of instructions,
+                               so that the next 32-bit instruction straddles two lines
+xorshift step          1       the next value of the register behind every data-dependent
+                               choice
+recursion              1       20 to 51 levels, past the 32 slots of the return stack and back
+=====================  ======  ================================================================
+
+Loops, hot loops and switches are drawn only while the remaining budget of the function allows
+them, and loops nest at most two deep in one function. The main loop always makes one recursive
+call. A function whose entry is placed 62 bytes before a page end (about one in seven) makes its
+first 32-bit instruction straddle two 4 KB pages. Returns are ``ret``, ``c.jr ra`` or
+``jalr zero, 0(ra)``. Compressed and 32-bit instructions are mixed at a share drawn for each seed
+(30 to 90 % of the straight runs are compressed).
+
+Two features are drawn per seed, each with a probability of one half:
+
+* Self-modifying code. A function of four patch points is called two to six times, then the
+  main loop bumps a 32-bit immediate, flips a ``beq`` to ``bne`` and back, changes a
+  compressed immediate and rewrites the upper half of a line-straddling ``addi``. It then
+  executes fence.i and calls the function again.
+* Paging. The program runs in S-mode under Sv39 with an ASID, with the code in 4 KB pages
+  that are not global. One code page at ``0x40000000`` is switched between two physical copies
+  of a leaf function that differ in code, and each switch is followed by an sfence.vma whose
+  form (all, by address, by ASID, by both) is drawn at run time.
+
+The seeds are listed in ``dv/tests/cases/rand_seeds.txt``, one line each, with the plusargs of
+its runs. ``test-top`` runs every seed as ``rand_<seed>`` with the trace cache on and as
+``rand_<seed>_tctoggle`` with ``+tc_toggle_per_mille=5``, with the seed also as the simulator's
+seed. ``make test-rand`` runs these runs alone. A third of the seeds add back-pressure to the
+default knobs: rename held at random or in periodic stalls, long or short L2 latency, a slow
+AR channel, gaps between R beats, and a slow walker. Rename must be ready through at least one
+whole redirect, because a run fails unless it checked the redirect bound at least once.
+
 Cover points
 ------------
 
