@@ -467,7 +467,7 @@ A program is a main loop and a set of functions in three levels below it. A func
 functions of deeper levels, so the call graph has no cycle except one recursive function. Every
 loop runs on a counter register of its own level and depth, so every program ends. The generator
 keeps a worst-case count of the instructions of every function and sets the trip count of the
-main loop so that this count stays near 60,000. The seeds below run 8,000 to 38,000
+main loop so that this count stays near 60,000. The listed seeds run 6,900 to 44,000
 instructions on Spike.
 
 Each function body is a sequence of items drawn with these weights:
@@ -521,6 +521,49 @@ seed. ``make test-rand`` runs these runs alone. A third of the seeds add back-pr
 default knobs: rename held at random or in periodic stalls, long or short L2 latency, a slow
 AR channel, gaps between R beats, and a slow walker. Rename must be ready through at least one
 whole redirect, because a run fails unless it checked the redirect bound at least once.
+
+The table gives what each seed drew and the outcome of its two runs. The instruction counts are
+those of the golden stream.
+
+====  ==========  ===  ======  =============  ============  ======
+Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
+====  ==========  ===  ======  =============  ============  ======
+1     50 %        off  off     no             38,097        pass
+2     30 %        on   on      no             12,148        pass
+3     50 %        off  on      yes            16,406        pass
+4     50 %        on   off     no             9,514         pass
+5     70 %        off  off     no             11,685        pass
+6     30 %        on   on      yes            24,252        pass
+7     70 %        off  on      no             19,423        fail
+8     50 %        on   on      no             8,386         pass
+9     90 %        off  on      yes            20,257        pass
+10    30 %        on   off     no             10,030        pass
+11    90 %        off  off     no             9,705         pass
+12    90 %        on   off     yes            15,470        pass
+13    70 %        on   off     no             13,768        pass
+14    30 %        off  off     no             11,475        pass
+15    50 %        on   off     yes            14,318        pass
+16    70 %        on   on      no             12,064        pass
+17    90 %        off  off     no             11,309        pass
+18    50 %        on   on      yes            21,103        pass
+19    30 %        off  off     no             16,974        pass
+20    50 %        on   off     no             12,104        pass
+21    50 %        on   on      yes            16,795        pass
+22    50 %        on   off     no             13,990        pass
+23    70 %        off  on      no             25,511        pass
+24    90 %        off  on      yes            17,532        pass
+25    90 %        off  off     no             6,897         pass
+26    50 %        off  on      no             24,479        pass
+27    90 %        off  off     yes            14,634        pass
+28    30 %        off  off     no             17,957        pass
+29    30 %        on   off     no             14,193        pass
+30    70 %        off  off     yes            44,012        pass
+31    30 %        on   off     no             13,931        pass
+32    30 %        off  on      no             13,500        pass
+====  ==========  ===  ======  =============  ============  ======
+
+Both runs of seed 7 fail the return-stack check after a decode redirect (the known issue
+``rand_7``).
 
 Cover points
 ------------
