@@ -275,7 +275,6 @@ module lfe_top (
   assign fence_clear = (s_fencei_valid & s_fencei_ready) | (s_sfence_valid & s_sfence_ready);
 
   // PREDICTION
-
   lfe_npc u_npc (
       .clk            (clk),
       .rst_n          (rst_n),
