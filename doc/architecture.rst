@@ -29,9 +29,9 @@ Units
      - ``rtl/lfe_top.v``
      - ports and wiring
    * - ``lfe_npc``
-     - ``rtl/lfe_npc.v``, ``rtl/lfe_npc_p1.v``, ``rtl/lfe_npc_trn.v``
+     - ``rtl/lfe_npc.v``, ``rtl/lfe_npc_p1.v``, ``rtl/lfe_npc_trn.v``, ``rtl/lfe_ras_acts.v``
      - P0 and P1: next-PC select, taken-path history ring, P1 block formation and override,
-       repair, training fan-out of a committed entry
+       repair, training fan-out of a committed entry, return-stack actions of an FTQ entry
    * - ``lfe_ubtb``
      - ``rtl/lfe_ubtb.v``
      - 64-entry fully associative micro-BTB, looked up in P0
@@ -55,8 +55,9 @@ Units
      - TAGE with a bimodal base and six tagged tables, three predictions per block, write
        queue
    * - ``lfe_ras``
-     - ``rtl/lfe_ras.v``, ``rtl/lfe_ras_find.v``
-     - return stack: 32-entry commit stack, 64-entry speculative buffer, block checkpoints
+     - ``rtl/lfe_ras.v``, ``rtl/lfe_ras_find.v``, ``rtl/lfe_ras_apply.v``
+     - return stack: 32-entry commit stack, 64-entry speculative buffer, block checkpoints,
+       slot search and the actions of one block applied to the top
    * - ``lfe_ftq``
      - ``rtl/lfe_ftq.v``
      - 48 entries, redirect register, truncation and repair, trace marks, ordered commit,
@@ -103,7 +104,9 @@ Units
 
 ``lfe_npc`` instantiates ``lfe_ubtb``, ``lfe_hist``, ``lfe_btb``, ``lfe_itt``, ``lfe_tage`` and
 ``lfe_ras``, and ``lfe_icache`` instantiates the prefetcher. Every other unit is instantiated by
-``lfe_top``. The files are read in the order of ``rtl/lfe.f``.
+``lfe_top``. ``lfe_ras_acts`` works out the pushes and exit action of an FTQ entry, once for a
+repair and once for a committed entry in ``lfe_npc``, and once for the trace selection in
+``lfe_npc_p1``. The files are read in the order of ``rtl/lfe.f``.
 
 Macro simulation models live in ``rtl/sim/`` and are listed only in the simulation file lists.
 Bound checkers live in ``rtl/chk/`` (one per unit, ``lfe_<unit>_chk.sv``, bound from
