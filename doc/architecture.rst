@@ -160,8 +160,8 @@ and the FTQ entry is written at edge 3. F0 reads it in cycle 4, F1 in cycle 5, F
 in cycle 7, and the first micro-op sits in the queue's output register from edge 7 and
 transfers at edge 8. This is exactly the specification's limit of 8 cycles for an I-cache hit,
 so no stage may be added on this path, and an override of the first block after a repair does
-not delay it. The plan's early ITLB start in cycle 1 is not built, and it would give one cycle
-of margin. The trace-hit path is in `Trace delivery`_.
+not delay it. Starting the ITLB lookup in cycle 1 would give one cycle of margin, and it is not
+built. The trace-hit path is in `Trace delivery`_.
 
 The raw redirect valid flushes F0 to F3, the fetch buffer, predecode state and the micro-op
 queue at edge 0 itself. Every micro-op in the front end is younger than every micro-op already
