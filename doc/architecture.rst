@@ -1425,9 +1425,9 @@ result. The unit searches in these cases only, each from registers.
 * A repair searches the restored checkpoint for the top and the two slots below it, then reads
   the named block's own buffer entry for the pushes it applies again.
 
-The plan linked every buffer entry to the one below it. We search by slot instead, because a
-chain deeper than 32 overwrites slots that older links still name. With the search the rule
-holds exactly:
+The buffer keeps no link from an entry to the one below it, because a chain deeper than 32
+overwrites slots that older links would still name. With the search by slot the rule holds
+exactly:
 
 * After 40 calls and 33 returns the depth is 7 and the top is slot 6, which holds the 39th
   call's address (the 7th call wrote it first).
