@@ -1444,7 +1444,8 @@ Port                           Dir    Meaning
 ``adv_pcnt``, ``adv_ptop``,    in     the summary (``PCNT``, ``PTOP``), the exit's action and its
 ``adv_op``, ``adv_addr``              push address
 ``p1_pcnt``, ``p1_push``,      in     the full actions of the block in P1: embedded pushes and
-``p1_op``, ``p1_addr``                their addresses, the exit's action and push address
+``p1_op``, ``p1_addr``,               their addresses, the exit's action and push address, and
+``p1_ptop``                           the block's ``PTOP`` as P1 forms it
 ``p1_differs``                 out    in the block's first P1 cycle, its full actions leave
                                       another depth or top than its summary did
 ``ovr_valid``                  in     override: restore the P1 block's start and apply its full
