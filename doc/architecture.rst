@@ -959,6 +959,9 @@ Port                                Dir     Meaning
 ``trace_pd_valid/lane``             out     trace group in the ``LFE_PDI_*`` layout, to its own decoder
 ``trc_rdr_valid/idx``               out     name-mismatch redirect to the FTQ, registered
 ``fl_gap``                          out     a trace block went to the queue since the last decoded group
+``block_event``,                    out     an FTQ entry was taken, a trace group was written into the
+``tc_hit_event``,                           queue, and that group is a partial hit
+``tc_partial_event``
 ==================================  ======  ===============================================================
 
 A bundle carries ``ftq_idx``, the block fields (``start_pc``, ``end_hoff``, ``taken``,
