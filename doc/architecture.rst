@@ -1367,9 +1367,9 @@ same entry in between.
 The committed block is registered on entry, because the training inputs come late from the
 FTQ's read-out, and it reaches a four-request queue one cycle after ``trn_valid``. A request
 that finds the queue full is dropped, and the internal pulse ``trn_drop_event`` is high in that
-cycle for the bound checker and the cycle accounting. The training pipeline is that of
-``lfe_btb``, with entries in place of set rows, and the banks are shared through
-``lfe_bank_arb``.
+cycle for the bound checker. Unlike the drops of the BTB and TAGE, it is not in the cycle
+accounting. The training pipeline is that of ``lfe_btb``, with entries in place of set rows,
+and the banks are shared through ``lfe_bank_arb``.
 
 lfe_bank_arb
 ~~~~~~~~~~~~
