@@ -891,9 +891,9 @@ Removal (At at slot 0) is decided by the slot. If the entry commits in the same 
 removed and stays as an empty committed block. A commit is ignored when the entry was never
 fetched, and a checker flags it. The training read-out (``trn_valid``, ``trn_blk``, ``trn_fall``)
 comes one cycle after the edge at which the commit is sampled, and shows the corrected exit when
-a redirect naming that entry was sampled at the same edge. The prefetch pointer is dragged along
-with the fetch pointer while ``pf_ready`` is low. The undefined redirect kind 3 is treated as
-Branch.
+a redirect naming that entry was sampled at the same edge. When the prefetch pointer names the
+entry that fetch takes, it moves on with the fetch pointer, whatever ``pf_ready`` is. The
+undefined redirect kind 3 is treated as Branch.
 
 **Trace name mismatch.** ``trc_rdr_valid`` names a fetched trace entry whose line no longer
 matches. It is applied as an At at slot 0: the entry is removed, nothing is trained, the
