@@ -2047,8 +2047,7 @@ macro is 2 um.
 Unit            Left side (edge, then inward)         Right side (edge, then inward)
 ==============  ====================================  ====================================
 ``lfe_btb``     bank 0                                bank 1
-``lfe_tage``    bank 0, base table, then tables 0     bank 1, base table, then tables 0
-                to 5                                  to 5
+``lfe_tage``    bank 0, base table, then T1 to T6     bank 1, base table, then T1 to T6
 ``lfe_itt``     bank 0                                bank 1
 ``lfe_tcache``  data row 0, then the tag RAMs of      data row 1, then the tag RAMs of
                 ways 0 to 3                           ways 4 to 7
