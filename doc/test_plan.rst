@@ -255,14 +255,15 @@ what the two units use.
 Top level
 ---------
 
-``test-top`` runs the feature programs of the first table below on
-three seeds with random rename stalls, random L2 and walk latency and random back-end delays,
-in Verilator. ``test-sim2`` runs each of those programs once, the directed runs, and one run
-from a random two-state start in the second simulator. The reference model checks the four invariants of the specification: the delivered
-correct-path stream equals Spike's committed stream, no hit returns stale bytes, the history
-after every named redirect equals the correct path's, and every redirect yields its first
-micro-op within the bound. Every run also prints cover counts, taken from the ports, of the
-situations that the directed runs aim at, and a run can require some of them to be non-zero.
+``test-top`` runs the feature programs of the first table below on three seeds with random
+rename stalls, random L2 and walk latency and random back-end delays, in Verilator.
+``test-sim2`` runs each of those programs once, the directed runs, and one run from a random
+two-state start (``loops_random_start``) in the second simulator. The reference model checks
+the four invariants of the specification: the delivered correct-path stream equals Spike's
+committed stream, no hit returns stale bytes, the history after every named redirect equals
+the correct path's, and every redirect yields its first micro-op within the bound. Every run
+also prints cover counts, taken from the ports, of the situations that the directed runs aim
+at, and a run can require some of them to be non-zero.
 
 ==================  ============================================================================
 Program or run      Case
@@ -278,6 +279,11 @@ Program or run      Case
 ``sv39``            Sv39 4 KB, 2 MB and 1 GB pages, two ASIDs, U-mode, faults on either half of
                     a page-straddling instruction, every sfence.vma form
 ``sv48``            Sv48 with a 512 GB leaf and a page-straddling 4 KB page
+``sv48giant``       code in a Sv48 512 GB leaf, two of its 1 GB regions used, then sfence.vma by
+                    address (the program of ``sfence_giant``)
+``sv39remap``,      a code page remapped between two physical pages, each change followed by
+``sv48remap``       sfence.vma by address while a walk for the page is out, in Sv39 and Sv48
+                    (the programs of ``sfence_remap`` and ``sfence_remap48``)
 ``straddle_fault``  a 32-bit instruction straddling a page whose second half faults
 ``fencei_fill``     fence.i with a fill outstanding
 ``sfence_walk``     an ASID-specific sfence.vma during a walk
