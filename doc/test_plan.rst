@@ -219,7 +219,8 @@ The checks are these:
 * For every block in P1 the selection is compared with the one computed from the model's lines
   and ``p1_pred`` (miss, full hit, partial hit with its prefix and exit), in every P1 cycle.
   The model keeps each line's disagreement count and makes lookups miss in a run as the unit
-  section says, and the random runs must reach such a forced miss and a refused lookup.
+  section says, and the random runs must reach such a forced miss and a tag write beside a
+  lookup.
 * Every data read is checked for ``rd_ok``, and ``rd_uops`` must equal the line written there
   when ``rd_ok`` is high. Reads come from P1 selections marked by ``chg_vec`` as the FTQ does,
   and from random sets, ways, names and marks.
