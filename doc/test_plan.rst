@@ -691,10 +691,11 @@ model's mispredictions alone cost more than the 222 cycles per 1,000 micro-ops t
 In ``hash`` they leave 52 cycles for delivery, where 130 are needed. ``list``, ``interp`` and
 ``bits`` clear the ratio by 0.04 or less.
 
-Checks that wait for a unit
----------------------------
+Return-stack and counter checks
+-------------------------------
 
-Two checks are built into the testbench and turned on in ``dv/dv.mk`` when their unit lands.
+Two checks of the testbench are switched in ``dv/dv.mk`` (``DV_RAS_CHECK`` and
+``DV_COUNTER_CHECK``). Both are on in every top-level run.
 
 ``DV_RAS_CHECK`` compares ``u_obs.ras_top`` and ``u_obs.ras_depth`` in the cycle of
 ``hist_check`` with the correct path's return stack after every instruction that retires
@@ -702,8 +703,7 @@ before the redirect point, and after the named instruction itself for Branch and
 model is a 32-entry circular stack under a depth count from 0 to 63. A push writes slot
 ``depth mod 32`` and then raises the depth unless it is 63. A pop lowers the depth unless it is
 0. The top is slot ``(depth - 1) mod 32``, or 0 at depth 0. ``CALL`` and ``ICALL`` push,
-``RET`` pops, and ``CORET`` pops, then pushes. It was run only against a stand-in
-observation point that reads zero, where it fires as expected.
+``RET`` pops, and ``CORET`` pops, then pushes.
 
 ``DV_COUNTER_CHECK`` reads every counter at the end of the run, after the fill and walk ports
 have gone quiet, and checks it against what the testbench counts from the ports. A count is
@@ -738,10 +738,6 @@ The testbench holds rename for 400 cycles after the program ends and then reads 
 so ``RENAME_STALLS`` counts those cycles whenever the micro-op queue holds micro-ops past the
 end (417 on ``measure_loops``). A measured run therefore also reads it as soon as the program
 ends, before the hold, and requires 0.
-
-On the design as committed, the exact checks of ``CYCLES``, ``UOPS``, ``REDIRECTS``,
-``ITLB_MISSES`` and ``IC_MISSES`` with ``PF_ISSUED`` pass on ``loops`` and ``sv39``, and the
-counters that are not built yet read zero and fail.
 
 Cycle accounting
 ----------------
