@@ -171,8 +171,9 @@ and ``make test`` runs the first two and every run of the third.
        after a redirect, and the trace-hit redirect takes 6 or 7 cycles.
      - medium
      - The first prediction read after a redirect has priority over trace-tag writes and
-       training. An interrupted tag write is restarted, and training updates wait or are
-       dropped.
+       training. A tag write goes beside a lookup on its own way's RAM, the trace writer is
+       held off the tag port until that block has read its line, and training updates wait or
+       are dropped.
      - ``prio_backpressure`` (``test-tcache``), ``backpressure`` (``test-bpu``, a monitor
        asserts ``lk_ready`` is never low with ``lk_prio``), ``tc_tag_first`` (``test-trace``),
        ``make measure`` (trace hit at most 5 cycles)
