@@ -85,7 +85,7 @@ and ``make test`` runs the first two and every run of the third.
        happens after sfence.vma with an old physical page.
      - high
      - fence.i, sfence.vma and setting the chicken bit also empty the write queue, cancel a
-       write in progress and mark F1 to F3 unfit.
+       write in progress and mark F1 to F3 unfit (F0 too, by row R1).
      - ``kill_fence_storm`` and ``prio_backpressure`` (``test-tcache``, fences with lines
        queued, every line handed over compared with the model's), ``tc_fencei_fill`` and
        ``tc_inval_smc`` (``test-trace``), ``fence_queued`` (``test-top``, no line taken before
