@@ -2011,7 +2011,7 @@ synthesis and the layout config raise ``SYNTH_MEMORY_MAX_BITS`` to 32,768 bits.
 Floorplan
 ---------
 
-We lay out the design unit by unit, because the whole front end (about 650,000 cells and 80
+We lay out the design unit by unit, because the whole front end (about 790,000 cells and 80
 macros) is far larger than one layout run can take. Every unit uses the same flow
 configuration and the same unit constraints, which give the 2.5 ns clock and a fifth of the
 period at every port, as at the top. A unit without macros is placed freely in a square core.
