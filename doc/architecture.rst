@@ -632,16 +632,14 @@ history pointer, that window ends lie in the window and records are in program o
 lookup without priority goes only when every unit is ready, that an override is followed by a
 bubble, and that the micro-BTB never hits twice.
 
-The whole design's synthesis (``make synth``) put three failing paths into the return stack's
-restore-and-act cycle: the speculative depth to the top register (-300 ps), the commit port
-through the FTQ to the top (-240 ps) and the predecode redirect to the top (-79 ps). The return
-stack now keeps the slot below the top in a register and searches the slot below that one cycle
-ahead, an override takes its start state from registers, a repair's third search goes only into
-that register, each value passes a single select after the block's actions are worked out on
-their sources, and a commit reaches neither the top nor a restore. With these changes no path
-into the return stack is the worst of any unit. In ``make synth`` the worst path through
-``lfe_npc`` runs from the FTQ's BPU pointer through a repair's history into the TAGE macro
-address (-121 ps), and the worst path through predecode misses by 14 ps on the same path.
+The return stack's restore-and-act cycle is short by construction. The slot below the top is
+kept in a register and the slot below that is searched one cycle ahead, an override takes its
+start state from registers, a repair's third search goes only into that register, each value
+passes a single select after the block's actions are worked out on their sources, and a commit
+reaches neither the top nor a restore. In ``make synth`` no path into the return stack is the
+worst of any unit. The worst path through ``lfe_npc`` runs from the FTQ's BPU pointer through a
+repair's history into the TAGE macro address (-121 ps), and the worst path through predecode
+misses by 14 ps on the same path.
 
 lfe_tage
 ~~~~~~~~
