@@ -244,12 +244,20 @@ def fired_logs(copy):
     return fired
 
 
+def clean(copy):
+    """Keep a finished copy's test log and drop its RTL and build, to bound the disk a full
+    table takes (a top-level build is about 300 MB)."""
+    shutil.rmtree(os.path.join(copy, "rtl"), ignore_errors=True)
+    shutil.rmtree(os.path.join(copy, "build"), ignore_errors=True)
+
+
 def run_base(test, build, tree):
     """The test on the unmutated snapshot: its return code and the logs that fail there."""
     copy = os.path.join(build, f"base_{test}")
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(os.path.join(tree, "rtl"), os.path.join(copy, "rtl"))
     code, fired = run_test(copy, tree, test), fired_logs(copy)
+    clean(copy)
     print(f"base {test} done: exit {code}, {len(fired)} runs with a failed check", flush=True)
     return code, fired
 
@@ -270,10 +278,12 @@ def run_one(index, row, build, tree):
     with open(target, "w") as source:
         source.write("\n".join(lines))
     # Each row is reported as it ends, so that a long run shows its progress.
-    if run_test(copy, tree, test) == 0:
+    code = run_test(copy, tree, test)
+    fired = fired_logs(copy)
+    clean(copy)
+    if code == 0:
         print(f"row {index:02d} done at {place}: passed {test}", flush=True)
         return "SURVIVED", set(), place
-    fired = fired_logs(copy)
     print(f"row {index:02d} done at {place}: failed {test}, checks fired in "
           f"{', '.join(sorted(fired)) or 'no run'}", flush=True)
     return "failed", fired, place
