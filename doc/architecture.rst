@@ -397,7 +397,7 @@ Port                   Dir    Meaning
 ``trn_blk``,
 ``trn_fall``
 ``tc_lk_*``,           out    trace tag lookup in cycle N and the move to P1, as for the
-``tc_adv``                    other arrays
+``tc_adv``                    other arrays (``tc_lk_ready`` is an input)
 ``tc_pred``            out    TAGE's predictions for the block in P1
 ``tc_hit`` ...         in     trace selection for the block in P1 (hit, partial, way, set, len,
 ``tc_exit_end``               path, records, exit kind, direction, next, fall and end)
