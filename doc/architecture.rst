@@ -1770,9 +1770,10 @@ clear since it was taken, the shape of every line
 taken, that a valid bit falls only with its ``chg_vec`` bit and rises only by a data write, that
 at most two ways match a lookup, that a lookup leaves out every matching way or none, and
 none with ``lk_prio``, that a hit names A's start and context, that ``p1_*`` hold
-while A waits in P1, that no two valid lines of a set share a name, and that every source of a
-valid line and of the line in progress is valid in the I-cache (``ic_valid``, the I-cache's
-valid bits by ``{set, way}``).
+while A waits in P1, that no two valid lines of a set share a name, that a replacement tree is
+touched only in the cycle after a hit's first P1 cycle, and that every source of a valid line
+and of the line in progress is valid in the I-cache (``ic_valid``, the I-cache's valid bits by
+``{set, way}``).
 
 lfe_tfill
 ~~~~~~~~~
