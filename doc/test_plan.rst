@@ -45,18 +45,18 @@ Target              Unit                What it drives
 ==================  ==================  ============================================================
 
 ``test-ftq``, ``test-icache``, ``test-predecode`` and ``test-tcache`` run random traffic on seeds
-1 to 6, and ``test-ras`` on seeds 1 to 4. Besides, these targets run directed tests:
+1 to 6, and ``test-ras`` on seeds 1 to 4. Three targets also run directed tests:
 
 * ``test-npc``: ``reset_start``, ``sequential``, ``taken_stream``, ``counter``, ``rewrite``,
   ``straddle``, ``replacement``, ``bad_end``, ``tag``, ``stall``, ``stall_repair``,
   ``history``, ``returns`` and ``trace``, then ``reset_traffic`` on seeds 1 and 2 and
-  ``random`` on seeds 1 to 6;
+  ``random`` on seeds 1 to 6.
 * ``test-icache``: one test for each I-cache case of the protocol models (``error_first_beat``,
   ``install_after_inval``, ``inval_without_install``, ``fencei_install_cycle``,
   ``kill_f1_result``, ``valid_bits_f0``), and the prefetch tests ``pf_hit``, ``pf_join``,
   ``pf_inval_race``, ``pf_fencei_race``, ``pf_error``, ``pf_keep_demand``, ``pf_drop`` and
-  ``pf_reset``;
-* ``test-bpu`` and ``test-tcache``: the runs in their sections below.
+  ``pf_reset``.
+* ``test-bpu`` and ``test-tcache``: the runs listed in their sections below.
 
 Predictor unit testbench
 ------------------------
