@@ -139,8 +139,8 @@ module lfe_itt (
   reg [TARGET_W-1:0] q_target_reg[0:QUEUE-1];
   reg q_hit_reg[0:QUEUE-1];  // the P1 lookup hit
 
-  // A committed block that finds the queue full is not trained. The drop pulse is read by the
-  // bound checker and the cycle accounting.
+  // A committed block that finds the queue full is not trained. Only the bound checker reads
+  // the drop pulse.
   /* verilator lint_off UNUSEDSIGNAL */
   wire trn_drop_event;
   /* verilator lint_on UNUSEDSIGNAL */
