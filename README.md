@@ -2,8 +2,8 @@
 
 Larawag-IFU is the instruction fetch unit of a 64-bit RISC-V (RV64GC) out-of-order server core.
 It predicts fetch blocks, fetches and decodes them, and hands up to eight micro-ops per cycle to
-rename through one valid/ready interface. It is written in Verilog-2005 for ASAP7 at 400 MHz and
-is instantiated once per core, with only the hart ID differing.
+rename through one valid/ready interface. It is written in Verilog-2005 for ASAP7 with a 2.5 ns
+(400 MHz) clock and is instantiated once per core, with only the hart ID differing.
 
 ```
  redirect, commit, context, fence.i, sfence.vma                      register port
@@ -80,9 +80,9 @@ make ci
 It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the unit testbenches
 of the FTQ, next-PC select, return stack, I-cache, predecode, predictor and trace cache, a
 compile of `sw/lfe_regs.h` against the register map and the specification's register table, and
-the top-level golden-stream tests in Verilator and in the second simulator, with the trace-cache
-runs, a `TC_DISABLE` toggle variant of every directed run and the short forms of the integer
-kernel suite), `elab` (the whole design read by synthesis, refusing latches, loops, undriven and
+the top-level golden-stream tests in Verilator, with the trace-cache runs, a `TC_DISABLE` toggle
+variant of every directed run and the short forms of the integer kernel suite, and the programs
+and directed runs again in the second simulator), `elab` (the whole design read by synthesis, refusing latches, loops, undriven and
 multiply driven nets), `mutants` (the planted-fault table, deliberate test bugs each run on a
 copy of the RTL), `formal` (the SymbiYosys proofs of FTQ ordering, trace-line invalidation in
 the fill unit and the trace cache, the first group after a flush in predecode and the micro-op
@@ -149,10 +149,11 @@ The feature programs, short tests rather than kernels:
 | rvc | 1.415 | 1.611 | 0.88 |
 | switch | 0.515 | 0.441 | 1.17 |
 
-`make measure` prints the full accounting of every run. Over the suite, no lookup is refused,
-the BTB drops no training update, TAGE drops at most 165 (on list), and P1 overrides cost 0 to
-12 % of the cycles. Every redirect served from the I-cache delivered its first micro-op in 8
-cycles, and every one of the 121,257 served from the trace cache in 5.
+`make measure` prints the full accounting of every run. Over the suite, no trace tag lookup is
+refused, the BTB drops no training update, TAGE drops at most 165 (on list), and P1 overrides cost 0 to
+12 % of the cycles. Over the suite and the feature programs,
+every redirect served from the I-cache delivered its first micro-op within 8 cycles, and every
+one of the 121,257 served from the trace cache within 5.
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
@@ -217,7 +218,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `bpu-learn_phases-seeds`: seeds 2 and 3 of the predictor-testbench case `learn_phases` fail (390 and 401 mispredictions at `0x8007e03c`, about 40 per thousand blocks against the case's limit of 10); only seed 1 is in the run list, and the cause is not found.
 - `hash-loop-exits`: hash mispredicts about 4,000 more conditional branches than the model predictor, nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe` 2,580 against 214, `0x800000ec` 991 against 232, `0x80000374` 897 against 75); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
 - `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (165 on list, 7,669 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
-- `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp), with 9,736 further cycles of ITT training refusals on interp.
+- `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp).
 - `formal-bound`: the redirect bound is not proved; of the per-unit steps it is split into (test plan, "Redirect bound") the FTQ's repair and fetch steps (`ftq_order`), predecode's step (`predecode_first`) and the micro-op queue's step (`uopq_first`) are proved, and next-PC select and fetch with the ITLB and I-cache have no harness, because their arrays would have to be cut at their ports; the bound is checked on every redirect of the top-level runs instead.
 - `pnr-tcache-setup`: `lfe_tcache` misses 2.5 ns at the slow corner by 11.2 ps (`make pnr-lfe_tcache`, one attempt), from the `rst_n` port through the reset buffer tree to the write unit's line register, on the trace-cache RTL before its latest changes; after clock-tree synthesis its input ports showed 14,648 hold violations that routing repaired, because the unit budget's 50 ps minimum input delay is counted from an ideal clock.
 - `pnr-not-run`: `lfe_icache`, `lfe_tfill`, `lfe_itlb`, `lfe_predecode`, `lfe_fseq`, `lfe_ftq` (half depth), `lfe_uopq`, next-PC select's glue (`lfe_npc_glue`), `lfe_npc_p1` and the trace cache's lookup, selection and write parts have no layout on the present RTL, because each large layout took 80 to 90 minutes on the loaded machine; the table's rows for the first five are on older RTL.
@@ -226,7 +227,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
 - `synth-slew`: synthesis leaves 6,536 nets over the maximum slew and 128 over the maximum capacitance, mostly mid-fan-out logic nets and the unbuffered reset, which are left to the layout's repair.
 - `target-timing`: after two rounds of changes `make synth` misses 2.5 ns by 121 ps on the netlist (110 endpoints, TNS 2.7 ns); the groups left are the FTQ's BPU pointer through a repair's history into the TAGE and ITT macro addresses and TAGE's P0 registers (-121 ps) and into the return stack (-48 ps), the trace writer's way choice into the FTQ's trace marks (-54 ps) and into the younger bits (-8 ps), the fill unit's group PC into its queue (-9 ps) and P1's BTB transfers into the return stack's buffer (-7 ps); the same RTL before the last merge of the trace-cache and fill-unit changes met 2.5 ns by 0.24 ps, and small RTL changes moved the worst path by up to 170 ps between runs.
-- `sim2-measure-figures`: `measure_loops` gives 1.031 micro-ops per cycle in the second simulator and 1.125 in Verilator under the same conditions, because state that reset leaves unset (predictor and trace payloads) starts differently; this changes performance only.
+- `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle), and 645 cycles in chicken-bit mode (1.28 times).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle), and 996 cycles in chicken-bit mode (1.26 times).
 - `risk-strings`: the parser's byte loops over random keys and values mispredict 19.0 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.64 + 15 x 19.0 + 0.6 = 416 cycles (at most 2.40 per cycle).
