@@ -44,6 +44,20 @@ Target              Unit                What it drives
                                         the hart ID width, and a count of the offsets on each side
 ==================  ==================  ============================================================
 
+``test-ftq``, ``test-icache``, ``test-predecode`` and ``test-tcache`` run random traffic on seeds
+1 to 6, and ``test-ras`` on seeds 1 to 4. Three targets also run directed tests:
+
+* ``test-npc``: ``reset_start``, ``sequential``, ``taken_stream``, ``counter``, ``rewrite``,
+  ``straddle``, ``replacement``, ``bad_end``, ``tag``, ``stall``, ``stall_repair``,
+  ``history``, ``returns`` and ``trace``, then ``reset_traffic`` on seeds 1 and 2 and
+  ``random`` on seeds 1 to 6.
+* ``test-icache``: one test for each I-cache case of the protocol models (``error_first_beat``,
+  ``install_after_inval``, ``inval_without_install``, ``fencei_install_cycle``,
+  ``kill_f1_result``, ``valid_bits_f0``), and the prefetch tests ``pf_hit``, ``pf_join``,
+  ``pf_inval_race``, ``pf_fencei_race``, ``pf_error``, ``pf_keep_demand``, ``pf_drop`` and
+  ``pf_reset``.
+* ``test-bpu`` and ``test-tcache``: the runs listed in their sections below.
+
 Predictor unit testbench
 ------------------------
 
@@ -205,7 +219,8 @@ The checks are these:
 * For every block in P1 the selection is compared with the one computed from the model's lines
   and ``p1_pred`` (miss, full hit, partial hit with its prefix and exit), in every P1 cycle.
   The model keeps each line's disagreement count and makes lookups miss in a run as the unit
-  section says, and the random runs must reach such a forced miss and a refused lookup.
+  section says, and the random runs must reach such a forced miss and a tag write beside a
+  lookup.
 * Every data read is checked for ``rd_ok``, and ``rd_uops`` must equal the line written there
   when ``rd_ok`` is high. Reads come from P1 selections marked by ``chg_vec`` as the FTQ does,
   and from random sets, ways, names and marks.
@@ -255,14 +270,15 @@ what the two units use.
 Top level
 ---------
 
-``test-top`` runs the feature programs of the first table below on
-three seeds with random rename stalls, random L2 and walk latency and random back-end delays,
-in Verilator. ``test-sim2`` runs each of those programs once, the directed runs, and one run
-from a random two-state start in the second simulator. The reference model checks the four invariants of the specification: the delivered
-correct-path stream equals Spike's committed stream, no hit returns stale bytes, the history
-after every named redirect equals the correct path's, and every redirect yields its first
-micro-op within the bound. Every run also prints cover counts, taken from the ports, of the
-situations that the directed runs aim at, and a run can require some of them to be non-zero.
+``test-top`` runs the feature programs of the first table below on three seeds with random
+rename stalls, random L2 and walk latency and random back-end delays, in Verilator.
+``test-sim2`` runs each of those programs once, the directed runs, and one run from a random
+two-state start (``loops_random_start``) in the second simulator. The reference model checks
+the four invariants of the specification: the delivered correct-path stream equals Spike's
+committed stream, no hit returns stale bytes, the history after every named redirect equals
+the correct path's, and every redirect yields its first micro-op within the bound. Every run
+also prints cover counts, taken from the ports, of the situations that the directed runs aim
+at, and a run can require some of them to be non-zero.
 
 ==================  ============================================================================
 Program or run      Case
@@ -278,6 +294,11 @@ Program or run      Case
 ``sv39``            Sv39 4 KB, 2 MB and 1 GB pages, two ASIDs, U-mode, faults on either half of
                     a page-straddling instruction, every sfence.vma form
 ``sv48``            Sv48 with a 512 GB leaf and a page-straddling 4 KB page
+``sv48giant``       code in a Sv48 512 GB leaf, two of its 1 GB regions used, then sfence.vma by
+                    address (the program of ``sfence_giant``)
+``sv39remap``,      a code page remapped between two physical pages, each change followed by
+``sv48remap``       sfence.vma by address while a walk for the page is out, in Sv39 and Sv48
+                    (the programs of ``sfence_remap`` and ``sfence_remap48``)
 ``straddle_fault``  a 32-bit instruction straddling a page whose second half faults
 ``fencei_fill``     fence.i with a fill outstanding
 ``sfence_walk``     an ASID-specific sfence.vma during a walk
@@ -782,10 +803,11 @@ model's mispredictions alone cost more than the 222 cycles per 1,000 micro-ops t
 In ``hash`` they leave 52 cycles for delivery, where 130 are needed. ``list``, ``interp`` and
 ``bits`` clear the ratio by 0.04 or less.
 
-Checks that wait for a unit
----------------------------
+Return-stack and counter checks
+-------------------------------
 
-Two checks are built into the testbench and turned on in ``dv/dv.mk`` when their unit lands.
+Two checks of the testbench are switched in ``dv/dv.mk`` (``DV_RAS_CHECK`` and
+``DV_COUNTER_CHECK``). Both are on in every top-level run.
 
 ``DV_RAS_CHECK`` compares ``u_obs.ras_top`` and ``u_obs.ras_depth`` in the cycle of
 ``hist_check`` with the correct path's return stack after every instruction that retires
@@ -793,8 +815,7 @@ before the redirect point, and after the named instruction itself for Branch and
 model is a 32-entry circular stack under a depth count from 0 to 63. A push writes slot
 ``depth mod 32`` and then raises the depth unless it is 63. A pop lowers the depth unless it is
 0. The top is slot ``(depth - 1) mod 32``, or 0 at depth 0. ``CALL`` and ``ICALL`` push,
-``RET`` pops, and ``CORET`` pops, then pushes. It was run only against a stand-in
-observation point that reads zero, where it fires as expected.
+``RET`` pops, and ``CORET`` pops, then pushes.
 
 ``DV_COUNTER_CHECK`` reads every counter at the end of the run, after the fill and walk ports
 have gone quiet, and checks it against what the testbench counts from the ports. A count is
@@ -829,10 +850,6 @@ The testbench holds rename for 400 cycles after the program ends and then reads 
 so ``RENAME_STALLS`` counts those cycles whenever the micro-op queue holds micro-ops past the
 end (417 on ``measure_loops``). A measured run therefore also reads it as soon as the program
 ends, before the hold, and requires 0.
-
-On the design as committed, the exact checks of ``CYCLES``, ``UOPS``, ``REDIRECTS``,
-``ITLB_MISSES`` and ``IC_MISSES`` with ``PF_ISSUED`` pass on ``loops`` and ``sv39``, and the
-counters that are not built yet read zero and fail.
 
 Cycle accounting
 ----------------
