@@ -7,7 +7,7 @@ import random
 WORK = ["s0", "s1", "a0", "a1", "a2", "a3", "a4", "a5"]  # x8 to x15, every compressed form
 COUNTERS = [["s2", "s3"], ["s4", "s5"], ["s6", "s7"], ["s8", "s9"]]  # two loop depths a level
 DEPTH = "s10"  # recursion depth left
-LFSR = "s11"  # xorshift state behind every data-dependent choice
+XORSHIFT = "s11"  # xorshift state behind every data-dependent choice
 
 LEVELS = 4
 LEVEL_COST = [0, 6000, 1200, 250]  # dynamic instructions a function of the level may take
@@ -137,10 +137,10 @@ class Program:
                 size -= 4
         return 31
 
-    def lfsr_step(self):
+    def xorshift_step(self):
         for shift, op in ((13, "slli"), (7, "srli"), (17, "slli")):
-            self.wide(f"{op} t0, {LFSR}, {shift}")
-            self.wide(f"xor {LFSR}, {LFSR}, t0")
+            self.wide(f"{op} t0, {XORSHIFT}, {shift}")
+            self.wide(f"xor {XORSHIFT}, {XORSHIFT}, t0")
         return 6
 
     # CONDITIONS
@@ -150,7 +150,7 @@ class Program:
         kind = r.randrange(4 if counter else 3)
         if kind == 0 or (kind == 1 and not short):
             register = "a5" if short else "t0"
-            self.wide(f"srli {register}, {LFSR}, {r.randrange(40)}")
+            self.wide(f"srli {register}, {XORSHIFT}, {r.randrange(40)}")
             self.wide(f"andi {register}, {register}, {r.choice([1, 1, 3, 7, 15])}")
             if short:
                 self.narrow(f"{r.choice(['c.beqz', 'c.bnez'])} {register}, {target}")
@@ -180,7 +180,7 @@ class Program:
         r = self.rng
         callees = [f for deeper in self.functions[level + 1:] for f in deeper]
         callees = [f for f in callees if self.cost[f] + 10 < budget]
-        choices = ["straight"] * 4 + ["lfsr"] + ["straddle"]
+        choices = ["straight"] * 4 + ["xorshift"] + ["straddle"]
         if budget > 30:
             choices += ["branch"] * 4
         if depth < 2 and budget > 200:
@@ -189,14 +189,14 @@ class Program:
             choices += ["call"] * 3 + ["icall"] * 2
         if budget > 100:
             choices += ["switch"] * 2
-        if level < 2 and budget > RECURSION_MIN + RECURSION_SPAN * self.cost["rec_fn"] + 10:
+        if level < 2 and budget > (RECURSION_MIN + RECURSION_SPAN) * self.cost["rec_fn"] + 10:
             choices += ["recurse"]
         kind = r.choice(choices)
 
         if kind == "straight":
             return self.straight(r.choice([1, 1, 2, 3, 5, 8, 13]))
-        if kind == "lfsr":
-            return self.lfsr_step()
+        if kind == "xorshift":
+            return self.xorshift_step()
         if kind == "straddle":
             # Known sizes fill the line up to byte 62, so the next 32-bit instruction straddles.
             self.mode(True)
@@ -220,7 +220,7 @@ class Program:
         return self.recurse()
 
     def recurse(self):
-        self.wide(f"srli {DEPTH}, {LFSR}, {self.rng.randrange(40)}")
+        self.wide(f"srli {DEPTH}, {XORSHIFT}, {self.rng.randrange(40)}")
         self.wide(f"andi {DEPTH}, {DEPTH}, {RECURSION_SPAN - 1}")
         self.wide(f"addi {DEPTH}, {DEPTH}, {RECURSION_MIN}")
         self.wide("jal ra, rec_fn")
@@ -252,13 +252,13 @@ class Program:
         counter = COUNTERS[level][depth]
         top = self.new_label("loop")
         trips = 8
-        self.wide(f"srli {counter}, {LFSR}, {r.randrange(40)}")
+        self.wide(f"srli {counter}, {XORSHIFT}, {r.randrange(40)}")
         self.wide(f"andi {counter}, {counter}, {trips - 1}")
         self.wide(f"addi {counter}, {counter}, 1")
         self.label(top)
         body = self.items(level, depth + 1, budget // trips - 8, r.randint(1, 4), counter)
         if r.random() < 0.5:
-            body += self.lfsr_step()
+            body += self.xorshift_step()
         if r.random() < 0.5:
             self.narrow(f"c.addi {counter}, -1")
         else:
@@ -290,7 +290,7 @@ class Program:
         return 1 + trips * (body + 2)
 
     def index_into(self, table, size):
-        self.wide(f"srli t1, {LFSR}, {self.rng.randrange(40)}")
+        self.wide(f"srli t1, {XORSHIFT}, {self.rng.randrange(40)}")
         self.wide(f"andi t1, t1, {size - 1}")
         self.wide("slli t1, t1, 3")
         self.wide(f"la t2, {table}")
@@ -536,7 +536,7 @@ class Program:
         # every sfence.vma form, picked at run time
         self.wide(f"li t3, {REMAP_VA:#x}")
         self.wide(f"li t4, {asid}")
-        self.wide(f"srli t0, {LFSR}, {self.rng.randrange(40)}")
+        self.wide(f"srli t0, {XORSHIFT}, {self.rng.randrange(40)}")
         self.wide("andi t0, t0, 3")
         self.wide("beqz t0, .Lsfence_all")
         self.wide("addi t0, t0, -1")
@@ -592,7 +592,7 @@ class Program:
         self.raw("  TEST_START fail_trap")
         self.wide("la sp, stack_top")
         self.wide("la gp, scratch")
-        self.wide(f"li {LFSR}, {r.getrandbits(63) | 1:#x}")
+        self.wide(f"li {XORSHIFT}, {r.getrandbits(63) | 1:#x}")
         asid = self.paging_setup() if self.paging else 0
 
         self.raw("")
