@@ -477,8 +477,8 @@ fails unless ``TC_DISABLE`` was set at least once. It expects the last value wri
 Random programs
 ---------------
 
-Every other top-level program was written by hand, so we also run programs drawn by
-``dv/scripts/randprog.py``. The generator takes a seed, uses only Python's standard library,
+The other top-level programs were written by hand. To reach control-flow shapes that nobody
+wrote, we also run programs drawn by ``dv/scripts/randprog.py``. The generator takes a seed, uses only Python's standard library,
 and writes the same RV64GC assembly program for the same seed. The program is built, run on
 Spike and checked exactly like a hand-written one, and it ends with ``TEST_EXIT`` and the
 ``fail_trap`` stub of ``common.h``. Programs are build products in ``$(BUILD)/top/prog`` and
@@ -488,7 +488,7 @@ A program is a main loop and a set of functions in three levels below it. A func
 functions of deeper levels, so the call graph has no cycle except one recursive function. Every
 loop runs on a counter register of its own level and depth, so every program ends. The generator
 keeps a worst-case count of the instructions of every function and sets the trip count of the
-main loop so that this count stays near 60,000. The listed seeds run 6,900 to 44,000
+main loop so that this count stays near 60,000. The listed seeds run 6,400 to 44,000
 instructions on Spike.
 
 Each function body is a sequence of items drawn with these weights:
@@ -508,7 +508,7 @@ switch                 2       ``jr`` through a table of 2, 4 or 8 cases (``jr t
                                by the hint rules, in about one switch in seven)
 loop                   2       1 to 8 trips drawn from the xorshift register, body of 1 to 4
                                items
-hot loop               1       12 to 48 trips of a short body with a periodic branch and a call
+hot loop               1       up to 48 trips of a short body with a periodic branch and a call
                                to a leaf, so that trace lines repeat
 line straddle          1       code aligned to 64 bytes, then exactly 62 bytes of instructions,
                                so that the next 32-bit instruction straddles two lines
@@ -536,7 +536,7 @@ Two features are drawn per seed, each with a probability of one half:
   form (all, by address, by ASID, by both) is drawn at run time.
 
 The seeds are listed in ``dv/tests/cases/rand_seeds.txt``, one line each, with the plusargs of
-its runs. ``test-top`` runs every seed as ``rand_<seed>`` with the trace cache on and as
+their runs. ``test-top`` runs every seed as ``rand_<seed>`` with the trace cache on and as
 ``rand_<seed>_tctoggle`` with ``+tc_toggle_per_mille=5``, with the seed also as the simulator's
 seed. ``make test-rand`` runs these runs alone. A third of the seeds add back-pressure to the
 default knobs: rename held at random or in periodic stalls, long or short L2 latency, a slow
@@ -563,7 +563,7 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 12    90 %        on   off     yes            15,470        pass
 13    70 %        on   off     no             13,768        pass
 14    30 %        off  off     no             11,475        pass
-15    50 %        on   off     yes            14,318        pass
+15    50 %        on   off     yes            6,428         pass
 16    70 %        on   on      no             12,064        pass
 17    90 %        off  off     no             11,309        pass
 18    50 %        on   on      yes            21,103        pass
@@ -583,8 +583,8 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 32    30 %        off  on      no             13,500        pass
 ====  ==========  ===  ======  =============  ============  ======
 
-Both runs of seed 7 fail the return-stack check after a decode redirect (the known issue
-``rand_7``).
+Both runs of seed 7 fail the return-stack check after a decode redirect (the known issues
+``rand_7`` and ``rand_7_tctoggle``).
 
 Cover points
 ------------
