@@ -478,11 +478,11 @@ Random programs
 ---------------
 
 The other top-level programs were written by hand. To reach control-flow shapes that nobody
-wrote, we also run programs drawn by ``dv/scripts/randprog.py``. The generator takes a seed, uses only Python's standard library,
-and writes the same RV64GC assembly program for the same seed. The program is built, run on
-Spike and checked exactly like a hand-written one, and it ends with ``TEST_EXIT`` and the
-``fail_trap`` stub of ``common.h``. Programs are build products in ``$(BUILD)/top/prog`` and
-are not committed.
+wrote, we also run programs drawn by ``dv/scripts/randprog.py``. The generator takes a seed,
+uses only Python's standard library, and writes the same RV64GC assembly program for the same
+seed. The program is built, run on Spike and checked exactly like a hand-written one, and it
+ends with ``TEST_EXIT`` and the ``fail_trap`` stub of ``common.h``. Programs are build products
+in ``$(BUILD)/top/prog`` and are not committed.
 
 A program is a main loop and a set of functions in three levels below it. A function calls only
 functions of deeper levels, so the call graph has no cycle except one recursive function. Every
