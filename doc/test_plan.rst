@@ -488,7 +488,7 @@ A program is a main loop and a set of functions in three levels below it. A func
 functions of deeper levels, so the call graph has no cycle except one recursive function. Every
 loop runs on a counter register of its own level and depth, so every program ends. The generator
 keeps a worst-case count of the instructions of every function and sets the trip count of the
-main loop so that this count stays near 60,000. The listed seeds run 6,400 to 44,000
+main loop so that this count stays near 60,000. The listed seeds run 6,300 to 44,000
 instructions on Spike.
 
 Each function body is a sequence of items drawn with these weights:
@@ -581,6 +581,38 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 30    70 %        off  off     yes            44,012        pass
 31    30 %        on   off     no             13,931        pass
 32    30 %        off  on      no             13,500        pass
+33    50 %        off  off     yes            6,848         pass
+34    70 %        off  off     no             16,124        pass
+35    70 %        off  off     no             10,204        pass
+36    70 %        on   on      yes            13,933        pass
+37    30 %        off  off     no             8,022         pass
+38    90 %        on   off     no             21,517        pass
+39    50 %        on   on      yes            15,658        pass
+40    90 %        off  off     no             30,530        pass
+41    90 %        on   off     no             9,124         pass
+42    30 %        on   on      yes            12,411        pass
+43    30 %        on   off     no             6,343         pass
+44    90 %        off  off     no             10,221        pass
+45    70 %        on   on      yes            14,381        pass
+46    30 %        on   off     no             20,473        pass
+47    70 %        on   off     no             19,882        pass
+48    70 %        on   off     yes            19,477        pass
+49    30 %        on   off     no             11,587        pass
+50    90 %        off  on      no             27,446        pass
+51    50 %        off  off     yes            21,396        pass
+52    70 %        on   off     no             23,126        pass
+53    50 %        on   off     no             22,489        pass
+54    50 %        on   on      yes            17,253        pass
+55    30 %        off  on      no             20,107        pass
+56    30 %        on   off     no             24,124        pass
+57    30 %        on   off     yes            15,458        pass
+58    50 %        on   off     no             13,114        pass
+59    50 %        on   off     no             9,132         pass
+60    70 %        on   on      yes            18,414        pass
+61    90 %        on   on      no             12,069        pass
+62    50 %        on   off     no             9,731         pass
+63    90 %        on   off     yes            18,898        pass
+64    90 %        on   off     no             11,561        pass
 ====  ==========  ===  ======  =============  ============  ======
 
 Both runs of seed 7 fail the return-stack check after a decode redirect (the known issues
