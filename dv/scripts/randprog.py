@@ -438,8 +438,14 @@ class Program:
         self.sized(62 - 18)
         self.label("smc_straddle")
         self.wide("addi a0, a0, 3")
+        self.label("smc_skip")
+        self.narrow("c.nop")
+        self.narrow("c.addi a0, 2")
+        self.label("smc_exit")
+        self.narrow("c.jr ra")
+        self.narrow("c.addi a0, 5")
         self.ret()
-        self.cost["smc_fn"] = 30
+        self.cost["smc_fn"] = 34
 
     def smc_patch(self):
         r = self.rng
@@ -471,10 +477,22 @@ class Program:
         self.wide("lhu t4, 2(t3)")
         self.wide("addi t4, t4, 0x10")
         self.wide("sh t4, 2(t3)")
+        # c.nop and c.j .+4 differ by 0xa010, so the c.addi behind it is skipped every other pass.
+        self.wide("la t3, smc_skip")
+        self.wide("lhu t4, 0(t3)")
+        self.wide("li t5, 0xa010")
+        self.wide("xor t4, t4, t5")
+        self.wide("sh t4, 0(t3)")
+        # c.jr ra and c.nop differ by 0x8083, so every other pass returns through the later ret.
+        self.wide("la t3, smc_exit")
+        self.wide("lhu t4, 0(t3)")
+        self.wide("li t5, 0x8083")
+        self.wide("xor t4, t4, t5")
+        self.wide("sh t4, 0(t3)")
         self.wide("fence.i")
         self.wide("jal ra, smc_fn")
         self.wide(f"add {r.choice(WORK)}, {r.choice(WORK)}, a0")
-        return 30 + (warm + 1) * 35
+        return 40 + (warm + 1) * 35
 
     # PAGING
     def paging_setup(self):
