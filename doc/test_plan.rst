@@ -488,7 +488,7 @@ A program is a main loop and a set of functions in three levels below it. A func
 functions of deeper levels, so the call graph has no cycle except one recursive function. Every
 loop runs on a counter register of its own level and depth, so every program ends. The generator
 keeps a worst-case count of the instructions of every function and sets the trip count of the
-main loop so that this count stays near 60,000. The listed seeds run 6,300 to 44,000
+main loop so that this count stays near 60,000. The listed seeds run 6,400 to 44,000
 instructions on Spike.
 
 Each function body is a sequence of items drawn with these weights:
@@ -526,10 +526,12 @@ first 32-bit instruction straddle two 4 KB pages. Returns are ``ret``, ``c.jr ra
 
 Two features are drawn per seed, each with a probability of one half:
 
-* Self-modifying code. A function of four patch points is called two to six times, then the
+* Self-modifying code. A function of six patch points is called two to six times, then the
   main loop bumps a 32-bit immediate, flips a ``beq`` to ``bne`` and back, changes a
-  compressed immediate and rewrites the upper half of a line-straddling ``addi``. It then
-  executes fence.i and calls the function again.
+  compressed immediate, rewrites the upper half of a line-straddling ``addi``, turns a
+  ``c.nop`` into a ``c.j`` over the next instruction and back, and turns the function's
+  ``c.jr ra`` into a ``c.nop`` and back, so that every other pass returns through a later
+  ``ret``. It then executes fence.i and calls the function again.
 * Paging. The program runs in S-mode under Sv39 with an ASID, with the code in 4 KB pages
   that are not global. One code page at ``0x40000000`` is switched between two physical copies
   of a leaf function that differ in code, and each switch is followed by an sfence.vma whose
@@ -546,77 +548,80 @@ whole redirect, because a run fails unless it checked the redirect bound at leas
 The table gives what each seed drew and the outcome of its two runs. The instruction counts are
 those of the golden stream.
 
-====  ==========  ===  ======  =============  ============  ======
+====  ==========  ===  ======  =============  ============  ==================
 Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
-====  ==========  ===  ======  =============  ============  ======
+====  ==========  ===  ======  =============  ============  ==================
 1     50 %        off  off     no             38,097        pass
-2     30 %        on   on      no             12,148        pass
+2     30 %        on   on      no             12,219        pass
 3     50 %        off  on      yes            16,406        pass
-4     50 %        on   off     no             9,514         pass
+4     50 %        on   off     no             9,758         pass
 5     70 %        off  off     no             11,685        pass
-6     30 %        on   on      yes            24,252        pass
+6     30 %        on   on      yes            24,411        pass
 7     70 %        off  on      no             19,423        fail
-8     50 %        on   on      no             8,386         pass
+8     50 %        on   on      no             8,434         pass
 9     90 %        off  on      yes            20,257        pass
-10    30 %        on   off     no             10,030        pass
+10    30 %        on   off     no             10,101        pass
 11    90 %        off  off     no             9,705         pass
-12    90 %        on   off     yes            15,470        pass
-13    70 %        on   off     no             13,768        pass
+12    90 %        on   off     yes            15,704        pass
+13    70 %        on   off     no             14,154        pass
 14    30 %        off  off     no             11,475        pass
-15    50 %        on   off     yes            6,428         pass
-16    70 %        on   on      no             12,064        pass
+15    50 %        on   off     yes            6,629         pass
+16    70 %        on   on      no             12,223        pass
 17    90 %        off  off     no             11,309        pass
-18    50 %        on   on      yes            21,103        pass
+18    50 %        on   on      yes            21,183        pass
 19    30 %        off  off     no             16,974        pass
-20    50 %        on   off     no             12,104        pass
-21    50 %        on   on      yes            16,795        pass
-22    50 %        on   off     no             13,990        pass
+20    50 %        on   off     no             12,319        pass
+21    50 %        on   on      yes            17,033        pass
+22    50 %        on   off     no             14,255        pass
 23    70 %        off  on      no             25,511        pass
 24    90 %        off  on      yes            17,532        pass
 25    90 %        off  off     no             6,897         pass
 26    50 %        off  on      no             24,479        pass
 27    90 %        off  off     yes            14,634        pass
 28    30 %        off  off     no             17,957        pass
-29    30 %        on   off     no             14,193        pass
+29    30 %        on   off     no             14,236        pass
 30    70 %        off  off     yes            44,012        pass
-31    30 %        on   off     no             13,931        pass
+31    30 %        on   off     no             14,098        pass
 32    30 %        off  on      no             13,500        pass
 33    50 %        off  off     yes            6,848         pass
 34    70 %        off  off     no             16,124        pass
 35    70 %        off  off     no             10,204        pass
-36    70 %        on   on      yes            13,933        pass
+36    70 %        on   on      yes            13,981        pass
 37    30 %        off  off     no             8,022         pass
-38    90 %        on   off     no             21,517        pass
-39    50 %        on   on      yes            15,658        pass
+38    90 %        on   off     no             21,835        pass
+39    50 %        on   on      yes            15,976        pass
 40    90 %        off  off     no             30,530        pass
-41    90 %        on   off     no             9,124         pass
-42    30 %        on   on      yes            12,411        pass
-43    30 %        on   off     no             6,343         pass
+41    90 %        on   off     no             9,202         pass
+42    30 %        on   on      yes            12,507        pass
+43    30 %        on   off     no             6,484         pass
 44    90 %        off  off     no             10,221        pass
-45    70 %        on   on      yes            14,381        pass
-46    30 %        on   off     no             20,473        pass
-47    70 %        on   off     no             19,882        pass
-48    70 %        on   off     yes            19,477        pass
-49    30 %        on   off     no             11,587        pass
+45    70 %        on   on      yes            14,666        pass
+46    30 %        on   off     no             20,645        pass
+47    70 %        on   off     no             19,953        pass
+48    70 %        on   off     yes            19,787        pass
+49    30 %        on   off     no             11,754        pass
 50    90 %        off  on      no             27,446        pass
 51    50 %        off  off     yes            21,396        pass
-52    70 %        on   off     no             23,126        pass
-53    50 %        on   off     no             22,489        pass
-54    50 %        on   on      yes            17,253        pass
+52    70 %        on   off     no             23,218        pass
+53    50 %        on   off     no             22,529        pass
+54    50 %        on   on      yes            17,427        pass
 55    30 %        off  on      no             20,107        pass
-56    30 %        on   off     no             24,124        pass
-57    30 %        on   off     yes            15,458        pass
-58    50 %        on   off     no             13,114        pass
-59    50 %        on   off     no             9,132         pass
-60    70 %        on   on      yes            18,414        pass
-61    90 %        on   on      no             12,069        pass
-62    50 %        on   off     no             9,731         pass
-63    90 %        on   off     yes            18,898        pass
-64    90 %        on   off     no             11,561        pass
-====  ==========  ===  ======  =============  ============  ======
+56    30 %        on   off     no             24,419        pass
+57    30 %        on   off     yes            15,536        pass
+58    50 %        on   off     no             13,260        pass
+59    50 %        on   off     no             9,413         pass
+60    70 %        on   on      yes            18,598        pass
+61    90 %        on   on      no             12,327        fail, toggled pass
+62    50 %        on   off     no             9,949         pass
+63    90 %        on   off     yes            19,116        pass
+64    90 %        on   off     no             11,905        pass
+====  ==========  ===  ======  =============  ============  ==================
 
-Both runs of seed 7 fail the return-stack check after a decode redirect (the known issues
-``rand_7`` and ``rand_7_tctoggle``).
+Both runs of seed 7 and the plain run of seed 61 fail the return-stack check (the known issues
+``rand_7``, ``rand_7_tctoggle`` and ``rand_61``). In each, the predictor still holds a return at
+an address whose instruction is no longer a return (seed 7 switches the page at ``0x40000000``
+to the copy without it, seed 61 patches it to ``c.nop``). A later repair of the block that
+predicted it leaves the pop of that return on the return stack, which is then one entry short.
 
 Cover points
 ------------
