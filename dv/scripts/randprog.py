@@ -55,6 +55,20 @@ class Program:
         self.lines.append("  .option norvc")
         self.rvc = False
 
+    def code(self, text):
+        """32-bit code, one statement or label a line, with blank lines and comments kept."""
+        lines = text.splitlines()[1:-1]
+        for line in lines:
+            line = line.strip()
+            if not line:
+                self.raw("")
+            elif line.startswith("//"):
+                self.raw(f"  {line}")
+            elif line.endswith(":"):
+                self.label(line[:-1])
+            else:
+                self.wide(line)
+
     def raw(self, text):
         self.lines.append(text)
 
@@ -425,15 +439,17 @@ class Program:
         self.raw("")
         self.mode(True)
         self.raw("  .balign 64")
-        self.label("smc_fn")
-        self.wide("addi a0, zero, 0")
-        self.label("smc_imm")
-        self.wide("addi a0, a0, 1")
-        self.label("smc_branch")
-        self.wide("beq a0, a0, .Lsmc_taken")
-        self.wide("addi a0, a0, 7")
-        self.label(".Lsmc_taken")
-        self.label("smc_narrow")
+        self.code("""
+            smc_fn:
+            addi a0, zero, 0
+            smc_imm:
+            addi a0, a0, 1
+            smc_branch:
+            beq a0, a0, .Lsmc_taken
+            addi a0, a0, 7
+            .Lsmc_taken:
+            smc_narrow:
+        """)
         self.narrow("c.addi a0, 1")
         self.sized(62 - 18)
         self.label("smc_straddle")
@@ -450,130 +466,134 @@ class Program:
     def smc_patch(self):
         r = self.rng
         warm = r.randint(2, 6)
-        self.wide(f"li t3, {warm}")
-        self.label(".Lsmc_warm")
-        self.wide("jal ra, smc_fn")
-        self.wide("addi t3, t3, -1")
-        self.wide("bnez t3, .Lsmc_warm")
+        # beq and bne differ in funct3 bit 12, c.addi a0, 1 and 3 in immediate bit 1, the upper
+        # half of the straddling addi steps its immediate by 0x10, c.nop and c.j .+4 differ by
+        # 0xa010, and c.jr ra and c.nop by 0x8083.
+        self.code(f"""
+            li t3, {warm}
+            .Lsmc_warm:
+            jal ra, smc_fn
+            addi t3, t3, -1
+            bnez t3, .Lsmc_warm
 
-        self.wide("la t3, smc_imm")
-        self.wide("lw t4, 0(t3)")
-        self.wide("li t5, 1 << 20")
-        self.wide("add t4, t4, t5")
-        self.wide("sw t4, 0(t3)")
-        # beq and bne differ in funct3 bit 12, so the branch flips between taken and not taken.
-        self.wide("la t3, smc_branch")
-        self.wide("lw t4, 0(t3)")
-        self.wide("li t5, 1 << 12")
-        self.wide("xor t4, t4, t5")
-        self.wide("sw t4, 0(t3)")
-        # c.addi a0, 1 and c.addi a0, 3 differ in immediate bit 1.
-        self.wide("la t3, smc_narrow")
-        self.wide("lhu t4, 0(t3)")
-        self.wide("xori t4, t4, 0x8")
-        self.wide("sh t4, 0(t3)")
-        # The upper half of the straddling addi holds the immediate, one step per 0x10.
-        self.wide("la t3, smc_straddle")
-        self.wide("lhu t4, 2(t3)")
-        self.wide("addi t4, t4, 0x10")
-        self.wide("sh t4, 2(t3)")
-        # c.nop and c.j .+4 differ by 0xa010, so the c.addi behind it is skipped every other pass.
-        self.wide("la t3, smc_skip")
-        self.wide("lhu t4, 0(t3)")
-        self.wide("li t5, 0xa010")
-        self.wide("xor t4, t4, t5")
-        self.wide("sh t4, 0(t3)")
-        # c.jr ra and c.nop differ by 0x8083, so every other pass returns through the later ret.
-        self.wide("la t3, smc_exit")
-        self.wide("lhu t4, 0(t3)")
-        self.wide("li t5, 0x8083")
-        self.wide("xor t4, t4, t5")
-        self.wide("sh t4, 0(t3)")
-        self.wide("fence.i")
-        self.wide("jal ra, smc_fn")
-        self.wide(f"add {r.choice(WORK)}, {r.choice(WORK)}, a0")
+            la t3, smc_imm
+            lw t4, 0(t3)
+            li t5, 1 << 20
+            add t4, t4, t5
+            sw t4, 0(t3)
+            la t3, smc_branch
+            lw t4, 0(t3)
+            li t5, 1 << 12
+            xor t4, t4, t5
+            sw t4, 0(t3)
+            la t3, smc_narrow
+            lhu t4, 0(t3)
+            xori t4, t4, 0x8
+            sh t4, 0(t3)
+            la t3, smc_straddle
+            lhu t4, 2(t3)
+            addi t4, t4, 0x10
+            sh t4, 2(t3)
+            la t3, smc_skip
+            lhu t4, 0(t3)
+            li t5, 0xa010
+            xor t4, t4, t5
+            sh t4, 0(t3)
+            la t3, smc_exit
+            lhu t4, 0(t3)
+            li t5, 0x8083
+            xor t4, t4, t5
+            sh t4, 0(t3)
+            fence.i
+            jal ra, smc_fn
+            add {r.choice(WORK)}, {r.choice(WORK)}, a0
+        """)
         return 40 + (warm + 1) * 35
 
     # PAGING
     def paging_setup(self):
         asid = self.rng.randint(1, 255)
-        self.raw("")
-        self.raw("  // 4 KB identity pages over the first 2 MB, a 2 MB page above them")
-        self.wide("PMP_OPEN")
-        self.wide("la t0, l0_text")
-        self.wide("li t1, (0x80000000 >> 12 << 10) | PTE_ALL")
-        self.wide("li t2, 512")
-        self.wide("li t3, 1 << 10")
-        self.label(".Lmap_text")
-        self.wide("sd t1, 0(t0)")
-        self.wide("addi t0, t0, 8")
-        self.wide("add t1, t1, t3")
-        self.wide("addi t2, t2, -1")
-        self.wide("bnez t2, .Lmap_text")
-        self.wide("PTE_SET l1_text, 0, l0_text, PTE_PTR")
-        self.wide("PTE_SET_ABS l1_text, 1, 0x80200000, PTE_ALL")
-        self.wide("PTE_SET root, 2, l1_text, PTE_PTR")
-        self.raw("")
-        self.raw("  // one code page at REMAP_VA, switched between two physical copies")
-        self.wide("PTE_SET root, 1, l1_remap, PTE_PTR")
-        self.wide("PTE_SET l1_remap, 0, l0_remap, PTE_PTR")
-        self.wide("PTE_SET l0_remap, 0, remap_a, PTE_CODE")
-        self.wide("la t0, remap_a")
-        self.wide("la t1, remap_b")
-        self.wide("xor t0, t0, t1")
-        self.wide("srli t0, t0, 2")
-        self.wide("la t1, remap_flip")
-        self.wide("sd t0, 0(t1)")
-        self.raw("")
-        self.wide("la t0, root")
-        self.wide("srli t0, t0, 12")
-        self.wide(f"li t1, SATP_SV39 | ({asid} << 44)")
-        self.wide("or t0, t0, t1")
-        self.wide("csrw satp, t0")
-        self.wide("sfence.vma")
-        self.wide("li t0, MSTATUS_MPP_MASK")
-        self.wide("csrc mstatus, t0")
-        self.wide("li t0, MSTATUS_MPP_S")
-        self.wide("csrs mstatus, t0")
-        self.wide("la t0, s_main")
-        self.wide("csrw mepc, t0")
-        self.wide("mret")
-        self.label("s_main")
+        self.code(f"""
+
+            // 4 KB identity pages over the first 2 MB, a 2 MB page above them
+            PMP_OPEN
+            la t0, l0_text
+            li t1, (0x80000000 >> 12 << 10) | PTE_ALL
+            li t2, 512
+            li t3, 1 << 10
+            .Lmap_text:
+            sd t1, 0(t0)
+            addi t0, t0, 8
+            add t1, t1, t3
+            addi t2, t2, -1
+            bnez t2, .Lmap_text
+            PTE_SET l1_text, 0, l0_text, PTE_PTR
+            PTE_SET_ABS l1_text, 1, 0x80200000, PTE_ALL
+            PTE_SET root, 2, l1_text, PTE_PTR
+
+            // one code page at REMAP_VA, switched between two physical copies
+            PTE_SET root, 1, l1_remap, PTE_PTR
+            PTE_SET l1_remap, 0, l0_remap, PTE_PTR
+            PTE_SET l0_remap, 0, remap_a, PTE_CODE
+            la t0, remap_a
+            la t1, remap_b
+            xor t0, t0, t1
+            srli t0, t0, 2
+            la t1, remap_flip
+            sd t0, 0(t1)
+
+            la t0, root
+            srli t0, t0, 12
+            li t1, SATP_SV39 | ({asid} << 44)
+            or t0, t0, t1
+            csrw satp, t0
+            sfence.vma
+            li t0, MSTATUS_MPP_MASK
+            csrc mstatus, t0
+            li t0, MSTATUS_MPP_S
+            csrs mstatus, t0
+            la t0, s_main
+            csrw mepc, t0
+            mret
+            s_main:
+        """)
         return asid
 
     def remap_block(self, asid):
-        self.wide(f"li t3, {REMAP_VA:#x}")
-        self.wide("jalr ra, t3")
-        self.wide(f"add {self.rng.choice(WORK)}, {self.rng.choice(WORK)}, a0")
-        self.wide("la t3, l0_remap")
-        self.wide("ld t4, 0(t3)")
-        self.wide("la t5, remap_flip")
-        self.wide("ld t5, 0(t5)")
-        self.wide("xor t4, t4, t5")
-        self.wide("sd t4, 0(t3)")
-        # every sfence.vma form, picked at run time
-        self.wide(f"li t3, {REMAP_VA:#x}")
-        self.wide(f"li t4, {asid}")
-        self.wide(f"srli t0, {XORSHIFT}, {self.rng.randrange(40)}")
-        self.wide("andi t0, t0, 3")
-        self.wide("beqz t0, .Lsfence_all")
-        self.wide("addi t0, t0, -1")
-        self.wide("beqz t0, .Lsfence_addr")
-        self.wide("addi t0, t0, -1")
-        self.wide("beqz t0, .Lsfence_asid")
-        self.wide("sfence.vma t3, t4")
-        self.wide("j .Lsfence_done")
-        self.label(".Lsfence_all")
-        self.wide("sfence.vma")
-        self.wide("j .Lsfence_done")
-        self.label(".Lsfence_addr")
-        self.wide("sfence.vma t3, zero")
-        self.wide("j .Lsfence_done")
-        self.label(".Lsfence_asid")
-        self.wide("sfence.vma zero, t4")
-        self.label(".Lsfence_done")
-        self.wide(f"li t3, {REMAP_VA:#x}")
-        self.wide("jalr ra, t3")
+        r = self.rng
+        self.code(f"""
+            li t3, {REMAP_VA:#x}
+            jalr ra, t3
+            add {r.choice(WORK)}, {r.choice(WORK)}, a0
+            la t3, l0_remap
+            ld t4, 0(t3)
+            la t5, remap_flip
+            ld t5, 0(t5)
+            xor t4, t4, t5
+            sd t4, 0(t3)
+            li t3, {REMAP_VA:#x}
+            li t4, {asid}
+            srli t0, {XORSHIFT}, {r.randrange(40)}
+            andi t0, t0, 3
+            beqz t0, .Lsfence_all
+            addi t0, t0, -1
+            beqz t0, .Lsfence_addr
+            addi t0, t0, -1
+            beqz t0, .Lsfence_asid
+            sfence.vma t3, t4
+            j .Lsfence_done
+            .Lsfence_all:
+            sfence.vma
+            j .Lsfence_done
+            .Lsfence_addr:
+            sfence.vma t3, zero
+            j .Lsfence_done
+            .Lsfence_asid:
+            sfence.vma zero, t4
+            .Lsfence_done:
+            li t3, {REMAP_VA:#x}
+            jalr ra, t3
+        """)
         return 40 + 2 * self.cost["remap"]
 
     # WHOLE PROGRAM
