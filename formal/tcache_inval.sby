@@ -21,4 +21,5 @@ lfe_tcache_lookup.v
 lfe_tcache_select.v
 lfe_tcache_write.v
 lfe_tcache.v
+trace_marks.svh
 tcache_inval.sv

@@ -15,4 +15,5 @@ lfe_hist_hash.vh
 lfe_tfill_lane.v
 lfe_tfill_queue.v
 lfe_tfill.v
+trace_marks.svh
 tfill_kill.sv
