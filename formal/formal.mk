@@ -7,7 +7,8 @@ FORMAL_OUT := $(BUILD)/formal
 # four times, so the limit is well above a proof's 80 s on an idle machine.
 FORMAL_TIMEOUT ?= 1200
 
-FORMAL_PROOFS := ftq_order tfill_kill tcache_inval predecode_first uopq_first ras_repair
+FORMAL_PROOFS := ftq_order tfill_kill tcache_inval predecode_first uopq_first ras_repair \
+  npc_redirect
 
 FORMAL_FILES_ftq_order := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_ftq.v)
 FORMAL_FILES_tfill_kill := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh \
@@ -22,9 +23,24 @@ FORMAL_FILES_uopq_first := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_uopq.v)
 FORMAL_FILES_ras_repair := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_ras_apply.v \
   lfe_ras_find.v lfe_ras.v)
 
+# Next-PC select takes the RAM wrapper's stand-in with free read data.
+FORMAL_RAM_FREE := $(addprefix $(FORMAL_DIR)/,free_value.sv ram_free.sv)
+FORMAL_FILES_npc_redirect := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_fold.vh \
+  lfe_tage_hash.v lfe_tage_train.v lfe_tage.v lfe_bank_arb.v lfe_itt.v lfe_btb_update.v \
+  lfe_btb.v lfe_ras_find.v lfe_ras_acts.v lfe_ras_apply.v lfe_ras.v lfe_hist.v lfe_npc_p1.v \
+  lfe_npc_trn.v lfe_ubtb.v lfe_npc.v) $(FORMAL_RAM_FREE)
+
 # The return stack is proved with 8-bit addresses, because 64-bit ones leave the solver
 # undecided within the time limit. Only the copy of the defines is changed.
 FORMAL_EDIT_ras_repair := sed -i 's/^`define LFE_VA_W .*/`define LFE_VA_W 8/' lfe_defs.vh &&
+
+# Next-PC select is proved with a history ring of 512 bits, still longer than the longest
+# history (256 bits), because reading the full ring takes most of the proof's time.
+FORMAL_EDIT_npc_redirect := \
+  sed -i 's/^`define LFE_GHIST_LEN .*/`define LFE_GHIST_LEN 512/' lfe_defs.vh && \
+  grep -q '^`define LFE_GHIST_LEN 512$$' lfe_defs.vh && \
+  sed -i 's/^`define LFE_GHIST_PTR_W .*/`define LFE_GHIST_PTR_W 9/' lfe_defs.vh && \
+  grep -q '^`define LFE_GHIST_PTR_W 9$$' lfe_defs.vh &&
 
 # The trace cache is proved with 2 sets of 8 ways, 16-bit addresses and I-cache locations of
 # 2 set bits and 1 way bit, and its RAMs as flops. The edits of the copies are checked, so
