@@ -8,7 +8,7 @@ FORMAL_OUT := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 1200
 
 FORMAL_PROOFS := ftq_order tfill_kill tcache_inval predecode_first uopq_first ras_repair \
-  npc_redirect
+  npc_redirect fetch_redirect
 
 FORMAL_FILES_ftq_order := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_ftq.v)
 FORMAL_FILES_tfill_kill := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh \
@@ -23,12 +23,14 @@ FORMAL_FILES_uopq_first := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_uopq.v)
 FORMAL_FILES_ras_repair := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_ras_apply.v \
   lfe_ras_find.v lfe_ras.v)
 
-# Next-PC select takes the RAM wrapper's stand-in with free read data.
+# The redirect-bound proofs take the RAM wrapper's stand-in with free read data.
 FORMAL_RAM_FREE := $(addprefix $(FORMAL_DIR)/,free_value.sv ram_free.sv)
 FORMAL_FILES_npc_redirect := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_fold.vh \
   lfe_tage_hash.v lfe_tage_train.v lfe_tage.v lfe_bank_arb.v lfe_itt.v lfe_btb_update.v \
   lfe_btb.v lfe_ras_find.v lfe_ras_acts.v lfe_ras_apply.v lfe_ras.v lfe_hist.v lfe_npc_p1.v \
   lfe_npc_trn.v lfe_ubtb.v lfe_npc.v) $(FORMAL_RAM_FREE)
+FORMAL_FILES_fetch_redirect := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_fseq.v lfe_itlb.v \
+  lfe_pfetch.v lfe_icache_fill.v lfe_icache.v) $(FORMAL_RAM_FREE)
 
 # The return stack is proved with 8-bit addresses, because 64-bit ones leave the solver
 # undecided within the time limit. Only the copy of the defines is changed.
