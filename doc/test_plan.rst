@@ -844,12 +844,24 @@ Proof                Unit and size      What it proves                          
 ``ras_repair``       ``lfe_ras``,       top and depth equal the stack rebuilt     bounded, 5 cycles
                      8-bit addresses    from the committed blocks and the         (``smtbmc``)
                                         correct path's actions
+``npc_redirect``     ``lfe_npc``,       a repair's lookup reaches every           bounded, 3 cycles
+                     arrays cut,        predictor array with priority, and its    from a free state
+                     512-bit history    block is offered to the FTQ two cycles    (``smtbmc``)
+                                        later
+``fetch_redirect``   ``lfe_fseq``,      the first block after a flush is taken    bounded, 7 cycles
+                     ``lfe_itlb``,      by F0 when offered (fails), a taken       from a free state
+                     ``lfe_icache``,    window block reaches predecode two        (``smtbmc``)
+                     arrays cut         cycles later, and a trace block is read
+                                        when offered and decoded in the next
+                                        cycle
 ===================  =================  ========================================  =================
 
-A bounded depth counts cycles from the first, in which reset is asserted. Induction covers
-every reachable state. ``make formal`` took 4 minutes 17 seconds (84, 25, 34, 18, 13 and 79
-seconds for the six proofs, in table order) on a machine with a load average near 25, so it is
-part of ``make ci``.
+A bounded depth counts cycles from the first, in which reset is asserted, except in
+``npc_redirect`` and ``fetch_redirect``, which start from a free state ("Redirect bound",
+below). Induction covers every reachable state. ``make formal`` took 11 minutes 36 seconds (131,
+26, 44, 19, 13, 75, 198 and 190 seconds for the eight proofs, in table order) on a machine with
+a load average near 23, so it is part of ``make ci``. It fails there on ``fetch_redirect`` until
+the I-cache install described in "Redirect bound" is resolved.
 
 Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
 its proof: for ``ftq_order`` a commit taken without checking the fetch pointer, an At at slot 0
@@ -860,7 +872,9 @@ in that cycle, a data write that sets the valid bit in a kill cycle, valid bits 
 kills, and a write in progress that a kill of its own source does not cancel; for
 ``predecode_first`` a group emitted only in the second cycle of a bundle; for ``uopq_first``
 an output register loaded only while rename is ready; for ``ras_repair`` a repair that restores
-the depth without applying the block's actions again. The faults of ``tfill_kill``,
+the depth without applying the block's actions again; for ``npc_redirect`` a repair that leaves
+its lookup to be issued again; for ``fetch_redirect`` an I-cache hit taken only on a retry, and
+a trace bypass that waits for an unfetched entry. The faults of ``tfill_kill``,
 ``tcache_inval``, ``predecode_first`` and ``uopq_first`` were run as bounded proofs of 9, 12, 6
 and 6 cycles, which gave a trace for each. Leaving the change vector out of the fetch read's stop bit does
 not fail ``tcache_inval``, because a kill or clear in the read cycle already clears the valid
@@ -1004,46 +1018,106 @@ makes the property inductive at depth 2.
 Redirect bound
 ~~~~~~~~~~~~~~
 
-The bound on the first micro-op after a redirect is not proved. It is stated at the ports of
-``lfe_top``, and the whole path is far beyond these tools at any size the design allows. We
-split it instead into one latency per unit along the I-cache-hit path of *Larawag-IFU
-microarchitecture*, "Pipeline", under the specification's preconditions (rename ready, ITLB and
-I-cache hits, the FTQ not full of entries older than the redirect point):
+The bound on the first micro-op after a redirect is stated at the ports of ``lfe_top``, and the
+whole path is far beyond these tools. We split it into one step per unit along *Larawag-IFU
+microarchitecture*, "Pipeline" and "Trace delivery", and prove each step on its own units under
+the specification's preconditions: rename is ready, no further redirect comes before the first
+micro-op, the FTQ has room for the block, and the block hits (in the ITLB and the I-cache, or
+in the trace cache). Cycle n ends at edge n, and the back-end redirect is sampled at edge 0.
 
-====================  ============================  =================================  =============
-Step                  Units                         Latency                            Proved
-====================  ============================  =================================  =============
-redirect to repair    ``lfe_ftq``                   repair in the cycle after the      ``ftq_order``
-                                                    redirect is sampled
-repair to FTQ write   ``lfe_npc``                   P0 and P1 in the next two cycles,  no
-                                                    entry written at the end of P1
-FTQ write to fetch    ``lfe_ftq``                   entry offered in the next cycle,   ``ftq_order``
-                                                    room for the write
-fetch to bundle       ``lfe_fseq``, ``lfe_itlb``,   F0 and F1                          no
-                      ``lfe_icache``
-bundle to group       ``lfe_predecode``             F2                                 ``predecode_first``
-group to rename       ``lfe_decode``,               F3, output register, transfer at   ``uopq_first``
-                      ``lfe_uopq``                  the next edge
-====================  ============================  =================================  =============
+For an I-cache hit:
 
-The latencies add up to the 8 cycles of the limit, because each step starts in the cycle after
-the previous one ends and the steps pass one block along without waiting on each other. Four
-steps are proved. ``ftq_order`` shows, in every reachable state of a 5-entry FTQ, that
-``rep_valid`` is asserted exactly in the cycle after a back-end redirect is registered,
-``fetch_valid`` exactly while an unfetched entry exists and no repair is applied, and
-``bpu_wr_ready`` exactly while the FTQ is not full and no repair is applied.
-``predecode_first`` shows that the first bundle after a flush gives its group in the next
-cycle, and ``uopq_first`` that the first group written into the micro-op queue after a flush
-is on ``m_uop_valid`` in the next cycle with its first micro-op in lane 0, so it transfers at
-the next edge while rename is ready. Decode has no register on this step. The two remaining
-steps depend on arrays: P0 and P1 on the BTB, ITT, TAGE, return-stack and trace tag arrays
-accepting the first lookup after a repair, and F0 and F1 on the ITLB and the I-cache macros
-answering with a hit. A proof of each would need its arrays cut at their ports and their
-answers assumed, and these harnesses are not written. The trace-hit path also passes the trace
-cache's write hold and the bypass read, which are not proved either. The bound is measured
-instead on every redirect of every top-level run, where the testbench checks the limits of
-*Larawag-IFU interface specification*, "Redirect bound", and ``make measure`` reports the
-largest count.
+=====  ===================================================  ==================  ==================
+Cycle  Step                                                 Units               Proof
+=====  ===================================================  ==================  ==================
+1      the FTQ truncates the named entry and drives the     ``lfe_ftq``         ``ftq_order``
+       repair
+2, 3   P0 and P1 of the repaired block, which is offered    ``lfe_npc``         ``npc_redirect``
+       to the FTQ in cycle 3 and written at edge 3
+4      the FTQ offers the block, and F0 looks up the ITLB   ``lfe_ftq``,        ``ftq_order``,
+       and sends the I-cache request                        ``lfe_fseq``,       ``fetch_redirect``
+                                                            ``lfe_itlb``,       (fails)
+                                                            ``lfe_icache``
+5      F1 hits and pushes the first window into the fetch   ``lfe_icache``,     ``fetch_redirect``
+       buffer                                               ``lfe_fseq``
+6      F2 registers the first group                         ``lfe_predecode``   ``predecode_first``
+7      F3 decodes the group into the queue's output         ``lfe_decode``,     ``uopq_first``
+       register                                             ``lfe_uopq``
+8      the first micro-op transfers at edge 8               ``lfe_uopq``        ``uopq_first``
+=====  ===================================================  ==================  ==================
+
+For a trace hit:
+
+=====  ===================================================  ==================  ==================
+Cycle  Step                                                 Units               Proof
+=====  ===================================================  ==================  ==================
+1      the FTQ truncates the named entry and drives the     ``lfe_ftq``         ``ftq_order``
+       repair
+2, 3   P0 and P1 select the trace line, and the block is    ``lfe_npc``,        ``npc_redirect``,
+       offered to the FTQ in cycle 3. No entry is left      ``lfe_ftq``,        ``ftq_order``,
+       unfetched, so fetch reads the line in the same       ``lfe_fseq``        ``fetch_redirect``
+       cycle through the bypass
+4      the trace group goes to the trace decoder and into   ``lfe_fseq``,       ``fetch_redirect``,
+       the queue's output register                          ``lfe_uopq``        ``uopq_first``
+5      the first micro-op transfers at edge 5               ``lfe_uopq``        ``uopq_first``
+=====  ===================================================  ==================  ==================
+
+Each step starts in the cycle after the previous one ends and hands on exactly one block, so the
+steps add up to 8 cycles for an I-cache hit and 5 for a trace hit, the specification's limits.
+The proofs meet as follows:
+
+* ``ftq_order`` shows that ``rep_valid`` is asserted in the cycle after a back-end redirect is
+  registered, that ``fetch_valid`` is asserted exactly while an unfetched entry exists and no
+  repair is applied, and that ``bpu_wr_ready`` is asserted exactly while the FTQ is not full and
+  no repair is applied. A redirect names a fetched entry, so after the repair the block written
+  at edge 3 is the only unfetched entry. It is offered in cycle 4, or, as a trace block, taken
+  through the bypass in cycle 3.
+* ``npc_redirect`` shows that the repair's lookup goes to the BTB, TAGE, ITT and trace tags with
+  ``lk_prio`` in cycle 1, that none of the predictor units refuses it, and that
+  ``ftq_wr_valid`` is asserted in cycle 3 with the repair target as the block's start. A P1
+  override of that block does not hold it back.
+* ``fetch_redirect`` assumes what ``predecode_first`` and ``uopq_first`` show for the cycles
+  after a flush: until fetch takes a block, F3 holds nothing and every queue entry is free.
+  It shows that F0 takes the first block in the cycle it is offered (this fails, see below),
+  that a window block taken by F0 is at the head of the fetch buffer two cycles later, as the
+  first window, with its start and no fault, and that a trace block is read in the cycle it is
+  offered and gives lane 0 to the trace decoder in the next cycle.
+* ``predecode_first`` and ``uopq_first`` take that bundle and that group as the first after a
+  flush.
+
+``npc_redirect`` and ``fetch_redirect`` replace the RAM wrapper with a stand-in
+(``formal/ram_free.sv``) whose read returns a free value, held until the next read, so the
+predictor arrays, the trace tags and the I-cache tags and data may hold anything. The copy of
+the defines for ``npc_redirect`` sets a history ring of 512 bits, still longer than the longest
+history (256 bits), because elaborating the update of the full ring took most of the proof's
+time. Both start from a free state: reset is held off, and every register, including the ITLB
+entries and the I-cache valid bits, may hold any value in the first cycle. The properties span a
+repair or flush and the few cycles after it, so a bounded run from a free state covers a repair
+or flush in every reachable state, and in states that cannot be reached as well. A failure must
+therefore be checked for reachability before it is taken as a design error. ``fetch_redirect``
+runs 7 cycles, which covers an FTQ offer up to 4 cycles after the flush, and so the offer in
+cycle 4 of the I-cache path.
+
+The hits are assumed where the unit decides them: the ITLB answers the block's F0 lookup with
+``lk_hit``, the I-cache finds the window in F1 (a valid way whose tag matches), and the trace
+cache answers the read with ``rd_ok``. The last is the specification's definition of a trace-hit
+redirect, whose first micro-op is written from the trace cache. Whether the line selected in
+P1 is still intact when it is read, which the trace cache's write hold ensures, decides only
+whether a redirect counts as a trace hit, and it is not proved. A trace block delivers 1 to 8
+micro-ops, as every trace entry of the FTQ does. Every other input is free, including fills,
+prefetches, invalidations, fences, walks and kills.
+
+``fetch_redirect`` fails because F0 can wait for an I-cache install. The I-cache installs a
+completed fill through the macro port that serves fetch, and ``req_ready`` is low in an install
+cycle. When a fill that has nothing to do with the redirect (a wrong-path miss or a prefetch)
+completes so that it is installed in cycle 4, F0 takes the block one cycle later for each
+install, and the first micro-op transfers after 9 cycles or more. The counterexample starts
+from a free state, but the state it needs, a completed fill waiting to be installed, arises
+whenever a fill's last beat arrives, whatever the FTQ holds. The other properties of the proof
+hold in all 7 cycles (the run goes on after the first failure), so this is the only step of
+the bound that is not proved. The top-level check grants the miss allowance for every fill
+that completes between a redirect and its first micro-op, so it does not flag this case, and
+``make measure`` reports the largest count over redirects with no fill in flight.
 
 Coverage
 --------

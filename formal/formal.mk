@@ -4,7 +4,8 @@ SBY ?= sby
 FORMAL_DIR := formal
 FORMAL_OUT := $(BUILD)/formal
 # make ci runs the proofs beside the tests and the planted faults, which slow each proof up to
-# four times, so the limit is well above a proof's 80 s on an idle machine.
+# four times, so the limit is well above the longest proof's 200 s on a machine with a load
+# near 23.
 FORMAL_TIMEOUT ?= 1200
 
 FORMAL_PROOFS := ftq_order tfill_kill tcache_inval predecode_first uopq_first ras_repair \
@@ -37,7 +38,7 @@ FORMAL_FILES_fetch_redirect := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_fseq.v lf
 FORMAL_EDIT_ras_repair := sed -i 's/^`define LFE_VA_W .*/`define LFE_VA_W 8/' lfe_defs.vh &&
 
 # Next-PC select is proved with a history ring of 512 bits, still longer than the longest
-# history (256 bits), because reading the full ring takes most of the proof's time.
+# history (256 bits), because elaborating the update of the full ring takes most of the time.
 FORMAL_EDIT_npc_redirect := \
   sed -i 's/^`define LFE_GHIST_LEN .*/`define LFE_GHIST_LEN 512/' lfe_defs.vh && \
   grep -q '^`define LFE_GHIST_LEN 512$$' lfe_defs.vh && \
