@@ -1111,13 +1111,18 @@ prefetches, invalidations, fences, walks and kills.
 completed fill through the macro port that serves fetch, and ``req_ready`` is low in an install
 cycle. When a fill that has nothing to do with the redirect (a wrong-path miss or a prefetch)
 completes so that it is installed in cycle 4, F0 takes the block one cycle later for each
-install, and the first micro-op transfers after 9 cycles or more. The counterexample starts
-from a free state, but the state it needs, a completed fill waiting to be installed, arises
-whenever a fill's last beat arrives, whatever the FTQ holds. The other properties of the proof
-hold in all 7 cycles (the run goes on after the first failure), so this is the only step of
-the bound that is not proved. The top-level check grants the miss allowance for every fill
-that completes between a redirect and its first micro-op, so it does not flag this case, and
-``make measure`` reports the largest count over redirects with no fill in flight.
+install, and the first micro-op transfers after 9 cycles or more. The counterexample starts from
+a free state. A copy of the harness that starts from reset and keeps the AXI read rules (a
+response only for an accepted read, two beats, the second with ``rlast``) reached the same wait
+in the sixth cycle after reset: a miss found in F1 one cycle before a repair sends its read in
+the repair cycle, the L2 returns both beats in the next two cycles, an invalidation probe holds
+the install for one cycle, and the install falls in F0 of the repaired block, three cycles after
+the repair. That block's window is not yet in the I-cache there, which only needs an earlier
+fill of its line. The other properties of the proof hold in all 7 cycles (the run goes on after
+the first failure), so this is the only step of the bound that is not proved. The top-level
+check grants the miss allowance for every fill that completes between a redirect and its first
+micro-op, so it does not flag this case, and ``make measure`` reports the largest count over
+redirects with no fill in flight.
 
 Coverage
 --------
