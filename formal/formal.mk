@@ -4,25 +4,46 @@ SBY ?= sby
 FORMAL_DIR := formal
 FORMAL_OUT := $(BUILD)/formal
 # make ci runs the proofs beside the tests and the planted faults, which slow each proof up to
-# four times, so the limit is well above a proof's 80 s on an idle machine.
+# four times, so the limit is well above the longest proof's 200 s on a machine with a load
+# near 23.
 FORMAL_TIMEOUT ?= 1200
 
-FORMAL_PROOFS := ftq_order tfill_kill tcache_inval predecode_first uopq_first ras_repair
+FORMAL_PROOFS := ftq_order tfill_kill tcache_inval predecode_first uopq_first ras_repair \
+  npc_redirect fetch_redirect
 
 FORMAL_FILES_ftq_order := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_ftq.v)
 FORMAL_FILES_tfill_kill := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh \
   lfe_tfill_lane.v lfe_tfill_queue.v lfe_tfill.v)
 FORMAL_FILES_tcache_inval := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_tcache_desc.vh \
   lfe_ram_1rw.v lfe_tcache_lookup.v lfe_tcache_select.v lfe_tcache_write.v lfe_tcache.v)
+FORMAL_FILES_tfill_kill += $(FORMAL_DIR)/trace_marks.svh
+FORMAL_FILES_tcache_inval += $(FORMAL_DIR)/trace_marks.svh
 FORMAL_FILES_predecode_first := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_rvc_expand.v \
   lfe_predecode.v)
 FORMAL_FILES_uopq_first := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_uopq.v)
 FORMAL_FILES_ras_repair := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_ras_apply.v \
   lfe_ras_find.v lfe_ras.v)
 
+# The redirect-bound proofs take the RAM wrapper's stand-in with free read data.
+FORMAL_RAM_FREE := $(addprefix $(FORMAL_DIR)/,free_value.sv ram_free.sv)
+FORMAL_FILES_npc_redirect := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_fold.vh \
+  lfe_tage_hash.v lfe_tage_train.v lfe_tage.v lfe_bank_arb.v lfe_itt.v lfe_btb_update.v \
+  lfe_btb.v lfe_ras_find.v lfe_ras_acts.v lfe_ras_apply.v lfe_ras.v lfe_hist.v lfe_npc_p1.v \
+  lfe_npc_trn.v lfe_ubtb.v lfe_npc.v) $(FORMAL_RAM_FREE)
+FORMAL_FILES_fetch_redirect := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_fseq.v lfe_itlb.v \
+  lfe_pfetch.v lfe_icache_fill.v lfe_icache.v) $(FORMAL_RAM_FREE)
+
 # The return stack is proved with 8-bit addresses, because 64-bit ones leave the solver
 # undecided within the time limit. Only the copy of the defines is changed.
 FORMAL_EDIT_ras_repair := sed -i 's/^`define LFE_VA_W .*/`define LFE_VA_W 8/' lfe_defs.vh &&
+
+# Next-PC select is proved with a history ring of 512 bits, still longer than the longest
+# history (256 bits), because elaborating the update of the full ring takes most of the time.
+FORMAL_EDIT_npc_redirect := \
+  sed -i 's/^`define LFE_GHIST_LEN .*/`define LFE_GHIST_LEN 512/' lfe_defs.vh && \
+  grep -q '^`define LFE_GHIST_LEN 512$$' lfe_defs.vh && \
+  sed -i 's/^`define LFE_GHIST_PTR_W .*/`define LFE_GHIST_PTR_W 9/' lfe_defs.vh && \
+  grep -q '^`define LFE_GHIST_PTR_W 9$$' lfe_defs.vh &&
 
 # The trace cache is proved with 2 sets of 8 ways, 16-bit addresses and I-cache locations of
 # 2 set bits and 1 way bit, and its RAMs as flops. The edits of the copies are checked, so
