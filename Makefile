@@ -30,7 +30,7 @@ lint-slang:
 	$(SLANG) -q --top $(TOP) -I$(RTL_DIR) -F $(RTL_F) -F $(SIM_F) -F $(CHK_F)
 
 # TESTS
-test: test-units test-regs test-top test-sim2
+test: test-units test-regs test-top test-rand test-sim2
 
 test-units: test-ftq test-npc test-ras test-icache test-predecode test-bpu test-tcache
 

@@ -538,11 +538,12 @@ Two features are drawn per seed, each with a probability of one half:
   form (all, by address, by ASID, by both) is drawn at run time.
 
 The seeds are listed in ``dv/tests/cases/rand_seeds.txt``, one line each, with the plusargs of
-their runs. ``test-top`` runs every seed as ``rand_<seed>`` with the trace cache on and as
-``rand_<seed>_tctoggle`` with ``+tc_toggle_per_mille=5``, with the seed also as the simulator's
-seed. ``make test-rand`` runs these runs alone. A third of the seeds add back-pressure to the
-default knobs: rename held at random or in periodic stalls, long or short L2 latency, a slow
-AR channel, gaps between R beats, and a slow walker. Rename must be ready through at least one
+their runs. ``make test-rand``, part of ``make test``, runs every seed as ``rand_<seed>`` with
+the trace cache on and as ``rand_<seed>_tctoggle`` with ``+tc_toggle_per_mille=5``, with the
+seed also as the simulator's seed. They are kept out of ``test-top``, so that a planted fault
+run against ``test-top`` does not repeat them. A third of the seeds add back-pressure to the
+default knobs: rename held at random or in periodic stalls, long or short L2 latency, a slow AR
+channel, gaps between R beats, and a slow walker. Rename must be ready through at least one
 whole redirect, because a run fails unless it checked the redirect bound at least once.
 
 The table gives what each seed drew and the outcome of its two runs. The instruction counts are
