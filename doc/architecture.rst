@@ -588,7 +588,10 @@ point. The actions of an entry in its FTQ form are:
   last slot in a trace entry, ``END`` in a window entry).
 
 The last rule covers an After at a call or return, and an At just behind an embedded call,
-where the FTQ rewrites the exit as ``NONE`` although the instruction executed. The action of a
+where the FTQ rewrites the exit as ``NONE`` although the instruction executed. It relies on the
+records of a window entry naming only decoded transfers, which the FTQ ensures at a decode
+redirect (`lfe_ftq`_), because a record that the bytes no longer hold would apply the action of
+an instruction that was never executed. The action of a
 Branch (``rep_ras_op``) pushes ``rep_ras_addr``, its end address. Every other push takes its
 address from the named block's own buffer entry in push order, which the restore leaves
 intact, so the FTQ stores no return addresses. A repair that names no entry, and a name
@@ -872,7 +875,14 @@ decode At     ``P``           0              NONE      instruction's PC    yes, 
 only. Records after the redirect point are dropped: in a window entry those that end after the
 new ``END``, in a trace entry those at or after the new ``TLEN``, which is the slot plus one
 (Branch, After) or the slot (At). The kept record of the redirecting instruction keeps its
-predicted direction. ``HBITS`` and ``HCNT`` become the pairs the repair appends: in a trace
+predicted direction.
+
+A decode redirect also drops the records of a window entry that the decoded bytes contradict.
+It keeps a conditional, and a record at the new ``END`` whose kind is predecode's kind (a
+decode At keeps only conditionals). A record of another kind would be a transfer that the
+predictor expected but predecode did not find, for example a return that self-modifying code or
+a page switch replaced. Such a record would otherwise give its return-stack action to a later
+repair that cuts the entry behind it, or to the commit. ``HBITS`` and ``HCNT`` become the pairs the repair appends: in a trace
 entry the kept taken records before the slot, in program order, then in both kinds the
 resolved pair of a Branch that is kept taken (``rep_hist_cnt``, ``rep_hist_bits``). The entry's
 fall-through becomes the instruction's end address, ``pc`` plus 2 or 4, or for a decode redirect

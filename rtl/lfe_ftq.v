@@ -336,14 +336,23 @@ module lfe_ftq #(
   wire [SLOT_W-1:0] slot_plus_one = rep_slot + {{(SLOT_W - 1) {1'b0}}, 1'b1};
   wire [SLOT_W-1:0] fix_len = rep_at ? rep_slot : slot_plus_one;
 
+  // A decode redirect also drops every record that the decoded bytes contradict, because a
+  // later After or At at the record's instruction would apply its stale return-stack action.
+  // A conditional is kept, and so is a record at the new end of predecode's own kind.
   reg [XRECS*XREC_W-1:0] fix_xrec;
   reg [XRECS-1:0] pre_taken;  // kept taken records before the redirect slot
+  reg [XFER_W-1:0] rec_kind;
+  reg rec_decoded;
   integer r;
 
   always @* begin
     fix_xrec  = rep_entry[`LFE_BLK_XREC_LSB+:XRECS*XREC_W];
     pre_taken = {XRECS{1'b0}};
     for (r = 0; r < XRECS; r = r + 1) begin
+      rec_kind = fix_xrec[r*XREC_W+`LFE_XREC_KIND_LSB+:XFER_W];
+      rec_decoded = (rec_kind == `LFE_XFER_COND) ||
+                    (!dec_rdr_at && (rec_kind == dec_rdr_kind) &&
+                     (fix_xrec[r*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W] == fix_end));
       if (rep_trace) begin
         if ({1'b0, fix_xrec[r*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W]} >= {2'b0, fix_len}) begin
           fix_xrec[r*XREC_W+`LFE_XREC_VALID_BIT] = 1'b0;
@@ -351,7 +360,8 @@ module lfe_ftq #(
         pre_taken[r] = fix_xrec[r*XREC_W+`LFE_XREC_VALID_BIT] &&
                        fix_xrec[r*XREC_W+`LFE_XREC_TAKEN_BIT] &&
                        (fix_xrec[r*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W] < {1'b0, rep_slot});
-      end else if (fix_xrec[r*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W] > fix_end) begin
+      end else if ((fix_xrec[r*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W] > fix_end) ||
+                   (dec_rep && !rec_decoded)) begin
         fix_xrec[r*XREC_W+`LFE_XREC_VALID_BIT] = 1'b0;
       end
     end

@@ -184,6 +184,22 @@ package lfe_ftq_model_pkg;
     return result;
   endfunction
 
+  // After a decode redirect a window entry keeps only the records that the decoded bytes
+  // allow: conditionals, and a record at the new end of predecode's kind.
+  function automatic blk_t with_decoded_records(blk_t blk, int new_end, logic at,
+                                                logic [`LFE_XFER_W-1:0] kind);
+    blk_t result = blk;
+    if (blk_trace(blk)) return blk;
+    for (int r = 0; r < `LFE_XRECS; r++) begin
+      logic [`LFE_XREC_W-1:0] rec = blk_xrec(blk, r);
+      logic [`LFE_XFER_W-1:0] rec_kind = rec[`LFE_XREC_KIND_LSB+:`LFE_XFER_W];
+      if (rec_kind != `LFE_XFER_COND && (at || rec_kind != kind || xrec_pos(rec) != new_end)) begin
+        result[`LFE_BLK_XREC_LSB+r*`LFE_XREC_W+`LFE_XREC_VALID_BIT] = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
   // Pairs reapplied by a repair at a slot: a trace entry's kept taken records before the
   // slot, in program order, then the kept redirecting transfer when it is taken.
   function automatic void repair_pairs(blk_t blk, int slot, logic taken,
@@ -345,13 +361,16 @@ package lfe_ftq_model_pkg;
       logic [`LFE_BLK_HCNT_W-1:0] count;
       logic [`LFE_BLK_HBITS_W-1:0] pairs;
       if (in.dec_at) begin
-        return with_cut(with_exit(blk, `LFE_HOFF_W'(at_end), 1'b0, `LFE_XFER_NONE, in.dec_target),
-                        at_end, 0, '0, '0);
+        return with_decoded_records(
+            with_cut(with_exit(blk, `LFE_HOFF_W'(at_end), 1'b0, `LFE_XFER_NONE, in.dec_target),
+                     at_end, 0, '0, '0), at_end, 1'b1, `LFE_XFER_NONE);
       end
       repair_pairs(blk, int'(in.dec_slot), in.dec_taken, history_bits(end_addr, in.dec_target),
                    count, pairs);
-      return with_cut(with_exit(blk, in.dec_end_hoff, in.dec_taken, in.dec_kind, in.dec_target),
-                      int'(in.dec_end_hoff), 0, count, pairs);
+      return with_decoded_records(
+          with_cut(with_exit(blk, in.dec_end_hoff, in.dec_taken, in.dec_kind, in.dec_target),
+                   int'(in.dec_end_hoff), 0, count, pairs), int'(in.dec_end_hoff), 1'b0,
+          in.dec_kind);
     endfunction
 
     function blk_t decode_training(blk_t blk, inputs_t in);
