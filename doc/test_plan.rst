@@ -319,10 +319,11 @@ Program or run      Case
 Directed cases
 ~~~~~~~~~~~~~~
 
-Six directed runs drive cases of the design review that need the trace cache, the return stack
-with its buffer, or a full FTQ. Each has a program of its own, which runs only in that run,
-its ``_tctoggle`` variant and its run in the second simulator, and each fails unless it
-reached the cover named in the last column.
+Seven directed runs drive cases of the design review that need the trace cache, the return
+stack with its buffer, or a full FTQ, and one case that the random programs found. Each has a
+program of its own, which runs only in that run, its ``_tctoggle`` variant and its run in the
+second simulator, and each fails unless it reached the cover named in the last column, where
+one is named.
 
 =======================  ==============  ==========================================  ===========================
 Run                      Program         Case and check                              Required cover
@@ -373,6 +374,14 @@ Run                      Program         Case and check                         
                                          fills must stop, checked by
                                          ``lfe_obs_tcache`` and ``lfe_obs_tfill``
                                          (below).
+``ret_patch``            ``retpatch``    A return that ends its window and was       none
+                                         predicted six times is patched into an
+                                         ``addi`` before fence.i, so predecode
+                                         finds no transfer where the predictor has
+                                         a return, and the block runs on to a
+                                         return in the next window. The return
+                                         stack must equal the correct path's after
+                                         every redirect (``+require_ras_checks``).
 =======================  ==============  ==========================================  ===========================
 
 ``nt_branch_end`` cannot see the fill unit's open line from the ports, so its cover takes the
