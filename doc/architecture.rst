@@ -1973,9 +1973,8 @@ each is stated in detail in the unit section named.
 
 The fill, invalidation, fence.i and kill protocol, with these trace-side rules, is model-checked
 as described in *Model checking of the fill and kill protocol* (``doc/model_results.rst``).
-The cycle model keeps an earlier trace writer, which read the tag array in a step of its own
-before the tag write. The built writer chooses its way from flops and writes beside a lookup,
-and that order has not been model-checked.
+The cycle model follows the built writer, which chooses its way from flops, writes the tag
+beside a lookup and waits for ``lk_prio`` and the write hold, and it found no counterexample.
 
 RAMs
 ----

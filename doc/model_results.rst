@@ -45,24 +45,37 @@ Cycle model
 -----------
 
 ``model/lfe_fill_pipe.m`` takes one clock cycle per step. The step's parameters are the
-inputs of the cycle (a new fetch request, one R beat, the victim way of an allocation, and a
-choice for the followed group), and stores happen between edges. It holds F0, F1 (arrays or a
-forwarded half), F2, F3, the fill unit's group register, its open line and write queue, the
-trace cache's tag read, tag write and data write, and the trace array, with only these
-stalls:
+inputs of the cycle (a new fetch request, one R beat, the victim way of an allocation, a
+choice for the followed group, and a busy tag port), and stores happen between edges. It
+holds F0, F1 (arrays or a forwarded half), F2, F3, the fill unit's group register, its open
+line and write queue, the trace cache's tag write and data write, and the trace array, with
+only these stalls:
 
 - F0 and fence.i are held in an install cycle.
 - A miss in F1 cancels the request in F0 and re-issues the missed one.
 - An install is held while the invalidation probe is in its second cycle.
 - An invalidation is held while an install is ready.
 - A line can stay open, and wait in the write queue, for any number of cycles.
-- The tag read waits while a first lookup after a repair takes the tag port, and such a
-  lookup in the cycle of the tag write sends the line back to the read.
+- The tag write waits while the tag port is busy, which is a cycle with ``lk_prio`` or a
+  cycle of the write hold. A lookup without ``lk_prio`` goes ahead beside the tag write and
+  does not delay it.
 - The data write waits for a cycle without a fetch read. Any kill in its cycle holds the valid
   bit, and the write is then repeated unless the kill named the line's source.
 
 It also checks that groups leave F1 in request order, with none skipped or repeated across
 miss re-issue.
+
+The end of the write hold depends on P1 and on fetch reads, which the model does not hold,
+so the busy port is an input of every cycle in the tag write step. Any run of busy cycles
+can occur, which covers every hold and also runs that the RTL cannot make (a single busy
+cycle). A version with the hold as a flop, started by ``lk_prio`` and ended at a cycle of the
+model's choice, had passed 3.6 million states without error when it was stopped after 616 s
+at a load average of about 23. It is not run by ``make model``.
+
+The tag write clears the valid bit of the way it writes, also in a cycle that cancels the
+line. The way is chosen from flops, and the model lets it be the way of the valid trace line
+or another way. In the second case the old line leaves the model when the new one is
+written.
 
 The trace side follows the order of ``lfe_tfill`` and ``lfe_tcache``. For a group in F3 in
 cycle c that ends its line in the scan, it is as follows, one cycle per step at best.
@@ -86,22 +99,22 @@ cycle c that ends its line in the scan, it is as follows, one cycle per step at 
    * - Write queue
      - from c + 2
      - the line is not offered in that cycle and leaves the queue without a write
-   * - Tag read
-     - c + 3
-     - the write is cancelled (``wr_abort``)
    * - Tag write
-     - c + 4
-     - the write is cancelled, and the tag is still written, leaving its way invalid
+     - from c + 3
+     - the write is cancelled (``wr_abort``), and a tag write in that cycle still happens
+       and leaves its way invalid
    * - Data write
-     - c + 5
+     - from c + 4
      - no valid bit is set, and the write is cancelled
    * - Trace array
-     - from c + 6
+     - from c + 5
      - the line is cleared
 
 The valid bits are read by the P0 compare of a lookup and again by a fetch read in the cycle
 after the read (R + 1). Both reads see a state in which the trace invariant holds, so the model
-checks the valid bits rather than the reads.
+checks the valid bits rather than the reads. A lookup beside a tag write leaves the written
+way out of its P0 compare, and that way's valid bit stays clear from the end of the write
+cycle until the data write sets it, so neither read can find the new tag before its data.
 
 Sizes and results
 -----------------
@@ -150,10 +163,11 @@ What the models leave out
   no redirect, which the message model covers.
 - The cycle model leaves out every drop of a group or line on the trace side: a back-end
   flush of the group in the scan, a repair that drops the open line, a push into a full queue,
-  a kill of another source of the line, sfence.vma and the chicken bit. The I-cache part
-  never reads the trace side, so a drop leads to no state that is not also reached without
-  it. A run with these drops, and with a tag write over the valid trace line, reached the same
-  6,757,255 states.
+  a kill of another source of the line, a line whose name the set already holds, sfence.vma
+  and the chicken bit. The I-cache part never reads the trace side, so a drop leads to no
+  state that is not also reached without it. With the earlier writer, which read the tag
+  array in a step of its own, a run with these drops reached the same number of states as
+  one without them.
 - The fill unit's repair timing is therefore not modelled. After ``be_flush`` it closes no line
   for two cycles and drops or keeps the open line a cycle after the repair, and in that time
   the kill is compared with the line as in any other cycle.
@@ -178,8 +192,8 @@ Rules decided
 
 - The error of a fill is answered only after its last beat, and then exactly once.
 - The kill and fence.i compare every trace line, the fill unit's group register, the open
-  line, the queued lines and the write in progress (tag read, tag write and data write). A
-  data write in a kill cycle sets no valid bit.
+  line, the queued lines and the write in progress (tag write and data write). A data write
+  in a kill cycle sets no valid bit.
 - The kill and fence.i also act on a group moving from F1 to F2, from F2 to F3 and from F3
   into the fill unit in the same cycle. An unfit or forwarded group closes the open trace
   line and never enters one.
@@ -232,10 +246,10 @@ first.
        one ``resp_err`` after it, and a new AR on the following retry.
    * - Kill not compared with the write in progress (both models)
      - Message: A is installed, a lookup hits it, its line closes and leaves the queue for the
-       tag read-modify-write, the invalidation of A kills its way, and the write completes
-       with A's old bytes. Cycle: A's line is in the tag read-modify-write when a fill of C
-       with A's way as its victim installs, and the line is written with a source that now
-       holds C.
+       earlier writer's tag read-modify-write, the invalidation of A kills its way, and the
+       write completes with A's old bytes. Cycle: A's line is in that read-modify-write when a
+       fill of C with A's way as its victim installs, and the line is written with a source
+       that now holds C.
      - Top level: a loop in line A builds a trace line while fetch reads keep the data array
        busy, and an invalidation of A (in a second run, a fill that evicts A) is timed at
        each cycle of the write. Expected: no trace hit at the loop start after the kill until
@@ -282,11 +296,12 @@ first.
        and t + 2. Expected: the lookups in t + 1 and t + 2 miss and issue an AR, and the one
        in t may hit.
 
-No counterexample was found with the order of the built trace cache and fill unit. To show
-that the model reaches the scan and the writer's steps, it was run once with the kill compare
-removed from the scan, once with it removed from the tag read and tag write, and once with it
-removed from the data write together with the hold of the valid bit. Each run failed "trace sources name their
-bytes" within 23,017 states.
+No counterexample was found with the order of the built trace cache and fill unit, with the
+tag write beside lookups and the write hold. To show that the model reaches the scan and the
+writer's steps, copies of it were run with the kill compare removed from the scan, from the
+tag write, and from the data write together with the hold of the valid bit, and with the
+tag write's kill compare skipped in busy cycles (a hold that would also delay the cancel).
+Each copy failed "trace sources name their bytes" within 228,216 states.
 
 The bound checker of the trace cache asserts that every source of a valid line and of the
 line in progress is valid in the I-cache. That check cannot see a source whose way was refilled

@@ -39,10 +39,9 @@ type
   end;
 
   -- Where the followed group is: decode stages, the fill unit's group
-  -- register, its open line and write queue, then the writer's tag read, tag
-  -- write and data write.
-  Stage: enum { IDLE, F2, F3, SCAN, OPEN, QUEUED, TAG_READ, TAG_WRITE,
-                DATA_WRITE };
+  -- register, its open line and write queue, then the writer's tag write and
+  -- data write.
+  Stage: enum { IDLE, F2, F3, SCAN, OPEN, QUEUED, TAG_WRITE, DATA_WRITE };
 
   Source: record        -- 32 bytes read from the arrays, with their location
     line: Line;
@@ -189,18 +188,20 @@ end;
 
 -- ONE CLOCK CYCLE
 -- The parameters are the inputs of one cycle: a new fetch request, one R
--- beat, the victim way of an allocation, and the followed-group choice.
+-- beat, the victim way of an allocation, the followed-group choice, and
+-- whether lk_prio or the write hold keeps the writer off the tag port.
 ruleset fetch_go: boolean; fetch_line: Line;
         beat_go: boolean; beat_buffer: BufferId;
-        victim: Way; choice: boolean do
+        victim: Way; choice: boolean; tag_busy: boolean do
   rule "cycle"
     (fetch_go | fetch_line = 0)
     & (beat_go -> buffer[beat_buffer].state = READING)
     & (!beat_go -> beat_buffer = 0)
     & (victim = 0 | Allocates())
     & (choice -> ((stage = IDLE & f1.valid) | stage = SCAN | stage = OPEN
-                  | stage = QUEUED | stage = TAG_READ | stage = TAG_WRITE
-                  | stage = DATA_WRITE))
+                  | stage = QUEUED | stage = DATA_WRITE
+                  | (stage = TAG_WRITE & trace.valid & !tag_busy)))
+    & (tag_busy -> stage = TAG_WRITE)
   ==>
   var ready: boolean;
       installing: boolean;
@@ -221,6 +222,7 @@ ruleset fetch_go: boolean; fetch_line: Line;
       allocate: BufferId;
       lookup_line: Line;
       f0_accepted: boolean;
+      tag_write: boolean;
   begin
     -- INSTALL AND PORT SELECT
     -- An install waits while the invalidation probe owns its second cycle, so
@@ -328,13 +330,23 @@ ruleset fetch_go: boolean; fetch_line: Line;
     -- left out because the kill acts on each group alone. The kill and
     -- fence.i act on the group in every stage, also in the cycle in which it
     -- moves on. Without choice the group waits where the design lets it (open
-    -- line, queue, a first lookup after a repair on the tag port, a fetch
-    -- read on the data array), and a lookup in the tag write sends it back to
-    -- the read. Drops by repairs, a full queue, sfence.vma and the chicken
-    -- bit are left out, because the I-cache never reads the trace side, so a
-    -- drop reaches no state that is not reached without it.
+    -- line, queue, a fetch read on the data array). Drops by repairs, a full
+    -- queue, a name already in the set, sfence.vma and the chicken bit are
+    -- left out, because the I-cache never reads the trace side, so a drop
+    -- reaches no state that is not reached without it.
     if (trace.valid & Killed(kill, kill_slot, trace.source.slot))
        | accept_fence then
+      trace.valid := false;
+      undefine trace.source;
+    end;
+
+    -- A lookup without lk_prio goes ahead beside the tag write, so only
+    -- lk_prio and the write hold delay it. The hold is taken as any run of
+    -- busy cycles, because its end depends on P1 and fetch reads. The write
+    -- still happens in a cycle that cancels the line, and it clears the valid
+    -- bit of its way, which holds the trace line when choice is set.
+    tag_write := stage = TAG_WRITE & !tag_busy;
+    if tag_write & choice then
       trace.valid := false;
       undefine trace.source;
     end;
@@ -360,17 +372,11 @@ ruleset fetch_go: boolean; fetch_line: Line;
       end;
     case QUEUED:
       if choice then
-        stage := TAG_READ;
-      end;
-    case TAG_READ:
-      if choice then
         stage := TAG_WRITE;
       end;
     case TAG_WRITE:
-      if choice then
+      if tag_write then
         stage := DATA_WRITE;
-      else
-        stage := TAG_READ;
       end;
     -- Any kill in the cycle of the data write holds the valid bit, and the
     -- write is repeated unless the kill named the line's source.
