@@ -68,9 +68,10 @@ miss re-issue.
 The end of the write hold depends on P1 and on fetch reads, which are not modelled, so the
 busy port is a free input in every cycle of the tag write step. Any run of busy cycles can
 occur, which covers every hold and also runs that the RTL cannot make (a single busy
-cycle). A version with the hold as a flop, started by ``lk_prio`` and ended at a cycle of the
-model's choice, had passed 3.6 million states without error when it was stopped after 616 s
-at a load average of about 23. It is not run by ``make model``.
+cycle). A version run by hand kept the hold as a flop while the line is queued or waits for
+its tag write, set in the cycle after ``lk_prio`` and ended at a cycle of the model's choice.
+It found no error in 7,520,183 states and 1,122 s at a load average of 14 to 21, and it is
+not run by ``make model``.
 
 The tag write clears the valid bit of the way it writes, also in a cycle that cancels the
 line. The way is chosen from flops, and the model lets it be the way of the valid trace line
