@@ -81,18 +81,19 @@ It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the u
 of the FTQ, next-PC select, return stack, I-cache, predecode, predictor and trace cache, a
 compile of `sw/lfe_regs.h` against the register map and the specification's register table, and
 the top-level golden-stream tests in Verilator, with the trace-cache runs, a `TC_DISABLE` toggle
-variant of every directed run and the short forms of the integer kernel suite, and the programs
-and directed runs again in the second simulator), `elab` (the whole design read by synthesis, refusing latches, loops, undriven and
+variant of every directed run and the short forms of the integer kernel suite, 64 seeds of
+constrained-random programs each run twice (`test-rand`), and the programs and directed runs
+again in the second simulator), `elab` (the whole design read by synthesis, refusing latches, loops, undriven and
 multiply driven nets), `mutants` (the planted-fault table, deliberate test bugs each run on a
 copy of the RTL), `formal` (the SymbiYosys proofs of FTQ ordering, trace-line invalidation in
 the fill unit and the trace cache, the first group after a flush in predecode and the micro-op
-queue, and return-stack repair, listed in the test plan's "Proofs"). `make coverage` is not yet
-part of `make ci` (the known issue `coverage-not-in-ci`). It builds the Verilator testbenches of
-`test` again with line and cover-point coverage, runs the same runs and prints the line and
-branch coverage of the RTL per unit, with every `cover property` and its count (the test plan's
-"Coverage"). It fails below 90 % of the lines or of the branches of any unit, and on a required
-cover that was never reached. Each Verilator build uses `VL_JOBS` threads (4 by default), so a
-shared machine can pass `VL_JOBS=2`.
+queue, return-stack repair, and the redirect bound's steps in next-PC select and fetch, listed in
+the test plan's "Proofs"). `make coverage` is not yet part of `make ci` (the known issue
+`coverage-not-in-ci`). It builds the Verilator testbenches of `test` again with line and cover-point
+coverage, runs the same runs and prints the line and branch coverage of the RTL per unit, with every
+`cover property` and its count (the test plan's "Coverage"). It fails below 90 % of the lines or of
+the branches of any unit, and on a required cover that was never reached. Each Verilator build uses
+`VL_JOBS` threads (4 by default), so a shared machine can pass `VL_JOBS=2`.
 
 Outside CI:
 
@@ -212,6 +213,9 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-ratio`: after two rounds of changes the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`, accounting table below).
 - `lexer-miss-run`: `measure_lexer` takes 448,855 cycles (1.457 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule, the one kernel of the suite that drops; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
+- `rand_7`: the return-stack check fails after the Branch redirect of cycle 2,589 (golden 4146, branch at `0x4000002a`), depth 0 and top 0 against depth 1 and `0x80000454`, because P1 predicted a return at `0x4000001e` that the page switch to the other copy removed, and the decode redirect that corrected it left the pop on the return stack.
+- `rand_7_tctoggle`: the same return-stack failure as `rand_7`, after the redirects of cycles 2,644 and 10,303 (golden 4146 and 15076).
+- `rand_61`: the return-stack check fails after the At replay of cycle 7,246 (golden 8326, `0x80000588`), depth 0 against depth 1 and `0x80000476`, because the `c.jr ra` at `0x80000586` was patched to `c.nop` before fence.i and the repair of the block that the predictor still ended in a return there left its pop on the return stack.
 - `tc_callloop_tcoff`: the hot phase of `tccall` takes 381 P1 overrides against its limit of 103, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls; its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, which is the probable cause and is not proven.
 - `bpu-embedded_calls`: the run never holds 64 or more live return-stack pushes (it stays below 33), so its cover for a repair with a full speculative buffer fails; every history and return-stack check of the run passes.
 - `itt_trace_exits`: this predictor-testbench case is not in the run list, because every seed tried puts two indirect-jump contexts in one ITT row, so the trace-exit target limit cannot be judged until its program avoids row sharing.
@@ -219,7 +223,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `hash-loop-exits`: hash mispredicts about 4,000 more conditional branches than the model predictor, nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe` 2,580 against 214, `0x800000ec` 991 against 232, `0x80000374` 897 against 75); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
 - `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (165 on list, 7,669 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
 - `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp).
-- `formal-bound`: the redirect bound is not proved; of the per-unit steps it is split into (test plan, "Redirect bound") the FTQ's repair and fetch steps (`ftq_order`), predecode's step (`predecode_first`) and the micro-op queue's step (`uopq_first`) are proved, and next-PC select and fetch with the ITLB and I-cache have no harness, because their arrays would have to be cut at their ports; the bound is checked on every redirect of the top-level runs instead.
+- `formal-bound`: `make formal` fails on `fetch_redirect`, the one step of the redirect bound that is not proved (test plan, "Redirect bound"), because F0 can wait for an I-cache install (`icache-install-bound`); every other step of both paths is proved, and the top-level runs check the bound on every redirect.
+- `icache-install-bound`: a fill installed in the cycle in which the first block after a redirect reaches F0 holds off its I-cache request, since the install uses the macro port that fetch reads, so an I-cache-hit redirect can take 9 cycles or more against its limit of 8; `fetch_redirect` gives the case from a free state, a copy of it started from reset with the AXI read rules reaches it in the sixth cycle, and the top-level check grants the miss allowance to every fill that completes after the redirect, so no run flags it.
 - `pnr-tcache-setup`: `lfe_tcache` misses 2.5 ns at the slow corner by 11.2 ps (`make pnr-lfe_tcache`, one attempt), from the `rst_n` port through the reset buffer tree to the write unit's line register, on the trace-cache RTL before its latest changes; after clock-tree synthesis its input ports showed 14,648 hold violations that routing repaired, because the unit budget's 50 ps minimum input delay is counted from an ideal clock.
 - `pnr-not-run`: `lfe_icache`, `lfe_tfill`, `lfe_itlb`, `lfe_predecode`, `lfe_fseq`, `lfe_ftq` (half depth), `lfe_uopq`, next-PC select's glue (`lfe_npc_glue`), `lfe_npc_p1` and the trace cache's lookup, selection and write parts have no layout on the present RTL, because each large layout took 80 to 90 minutes on the loaded machine; the table's rows for the first five are on older RTL.
 - `eqcheck-partial`: the top with its units as black boxes, next-PC select's glue, the FTQ at both depths, `lfe_uopq`, `lfe_tfill` and the trace cache's lookup and write parts were not checked by `make eqcheck` on the present RTL, for the same reason.
