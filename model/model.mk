@@ -5,7 +5,7 @@
 
 MODEL_SRC := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 MODEL_BUILD ?= $(if $(BUILD),$(BUILD),build)/model
-MODEL_TIMEOUT ?= 300
+MODEL_TIMEOUT ?= 1200
 MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_THREADS ?= 4
 MODEL_RUNS := lfe_fill_msg lfe_fill_pipe lfe_fill_pipe_split
