@@ -156,7 +156,7 @@ Every run reports no error. The cycle model has fewer states than with the earli
 and its tag read step (6,757,255), and it took 1,084 s of processor time in a run by hand at a
 load average of about 25. At the load of these runs the message model and the cycle model
 both took more than 300 s, so the limit is 1200 s. The cycle model at 1 set x 2 ways with 3
-lines and 1 store is too large for the limit (a version
+lines and 1 store did not finish within the earlier limit of 300 s (a version
 without the trace writer's steps passed 10 million states in 270 s) and is not run.
 
 What the models leave out
