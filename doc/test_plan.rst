@@ -567,7 +567,7 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 4     50 %        on   off     no             9,758         pass
 5     70 %        off  off     no             11,685        pass
 6     30 %        on   on      yes            24,411        pass
-7     70 %        off  on      no             19,423        fail
+7     70 %        off  on      no             19,423        pass
 8     50 %        on   on      no             8,434         pass
 9     90 %        off  on      yes            20,257        pass
 10    30 %        on   off     no             10,101        pass
@@ -621,17 +621,18 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 58    50 %        on   off     no             13,260        pass
 59    50 %        on   off     no             9,413         pass
 60    70 %        on   on      yes            18,598        pass
-61    90 %        on   on      no             12,327        fail, toggled pass
+61    90 %        on   on      no             12,327        pass
 62    50 %        on   off     no             9,949         pass
 63    90 %        on   off     yes            19,116        pass
 64    90 %        on   off     no             11,905        pass
 ====  ==========  ===  ======  =============  ============  ==================
 
-Both runs of seed 7 and the plain run of seed 61 fail the return-stack check (the known issues
-``rand_7``, ``rand_7_tctoggle`` and ``rand_61``). In each, the predictor still holds a return at
-an address whose instruction is no longer a return (seed 7 switches the page at ``0x40000000``
-to the copy without it, seed 61 patches it to ``c.nop``). A later repair of the block that
-predicted it leaves the pop of that return on the return stack, which is then one entry short.
+Seeds 7 and 61 found a return-stack fault. In both, the predictor still holds a return at an
+address whose instruction is no longer a return (seed 7 switches the page at ``0x40000000`` to
+the copy without it, seed 61 patches it to ``c.nop``). The decode redirect that corrected the
+block left the return's record in the FTQ entry, and a repair or commit that cut the entry at
+that record popped the stack again. The FTQ now drops such records at the decode redirect, and
+``ret_patch`` repeats the case in a directed run.
 
 Cover points
 ------------
