@@ -630,8 +630,9 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 Seeds 7 and 61 found a return-stack fault. In both, the predictor still holds a return at an
 address whose instruction is no longer a return (seed 7 switches the page at ``0x40000000`` to
 the copy without it, seed 61 patches it to ``c.nop``). The decode redirect that corrected the
-block left the return's record in the FTQ entry, and a repair or commit that cut the entry at
-that record popped the stack again. The FTQ now drops such records at the decode redirect, and
+block left the return's record in the FTQ entry, and a repair that ended the entry at that
+record (the decode redirect itself in seed 7, a later At in seed 61) applied the pop of a return
+that was never executed. The FTQ now drops such records at the decode redirect, and
 ``ret_patch`` repeats the case in a directed run.
 
 Cover points
