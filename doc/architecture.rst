@@ -875,18 +875,18 @@ decode At     ``P``           0              NONE      instruction's PC    yes, 
 only. Records after the redirect point are dropped: in a window entry those that end after the
 new ``END``, in a trace entry those at or after the new ``TLEN``, which is the slot plus one
 (Branch, After) or the slot (At). The kept record of the redirecting instruction keeps its
-predicted direction.
-
-A decode redirect also drops the records of a window entry that the decoded bytes contradict.
-It keeps a conditional, and a record at the new ``END`` whose kind is predecode's kind (a
-decode At keeps only conditionals). A record of another kind would be a transfer that the
-predictor expected but predecode did not find, for example a return that self-modifying code or
-a page switch replaced. Such a record would otherwise give its return-stack action to a later
-repair that cuts the entry behind it, or to the commit. ``HBITS`` and ``HCNT`` become the pairs the repair appends: in a trace
+predicted direction. ``HBITS`` and ``HCNT`` become the pairs the repair appends: in a trace
 entry the kept taken records before the slot, in program order, then in both kinds the
 resolved pair of a Branch that is kept taken (``rep_hist_cnt``, ``rep_hist_bits``). The entry's
 fall-through becomes the instruction's end address, ``pc`` plus 2 or 4, or for a decode redirect
 the window base plus ``2 * end_hoff``.
+
+A decode redirect also drops the records of a window entry that the decoded bytes contradict.
+It keeps a conditional, and a record at the new ``END`` whose kind is predecode's kind (a
+decode At keeps only conditionals). A record of another kind is a transfer that the predictor
+expected but predecode did not find, for example a return that self-modifying code or a page
+switch replaced. Kept, it would give its return-stack action to any repair or commit that ends
+the entry at it, although the instruction was never executed.
 
 A Branch (back-end or decode) of a call or return kind also drives its action on
 ``rep_ras_op`` with that end address as the push address. The return stack takes every other

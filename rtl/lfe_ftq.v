@@ -336,9 +336,9 @@ module lfe_ftq #(
   wire [SLOT_W-1:0] slot_plus_one = rep_slot + {{(SLOT_W - 1) {1'b0}}, 1'b1};
   wire [SLOT_W-1:0] fix_len = rep_at ? rep_slot : slot_plus_one;
 
-  // A decode redirect also drops every record that the decoded bytes contradict, because a
-  // later After or At at the record's instruction would apply its stale return-stack action.
-  // A conditional is kept, and so is a record at the new end of predecode's own kind.
+  // A decode redirect also drops the records that the decoded bytes contradict, because a
+  // repair or commit that ends the entry at one would apply its stale return-stack action.
+  // A conditional is kept, and so is a record at the new end of predecode's kind.
   reg [XRECS*XREC_W-1:0] fix_xrec;
   reg [XRECS-1:0] pre_taken;  // kept taken records before the redirect slot
   reg [XFER_W-1:0] rec_kind;
