@@ -7,8 +7,8 @@ EQ_OUT := $(BUILD)/eqcheck
 # and the FTQ at its full depth as well as at its layout depth.
 EQ_WHOLE_UNITS := $(filter-out lfe_npc,$(PNR_ALL_UNITS))
 EQ_UNITS ?= $(EQ_WHOLE_UNITS) $(PNR_PARTS)
-# The routed glue of next-PC select has the parts' pins as ports, which no RTL module has, so
-# lfe_npc_glue proves its synthesized form with the parts as black boxes instead.
+# The routed glue of next-PC select has the parts' pins as ports, so it has a check of its own
+# below.
 EQ_ROUTED_UNITS ?= $(filter-out lfe_npc_glue,$(PNR_UNITS))
 EQ_BUDGET_S ?= 1800
 eq_comma := ,
@@ -70,12 +70,15 @@ endef
 
 EQ_BOXES := $(foreach unit,$(PNR_ALL_UNITS),--blackbox $(unit))
 EQ_NPC_BOXES := $(foreach unit,$(PNR_NPC_PARTS),--blackbox $(unit))
+# eqcheck refuses an instance with parameters, as synthesis writes the P1 box, so both the
+# netlist and the reference name each parameter set of a box instead.
+EQ_NPC_GLUE_OPTIONS := $(EQ_NPC_BOXES) --boxes-by-parameters
 
 $(eval $(call eq_synth,$(TOP)_glue,$(TOP),$(EQ_BOXES),$(SYNTH_SDC)))
-$(eval $(call eq_synth,lfe_npc_glue,lfe_npc,$(EQ_NPC_BOXES),syn/lfe_unit.sdc))
+$(eval $(call eq_synth,lfe_npc_glue,lfe_npc,$(EQ_NPC_GLUE_OPTIONS),syn/lfe_unit.sdc))
 $(eval $(call eq_synth,lfe_ftq_full,lfe_ftq,,syn/lfe_unit.sdc))
 
-EQ_GLUE_CHECKS := $(TOP)_glue:$(TOP):EQ_BOXES lfe_npc_glue:lfe_npc:EQ_NPC_BOXES \
+EQ_GLUE_CHECKS := $(TOP)_glue:$(TOP):EQ_BOXES lfe_npc_glue:lfe_npc:EQ_NPC_GLUE_OPTIONS \
   lfe_ftq_full:lfe_ftq:
 eq_word = $(word $(2),$(subst :, ,$(1)))
 $(foreach check,$(EQ_GLUE_CHECKS),$(eval $(call eq_check,$(call eq_word,$(check),1),$(call eq_word,$(check),2),$(EQ_OUT)/$(call eq_word,$(check),1)_synth/net/$(call eq_word,$(check),2).v,$(EQ_OUT)/$(call eq_word,$(check),1)_synth/net/stages,$($(call eq_word,$(check),3)))))
@@ -84,9 +87,53 @@ $(foreach check,$(EQ_GLUE_CHECKS),$(eval $(call eq_check,$(call eq_word,$(check)
 $(foreach unit,$(EQ_UNITS),$(eval $(call eq_check,$(unit),$(unit),$(PNR_OUT)/$(unit)/synth/net/$(unit).v,$(PNR_OUT)/$(unit)/synth/net/stages,$(addprefix -G,$(PNR_PARAMS_$(unit))))))
 $(foreach unit,$(EQ_ROUTED_UNITS),$(eval $(call eq_check,$(unit)_routed,$(unit),$$(PNR_FINAL_$(unit)),$(PNR_OUT)/$(unit)/synth/net/stages,$(addprefix -G,$(PNR_PARAMS_$(unit))))))
 
+# ROUTED GLUE OF NEXT-PC SELECT
+# Its ports are the part pins, so the reference is lfe_npc with the parts as black boxes,
+# whose pins syn/glue_ref.tcl turns into ports as syn/glue.tcl did for the layout. The layout
+# netlist was synthesized without a stages folder, so the check runs without hints.
+EQ_GLUE_ROUTED := $(EQ_OUT)/lfe_npc_glue_routed
+
+$(EQ_GLUE_ROUTED)/result: $(PNR_FINAL_lfe_npc_glue) syn/glue_ref.tcl
+	@rm -rf $(EQ_GLUE_ROUTED) && mkdir -p $(EQ_GLUE_ROUTED)/in $(EQ_GLUE_ROUTED)/boxed
+	@cp $(PNR_FINAL_lfe_npc_glue) $(EQ_GLUE_ROUTED)/in/net.v
+	@$(GATESYN) ref --top lfe_npc $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
+	  $(EQ_NPC_BOXES) -o $(EQ_GLUE_ROUTED)/boxed/ref.v --findings $(EQ_GLUE_ROUTED)/in/findings.txt \
+	  -I$(RTL_DIR) -F $(RTL_F) > $(EQ_GLUE_ROUTED)/ref.log 2>&1 \
+	  || { echo "lfe_npc_glue_routed REFUSED (no reference)" > $@; cat $@; exit 0; }
+	@LFE_GLUE_TOP=lfe_npc LFE_GLUE_NAME=lfe_npc_glue LFE_GLUE_PARTS="$(PNR_NPC_PARTS)" \
+	  LFE_GLUE_BOXES=$(EQ_GLUE_ROUTED)/boxed/ref.v.boxes LFE_GLUE_IN=$(EQ_GLUE_ROUTED)/boxed/ref.v \
+	  LFE_GLUE_OUT=$(EQ_GLUE_ROUTED)/in/ref.v TMPDIR=/tmp timeout 900 \
+	  $(YOSYS) -q -l $(EQ_GLUE_ROUTED)/glue_ref.log -c syn/glue_ref.tcl > /dev/null 2>&1 \
+	  || { echo "lfe_npc_glue_routed REFUSED (no glue reference)" > $@; cat $@; exit 0; }
+	@cd $$(readlink -f $(EQ_GLUE_ROUTED)) && { \
+	  echo "input_paths: ['in/ref.v', 'in/net.v']"; \
+	  echo "verilog_design1_top: 'lfe_npc_glue'"; \
+	  echo "verilog_design2_top: 'lfe_npc_glue'"; \
+	  echo "liberty_files: [$(EQ_LIB_LIST)]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; \
+	  } > job.yaml && { $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
+	  case $$status in \
+	    0) verdict="equivalent" ;; \
+	    1) verdict="NOT EQUIVALENT" ;; \
+	    2) verdict="UNDECIDED" ;; \
+	    *) verdict="REFUSED (exit $$status)" ;; \
+	  esac; echo "lfe_npc_glue_routed $$verdict" > result; cat result; }
+
 EQ_RESULTS := $(foreach check,$(EQ_GLUE_CHECKS),$(EQ_OUT)/$(call eq_word,$(check),1)/result) \
   $(foreach unit,$(EQ_UNITS),$(EQ_OUT)/$(unit)/result) \
-  $(foreach unit,$(EQ_ROUTED_UNITS),$(EQ_OUT)/$(unit)_routed/result)
+  $(foreach unit,$(EQ_ROUTED_UNITS),$(EQ_OUT)/$(unit)_routed/result) \
+  $(if $(filter lfe_npc_glue,$(PNR_UNITS)),$(EQ_GLUE_ROUTED)/result)
+
+# One check alone, such as make eqcheck-lfe_ftq_routed.
+eqcheck-%: $(EQ_OUT)/%/result
+	@! grep -v " equivalent$$" $<
 
 # A routed check needs its unit's layout, which make runs first where it is missing.
 .PHONY: eqcheck
