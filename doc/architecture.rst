@@ -2032,11 +2032,12 @@ Unit            Laid out as
 ==============  ===========================================================================
 
 The glue of next-PC select holds the history folds, the training fan-out, the two
-return-stack action rows and the select of the next PC (about 50,000 cells). It is synthesized
+return-stack action rows and the select of the next PC (about 60,000 cells). It is synthesized
 with the parts as black boxes, and each part pin then becomes a port of the glue, so the glue
-gets the same port budget as a part. A path that crosses from one part through the glue to
-another is therefore timed whole in synthesis only. The reduced FTQ keeps every field and
-port of the entry, and its entry reads are one mux level shorter than at 48 entries.
+gets the same port budget as a part and has about 7,500 port bits. A path that crosses from
+one part through the glue to another is therefore timed whole in synthesis only. The reduced
+FTQ keeps every field and port of the entry, and its entry reads are one mux level shorter
+than at 48 entries.
 
 In the units with macros, the macros stand in columns along the left and right core
 edges and the logic fills the space between them. Every fakeram pin lies on one edge of its
