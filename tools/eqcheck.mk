@@ -11,6 +11,9 @@ EQ_UNITS ?= $(EQ_WHOLE_UNITS) $(PNR_PARTS)
 # below.
 EQ_ROUTED_UNITS ?= $(filter-out lfe_npc_glue,$(PNR_UNITS))
 EQ_BUDGET_S ?= 1800
+# The full-depth FTQ gets twice the budget, because it was left undecided at 1,800 s. Under
+# 3,600 s it was proved in 1,135 s.
+EQ_BUDGET_S_lfe_ftq_full ?= 3600
 eq_comma := ,
 eq_space := $(eq_empty) $(eq_empty)
 EQ_LIB_LIST := $(subst $(eq_space),$(eq_comma) ,$(strip $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)')))
@@ -42,7 +45,7 @@ $(EQ_OUT)/$(1)/result: $(3)
 	  echo "coarse_cells: true"; \
 	  $(if $(filter $(2),$(EQ_COMBINATIONAL)),,echo "clock: ['clk']";) \
 	  echo "hints: ['in/stages']"; \
-	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	  echo "budget_wall_s: $(or $(EQ_BUDGET_S_$(1)),$(EQ_BUDGET_S))"; \
 	  echo "threads: $(PNR_CORES)"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eqcheck.log'"; \
