@@ -88,6 +88,15 @@ EQ_RESULTS := $(foreach check,$(EQ_GLUE_CHECKS),$(EQ_OUT)/$(call eq_word,$(check
   $(foreach unit,$(EQ_UNITS),$(EQ_OUT)/$(unit)/result) \
   $(foreach unit,$(EQ_ROUTED_UNITS),$(EQ_OUT)/$(unit)_routed/result)
 
+# ONE UNIT
+# eqcheck-UNIT proves the unit's synthesized netlist and, for a laid-out unit, its routed one.
+define eq_unit_target
+.PHONY: eqcheck-$(1)
+eqcheck-$(1): $(EQ_OUT)/$(1)/result $(if $(filter $(1),$(EQ_ROUTED_UNITS)),$(EQ_OUT)/$(1)_routed/result)
+	@! grep -hv " equivalent$$$$" $$^
+endef
+$(foreach unit,$(EQ_UNITS),$(eval $(call eq_unit_target,$(unit))))
+
 # A routed check needs its unit's layout, which make runs first where it is missing.
 .PHONY: eqcheck
 eqcheck: $(EQ_RESULTS)
