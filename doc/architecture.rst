@@ -29,9 +29,9 @@ Units
      - ``rtl/lfe_top.v``
      - ports and wiring
    * - ``lfe_npc``
-     - ``rtl/lfe_npc.v``, ``rtl/lfe_npc_p1.v``, ``rtl/lfe_npc_trn.v``
+     - ``rtl/lfe_npc.v``, ``rtl/lfe_npc_p1.v``, ``rtl/lfe_npc_trn.v``, ``rtl/lfe_ras_acts.v``
      - P0 and P1: next-PC select, taken-path history ring, P1 block formation and override,
-       repair, training fan-out of a committed entry
+       repair, training fan-out of a committed entry, return-stack actions of an FTQ entry
    * - ``lfe_ubtb``
      - ``rtl/lfe_ubtb.v``
      - 64-entry fully associative micro-BTB, looked up in P0
@@ -55,8 +55,9 @@ Units
      - TAGE with a bimodal base and six tagged tables, three predictions per block, write
        queue
    * - ``lfe_ras``
-     - ``rtl/lfe_ras.v``, ``rtl/lfe_ras_find.v``
-     - return stack: 32-entry commit stack, 64-entry speculative buffer, block checkpoints
+     - ``rtl/lfe_ras.v``, ``rtl/lfe_ras_find.v``, ``rtl/lfe_ras_apply.v``
+     - return stack: 32-entry commit stack, 64-entry speculative buffer, block checkpoints,
+       slot search and the actions of one block applied to the top
    * - ``lfe_ftq``
      - ``rtl/lfe_ftq.v``
      - 48 entries, redirect register, truncation and repair, trace marks, ordered commit,
@@ -103,7 +104,9 @@ Units
 
 ``lfe_npc`` instantiates ``lfe_ubtb``, ``lfe_hist``, ``lfe_btb``, ``lfe_itt``, ``lfe_tage`` and
 ``lfe_ras``, and ``lfe_icache`` instantiates the prefetcher. Every other unit is instantiated by
-``lfe_top``. The files are read in the order of ``rtl/lfe.f``.
+``lfe_top``. ``lfe_ras_acts`` works out the pushes and exit action of an FTQ entry, once for a
+repair and once for a committed entry in ``lfe_npc``, and once for the trace selection in
+``lfe_npc_p1``. The files are read in the order of ``rtl/lfe.f``.
 
 Macro simulation models live in ``rtl/sim/`` and are listed only in the simulation file lists.
 Bound checkers live in ``rtl/chk/`` (one per unit, ``lfe_<unit>_chk.sv``, bound from
@@ -157,8 +160,8 @@ and the FTQ entry is written at edge 3. F0 reads it in cycle 4, F1 in cycle 5, F
 in cycle 7, and the first micro-op sits in the queue's output register from edge 7 and
 transfers at edge 8. This is exactly the specification's limit of 8 cycles for an I-cache hit,
 so no stage may be added on this path, and an override of the first block after a repair does
-not delay it. The plan's early ITLB start in cycle 1 is not built, and it would give one cycle
-of margin. The trace-hit path is in `Trace delivery`_.
+not delay it. Starting the ITLB lookup in cycle 1 would give one cycle of margin, and it is not
+built. The trace-hit path is in `Trace delivery`_.
 
 The raw redirect valid flushes F0 to F3, the fetch buffer, predecode state and the micro-op
 queue at edge 0 itself. Every micro-op in the front end is younger than every micro-op already
@@ -394,7 +397,7 @@ Port                   Dir    Meaning
 ``trn_blk``,
 ``trn_fall``
 ``tc_lk_*``,           out    trace tag lookup in cycle N and the move to P1, as for the
-``tc_adv``                    other arrays
+``tc_adv``                    other arrays (``tc_lk_ready`` is an input)
 ``tc_pred``            out    TAGE's predictions for the block in P1
 ``tc_hit`` ...         in     trace selection for the block in P1 (hit, partial, way, set, len,
 ``tc_exit_end``               path, records, exit kind, direction, next, fall and end)
@@ -629,16 +632,14 @@ history pointer, that window ends lie in the window and records are in program o
 lookup without priority goes only when every unit is ready, that an override is followed by a
 bubble, and that the micro-BTB never hits twice.
 
-The whole design's synthesis (``make synth``) put three failing paths into the return stack's
-restore-and-act cycle: the speculative depth to the top register (-300 ps), the commit port
-through the FTQ to the top (-240 ps) and the predecode redirect to the top (-79 ps). The return
-stack now keeps the slot below the top in a register and searches the slot below that one cycle
-ahead, an override takes its start state from registers, a repair's third search goes only into
-that register, each value passes a single select after the block's actions are worked out on
-their sources, and a commit reaches neither the top nor a restore. With these changes no path
-into the return stack is the worst of any unit. In ``make synth`` the worst path through
-``lfe_npc`` runs from the FTQ's BPU pointer through a repair's history into the TAGE macro
-address (-121 ps), and the worst path through predecode misses by 14 ps on the same path.
+The return stack's restore-and-act cycle is short by construction. The slot below the top is
+kept in a register and the slot below that is searched one cycle ahead, an override takes its
+start state from registers, a repair's third search goes only into that register, each value
+passes a single select after the block's actions are worked out on their sources, and a commit
+reaches neither the top nor a restore. In ``make synth`` no path into the return stack is the
+worst of any unit. The worst path through ``lfe_npc`` runs from the FTQ's BPU pointer through a
+repair's history into the TAGE macro address (-121 ps), and the worst path through predecode
+misses by 14 ps on the same path.
 
 lfe_tage
 ~~~~~~~~
@@ -888,9 +889,9 @@ Removal (At at slot 0) is decided by the slot. If the entry commits in the same 
 removed and stays as an empty committed block. A commit is ignored when the entry was never
 fetched, and a checker flags it. The training read-out (``trn_valid``, ``trn_blk``, ``trn_fall``)
 comes one cycle after the edge at which the commit is sampled, and shows the corrected exit when
-a redirect naming that entry was sampled at the same edge. The prefetch pointer is dragged along
-with the fetch pointer while ``pf_ready`` is low. The undefined redirect kind 3 is treated as
-Branch.
+a redirect naming that entry was sampled at the same edge. When the prefetch pointer names the
+entry that fetch takes, it moves on with the fetch pointer, whatever ``pf_ready`` is. The
+undefined redirect kind 3 is treated as Branch.
 
 **Trace name mismatch.** ``trc_rdr_valid`` names a fetched trace entry whose line no longer
 matches. It is applied as an At at slot 0: the entry is removed, nothing is trained, the
@@ -956,6 +957,9 @@ Port                                Dir     Meaning
 ``trace_pd_valid/lane``             out     trace group in the ``LFE_PDI_*`` layout, to its own decoder
 ``trc_rdr_valid/idx``               out     name-mismatch redirect to the FTQ, registered
 ``fl_gap``                          out     a trace block went to the queue since the last decoded group
+``block_event``,                    out     an FTQ entry was taken, a trace group was written into the
+``tc_hit_event``,                           queue, and that group is a partial hit
+``tc_partial_event``
 ==================================  ======  ===============================================================
 
 A bundle carries ``ftq_idx``, the block fields (``start_pc``, ``end_hoff``, ``taken``,
@@ -1361,9 +1365,9 @@ same entry in between.
 The committed block is registered on entry, because the training inputs come late from the
 FTQ's read-out, and it reaches a four-request queue one cycle after ``trn_valid``. A request
 that finds the queue full is dropped, and the internal pulse ``trn_drop_event`` is high in that
-cycle for the bound checker and the cycle accounting. The training pipeline is that of
-``lfe_btb``, with entries in place of set rows, and the banks are shared through
-``lfe_bank_arb``.
+cycle for the bound checker. Unlike the drops of the BTB and TAGE, it is not in the cycle
+accounting. The training pipeline is that of ``lfe_btb``, with entries in place of set rows,
+and the banks are shared through ``lfe_bank_arb``.
 
 lfe_bank_arb
 ~~~~~~~~~~~~
@@ -1422,9 +1426,9 @@ result. The unit searches in these cases only, each from registers.
 * A repair searches the restored checkpoint for the top and the two slots below it, then reads
   the named block's own buffer entry for the pushes it applies again.
 
-The plan linked every buffer entry to the one below it. We search by slot instead, because a
-chain deeper than 32 overwrites slots that older links still name. With the search the rule
-holds exactly:
+The buffer keeps no link from an entry to the one below it, because a chain deeper than 32
+overwrites slots that older links would still name. With the search by slot the rule holds
+exactly:
 
 * After 40 calls and 33 returns the depth is 7 and the top is slot 6, which holds the 39th
   call's address (the 7th call wrote it first).
@@ -1441,7 +1445,8 @@ Port                           Dir    Meaning
 ``adv_pcnt``, ``adv_ptop``,    in     the summary (``PCNT``, ``PTOP``), the exit's action and its
 ``adv_op``, ``adv_addr``              push address
 ``p1_pcnt``, ``p1_push``,      in     the full actions of the block in P1: embedded pushes and
-``p1_op``, ``p1_addr``                their addresses, the exit's action and push address
+``p1_op``, ``p1_addr``,               their addresses, the exit's action and push address, and
+``p1_ptop``                           the block's ``PTOP`` as P1 forms it
 ``p1_differs``                 out    in the block's first P1 cycle, its full actions leave
                                       another depth or top than its summary did
 ``ovr_valid``                  in     override: restore the P1 block's start and apply its full
@@ -1765,9 +1770,10 @@ clear since it was taken, the shape of every line
 taken, that a valid bit falls only with its ``chg_vec`` bit and rises only by a data write, that
 at most two ways match a lookup, that a lookup leaves out every matching way or none, and
 none with ``lk_prio``, that a hit names A's start and context, that ``p1_*`` hold
-while A waits in P1, that no two valid lines of a set share a name, and that every source of a
-valid line and of the line in progress is valid in the I-cache (``ic_valid``, the I-cache's
-valid bits by ``{set, way}``).
+while A waits in P1, that no two valid lines of a set share a name, that a replacement tree is
+touched only in the cycle after a hit's first P1 cycle, and that every source of a valid line
+and of the line in progress is valid in the I-cache (``ic_valid``, the I-cache's valid bits by
+``{set, way}``).
 
 lfe_tfill
 ~~~~~~~~~
@@ -1967,6 +1973,9 @@ each is stated in detail in the unit section named.
 
 The fill, invalidation, fence.i and kill protocol, with these trace-side rules, is model-checked
 as described in *Model checking of the fill and kill protocol* (``doc/model_results.rst``).
+The cycle model keeps an earlier trace writer, which read the tag array in a step of its own
+before the tag write. The built writer chooses its way from flops and writes beside a lookup,
+and that order has not been model-checked.
 
 RAMs
 ----
@@ -2004,7 +2013,7 @@ synthesis and the layout config raise ``SYNTH_MEMORY_MAX_BITS`` to 32,768 bits.
 Floorplan
 ---------
 
-We lay out the design unit by unit, because the whole front end (about 650,000 cells and 80
+We lay out the design unit by unit, because the whole front end (about 790,000 cells and 80
 macros) is far larger than one layout run can take. Every unit uses the same flow
 configuration and the same unit constraints, which give the 2.5 ns clock and a fifth of the
 period at every port, as at the top. A unit without macros is placed freely in a square core.
@@ -2040,8 +2049,7 @@ macro is 2 um.
 Unit            Left side (edge, then inward)         Right side (edge, then inward)
 ==============  ====================================  ====================================
 ``lfe_btb``     bank 0                                bank 1
-``lfe_tage``    bank 0, base table, then tables 0     bank 1, base table, then tables 0
-                to 5                                  to 5
+``lfe_tage``    bank 0, base table, then T1 to T6     bank 1, base table, then T1 to T6
 ``lfe_itt``     bank 0                                bank 1
 ``lfe_tcache``  data row 0, then the tag RAMs of      data row 1, then the tag RAMs of
                 ways 0 to 3                           ways 4 to 7
