@@ -134,10 +134,6 @@ EQ_RESULTS := $(foreach check,$(EQ_GLUE_CHECKS),$(EQ_OUT)/$(call eq_word,$(check
   $(foreach unit,$(EQ_ROUTED_UNITS),$(EQ_OUT)/$(unit)_routed/result) \
   $(if $(filter lfe_npc_glue,$(PNR_UNITS)),$(EQ_GLUE_ROUTED)/result)
 
-# One check alone, such as make eqcheck-lfe_ftq_routed.
-eqcheck-%: $(EQ_OUT)/%/result
-	@! grep -v " equivalent$$" $<
-
 # ONE UNIT
 # eqcheck-UNIT proves the unit's synthesized netlist and, for a laid-out unit, its routed one.
 define eq_unit_target
@@ -146,6 +142,16 @@ eqcheck-$(1): $(EQ_OUT)/$(1)/result $(if $(filter $(1),$(EQ_ROUTED_UNITS)),$(EQ_
 	@! grep -hv " equivalent$$$$" $$^
 endef
 $(foreach unit,$(EQ_UNITS),$(eval $(call eq_unit_target,$(unit))))
+
+# The top and full-depth FTQ checks alone, and both checks of next-PC select's glue.
+define eq_other_target
+.PHONY: eqcheck-$(1)
+eqcheck-$(1): $(2)
+	@! grep -hv " equivalent$$$$" $$^
+endef
+$(eval $(call eq_other_target,$(TOP)_glue,$(EQ_OUT)/$(TOP)_glue/result))
+$(eval $(call eq_other_target,lfe_ftq_full,$(EQ_OUT)/lfe_ftq_full/result))
+$(eval $(call eq_other_target,lfe_npc_glue,$(EQ_OUT)/lfe_npc_glue/result $(EQ_GLUE_ROUTED)/result))
 
 # A routed check needs its unit's layout, which make runs first where it is missing.
 .PHONY: eqcheck
