@@ -1727,11 +1727,21 @@ keeps it off the 512-line select.
 Reset, timing and checks
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-Reset clears the valid bits, the source records, the younger bits, the disagreement counts,
-the miss run, the trees, the writer, the write hold and the lookup state. The folds and paths are read only
-behind a valid bit and are not reset. The arrays and the payload registers of the candidates and of the line in progress
-are not reset, because they are read only behind a valid bit. ``lk_ready`` and ``wr_ready`` are
-low during reset and high in the first cycle after it.
+Reset clears the valid bits, the younger bits, the disagreement counts, the miss run, the
+trees, the writer, the write hold and the lookup state. The source records, folds and paths
+are read only behind a valid bit and are not reset. Every data write that sets a valid bit
+also writes the line's source records. The arrays and the payload registers of the candidates
+and of the line in progress are not reset either, because they are read only behind a valid
+bit. ``lk_ready`` and ``wr_ready`` are low during reset and high in the first cycle after it.
+
+The writer's line register loads ``wr_line`` in every cycle in which the writer is idle, and
+holds it while a write is in progress. Its enable then comes from the writer's state alone,
+and neither ``rst_n`` nor the ports of the handshake reach it. We chose this over a reset
+registered inside the unit, because every input is sampled normally in the first cycle after
+reset, and one more reset cycle inside the unit would drop a lookup or a line offered then. The two changes take
+the 16,896 source-record flops off the reset net and the reset and the handshake ports off
+the enable of the 1,377-bit line register, and they leave the behaviour at every port
+unchanged.
 
 Synthesis of the unit alone at the slow corner (RVT cells, 2.5 ns clock, a fifth of the period
 at each port) and static timing of its netlist without wires gave these paths.
@@ -1994,7 +2004,7 @@ history ring, the return stack, the fill unit's write queue, TAGE's useful bits,
 bits, source records and replacement state of the caches and predictors, with the trace
 lines' folds and paths. Valid bits, pointers, useful bits and replacement state are reset.
 Payloads that are read only behind a valid bit or after a write (the micro-BTB entries, the
-return stack's addresses, the trace candidates, folds and paths) are not.
+return stack's addresses, the trace candidates, source records, folds and paths) are not.
 
 The FTQ's ``entry_reg`` (20,016 bits) is the one flop array over the flow's 4,096-bit memory
 limit. It stays in flops because fetch, prefetch, commit and repair read it in the same cycle

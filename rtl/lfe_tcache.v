@@ -493,7 +493,6 @@ module lfe_tcache (
   end
 
   integer partner_index;
-  integer reset_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -502,9 +501,6 @@ module lfe_tcache (
       plru_reg    <= {(SETS * PLRU_W) {1'b0}};
       disable_reg <= 1'b0;
       disagree_reg <= {(LINES * DISAGREE_W) {1'b0}};
-      for (reset_index = 0; reset_index < LINES; reset_index = reset_index + 1) begin
-        src_reg[reset_index*SRCS_W+:SRCS_W] <= {SRCS_W{1'b0}};
-      end
     end else begin
       valid_reg   <= valid_next;
       plru_reg    <= plru_next;
@@ -523,9 +519,14 @@ module lfe_tcache (
         young_reg[touch_line_0] <= (touch_way_0_reg == touch_way_reg);
         young_reg[touch_line_1] <= (touch_way_1_reg == touch_way_reg);
       end
-      if (data_commit) begin
-        src_reg[data_line*SRCS_W+:SRCS_W] <= data_src;
-      end
+    end
+  end
+
+  // Source records are read only behind their line's valid bit, and every data write that
+  // sets the bit writes them, so they take no reset. This keeps 16,896 flops off the reset.
+  always @(posedge clk) begin
+    if (data_commit) begin
+      src_reg[data_line*SRCS_W+:SRCS_W] <= data_src;
     end
   end
 

@@ -356,9 +356,11 @@ module lfe_tcache_write (
     end
   end
 
-  // Line payload is read only while a write is in progress, so it is not reset.
+  // The line register loads the offered line in every idle cycle, to keep the ports and the
+  // reset off the enable of its wide register. It is read only while a write is in progress
+  // and takes no reset.
   always @(posedge clk) begin
-    if (take) begin
+    if (idle) begin
       line_reg <= wr_line;
     end
     if (tag_we) begin
