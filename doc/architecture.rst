@@ -1740,13 +1740,12 @@ and of the line in progress are not reset either, because they are read only beh
 bit. ``lk_ready`` and ``wr_ready`` are low during reset and high in the first cycle after it.
 
 The writer's line register loads ``wr_line`` in every cycle in which the writer is idle, and
-holds it while a write is in progress. Its enable then comes from the writer's state alone,
-and neither ``rst_n`` nor the ports of the handshake reach it. We chose this over a reset
-registered inside the unit, because every input is sampled normally in the first cycle after
-reset, and one more reset cycle inside the unit would drop a lookup or a line offered then. The two changes take
-the 16,896 source-record flops off the reset net and the reset and the handshake ports off
-the enable of the 1,377-bit line register, and they leave the behaviour at every port
-unchanged.
+holds it while a write is in progress. Its enable then comes from the writer's state alone, and
+neither ``rst_n`` nor the ports of the handshake reach it. We chose this over a reset registered
+inside the unit, because every input is sampled normally in the first cycle after reset, and one
+more reset cycle inside the unit would drop a lookup or a line offered then. The two changes
+take the 16,896 source-record flops off the reset net and the reset and the handshake ports off
+the enable of the 1,377-bit line register, and they leave the behaviour at every port unchanged.
 
 Synthesis of the unit alone at the slow corner (RVT cells, 2.5 ns clock, a fifth of the period
 at each port) and static timing of its netlist without wires gave these paths.
