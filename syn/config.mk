@@ -36,10 +36,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-# The decoders and the fetch sequencer are bound by their pins rather than their cells, so
-# they get a larger core. Every unit places pins on every track for the same reason.
+# The decoders, the fetch sequencer and next-PC select's glue (7,532 port bits) are bound by
+# their pins rather than their cells, so they get a larger core. At 45 % the glue's port nets
+# left cut-spacing violations along the core edge. Every unit places pins on every track for
+# the same reason.
 LFE_UTILIZATION_lfe_decode = 15
 LFE_UTILIZATION_lfe_fseq = 30
+LFE_UTILIZATION_lfe_npc_glue = 35
 export CORE_UTILIZATION = $(or $(LFE_UTILIZATION_$(LFE_UNIT)),45)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO ?= 1
