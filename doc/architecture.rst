@@ -639,10 +639,10 @@ The return stack's restore-and-act cycle is short by construction. The slot belo
 kept in a register and the slot below that is searched one cycle ahead, an override takes its
 start state from registers, a repair's third search goes only into that register, each value
 passes a single select after the block's actions are worked out on their sources, and a commit
-reaches neither the top nor a restore. In ``make synth`` the design meets 2.5 ns (worst slack
-22 ps, in the fill unit). The worst path through ``lfe_npc`` runs from ``pc_reg`` through an
-advance into the register below the return stack's top (70 ps), and the repair paths into the
-return stack keep 202 ps from a trace name mismatch and 216 ps from a decode redirect.
+reaches neither the top nor a restore. In ``make synth`` the netlist misses 2.5 ns by 39 ps, in
+the fill unit. In the return stack, three bits of ``hold_reg`` miss by up to 32 ps on the unit's
+own search from ``alloc_ptr_reg``, which no repair passes, and the worst repair path into the
+stack, from the FTQ's commit pointer, keeps 116 ps.
 
 lfe_tage
 ~~~~~~~~
