@@ -159,8 +159,8 @@ entry and drives the repair, and P0's PC is loaded at edge 1. P0 runs in cycle 2
 and the FTQ entry is written at edge 3. F0 reads it in cycle 4, F1 in cycle 5, F2 in cycle 6, F3
 in cycle 7, and the first micro-op sits in the queue's output register from edge 7 and
 transfers at edge 8. This is exactly the specification's limit of 8 cycles for an I-cache hit,
-so no stage may be added on this path, and an override of the first block after a repair does
-not delay it. Starting the ITLB lookup in cycle 1 would give one cycle of margin, and it is not
+so no stage may be added on this path, and neither an override of the first block after a
+repair nor an I-cache install delays it. Starting the ITLB lookup in cycle 1 would give one cycle of margin, and it is not
 built. The trace-hit path is in `Trace delivery`_.
 
 The raw redirect valid flushes F0 to F3, the fetch buffer, predecode state and the micro-op
@@ -1043,6 +1043,12 @@ fill buffer if none holds the line and one is free, and reports a miss. The requ
 A retry of a line whose critical half has arrived is a forwarded hit. A demand fill that ended
 in error answers the next lookup of its line with ``resp_err`` and is then freed (a flush also
 frees it).
+
+An install writes the array through the port that F0 reads, and it comes first, so
+``req_ready`` is low in an install cycle. After a flush or a repair, installs wait until F0
+takes a request, for at most four cycles. The first block of the new path reaches F0 in cycle 4
+after a back-end redirect, so an unrelated install never refuses it. The limit keeps a long run
+of trace blocks from holding completed fills back, and with them the invalidations they block.
 
 Prefetch
 ^^^^^^^^

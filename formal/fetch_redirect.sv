@@ -308,6 +308,21 @@ module fetch_redirect (
     if (window_first) start_reg <= fetch_blk[`LFE_BLK_START_LSB+:VA_W];
   end
 
+  // The FTQ offers the repaired block in the third cycle after the repair (ftq_order and
+  // npc_redirect), so the first window comes at most three cycles after the last flush.
+  reg [2:0] since_flush_reg;
+
+  initial since_flush_reg = 3'd0;
+
+  always @(posedge clk) begin
+    if (flush) since_flush_reg <= 3'd1;
+    else if (since_flush_reg != 3'd7) since_flush_reg <= since_flush_reg + 3'd1;
+  end
+
+  always @* begin
+    if (window_first) assume (since_flush_reg != 3'd0 && since_flush_reg <= 3'd3);
+  end
+
   // The ITLB holds the translation and the I-cache the window, and no redirect follows.
   always @* begin
     if (window_first) assume (tlb_lk_hit);

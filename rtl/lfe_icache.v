@@ -85,6 +85,8 @@ module lfe_icache (
   localparam HALF_BIT = `LFE_WIN_OFF_W;  // PA[5] picks the half
   localparam SET_LSB = `LFE_IC_LINE_OFF_W;
   localparam TAG_LSB = SET_LSB + SET_W;
+  localparam FLUSH_HOLD = 4;  // cycles after a flush or repair
+  localparam FLUSH_HOLD_W = 3;
   localparam PLRU_W = WAYS - 1;
   localparam [8*24-1:0] DATA_MACRO = "fakeram7_256x256";
   localparam [8*24-1:0] TAG_MACRO = "fakeram7_256x34";
@@ -123,6 +125,27 @@ module lfe_icache (
 
   assign req_ready = rst_n && !inst_valid;
   assign s_fencei_ready = rst_n && !inst_valid;
+
+  // INSTALL HOLD AFTER A FLUSH
+  // An install takes the port that F0 reads, so it would refuse the first request of the new
+  // path. Installs wait from a flush or repair until F0 takes a request, for at most FLUSH_HOLD
+  // cycles, which covers the cycle in which the FTQ offers the repaired block. The limit keeps a
+  // long run of trace blocks from holding completed fills back.
+  reg [FLUSH_HOLD_W-1:0] flush_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_hold_reg <= {FLUSH_HOLD_W{1'b0}};
+    end else if (be_flush || rep_valid) begin
+      flush_hold_reg <= FLUSH_HOLD[FLUSH_HOLD_W-1:0];
+    end else if (req_fire) begin
+      flush_hold_reg <= {FLUSH_HOLD_W{1'b0}};
+    end else if (flush_hold_reg != {FLUSH_HOLD_W{1'b0}}) begin
+      flush_hold_reg <= flush_hold_reg - 1'b1;
+    end
+  end
+
+  wire flush_hold = flush_hold_reg != {FLUSH_HOLD_W{1'b0}};
 
   // A completed fill blocks new invalidations until it is installed. Otherwise a stream of
   // invalidations would hold every install back, since an install waits for the probe ahead of
@@ -506,7 +529,7 @@ module lfe_icache (
       .probe_kill    (probe_kill),
       .probe_set     (probe_set),
       .probe_hits    (probe_hits),
-      .inst_hold     (probe_valid_reg),
+      .inst_hold     (probe_valid_reg || flush_hold),
       .inst_pending  (inst_pending),
       .inst_valid    (inst_valid),
       .inst_line     (inst_line),
