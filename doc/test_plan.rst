@@ -474,6 +474,156 @@ in ``DV_TRACE_RUNS`` that writes ``CTRL`` at random points (``+tc_toggle_per_mil
 fails unless ``TC_DISABLE`` was set at least once. It expects the last value written when
 ``CTRL`` is read at the end.
 
+Random programs
+---------------
+
+The other top-level programs were written by hand. To reach control-flow shapes that nobody
+wrote, we also run programs drawn by ``dv/scripts/randprog.py``. The generator takes a seed,
+uses only Python's standard library, and writes the same RV64GC assembly program for the same
+seed. The program is built, run on Spike and checked exactly like a hand-written one, and it
+ends with ``TEST_EXIT`` and the ``fail_trap`` stub of ``common.h``. Programs are build products
+in ``$(BUILD)/top/prog`` and are not committed.
+
+A program is a main loop and a set of functions in three levels below it. A function calls only
+functions of deeper levels, so the call graph has no cycle except one recursive function. Every
+loop runs on a counter register of its own level and depth, so every program ends. The generator
+keeps a worst-case count of the instructions of every function and sets the trip count of the
+main loop so that this count stays near 60,000. The listed seeds run 6,400 to 44,000
+instructions on Spike.
+
+Each function body is a sequence of items drawn with these weights:
+
+=====================  ======  ================================================================
+Item                   Weight  Code
+=====================  ======  ================================================================
+straight run           4       1 to 13 ALU, multiply, divide, load, store or FP-move
+                               instructions on ``x8`` to ``x15``
+conditional            4       a branch forward over a body, with or without an else part, on
+                               bits of an xorshift register, on two data registers, or on the
+                               loop counter
+call                   3       ``jal ra`` to a deeper function
+indirect call          2       ``jalr ra`` or ``c.jalr`` through a four-entry table of deeper
+                               functions, indexed by the xorshift register
+switch                 2       ``jr`` through a table of 2, 4 or 8 cases (``jr t0``, a return
+                               by the hint rules, in about one switch in seven)
+loop                   2       1 to 8 trips drawn from the xorshift register, body of 1 to 4
+                               items
+hot loop               1       up to 48 trips of a short body with a periodic branch and a call
+                               to a leaf, so that trace lines repeat
+line straddle          1       code aligned to 64 bytes, then exactly 62 bytes of instructions,
+                               so that the next 32-bit instruction straddles two lines
+xorshift step          1       the next value of the register behind every data-dependent
+                               choice
+recursion              1       20 to 51 levels, past the 32 slots of the return stack and back
+=====================  ======  ================================================================
+
+Loops, hot loops and switches are drawn only while the remaining budget of the function allows
+them, and loops nest at most two deep in one function. The main loop always makes one recursive
+call. A function whose entry is placed 62 bytes before a page end (about one in seven) makes its
+first 32-bit instruction straddle two 4 KB pages. Returns are ``ret``, ``c.jr ra`` or
+``jalr zero, 0(ra)``. Compressed and 32-bit instructions are mixed at a share drawn for each seed
+(30 to 90 % of the straight runs are compressed).
+
+Two features are drawn per seed, each with a probability of one half:
+
+* Self-modifying code. A function of six patch points is called two to six times, then the
+  main loop bumps a 32-bit immediate, flips a ``beq`` to ``bne`` and back, changes a
+  compressed immediate, rewrites the upper half of a line-straddling ``addi``, turns a
+  ``c.nop`` into a ``c.j`` over the next instruction and back, and turns the function's
+  ``c.jr ra`` into a ``c.nop`` and back, so that every other pass returns through a later
+  ``ret``. It then executes fence.i and calls the function again.
+* Paging. The program runs in S-mode under Sv39 with an ASID, with the code in 4 KB pages
+  that are not global. One code page at ``0x40000000`` is switched between two physical copies
+  of a leaf function that differ in code, and each switch is followed by an sfence.vma whose
+  form (all, by address, by ASID, by both) is drawn at run time.
+
+The seeds are listed in ``dv/tests/cases/rand_seeds.txt``, one line each, with the plusargs of
+their runs. ``make test-rand``, part of ``make test``, runs every seed as ``rand_<seed>`` with
+the trace cache on and as ``rand_<seed>_tctoggle`` with ``+tc_toggle_per_mille=5``, with the
+seed also as the simulator's seed. They are kept out of ``test-top``, so that a planted fault
+run against ``test-top`` does not repeat them. A third of the seeds add back-pressure to the
+default knobs: rename held at random or in periodic stalls, long or short L2 latency, a slow AR
+channel, gaps between R beats, and a slow walker. Rename must be ready through at least one
+whole redirect, because a run fails unless it checked the redirect bound at least once.
+
+The table gives what each seed drew and the outcome of its two runs. The instruction counts are
+those of the golden stream.
+
+====  ==========  ===  ======  =============  ============  ==================
+Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
+====  ==========  ===  ======  =============  ============  ==================
+1     50 %        off  off     no             38,097        pass
+2     30 %        on   on      no             12,219        pass
+3     50 %        off  on      yes            16,406        pass
+4     50 %        on   off     no             9,758         pass
+5     70 %        off  off     no             11,685        pass
+6     30 %        on   on      yes            24,411        pass
+7     70 %        off  on      no             19,423        fail
+8     50 %        on   on      no             8,434         pass
+9     90 %        off  on      yes            20,257        pass
+10    30 %        on   off     no             10,101        pass
+11    90 %        off  off     no             9,705         pass
+12    90 %        on   off     yes            15,704        pass
+13    70 %        on   off     no             14,154        pass
+14    30 %        off  off     no             11,475        pass
+15    50 %        on   off     yes            6,629         pass
+16    70 %        on   on      no             12,223        pass
+17    90 %        off  off     no             11,309        pass
+18    50 %        on   on      yes            21,183        pass
+19    30 %        off  off     no             16,974        pass
+20    50 %        on   off     no             12,319        pass
+21    50 %        on   on      yes            17,033        pass
+22    50 %        on   off     no             14,255        pass
+23    70 %        off  on      no             25,511        pass
+24    90 %        off  on      yes            17,532        pass
+25    90 %        off  off     no             6,897         pass
+26    50 %        off  on      no             24,479        pass
+27    90 %        off  off     yes            14,634        pass
+28    30 %        off  off     no             17,957        pass
+29    30 %        on   off     no             14,236        pass
+30    70 %        off  off     yes            44,012        pass
+31    30 %        on   off     no             14,098        pass
+32    30 %        off  on      no             13,500        pass
+33    50 %        off  off     yes            6,848         pass
+34    70 %        off  off     no             16,124        pass
+35    70 %        off  off     no             10,204        pass
+36    70 %        on   on      yes            13,981        pass
+37    30 %        off  off     no             8,022         pass
+38    90 %        on   off     no             21,835        pass
+39    50 %        on   on      yes            15,976        pass
+40    90 %        off  off     no             30,530        pass
+41    90 %        on   off     no             9,202         pass
+42    30 %        on   on      yes            12,507        pass
+43    30 %        on   off     no             6,484         pass
+44    90 %        off  off     no             10,221        pass
+45    70 %        on   on      yes            14,666        pass
+46    30 %        on   off     no             20,645        pass
+47    70 %        on   off     no             19,953        pass
+48    70 %        on   off     yes            19,787        pass
+49    30 %        on   off     no             11,754        pass
+50    90 %        off  on      no             27,446        pass
+51    50 %        off  off     yes            21,396        pass
+52    70 %        on   off     no             23,218        pass
+53    50 %        on   off     no             22,529        pass
+54    50 %        on   on      yes            17,427        pass
+55    30 %        off  on      no             20,107        pass
+56    30 %        on   off     no             24,419        pass
+57    30 %        on   off     yes            15,536        pass
+58    50 %        on   off     no             13,260        pass
+59    50 %        on   off     no             9,413         pass
+60    70 %        on   on      yes            18,598        pass
+61    90 %        on   on      no             12,327        fail, toggled pass
+62    50 %        on   off     no             9,949         pass
+63    90 %        on   off     yes            19,116        pass
+64    90 %        on   off     no             11,905        pass
+====  ==========  ===  ======  =============  ============  ==================
+
+Both runs of seed 7 and the plain run of seed 61 fail the return-stack check (the known issues
+``rand_7``, ``rand_7_tctoggle`` and ``rand_61``). In each, the predictor still holds a return at
+an address whose instruction is no longer a return (seed 7 switches the page at ``0x40000000``
+to the copy without it, seed 61 patches it to ``c.nop``). A later repair of the block that
+predicted it leaves the pop of that return on the return stack, which is then one entry short.
+
 Cover points
 ------------
 
