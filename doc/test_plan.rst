@@ -999,7 +999,7 @@ Proof                Unit and size      What it proves                          
                      512-bit history    block is offered to the FTQ two cycles    (``smtbmc``)
                                         later
 ``fetch_redirect``   ``lfe_fseq``,      the first block after a flush is taken    bounded, 7 cycles
-                     ``lfe_itlb``,      by F0 when offered (fails), a taken       from a free state
+                     ``lfe_itlb``,      by F0 when offered, a taken              from a free state
                      ``lfe_icache``,    window block reaches predecode two        (``smtbmc``)
                      arrays cut         cycles later, and a trace block is read
                                         when offered and decoded in the next
@@ -1010,8 +1010,8 @@ A bounded depth counts cycles from the first, in which reset is asserted, except
 ``npc_redirect`` and ``fetch_redirect``, which start from a free state ("Redirect bound",
 below). Induction covers every reachable state. ``make formal`` took 11 minutes 36 seconds (131,
 26, 44, 19, 13, 75, 198 and 190 seconds for the eight proofs, in table order) on a machine with
-a load average near 23, so it is part of ``make ci``. It fails there on ``fetch_redirect`` until
-the I-cache install described in "Redirect bound" is resolved.
+a load average near 23, so it is part of ``make ci``. ``fetch_redirect`` was timed before the
+I-cache's install hold; after it, the proof took 114 seconds on its own.
 
 Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
 its proof: for ``ftq_order`` a commit taken without checking the fetch pointer, an At at slot 0
@@ -1186,7 +1186,7 @@ Cycle  Step                                                 Units               
        to the FTQ in cycle 3 and written at edge 3
 4      the FTQ offers the block, and F0 looks up the ITLB   ``lfe_ftq``,        ``ftq_order``,
        and sends the I-cache request                        ``lfe_fseq``,       ``fetch_redirect``
-                                                            ``lfe_itlb``,       (fails)
+                                                            ``lfe_itlb``,
                                                             ``lfe_icache``
 5      F1 hits and pushes the first window into the fetch   ``lfe_icache``,     ``fetch_redirect``
        buffer                                               ``lfe_fseq``
@@ -1228,7 +1228,7 @@ The proofs meet as follows:
   override of that block does not hold it back.
 * ``fetch_redirect`` assumes what ``predecode_first`` and ``uopq_first`` show for the cycles
   after a flush: until fetch takes a block, F3 holds nothing and every queue entry is free.
-  It shows that F0 takes the first block in the cycle it is offered (this fails, see below),
+  It shows that F0 takes the first block in the cycle it is offered,
   that a window block taken by F0 is at the head of the fetch buffer two cycles later, as the
   first window, with its start and no fault, and that a trace block is read in the cycle it is
   offered and gives lane 0 to the trace decoder in the next cycle.
@@ -1245,8 +1245,9 @@ entries and the I-cache valid bits, may hold any value in the first cycle. The p
 repair or flush and the few cycles after it, so a bounded run from a free state covers a repair
 or flush in every reachable state, and in states that cannot be reached as well. A failure must
 therefore be checked for reachability before it is taken as a design error. ``fetch_redirect``
-runs 7 cycles, which covers an FTQ offer up to 4 cycles after the flush, and so the offer in
-cycle 4 of the I-cache path.
+runs 7 cycles. It takes the first block offered at most three cycles after the last flush or
+repair, which ``ftq_order`` and ``npc_redirect`` show for the I-cache path (the offer in cycle 4,
+three cycles after the repair).
 
 The hits are assumed where the unit decides them: the ITLB answers the block's F0 lookup with
 ``lk_hit``, the I-cache finds the window in F1 (a valid way whose tag matches), and the trace
@@ -1257,22 +1258,14 @@ whether a redirect counts as a trace hit, and it is not proved. A trace block de
 micro-ops, as every trace entry of the FTQ does. Every other input is free, including fills,
 prefetches, invalidations, fences, walks and kills.
 
-``fetch_redirect`` fails because F0 can wait for an I-cache install. The I-cache installs a
-completed fill through the macro port that serves fetch, and ``req_ready`` is low in an install
-cycle. When a fill that has nothing to do with the redirect (a wrong-path miss or a prefetch)
-completes so that it is installed in cycle 4, F0 takes the block one cycle later for each
-install, and the first micro-op transfers after 9 cycles or more. The counterexample starts from
-a free state. A copy of the harness that starts from reset and keeps the AXI read rules (a
-response only for an accepted read, two beats, the second with ``rlast``) reached the same wait
-in the sixth cycle after reset: a miss found in F1 one cycle before a repair sends its read in
-the repair cycle, the L2 returns both beats in the next two cycles, an invalidation probe holds
-the install for one cycle, and the install falls in F0 of the repaired block, three cycles after
-the repair. That block's window is not yet in the I-cache there, which only needs an earlier
-fill of its line. The other properties of the proof hold in all 7 cycles (the run goes on after
-the first failure), so this is the only step of the bound that is not proved. The top-level
-check grants the miss allowance for every fill that completes between a redirect and its first
-micro-op, so it does not flag this case, and ``make measure`` reports the largest count over
-redirects with no fill in flight.
+An I-cache install writes through the macro port that serves fetch, and ``req_ready`` is low in
+an install cycle. An earlier form of this proof found that a fill unrelated to the redirect (a
+wrong-path miss or a prefetch) could be installed in cycle 4 and hold F0 off, which a copy of
+the harness started from reset reached in the sixth cycle. The I-cache now holds installs after
+a flush or repair until F0 takes a request, for at most four cycles, and the proof passes. The
+top-level check grants the miss allowance for every fill that completes between a redirect and
+its first micro-op, so on its own it would not flag such a delay (``tb-bound-allowance`` in the
+README).
 
 Coverage
 --------
