@@ -1045,10 +1045,12 @@ in error answers the next lookup of its line with ``resp_err`` and is then freed
 frees it).
 
 An install writes the array through the port that F0 reads, and it comes first, so
-``req_ready`` is low in an install cycle. After a flush or a repair, installs wait until F0
-takes a request, for at most four cycles. The first block of the new path reaches F0 in cycle 4
-after a back-end redirect, so an unrelated install never refuses it. The limit keeps a long run
-of trace blocks from holding completed fills back, and with them the invalidations they block.
+``req_ready`` is low in an install cycle. After a back-end redirect (``be_flush``), installs
+wait until F0 takes a request, for at most four cycles. The first block of the new path reaches
+F0 in cycle 4, so an unrelated install never refuses it. The limit keeps a long run of trace
+blocks from holding completed fills back, and with them the invalidations they block. A repair
+from inside the front end starts no wait, because the fill that its block needs may be the one
+waiting to install.
 
 Prefetch
 ^^^^^^^^

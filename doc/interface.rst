@@ -610,7 +610,7 @@ L2 invalidate port
 reset and while a completed fill waits to be installed: in its install cycle, and in the cycle
 before it when the previous cycle accepted an invalidation. An install is held for the cycle in
 which a probe result is used, because both need the one kill broadcast. Without the second rule
-back-to-back invalidations could hold an install back forever. After a flush or repair, an
+back-to-back invalidations could hold an install back forever. After a back-end redirect, an
 install also waits until fetch sends a request, for at most four cycles, so that the first
 request of the new path is never refused, and ``s_inval_ready`` stays low through that wait. An accepted
 invalidation removes the line from the I-cache (every lookup that starts after the cycle of

@@ -1245,9 +1245,9 @@ entries and the I-cache valid bits, may hold any value in the first cycle. The p
 repair or flush and the few cycles after it, so a bounded run from a free state covers a repair
 or flush in every reachable state, and in states that cannot be reached as well. A failure must
 therefore be checked for reachability before it is taken as a design error. ``fetch_redirect``
-runs 7 cycles. It takes the first block offered at most three cycles after the last flush or
-repair, which ``ftq_order`` and ``npc_redirect`` show for the I-cache path (the offer in cycle 4,
-three cycles after the repair).
+runs 7 cycles. It takes the first block offered at most four cycles after the last back-end
+redirect, which ``ftq_order`` and ``npc_redirect`` show for the I-cache path (the offer in
+cycle 4).
 
 The hits are assumed where the unit decides them: the ITLB answers the block's F0 lookup with
 ``lk_hit``, the I-cache finds the window in F1 (a valid way whose tag matches), and the trace
@@ -1262,7 +1262,7 @@ An I-cache install writes through the macro port that serves fetch, and ``req_re
 an install cycle. An earlier form of this proof found that a fill unrelated to the redirect (a
 wrong-path miss or a prefetch) could be installed in cycle 4 and hold F0 off, which a copy of
 the harness started from reset reached in the sixth cycle. The I-cache now holds installs after
-a flush or repair until F0 takes a request, for at most four cycles, and the proof passes. The
+a back-end redirect until F0 takes a request, for at most four cycles, and the proof passes. The
 top-level check grants the miss allowance for every fill that completes between a redirect and
 its first micro-op, so on its own it would not flag such a delay (``tb-bound-allowance`` in the
 README).

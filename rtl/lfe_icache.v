@@ -85,7 +85,7 @@ module lfe_icache (
   localparam HALF_BIT = `LFE_WIN_OFF_W;  // PA[5] picks the half
   localparam SET_LSB = `LFE_IC_LINE_OFF_W;
   localparam TAG_LSB = SET_LSB + SET_W;
-  localparam FLUSH_HOLD = 4;  // cycles after a flush or repair
+  localparam FLUSH_HOLD = 4;  // cycles after a back-end flush
   localparam FLUSH_HOLD_W = 3;
   localparam PLRU_W = WAYS - 1;
   localparam [8*24-1:0] DATA_MACRO = "fakeram7_256x256";
@@ -128,15 +128,16 @@ module lfe_icache (
 
   // INSTALL HOLD AFTER A FLUSH
   // An install takes the port that F0 reads, so it would refuse the first request of the new
-  // path. Installs wait from a flush or repair until F0 takes a request, for at most FLUSH_HOLD
+  // path. Installs wait from a back-end flush until F0 takes a request, for at most FLUSH_HOLD
   // cycles, which covers the cycle in which the FTQ offers the repaired block. The limit keeps a
-  // long run of trace blocks from holding completed fills back.
+  // long run of trace blocks from holding completed fills back. A repair from inside the front
+  // end does not start a wait, because the fill that its block needs may be the one waiting.
   reg [FLUSH_HOLD_W-1:0] flush_hold_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       flush_hold_reg <= {FLUSH_HOLD_W{1'b0}};
-    end else if (be_flush || rep_valid) begin
+    end else if (be_flush) begin
       flush_hold_reg <= FLUSH_HOLD[FLUSH_HOLD_W-1:0];
     end else if (req_fire) begin
       flush_hold_reg <= {FLUSH_HOLD_W{1'b0}};

@@ -259,7 +259,7 @@ package lfe_icache_model_pkg;
     logic [47:5] prev_pa;
     bit prev_flush;
     bit prev_inval_accepted;
-    int install_wait;  // cycles left in which an install waits after a flush or repair
+    int install_wait;  // cycles left in which an install waits after a back-end flush
     bit prev_ar_wait;
     logic [47:0] prev_araddr;
     logic [1:0] prev_arid;
@@ -568,7 +568,7 @@ package lfe_icache_model_pkg;
       prev_pa = o.req_pa;
       prev_flush = o.be_flush;
       prev_inval_accepted = o.inval_valid && o.inval_ready;
-      if (o.be_flush === 1'b1 || o.rep_valid === 1'b1) install_wait = 4;
+      if (o.be_flush === 1'b1) install_wait = 4;
       else if (o.req_valid === 1'b1 && o.req_ready === 1'b1) install_wait = 0;
       else if (install_wait > 0) install_wait--;
       prev_ar_wait = o.arvalid && !o.arready;
@@ -619,8 +619,7 @@ package lfe_icache_model_pkg;
               install_wait,
               waiting
               ));
-        if (!(o.fencei_valid && o.fencei_ready) && install_wait == 0 &&
-            o.be_flush !== 1'b1 && o.rep_valid !== 1'b1)
+        if (!(o.fencei_valid && o.fencei_ready) && install_wait == 0 && o.be_flush !== 1'b1)
           add_expect(
               ExpectInstall, 0, -1, cycle + 1,
               "s_inval_ready was low in the cycle before an install, but no install followed");
