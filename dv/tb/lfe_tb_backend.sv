@@ -114,6 +114,7 @@ module lfe_tb_backend (
   } pending_t;
 
   lfe_tb_board board;
+  lfe_tb_random stream;
 
   // KNOBS
   int unsigned ready_pct = 80;
@@ -194,11 +195,11 @@ module lfe_tb_backend (
 
   function automatic int pick(int unsigned low, int unsigned high);
     if (high <= low) return int'(low);
-    return int'($urandom_range(high, low));
+    return int'(stream.range(high, low));
   endfunction
 
   function automatic bit chance_per_mille(int unsigned rate);
-    return $urandom_range(999, 0) < rate;
+    return stream.range(999) < rate;
   endfunction
 
   function automatic int entry_pos(int serial);
@@ -321,15 +322,13 @@ module lfe_tb_backend (
       case (fence_kind)
         1: p.port = PORT_FENCEI;
         2: p.port = PORT_SFENCE;
-        default: p.port = $urandom_range(1, 0) != 0 ? PORT_FENCEI : PORT_SFENCE;
+        default: p.port = stream.range(1) != 0 ? PORT_FENCEI : PORT_SFENCE;
       endcase
       if (p.port == PORT_SFENCE && sfence_on_walk) begin
         p.sfence_asid_valid = 1;
         p.sfence_asid = r.satp[`LFE_SATP_ASID_LSB+:`LFE_ASID_W];
       end else if (p.port == PORT_SFENCE) begin
-        case ($urandom_range(
-            2, 0
-        ))
+        case (stream.range(2))
           0: ;
           1: begin
             p.sfence_addr_valid = 1;
@@ -445,7 +444,7 @@ module lfe_tb_backend (
     };
     if (p.need != NEED_NONE) begin
       slot_entry.causes = 1;
-      p.meet = $urandom_range(99, 0) < redirect_meet_pct;
+      p.meet = stream.range(99) < redirect_meet_pct;
       p.rob_serial = rob_serial;
       pend = p;
       pending = 1;
@@ -805,7 +804,7 @@ module lfe_tb_backend (
       if (board != null && rst_release && g_done < board.gold.size()) begin
         last_redirect_gap = 0;
         drive_restart();
-        s_uop_ready <= !hold && $urandom_range(99, 0) < ready_pct;
+        s_uop_ready <= !hold && stream.range(99) < ready_pct;
       end
     end else begin
       // this edge's transfers, then the redirect sampled with them
@@ -842,7 +841,7 @@ module lfe_tb_backend (
       try_commit();
       force_ready = 0;
       drive_redirect();
-      s_uop_ready <= force_ready || (!hold && !stalled() && $urandom_range(99, 0) < ready_pct);
+      s_uop_ready <= force_ready || (!hold && !stalled() && stream.range(99) < ready_pct);
     end
   end
 

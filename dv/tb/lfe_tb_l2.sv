@@ -51,6 +51,7 @@ module lfe_tb_l2 (
   } burst_t;
 
   lfe_tb_mem mem;
+  lfe_tb_random stream;
 
   // KNOBS
   int unsigned min_latency = 4;  // AR handshake to first R handshake, uncontended
@@ -149,11 +150,11 @@ module lfe_tb_l2 (
 
   function automatic int unsigned pick(int unsigned low, int unsigned high);
     if (high <= low) return low;
-    return $urandom_range(high, low);
+    return stream.range(high, low);
   endfunction
 
   function automatic bit chance(int unsigned percent);
-    return $urandom_range(99, 0) < percent;
+    return stream.range(99) < percent;
   endfunction
 
   function automatic pa_t next_beat_addr(burst_t b);
@@ -177,7 +178,7 @@ module lfe_tb_l2 (
 
   function automatic logic [`LFE_AXI_DATA_W-1:0] junk_data();
     logic [`LFE_AXI_DATA_W-1:0] data;
-    for (int k = 0; k < `LFE_AXI_DATA_W / 32; k++) data[32*k+:32] = $urandom;
+    for (int k = 0; k < `LFE_AXI_DATA_W / 32; k++) data[32*k+:32] = stream.next();
     return data;
   endfunction
 
@@ -281,7 +282,7 @@ module lfe_tb_l2 (
 
     if (!interleave && started.size() != 0) choice = started[0];
     else if (!interleave) choice = candidates[0];
-    else choice = candidates[$urandom_range(candidates.size()-1, 0)];
+    else choice = candidates[stream.range(candidates.size() - 1)];
 
     b = bursts[choice];
     foreach (bursts[i]) begin
@@ -313,11 +314,11 @@ module lfe_tb_l2 (
       end
     end
 
-    if ($urandom_range(999, 0) < inval_per_mille) begin
+    if (stream.range(999) < inval_per_mille) begin
       if (recent.size() != 0 && !chance(inval_cold_pct)) begin
-        queue_inval(recent[$urandom_range(recent.size()-1, 0)], 0);
+        queue_inval(recent[stream.range(recent.size() - 1)], 0);
       end else if (recent.size() != 0) begin
-        queue_inval(line_of(recent[$] + pa_t'($urandom_range(63, 1) * LineBytes)), 0);
+        queue_inval(line_of(recent[$] + pa_t'(stream.range(63, 1) * LineBytes)), 0);
       end
     end
   endfunction

@@ -123,4 +123,40 @@ package lfe_tb_pkg;
 
   endclass
 
+  // Each part of the testbench draws from its own stream. Verilator serves every $urandom of
+  // the modules from one stream, so a build that evaluates the parts in another order (the
+  // coverage build, for one) would hand each part other numbers and run other stimulus.
+  class lfe_tb_random;
+
+    local bit [63:0] state;
+
+    function new(int unsigned seed, int unsigned part);
+      state = {32'(part), 32'(seed)};
+    endfunction
+
+    // splitmix64
+    function bit [31:0] next();
+      bit [63:0] mixed;
+      state = state + 64'h9e37_79b9_7f4a_7c15;
+      mixed = (state ^ (state >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+      mixed = mixed ^ (mixed >> 31);
+      return mixed[63:32];
+    endfunction
+
+    // bounds as in $urandom_range
+    function int unsigned range(int unsigned high, int unsigned low = 0);
+      int unsigned span;
+      if (high < low) begin
+        span = high;
+        high = low;
+        low  = span;
+      end
+      span = high - low + 1;
+      if (span == 0) return next();
+      return low + next() % span;
+    endfunction
+
+  endclass
+
 endpackage

@@ -22,6 +22,7 @@ module lfe_tb_ptw (
   localparam int PteReservedLsb = 54;  // bits 63:54 (N, PBMT and reserved)
 
   lfe_tb_mem mem;
+  lfe_tb_random stream;
 
   // KNOBS
   int unsigned min_latency = 2;  // request handshake to response, in cycles
@@ -95,7 +96,7 @@ module lfe_tb_ptw (
 
   function automatic int unsigned pick(int unsigned low, int unsigned high);
     if (high <= low) return low;
-    return $urandom_range(high, low);
+    return stream.range(high, low);
   endfunction
 
   // MAIN LOOP
@@ -134,7 +135,7 @@ module lfe_tb_ptw (
         if (status == `LFE_PTW_PAGE_FAULT) page_faults++;
         if (status == `LFE_PTW_ACCESS_FAULT) access_faults++;
       end else if (!busy) begin
-        ready_reg <= $urandom_range(99, 0) < ready_pct;
+        ready_reg <= stream.range(99) < ready_pct;
       end
     end
     cycle++;

@@ -133,6 +133,8 @@ module lfe_tb_top;
   logic walk_in_flight;
   int tc_toggle_per_mille = 0;
   bit tc_toggled = 0;
+  int unsigned seed;
+  lfe_tb_random toggle_stream;
   bit expect_stale_walk = 0;
   string required_covers[$];
 
@@ -625,22 +627,20 @@ module lfe_tb_top;
         reg_busy   = 0;
         s_reg_valid <= 1'b0;
       end
-      if (!reg_busy && reg_queue.size() != 0) reg_drive(reg_queue.pop_front());
-    end
-  end
 
-  // TC_DISABLE TOGGLES
-  // Random CTRL writes in mid-run. The register changes at once and the read at the end
-  // expects the last value written.
-  always @(posedge clk) begin
-    if (rst_n && !hold && !finished && tc_toggle_per_mille != 0 && reg_queue.size() == 0 &&
-        $urandom_range(
-            999, 0
-        ) < tc_toggle_per_mille) begin
-      tc_disable = !tc_disable;
-      tc_toggled = 1;
-      board.reach(tc_disable ? "tc_disable_set" : "tc_disable_cleared");
-      reg_push(1, `LFE_REG_CTRL, 64'(tc_disable), EXPECT_VALUE, 0, "CTRL toggle");
+      // TC_DISABLE toggles
+      // Random CTRL writes in mid-run. The register changes at once and the read at the end
+      // expects the last value written. They are queued here, in the process that drains the
+      // queue, so that a toggle is driven in the same cycle in every build.
+      if (!hold && !finished && tc_toggle_per_mille != 0 && reg_queue.size() == 0 &&
+          toggle_stream.range(999) < tc_toggle_per_mille) begin
+        tc_disable = !tc_disable;
+        tc_toggled = 1;
+        board.reach(tc_disable ? "tc_disable_set" : "tc_disable_cleared");
+        reg_push(1, `LFE_REG_CTRL, 64'(tc_disable), EXPECT_VALUE, 0, "CTRL toggle");
+      end
+
+      if (!reg_busy && reg_queue.size() != 0) reg_drive(reg_queue.pop_front());
     end
   end
 
@@ -658,7 +658,10 @@ module lfe_tb_top;
   end
 
   // L2 INVALIDATIONS FOR STORES INTO FETCHED LINES, AND PATCHES BY ANOTHER CORE
-  always @(posedge clk) begin
+  // The back end queues them at the rising edge and the L2 model reads its queue there too,
+  // so they are handed over at the falling edge. At the rising edge the hand-over would
+  // depend on which of the two processes the simulator runs first.
+  always @(negedge clk) begin
     store_t patch;
     while (backend.inval_requests.size() != 0)
     l2.invalidate(backend.inval_requests.pop_front() [`LFE_PA_W-1:0]);
@@ -702,6 +705,13 @@ module lfe_tb_top;
     if (!$value$plusargs("name=%s", name)) name = "test";
     if (!$value$plusargs("stream=%s", stream_file)) $fatal(1, "no +stream= file");
     if (!$value$plusargs("image=%s", image_file)) $fatal(1, "no +image= file");
+
+    // random streams
+    seed = $urandom;
+    backend.stream = new(seed, 1);
+    l2.stream = new(seed, 2);
+    ptw.stream = new(seed, 3);
+    toggle_stream = new(seed, 4);
 
     mem = new();
     mem.load_image(image_file);
@@ -782,7 +792,7 @@ module lfe_tb_top;
       l2.force_error(`LFE_PA_W'(gold.records[0].pc + 64'(i * `LFE_IC_LINE_BYTES)));
     end
 
-    $display("%s: %0d golden instructions, seed %0d", name, gold.size(), $urandom);
+    $display("%s: %0d golden instructions, seed %0d", name, gold.size(), seed);
 
     wait (finished === 1'b1);
 

@@ -206,12 +206,11 @@ below).
 Each line names the test, run or target that shows the issue, then the reason.
 
 - `coverage-not-in-ci`: `make coverage` is left out of `make ci` until it has passed once from start to end on the present tree; its one run so far finished only piece by piece on an earlier tree, and its top-level build alone takes about 25 minutes of one core.
-- `coverage-tc_name_mismatch`: in the line-coverage build of `make coverage` this run stops on a redirect at cycle 18,713 whose first micro-op came 37 cycles later against its bound of 31, while the plain build passes on the same seed; every top-level run takes a different number of cycles in that build (`loops_s1` 3,256 against 3,416), so the simulation depends on the order in which Verilator evaluates some part of the design or testbench, and that part is not found.
 - `target-bandwidth`: after two rounds of changes on the suite the 4.5 micro-ops per cycle target is met on crc (5.683) and matmul (5.018) and missed on the other eight kernels (worst 1.096 on sort, suite total 2.133); back-end misprediction recovery takes 25 to 85 % of the cycles of seven of them, and list (4.323) loses 55 % of its cycles to an empty FTQ, because prediction delivers fewer than one block per cycle while its six-micro-op trace blocks hit in full (`make measure`, accounting table below).
 - `target-ratio`: after two rounds of changes the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`, accounting table below).
 - `lexer-miss-run`: `measure_lexer` takes 448,855 cycles (1.457 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule, the one kernel of the suite that drops; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
-- `tc_callloop_tcoff`: the hot phase of `tccall` takes 381 P1 overrides against its limit of 103, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls; its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, which is the probable cause and is not proven.
+- `tc_callloop_tcoff`: the hot phase of `tccall` takes 385 P1 overrides against its limit of 110, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls; its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, which is the probable cause and is not proven.
 - `bpu-embedded_calls`: the run never holds 64 or more live return-stack pushes (it stays below 33), so its cover for a repair with a full speculative buffer fails; every history and return-stack check of the run passes.
 - `itt_trace_exits`: this predictor-testbench case is not in the run list, because every seed tried puts two indirect-jump contexts in one ITT row, so the trace-exit target limit cannot be judged until its program avoids row sharing.
 - `bpu-learn_phases-seeds`: seeds 2 and 3 of the predictor-testbench case `learn_phases` fail (390 and 401 mispredictions at `0x8007e03c`, about 40 per thousand blocks against the case's limit of 10); only seed 1 is in the run list, and the cause is not found.
