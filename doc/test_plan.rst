@@ -265,8 +265,10 @@ draws gave the coverage build other stimulus than the plain build on the same se
 from a random two-state start in the second simulator. The reference model checks the four invariants of the specification: the delivered
 correct-path stream equals Spike's committed stream, no hit returns stale bytes, the history
 after every named redirect equals the correct path's, and every redirect yields its first
-micro-op within the bound. Every run also prints cover counts, taken from the ports, of the
-situations that the directed runs aim at, and a run can require some of them to be non-zero.
+micro-op within the bound. For the bound, a fill or walk that is still open when the first
+micro-op transfers counts with the latency it has reached, because the I-cache forwards the
+first beat of a fill before the last one arrives. Every run also prints cover counts, taken
+from the ports, of the situations that the directed runs aim at, and a run can require some of them to be non-zero.
 
 ==================  ============================================================================
 Program or run      Case

@@ -148,6 +148,20 @@ module lfe_tb_check #(
         quiet = 0;
       end
     end
+    // A fill can forward the first micro-op's beat before its last beat, so fills and walks
+    // still open now count with the latency they have reached.
+    foreach (fill_open[i]) begin
+      if (fill_open[i]) begin
+        allowance += now - (fill_start[i] > redirect_edge ? fill_start[i] : redirect_edge) + 6;
+      end
+    end
+    if (ar_waiting) begin
+      allowance += now - (ar_wait_start > redirect_edge ? ar_wait_start : redirect_edge) + 6;
+    end
+    if (walk_open) allowance += now - (walk_start > redirect_edge ? walk_start : redirect_edge) + 4;
+    if (walk_waiting) begin
+      allowance += now - (walk_wait_start > redirect_edge ? walk_wait_start : redirect_edge) + 4;
+    end
     if (fill_in_flight || walk_open) quiet = 0;
     // A trace line cleared or killed between its selection and its read restarts the block
     // through the name-mismatch repair, which the specification allows 4 more cycles.
