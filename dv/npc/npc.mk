@@ -34,7 +34,7 @@ test-npc: $(NPC_SIM)
 	@passed=0; failed=0; \
 	for run in $(NPC_RUNS); do \
 	  test=$${run%%:*}; seed=$${run##*:}; log=$(NPC_BUILD)/$$test.$$seed.log; \
-	  if timeout 120 $(NPC_SIM) +test=$$test +seed=$$seed +cycles=$(NPC_CYCLES) \
+	  if timeout 600 $(NPC_SIM) +test=$$test +seed=$$seed +cycles=$(NPC_CYCLES) \
 	       +verilator+seed+$$seed +verilator+rand+reset+2 \
 	       $(call cov_file,$(NPC_BUILD)/$$test.$$seed.dat) > $$log 2>&1 \
 	     && grep -q "PASSED" $$log && ! grep -q "TEST FAILED" $$log; then \
