@@ -1046,6 +1046,12 @@ in ``rtl/``, and ``lfe_top``, the RAM wrapper and the shared definitions as thre
 testbenches, the checkers in ``rtl/chk/`` and the macro models in ``rtl/sim/`` are left out.
 Counts are summed over runs and over every instance of a module.
 
+The coverage build gives the testbenches, checkers and macro models no line or branch points
+(``dv/coverage/coverage.vlt``), while their cover properties are still counted, and it splits
+every generated function at 1,000 statements. Without the two, the return-stack checker's
+unrolled search put about 50,000 lines of C++ into one function, which the compiler could not
+split and took more than 25 minutes of one core to compile.
+
 * A line is covered when at least one of Verilator's points that lists it was hit.
 * A branch is one of Verilator's ``if``, ``else``, ``elsif`` and ``case`` points, so an ``if``
   without an ``else`` gives two branches, and a ``case`` one branch per item. The points of the

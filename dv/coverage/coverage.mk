@@ -6,7 +6,12 @@ COV_DIR := dv/coverage
 COV_OUT = $(BUILD)/coverage
 # With line coverage Verilator reports a combinational loop through next-PC select's
 # return-stack pushes (UNOPTFLAT) that the plain build does not, so that warning is let pass.
-COV_VERILATOR = $(VERILATOR) --coverage-line --coverage-user -Wno-UNOPTFLAT
+# Functions are split at 1,000 statements, and coverage.vlt leaves the checkers without line
+# points. Together they break up the top level's largest function, whose compile otherwise
+# keeps one core busy for more than 25 minutes.
+COV_SPLIT ?= 1000
+COV_VERILATOR = $(VERILATOR) --coverage-line --coverage-user -Wno-UNOPTFLAT \
+  --output-split 5000 --output-split-cfuncs $(COV_SPLIT) $(COV_DIR)/coverage.vlt
 
 # Each run writes its own data file when the submake sets COV_DATA.
 cov_file = $(if $(COV_DATA),+verilator+coverage+file+$(1))
