@@ -85,7 +85,7 @@ and ``make test`` runs the first two and every run of the third.
        happens after sfence.vma with an old physical page.
      - high
      - fence.i, sfence.vma and setting the chicken bit also empty the write queue, cancel a
-       write in progress and mark F1 to F3 unfit.
+       write in progress and mark F1 to F3 unfit (F0 too, by row R1).
      - ``kill_fence_storm`` and ``prio_backpressure`` (``test-tcache``, fences with lines
        queued, every line handed over compared with the model's), ``tc_fencei_fill`` and
        ``tc_inval_smc`` (``test-trace``), ``fence_queued`` (``test-top``, no line taken before
@@ -171,8 +171,9 @@ and ``make test`` runs the first two and every run of the third.
        after a redirect, and the trace-hit redirect takes 6 or 7 cycles.
      - medium
      - The first prediction read after a redirect has priority over trace-tag writes and
-       training. An interrupted tag write is restarted, and training updates wait or are
-       dropped.
+       training. A tag write goes beside a lookup on its own way's RAM, the trace writer is
+       held off the tag port until that block has read its line, and training updates wait or
+       are dropped.
      - ``prio_backpressure`` (``test-tcache``), ``backpressure`` (``test-bpu``, a monitor
        asserts ``lk_ready`` is never low with ``lk_prio``), ``tc_tag_first`` (``test-trace``),
        ``make measure`` (trace hit at most 5 cycles)
