@@ -16,7 +16,7 @@ VL_JOBS   ?= 4
 
 all: lint test elab
 
-ci: lint test elab mutants formal
+ci: lint test elab mutants formal coverage
 
 # LINT
 lint: lint-verilator lint-slang

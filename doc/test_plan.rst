@@ -1284,9 +1284,10 @@ Coverage
 --------
 
 ``make coverage`` builds every Verilator testbench of ``make test`` again with line and
-cover-point coverage (``--coverage-line --coverage-user``), runs the same runs as the Verilator
-part of ``make test``, and merges the data files of the runs with ``verilator_coverage``. The
-second simulator counts no coverage. ``dv/scripts/coverage.py`` then reports the RTL alone, per
+cover-point coverage (``--coverage-line --coverage-user``), runs the same runs as the unit
+testbenches and ``test-top`` (not the random programs of ``test-rand``), and merges the data
+files of the runs with ``verilator_coverage``. The second simulator counts no coverage.
+``dv/scripts/coverage.py`` then reports the RTL alone, per
 unit of ``dv/coverage/units.tsv``: the units that ``lfe_top`` instantiates, each with its files
 in ``rtl/``, and ``lfe_top``, the RAM wrapper and the shared definitions as three more. The
 testbenches, the checkers in ``rtl/chk/`` and the macro models in ``rtl/sim/`` are left out.
@@ -1326,28 +1327,28 @@ A run that stops on a failed check writes no data file. Such a run is no failure
 when the README lists it as a known issue, under its own name, as ``coverage-<run>`` for a
 failure seen only in the coverage build, or as ``<testbench>-<test>`` for a unit testbench.
 
-We measured the figures below with the builds and runs of ``make coverage`` on the RTL and
-testbenches as they stood when the target was added. Since then the FTQ, next-PC select and its
-history folds, the prefetcher and the trace cache have changed, unread outputs have left
-``lfe_top``, and the directed runs of "Cover points" have joined ``test-top``, so the figures
-and the cover counts of those runs are still to be measured on the current tree. No unit was
-below 90 %, so no test was added for coverage. ``exclusions.tsv`` removed 9 lines and 6
-branches, all in ``hist_length`` of ``lfe_hist``. Two top-level runs stopped and left no data,
-``tc_callloop_tcoff`` and, in this build only, ``tc_name_mismatch`` (see the README's known
-issues).
+We measured the figures below with ``make -j3 coverage`` and ``VL_JOBS=2`` on the present
+tree. No unit is below 90 %, so no test was added for coverage. ``exclusions.tsv`` removed 9
+lines and 6 branches, all in ``hist_length`` of ``lfe_hist``. One top-level run,
+``tc_callloop_tcoff``, stopped and left no data (see the README's known issues). The target
+took 12 minutes, with 31 minutes of processor time, on a machine with a load average between 8
+and 15, and 7 of those minutes went to the top-level build. The same top-level build without
+the split and ``coverage.vlt`` took 82 minutes, 42 of them processor time, at a load average
+between 20 and 30. A full CI run with the target was not timed, but at this size it fits
+beside the rest of CI's run, so ``coverage`` is part of ``make ci``.
 
 =================  ========================  ========================
 Unit               Lines                     Branches
 =================  ========================  ========================
-``lfe_npc``        1,086 of 1,087 (99.9 %)   302 of 303 (99.7 %)
-``lfe_ftq``        162 of 162 (100 %)        48 of 48 (100 %)
+``lfe_npc``        1,097 of 1,098 (99.9 %)   313 of 314 (99.7 %)
+``lfe_ftq``        178 of 178 (100 %)        52 of 52 (100 %)
 ``lfe_fseq``       113 of 113 (100 %)        39 of 39 (100 %)
 ``lfe_itlb``       139 of 148 (93.9 %)       41 of 44 (93.2 %)
-``lfe_icache``     269 of 269 (100 %)        86 of 86 (100 %)
+``lfe_icache``     285 of 285 (100 %)        91 of 91 (100 %)
 ``lfe_predecode``  261 of 261 (100 %)        88 of 88 (100 %)
 ``lfe_decode``     213 of 218 (97.7 %)       58 of 63 (92.1 %)
 ``lfe_uopq``       42 of 42 (100 %)          10 of 10 (100 %)
-``lfe_tcache``     394 of 394 (100 %)        113 of 113 (100 %)
+``lfe_tcache``     417 of 417 (100 %)        126 of 126 (100 %)
 ``lfe_tfill``      376 of 376 (100 %)        86 of 86 (100 %)
 ``lfe_regs``       36 of 36 (100 %)          14 of 14 (100 %)
 ``lfe_ram_1rw``    3 of 3 (100 %)            2 of 2 (100 %)
