@@ -559,8 +559,8 @@ those of the golden stream.
 Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 ====  ==========  ===  ======  =============  ============  ==================
 1     50 %        off  off     no             38,097        pass
-2     30 %        on   on      no             12,219        pass
-3     50 %        off  on      yes            16,406        pass
+2     30 %        on   on      no             12,219        toggled fail
+3     50 %        off  on      yes            16,406        toggled fail
 4     50 %        on   off     no             9,758         pass
 5     70 %        off  off     no             11,685        pass
 6     30 %        on   on      yes            24,411        pass
@@ -618,17 +618,20 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 58    50 %        on   off     no             13,260        pass
 59    50 %        on   off     no             9,413         pass
 60    70 %        on   on      yes            18,598        pass
-61    90 %        on   on      no             12,327        fail, toggled pass
+61    90 %        on   on      no             12,327        pass
 62    50 %        on   off     no             9,949         pass
 63    90 %        on   off     yes            19,116        pass
 64    90 %        on   off     no             11,905        pass
 ====  ==========  ===  ======  =============  ============  ==================
 
-Both runs of seed 7 and the plain run of seed 61 fail the return-stack check (the known issues
-``rand_7``, ``rand_7_tctoggle`` and ``rand_61``). In each, the predictor still holds a return at
-an address whose instruction is no longer a return (seed 7 switches the page at ``0x40000000``
-to the copy without it, seed 61 patches it to ``c.nop``). A later repair of the block that
-predicted it leaves the pop of that return on the return stack, which is then one entry short.
+Both runs of seed 7 and the toggled run of seed 2 fail the return-stack check (the known issues
+``rand_7``, ``rand_7_tctoggle`` and ``rand_2_tctoggle``). In each, the predictor still holds a
+return at an address whose instruction is no longer a return (seed 7 switches the page at
+``0x40000000`` to the copy without it, seed 2 patches it to ``c.nop``). A later repair of the
+block that predicted it leaves the pop of that return on the return stack, which is then one
+entry short. Seed 61 failed in the same way before each part of the testbench drew from its
+own random stream. The toggled run of seed 3 checked no redirect bound (``rand_3_tctoggle``),
+because rename is ready in only 40 % of its cycles.
 
 Cover points
 ------------
