@@ -1334,8 +1334,9 @@ We measured the figures below with ``make -j3 coverage`` and ``VL_JOBS=2`` on th
 tree. No unit is below 90 %, so no test was added for coverage. ``exclusions.tsv`` removed 9
 lines and 6 branches, all in ``hist_length`` of ``lfe_hist``. One top-level run,
 ``tc_callloop_tcoff``, stopped and left no data (see the README's known issues). The target
-took 12 minutes, with 31 minutes of processor time, on a machine with a load average between 8
-and 15, and 7 of those minutes went to the top-level build. The same top-level build without
+took 8 minutes, with 23 minutes of processor time, on a machine with a load average near 11.
+It rebuilt the top level (5 of those minutes) and the trace-cache testbench, whose RTL had
+changed, and kept the other unit testbenches. The same top-level build without
 the split and ``coverage.vlt`` took 82 minutes, 42 of them processor time, at a load average
 between 20 and 30. A full CI run with the target was not timed, but at this size it fits
 beside the rest of CI's run, so ``coverage`` is part of ``make ci``.
@@ -1351,7 +1352,7 @@ Unit               Lines                     Branches
 ``lfe_predecode``  261 of 261 (100 %)        88 of 88 (100 %)
 ``lfe_decode``     213 of 218 (97.7 %)       58 of 63 (92.1 %)
 ``lfe_uopq``       42 of 42 (100 %)          10 of 10 (100 %)
-``lfe_tcache``     417 of 417 (100 %)        126 of 126 (100 %)
+``lfe_tcache``     416 of 416 (100 %)        126 of 126 (100 %)
 ``lfe_tfill``      376 of 376 (100 %)        86 of 86 (100 %)
 ``lfe_regs``       36 of 36 (100 %)          14 of 14 (100 %)
 ``lfe_ram_1rw``    3 of 3 (100 %)            2 of 2 (100 %)
