@@ -1273,7 +1273,7 @@ wrong-path miss or a prefetch) could be installed in cycle 4 and hold F0 off, wh
 the harness started from reset reached in the sixth cycle. The I-cache now holds installs after
 a back-end redirect until F0 takes a request, for at most four cycles, and the proof passes. The
 top-level check grants the miss allowance for every fill that completes between a redirect and
-its first micro-op, so on its own it would not flag such a delay (``tb-bound-allowance`` in the
+its first micro-op or is still open then, so on its own it would not flag such a delay (``tb-bound-allowance`` in the
 README).
 
 Coverage

@@ -222,7 +222,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `hash-loop-exits`: hash mispredicts about 4,000 more conditional branches than the model predictor, nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe` 2,580 against 214, `0x800000ec` 991 against 232, `0x80000374` 897 against 75); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
 - `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (165 on list, 7,669 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
 - `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp).
-- `tb-bound-allowance`: the top-level redirect-bound check grants the I-cache miss allowance to every fill that completes between a redirect and its first micro-op, even one unrelated to the redirect, so it would not flag a delay caused by such a fill; the proof `fetch_redirect` covers that case for F0 instead.
+- `tb-bound-allowance`: the top-level redirect-bound check grants the I-cache miss allowance to every fill that completes between a redirect and its first micro-op or is still open then, even one unrelated to the redirect, so it would not flag a delay caused by such a fill; the proof `fetch_redirect` covers that case for F0 instead.
 - `pnr-tcache-setup`: `lfe_tcache` misses 2.5 ns at the slow corner by 11.2 ps (`make pnr-lfe_tcache`, one attempt), from the `rst_n` port through the reset buffer tree to the write unit's line register, on the trace-cache RTL before its latest changes; after clock-tree synthesis its input ports showed 14,648 hold violations that routing repaired, because the unit budget's 50 ps minimum input delay is counted from an ideal clock.
 - `pnr-not-run`: `lfe_icache`, `lfe_tfill`, `lfe_itlb`, `lfe_predecode`, `lfe_fseq`, `lfe_ftq` (half depth), `lfe_uopq`, next-PC select's glue (`lfe_npc_glue`), `lfe_npc_p1` and the trace cache's lookup, selection and write parts have no layout on the present RTL, because each large layout took 80 to 90 minutes on the loaded machine; the table's rows for the first five are on older RTL.
 - `eqcheck-partial`: the top with its units as black boxes, next-PC select's glue, the FTQ at both depths, `lfe_uopq`, `lfe_tfill` and the trace cache's lookup and write parts were not checked by `make eqcheck` on the present RTL, for the same reason.
