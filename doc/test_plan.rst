@@ -1327,9 +1327,10 @@ We measured the figures below with ``make -j3 coverage`` and ``VL_JOBS=2`` on th
 tree. No unit is below 90 %, so no test was added for coverage. ``exclusions.tsv`` removed 9
 lines and 6 branches, all in ``hist_length`` of ``lfe_hist``. One top-level run,
 ``tc_callloop_tcoff``, stopped and left no data (see the README's known issues). The target
-took 8 minutes, with 23 minutes of processor time, on a machine with a load average near 11.
-It rebuilt the top level (5 of those minutes) and the trace-cache testbench, whose RTL had
-changed, and kept the other unit testbenches. The same top-level build without
+took 9 minutes on a machine with a load average between 6 and 9. It rebuilt the top level (6
+of those minutes, beside a plain build of it) and the I-cache testbench, whose RTL had changed,
+and kept the other unit testbenches. An earlier run that also rebuilt the trace-cache
+testbench took 23 minutes of processor time. The same top-level build without
 the split and ``coverage.vlt`` took 82 minutes, 42 of them processor time, at a load average
 between 20 and 30. A full CI run with the target was not timed, but at this size it fits
 beside the rest of CI's run, so ``coverage`` is part of ``make ci``.
@@ -1341,7 +1342,7 @@ Unit               Lines                     Branches
 ``lfe_ftq``        178 of 178 (100 %)        52 of 52 (100 %)
 ``lfe_fseq``       113 of 113 (100 %)        39 of 39 (100 %)
 ``lfe_itlb``       139 of 148 (93.9 %)       41 of 44 (93.2 %)
-``lfe_icache``     285 of 285 (100 %)        91 of 91 (100 %)
+``lfe_icache``     294 of 294 (100 %)        96 of 96 (100 %)
 ``lfe_predecode``  261 of 261 (100 %)        88 of 88 (100 %)
 ``lfe_decode``     213 of 218 (97.7 %)       58 of 63 (92.1 %)
 ``lfe_uopq``       42 of 42 (100 %)          10 of 10 (100 %)
