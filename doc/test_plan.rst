@@ -559,7 +559,7 @@ those of the golden stream.
 Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 ====  ==========  ===  ======  =============  ============  ==================
 1     50 %        off  off     no             38,097        pass
-2     30 %        on   on      no             12,219        toggled fail
+2     30 %        on   on      no             12,219        pass
 3     50 %        off  on      yes            16,406        toggled fail
 4     50 %        on   off     no             9,758         pass
 5     70 %        off  off     no             11,685        pass
@@ -595,7 +595,7 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 35    70 %        off  off     no             10,204        pass
 36    70 %        on   on      yes            13,981        pass
 37    30 %        off  off     no             8,022         pass
-38    90 %        on   off     no             21,835        pass
+38    90 %        on   off     no             21,835        toggled fail
 39    50 %        on   on      yes            15,976        pass
 40    90 %        off  off     no             30,530        pass
 41    90 %        on   off     no             9,202         pass
@@ -624,10 +624,10 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 64    90 %        on   off     no             11,905        pass
 ====  ==========  ===  ======  =============  ============  ==================
 
-Both runs of seed 7 and the toggled run of seed 2 fail the return-stack check (the known issues
-``rand_7``, ``rand_7_tctoggle`` and ``rand_2_tctoggle``). In each, the predictor still holds a
-return at an address whose instruction is no longer a return (seed 7 switches the page at
-``0x40000000`` to the copy without it, seed 2 patches it to ``c.nop``). A later repair of the
+Both runs of seed 7 and the toggled run of seed 38 fail the return-stack check (the known
+issues ``rand_7``, ``rand_7_tctoggle`` and ``rand_38_tctoggle``). In each, the predictor still
+holds a return at an address whose instruction is no longer a return (seed 7 switches the page
+at ``0x40000000`` to the copy without it, seed 38 probably patches it to ``c.nop``). A later repair of the
 block that predicted it leaves the pop of that return on the return stack, which is then one
 entry short. Seed 61 failed in the same way before each part of the testbench drew from its
 own random stream. The toggled run of seed 3 checked no redirect bound (``rand_3_tctoggle``),
