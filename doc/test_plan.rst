@@ -271,14 +271,20 @@ Top level
 ---------
 
 ``test-top`` runs the feature programs of the first table below on three seeds with random
-rename stalls, random L2 and walk latency and random back-end delays, in Verilator.
-``test-sim2`` runs each of those programs once, the directed runs, and one run from a random
-two-state start (``loops_random_start``) in the second simulator. The reference model checks
-the four invariants of the specification: the delivered correct-path stream equals Spike's
-committed stream, no hit returns stale bytes, the history after every named redirect equals
-the correct path's, and every redirect yields its first micro-op within the bound. Every run
-also prints cover counts, taken from the ports, of the situations that the directed runs aim
-at, and a run can require some of them to be non-zero.
+rename stalls, random L2 and walk latency and random back-end delays, in Verilator. The back
+end, the L2 model, the walker model and the ``TC_DISABLE`` toggles each draw from their own
+random stream, seeded from the run's seed. Verilator serves every ``$urandom`` of the modules
+from one stream in the order in which it evaluates them, so shared draws gave the coverage
+build other stimulus than the plain build on the same seed. ``test-sim2`` runs each of those
+programs once, the directed runs, and one run from a random two-state start
+(``loops_random_start``) in the second simulator. The reference model checks the four
+invariants of the specification: the delivered correct-path stream equals Spike's committed
+stream, no hit returns stale bytes, the history after every named redirect equals the correct
+path's, and every redirect yields its first micro-op within the bound. For the bound, a fill or
+walk that is still open when the first micro-op transfers counts with the latency it has
+reached, because the I-cache forwards the first beat of a fill before the last one arrives.
+Every run also prints cover counts, taken from the ports, of the situations that the directed
+runs aim at, and a run can require some of them to be non-zero.
 
 ==================  ============================================================================
 Program or run      Case
@@ -563,7 +569,7 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 ====  ==========  ===  ======  =============  ============  ==================
 1     50 %        off  off     no             38,097        pass
 2     30 %        on   on      no             12,219        pass
-3     50 %        off  on      yes            16,406        pass
+3     50 %        off  on      yes            16,406        toggled fail
 4     50 %        on   off     no             9,758         pass
 5     70 %        off  off     no             11,685        pass
 6     30 %        on   on      yes            24,411        pass
@@ -598,7 +604,7 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 35    70 %        off  off     no             10,204        pass
 36    70 %        on   on      yes            13,981        pass
 37    30 %        off  off     no             8,022         pass
-38    90 %        on   off     no             21,835        pass
+38    90 %        on   off     no             21,835        toggled fail
 39    50 %        on   on      yes            15,976        pass
 40    90 %        off  off     no             30,530        pass
 41    90 %        on   off     no             9,202         pass
@@ -627,13 +633,15 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 64    90 %        on   off     no             11,905        pass
 ====  ==========  ===  ======  =============  ============  ==================
 
-Seeds 7 and 61 found a return-stack fault. In both, the predictor still holds a return at an
-address whose instruction is no longer a return (seed 7 switches the page at ``0x40000000`` to
-the copy without it, seed 61 patches it to ``c.nop``). The decode redirect that corrected the
-block left the return's record in the FTQ entry, and a repair that ended the entry at that
-record (the decode redirect itself in seed 7, a later At in seed 61) applied the pop of a return
-that was never executed. The FTQ now drops such records at the decode redirect, and
-``ret_patch`` repeats the case in a directed run.
+Seeds 7 and 38 found a return-stack fault, and seed 61 did before each part of the testbench
+drew from its own random stream. In each, the predictor still holds a return at an address
+whose instruction is no longer a return (seed 7 switches the page at ``0x40000000`` to the copy
+without it, seeds 38 and 61 patch it to ``c.nop``). The decode redirect that corrected the block
+left the return's record in the FTQ entry, and a repair that ended the entry at that record
+(the decode redirect itself in seed 7, a later At in seed 61) applied the pop of a return that
+was never executed. The FTQ now drops such records at the decode redirect, and ``ret_patch``
+repeats the case in a directed run. The toggled run of seed 3 checked no redirect bound
+(``rand_3_tctoggle``), because rename is ready in only 40 % of its cycles.
 
 Cover points
 ------------
@@ -1275,20 +1283,27 @@ wrong-path miss or a prefetch) could be installed in cycle 4 and hold F0 off, wh
 the harness started from reset reached in the sixth cycle. The I-cache now holds installs after
 a back-end redirect until F0 takes a request, for at most four cycles, and the proof passes. The
 top-level check grants the miss allowance for every fill that completes between a redirect and
-its first micro-op, so on its own it would not flag such a delay (``tb-bound-allowance`` in the
+its first micro-op or is still open then, so on its own it would not flag such a delay (``tb-bound-allowance`` in the
 README).
 
 Coverage
 --------
 
 ``make coverage`` builds every Verilator testbench of ``make test`` again with line and
-cover-point coverage (``--coverage-line --coverage-user``), runs the same runs as the Verilator
-part of ``make test``, and merges the data files of the runs with ``verilator_coverage``. The
-second simulator counts no coverage. ``dv/scripts/coverage.py`` then reports the RTL alone, per
+cover-point coverage (``--coverage-line --coverage-user``), runs the same runs as the unit
+testbenches and ``test-top`` (not the random programs of ``test-rand``), and merges the data
+files of the runs with ``verilator_coverage``. The second simulator counts no coverage.
+``dv/scripts/coverage.py`` then reports the RTL alone, per
 unit of ``dv/coverage/units.tsv``: the units that ``lfe_top`` instantiates, each with its files
 in ``rtl/``, and ``lfe_top``, the RAM wrapper and the shared definitions as three more. The
 testbenches, the checkers in ``rtl/chk/`` and the macro models in ``rtl/sim/`` are left out.
 Counts are summed over runs and over every instance of a module.
+
+The coverage build gives the testbenches, checkers and macro models no line or branch points
+(``dv/coverage/coverage.vlt``), while their cover properties are still counted, and it splits
+every generated function at 1,000 statements. Without the two, the return-stack checker's
+unrolled search put about 50,000 lines of C++ into one function, which the compiler could not
+split and took more than 25 minutes of one core to compile.
 
 * A line is covered when at least one of Verilator's points that lists it was hit.
 * A branch is one of Verilator's ``if``, ``else``, ``elsif`` and ``case`` points, so an ``if``
@@ -1318,28 +1333,30 @@ A run that stops on a failed check writes no data file. Such a run is no failure
 when the README lists it as a known issue, under its own name, as ``coverage-<run>`` for a
 failure seen only in the coverage build, or as ``<testbench>-<test>`` for a unit testbench.
 
-We measured the figures below with the builds and runs of ``make coverage`` on the RTL and
-testbenches as they stood when the target was added. Since then the FTQ, next-PC select and its
-history folds, the prefetcher and the trace cache have changed, unread outputs have left
-``lfe_top``, and the directed runs of "Cover points" have joined ``test-top``, so the figures
-and the cover counts of those runs are still to be measured on the current tree. No unit was
-below 90 %, so no test was added for coverage. ``exclusions.tsv`` removed 9 lines and 6
-branches, all in ``hist_length`` of ``lfe_hist``. Two top-level runs stopped and left no data,
-``tc_callloop_tcoff`` and, in this build only, ``tc_name_mismatch`` (see the README's known
-issues).
+We measured the figures below with ``make -j3 coverage`` and ``VL_JOBS=2`` on the present
+tree. No unit is below 90 %, so no test was added for coverage. ``exclusions.tsv`` removed 9
+lines and 6 branches, all in ``hist_length`` of ``lfe_hist``. One top-level run,
+``tc_callloop_tcoff``, stopped and left no data (see the README's known issues). The target
+took 9 minutes on a machine with a load average between 6 and 9. It rebuilt the top level (6
+of those minutes, beside a plain build of it) and the I-cache testbench, whose RTL had changed,
+and kept the other unit testbenches. An earlier run that also rebuilt the trace-cache
+testbench took 23 minutes of processor time. The same top-level build without
+the split and ``coverage.vlt`` took 82 minutes, 42 of them processor time, at a load average
+between 20 and 30. A full CI run with the target was not timed, but at this size it fits
+beside the rest of CI's run, so ``coverage`` is part of ``make ci``.
 
 =================  ========================  ========================
 Unit               Lines                     Branches
 =================  ========================  ========================
-``lfe_npc``        1,086 of 1,087 (99.9 %)   302 of 303 (99.7 %)
-``lfe_ftq``        162 of 162 (100 %)        48 of 48 (100 %)
+``lfe_npc``        1,097 of 1,098 (99.9 %)   313 of 314 (99.7 %)
+``lfe_ftq``        178 of 178 (100 %)        52 of 52 (100 %)
 ``lfe_fseq``       113 of 113 (100 %)        39 of 39 (100 %)
 ``lfe_itlb``       139 of 148 (93.9 %)       41 of 44 (93.2 %)
-``lfe_icache``     269 of 269 (100 %)        86 of 86 (100 %)
+``lfe_icache``     294 of 294 (100 %)        96 of 96 (100 %)
 ``lfe_predecode``  261 of 261 (100 %)        88 of 88 (100 %)
 ``lfe_decode``     213 of 218 (97.7 %)       58 of 63 (92.1 %)
 ``lfe_uopq``       42 of 42 (100 %)          10 of 10 (100 %)
-``lfe_tcache``     394 of 394 (100 %)        113 of 113 (100 %)
+``lfe_tcache``     416 of 416 (100 %)        126 of 126 (100 %)
 ``lfe_tfill``      376 of 376 (100 %)        86 of 86 (100 %)
 ``lfe_regs``       36 of 36 (100 %)          14 of 14 (100 %)
 ``lfe_ram_1rw``    3 of 3 (100 %)            2 of 2 (100 %)
