@@ -604,7 +604,7 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 35    70 %        off  off     no             10,204        pass
 36    70 %        on   on      yes            13,981        pass
 37    30 %        off  off     no             8,022         pass
-38    90 %        on   off     no             21,835        toggled fail
+38    90 %        on   off     no             21,835        pass
 39    50 %        on   on      yes            15,976        pass
 40    90 %        off  off     no             30,530        pass
 41    90 %        on   off     no             9,202         pass
@@ -634,9 +634,10 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 ====  ==========  ===  ======  =============  ============  ==================
 
 Seeds 7 and 38 found a return-stack fault, and seed 61 did before each part of the testbench
-drew from its own random stream. In each, the predictor still holds a return at an address
-whose instruction is no longer a return (seed 7 switches the page at ``0x40000000`` to the copy
-without it, seeds 38 and 61 patch it to ``c.nop``). The decode redirect that corrected the block
+drew from its own random stream. In seeds 7 and 61 the predictor still held a return at an
+address whose instruction was no longer a return (seed 7 switches the page at ``0x40000000`` to
+the copy without it, seed 61 patches it to ``c.nop``), and seed 38, which patches a return to
+``c.nop`` as well, showed the same signature. The decode redirect that corrected the block
 left the return's record in the FTQ entry, and a repair that ended the entry at that record
 (the decode redirect itself in seed 7, a later At in seed 61) applied the pop of a return that
 was never executed. The FTQ now drops such records at the decode redirect, and ``ret_patch``
