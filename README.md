@@ -83,17 +83,17 @@ compile of `sw/lfe_regs.h` against the register map and the specification's regi
 the top-level golden-stream tests in Verilator, with the trace-cache runs, a `TC_DISABLE` toggle
 variant of every directed run and the short forms of the integer kernel suite, 64 seeds of
 constrained-random programs each run twice (`test-rand`), and the programs and directed runs
-again in the second simulator), `elab` (the whole design read by synthesis, refusing latches, loops, undriven and
-multiply driven nets), `mutants` (the planted-fault table, deliberate test bugs each run on a
-copy of the RTL), `formal` (the SymbiYosys proofs of FTQ ordering, trace-line invalidation in
-the fill unit and the trace cache, the first group after a flush in predecode and the micro-op
-queue, return-stack repair, and the redirect bound's steps in next-PC select and fetch, listed in
-the test plan's "Proofs") and `coverage`. The last builds the Verilator testbenches of `test-top`
-and the unit tests again with line and cover-point coverage, runs the same runs and prints the
-line and branch coverage of the RTL per unit, with every `cover property` and its count (the test
-plan's "Coverage"). It fails below 90 % of the lines or of the branches of any unit, and on a
-required cover that was never reached. Each Verilator build uses `VL_JOBS` threads (4 by
-default), so a shared machine can pass `VL_JOBS=2`.
+again in the second simulator), `elab` (the whole design read by synthesis, refusing latches,
+loops, undriven and multiply driven nets), `mutants` (the planted-fault table, deliberate test
+bugs each run on a copy of the RTL), `formal` (the SymbiYosys proofs of FTQ ordering, trace-line
+invalidation in the fill unit and the trace cache, the first group after a flush in predecode
+and the micro-op queue, return-stack repair, and the redirect bound's steps in next-PC select
+and fetch, listed in the test plan's "Proofs") and `coverage`. The last builds the Verilator
+testbenches of `test-top` and the unit tests again with line and cover-point coverage, runs the
+same runs and prints the line and branch coverage of the RTL per unit, with every `cover
+property` and its count (the test plan's "Coverage"). It fails below 90 % of the lines or of the
+branches of any unit, and on a required cover that was never reached. Each Verilator build uses
+`VL_JOBS` threads (4 by default), so a shared machine can pass `VL_JOBS=2`.
 
 Outside CI:
 
@@ -158,36 +158,48 @@ one of the 121,257 served from the trace cache within 5.
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
-(`syn/lfe_top.sdc`). It gives 791,481 cells (130,674 registers) and 205,761 um2 with the
-macros, and misses 2.5 ns by 121 ps on the netlist with an ideal clock (110 failing endpoints,
-2.7 ns of total negative slack), while synthesis's estimate with layout wires meets it by 52 ps.
-The worst path runs from the FTQ's BPU pointer through a repair's history to the TAGE macro
-address.
+(`syn/lfe_top.sdc`). It gives 788,977 cells (130,162 registers) and 205,428 um2 with the
+macros, and misses 2.5 ns by 39.4 ps on the netlist with an ideal clock (36 failing endpoints,
+0.67 ns of total negative slack), while synthesis's estimate with layout wires meets it by 12 ps.
+The worst path runs from the fill unit's group immediates into its write queue. These figures
+are from the RTL before the I-cache's install hold.
 
 `make pnr` lays out each unit alone with its ports given a fifth of the period
 (`syn/lfe_unit.sdc`, one config `syn/config.mk`). Next-PC select is laid out by its parts (the
-BTB, TAGE, ITT, micro-BTB, return stack and P1 logic) and the FTQ at half its depth, as the
-floorplan section of `doc/architecture.rst` says. `make eqcheck` proved the synthesized and the
-routed netlist of every unit in the table equal to its RTL. Every layout in the table is routed
-with no DRC or antenna violation. The last column says whether the unit's RTL is unchanged
-since its layout; the other units have not been laid out on their present RTL (the `pnr-*`
-known issues).
+BTB, TAGE, ITT, micro-BTB, return stack and P1 logic) and its glue, the trace cache whole and
+by its lookup, selection and write parts, and the FTQ at half its depth, as the floorplan
+section of `doc/architecture.rst` says. Each row was measured by `make pnr-UNIT` on the unit's
+present RTL. Every layout is routed with no DRC or antenna violation and meets 2.5 ns at the
+slow corner and hold at the fast corner. `make eqcheck` proved the synthesized and the routed
+netlist of every row equal to its RTL, and also the FTQ at full depth and the top with its units
+as black boxes.
 
-| Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros | Present RTL |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| lfe_ubtb (next-PC part) | 75,529 | 561.8 | 16.2 | 24,287 | 49.9 % | 0 | yes |
-| lfe_ras (next-PC part) | 118,143 | 147.2 | 41.9 | 36,048 | 51.7 % | 0 | yes |
-| lfe_btb (next-PC part) | 17,252 | 361.4 | 32.5 | 54,874 | 46.4 % | 8 | yes |
-| lfe_itt (next-PC part) | 6,114 | 1153.2 | 24.2 | 5,143 | 47.8 % | 4 | yes |
-| lfe_tage (next-PC part) | 42,647 | 803.5 | 12.5 | 23,868 | 47.7 % | 28 | yes |
-| lfe_tcache | 142,717 | -11.2 | 16.7 | 149,115 | 50.7 % | 24 | no |
-| lfe_decode | 3,420 | 374.1 | 70.0 | 1,855 | 13.9 % | 0 | yes |
-| lfe_regs | 6,281 | 986.8 | 36.4 | 1,923 | 47.3 % | 0 | yes |
-| lfe_fseq | 9,754 | 430.9 | 21.5 | 4,458 | 37.2 % | 0 | no |
-| lfe_predecode | 13,694 | 190.5 | 27.8 | 3,512 | 51.0 % | 0 | no |
-| lfe_itlb | 28,260 | 291.2 | 31.1 | 8,587 | 48.9 % | 0 | no |
-| lfe_tfill | 41,235 | 231.4 | 23.4 | 13,517 | 55.7 % | 0 | no |
-| lfe_icache | 32,334 | 372.2 | 35.6 | 65,834 | 46.6 % | 16 | no |
+| Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros |
+| --- | --- | --- | --- | --- | --- | --- |
+| lfe_ubtb (next-PC part) | 75,529 | 561.8 | 16.2 | 24,287 | 49.9 % | 0 |
+| lfe_ras (next-PC part) | 118,143 | 147.2 | 41.9 | 36,048 | 51.7 % | 0 |
+| lfe_btb (next-PC part) | 17,252 | 361.4 | 32.5 | 54,874 | 46.4 % | 8 |
+| lfe_itt (next-PC part) | 6,114 | 1153.2 | 24.2 | 5,143 | 47.8 % | 4 |
+| lfe_tage (next-PC part) | 42,647 | 803.5 | 12.5 | 23,868 | 47.7 % | 28 |
+| lfe_npc_p1 (next-PC part) | 1,675 | 160.2 | 70.0 | 448 | 72.3 % | 0 |
+| lfe_npc_glue (next-PC glue) | 62,494 | 201.1 | 32.2 | 20,416 | 38.2 % | 0 |
+| lfe_ftq (24 entries) | 64,020 | 243.6 | 31.1 | 20,431 | 51.2 % | 0 |
+| lfe_tcache | 146,254 | 212.7 | 9.4 | 149,825 | 47.8 % | 24 |
+| lfe_tcache_lookup (trace-cache part) | 7,931 | 685.3 | 13.7 | 2,615 | 61.9 % | 0 |
+| lfe_tcache_select (trace-cache part) | 959 | 876.1 | 101.5 | 257 | 75.4 % | 0 |
+| lfe_tcache_write (trace-cache part) | 6,271 | 858.2 | 18.8 | 1,825 | 66.4 % | 0 |
+| lfe_tfill | 41,129 | 266.4 | 24.2 | 13,681 | 55.7 % | 0 |
+| lfe_icache | 32,776 | 573.5 | 28.3 | 66,014 | 46.6 % | 16 |
+| lfe_itlb | 28,260 | 291.2 | 31.1 | 8,587 | 48.9 % | 0 |
+| lfe_fseq | 9,754 | 430.9 | 21.5 | 4,458 | 37.2 % | 0 |
+| lfe_predecode | 16,435 | 216.5 | 26.3 | 4,287 | 50.0 % | 0 |
+| lfe_decode | 3,420 | 374.1 | 70.0 | 1,855 | 13.9 % | 0 |
+| lfe_uopq | 53,316 | 1005.9 | 17.6 | 16,538 | 54.4 % | 0 |
+| lfe_regs | 6,281 | 986.8 | 36.4 | 1,923 | 47.3 % | 0 |
+
+`make gate-sim` passed both its runs (the `loops` program on the synthesized netlist from a
+random two-state start, and reset from X with every control output known 64 cycles after its
+release) on the RTL before the I-cache's install hold and the FTQ's decode-redirect rule.
 
 | Target (specification) | Figure | Result | Measured by |
 | --- | --- | --- | --- |
@@ -195,8 +207,8 @@ known issues).
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
 | Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.096 at worst, suite total 2.133) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc, matmul and list, missed on seven kernels (1.07 at worst, suite total 1.28) | `make measure` |
-| Stage logic at the slow corner | 2.5 ns | missed by 121 ps on the netlist with an ideal clock, met by 52 ps in synthesis's estimate with layout wires | `make synth` |
-| Layout at 2.5 ns | every unit | met on twelve layouts, missed by 11.2 ps on `lfe_tcache`, and not run on the FTQ, the micro-op queue, next-PC select's glue and part of the present RTL | `make pnr` |
+| Stage logic at the slow corner | 2.5 ns | missed by 39.4 ps on the netlist with an ideal clock, met by 12 ps in synthesis's estimate with layout wires | `make synth` |
+| Layout at 2.5 ns | every unit | met on every unit and part, worst setup slack 147.2 ps (`lfe_ras`) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
@@ -220,13 +232,11 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (165 on list, 7,669 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
 - `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp).
 - `tb-bound-allowance`: the top-level redirect-bound check grants the I-cache miss allowance to every fill that completes between a redirect and its first micro-op or is still open then, even one unrelated to the redirect, so it would not flag a delay caused by such a fill; the proof `fetch_redirect` covers that case for F0 instead.
-- `pnr-tcache-setup`: `lfe_tcache` misses 2.5 ns at the slow corner by 11.2 ps (`make pnr-lfe_tcache`, one attempt), from the `rst_n` port through the reset buffer tree to the write unit's line register, on the trace-cache RTL before its latest changes; after clock-tree synthesis its input ports showed 14,648 hold violations that routing repaired, because the unit budget's 50 ps minimum input delay is counted from an ideal clock.
-- `pnr-not-run`: `lfe_icache`, `lfe_tfill`, `lfe_itlb`, `lfe_predecode`, `lfe_fseq`, `lfe_ftq` (half depth), `lfe_uopq`, next-PC select's glue (`lfe_npc_glue`), `lfe_npc_p1` and the trace cache's lookup, selection and write parts have no layout on the present RTL, because each large layout took 80 to 90 minutes on the loaded machine; the table's rows for the first five are on older RTL.
-- `eqcheck-partial`: the top with its units as black boxes, next-PC select's glue, the FTQ at both depths, `lfe_uopq`, `lfe_tfill` and the trace cache's lookup and write parts were not checked by `make eqcheck` on the present RTL, for the same reason.
-- `gate-sim-not-run`: `make gate-sim` was not run on the present RTL.
+- `ras-after-unpredicted-call`: found by reading, not seen in a run: a `jal` call that only predecode finds (a sequential block with no transfer record) gets kind CALL but no record, so a later back-end After at that call rewrites the kind to none and its push would not be applied on repair.
+- `gate-sim-memory`: the random-start run of `make gate-sim` needs about 11 GB, and the out-of-memory killer ended it twice while other jobs shared the machine, so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
-- `synth-slew`: synthesis leaves 6,536 nets over the maximum slew and 128 over the maximum capacitance, mostly mid-fan-out logic nets and the unbuffered reset, which are left to the layout's repair.
-- `target-timing`: after two rounds of changes `make synth` misses 2.5 ns by 121 ps on the netlist (110 endpoints, TNS 2.7 ns); the groups left are the FTQ's BPU pointer through a repair's history into the TAGE and ITT macro addresses and TAGE's P0 registers (-121 ps) and into the return stack (-48 ps), the trace writer's way choice into the FTQ's trace marks (-54 ps) and into the younger bits (-8 ps), the fill unit's group PC into its queue (-9 ps) and P1's BTB transfers into the return stack's buffer (-7 ps); the same RTL before the last merge of the trace-cache and fill-unit changes met 2.5 ns by 0.24 ps, and small RTL changes moved the worst path by up to 170 ps between runs.
+- `synth-slew`: synthesis leaves 6,118 nets over the maximum slew and 106 over the maximum capacitance, mostly mid-fan-out logic nets and the unbuffered reset, which are left to the layout's repair.
+- `target-timing`: after two rounds of changes `make synth` misses 2.5 ns by 39.4 ps on the netlist (36 endpoints, TNS 0.67 ns), on the RTL before the I-cache's install hold; the failing groups are the fill unit's group immediates into its write queue (-39.4 ps, 33 endpoints) and the return stack's own buffer search from its allocation pointer into its hold register (-31.8 ps, 3 endpoints), and the estimate with layout wires meets it by 12 ps; earlier runs of nearly the same RTL gave -121 ps and +22 ps, so small RTL changes move the worst path by up to 170 ps between runs.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle), and 645 cycles in chicken-bit mode (1.28 times).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle), and 996 cycles in chicken-bit mode (1.26 times).
