@@ -136,9 +136,9 @@ instructions each):
 | strings | 1.806 | 1.336 | 1.35 | 65.5 | 0.2 |
 | hash | 1.855 | 1.738 | 1.07 | 46.8 | 0.8 |
 | interp | 3.109 | 2.595 | 1.20 | 24.8 | 0.2 |
-| tree | 1.128 | 0.896 | 1.26 | 78.2 | 0.4 |
+| tree | 1.131 | 0.896 | 1.26 | 78.1 | 0.4 |
 | bits | 3.446 | 2.471 | 1.39 | 38.6 | 0.1 |
-| suite total | 2.133 | 1.662 | 1.28 | | |
+| suite total | 2.134 | 1.662 | 1.28 | | |
 
 The feature programs, short tests rather than kernels:
 
@@ -154,7 +154,7 @@ The feature programs, short tests rather than kernels:
 refused, the BTB drops no training update, TAGE drops at most 165 (on list), and P1 overrides cost 0 to
 12 % of the cycles. Over the suite and the feature programs,
 every redirect served from the I-cache delivered its first micro-op within 8 cycles, and every
-one of the 121,257 served from the trace cache within 5.
+one of the 121,172 served from the trace cache within 5.
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
@@ -205,7 +205,7 @@ release) on the RTL before the I-cache's install hold and the FTQ's decode-redir
 | --- | --- | --- | --- |
 | Redirect to first micro-op, I-cache hit | at most 8 cycles | met, 8 at most | `make measure` |
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
-| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.096 at worst, suite total 2.133) | `make measure` |
+| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.096 at worst, suite total 2.134) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc, matmul and list, missed on seven kernels (1.07 at worst, suite total 1.28) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed by 39.4 ps on the netlist with an ideal clock, met by 12 ps in synthesis's estimate with layout wires | `make synth` |
 | Layout at 2.5 ns | every unit | met on every unit and part, worst setup slack 147.2 ps (`lfe_ras`) | `make pnr` |
@@ -219,7 +219,7 @@ below).
 
 Each line names the test, run or target that shows the issue, then the reason.
 
-- `target-bandwidth`: after two rounds of changes on the suite the 4.5 micro-ops per cycle target is met on crc (5.683) and matmul (5.018) and missed on the other eight kernels (worst 1.096 on sort, suite total 2.133); back-end misprediction recovery takes 25 to 85 % of the cycles of seven of them, and list (4.323) loses 55 % of its cycles to an empty FTQ, because prediction delivers fewer than one block per cycle while its six-micro-op trace blocks hit in full (`make measure`, accounting table below).
+- `target-bandwidth`: after two rounds of changes on the suite the 4.5 micro-ops per cycle target is met on crc (5.683) and matmul (5.018) and missed on the other eight kernels (worst 1.096 on sort, suite total 2.134); back-end misprediction recovery takes 25 to 85 % of the cycles of seven of them, and list (4.323) loses 55 % of its cycles to an empty FTQ, because prediction delivers fewer than one block per cycle while its six-micro-op trace blocks hit in full (`make measure`, accounting table below).
 - `target-ratio`: after two rounds of changes the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`, accounting table below).
 - `lexer-miss-run`: `measure_lexer` takes 448,855 cycles (1.457 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule, the one kernel of the suite that drops; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
@@ -257,14 +257,14 @@ the same kernel with `TC_DISABLE` set.
 | hash | 513,200 | 13.3 | 46.8 | 0.0 | 0.3 | 0.0 | 4.0 | 0.0 | 0.8 | 7.7 | 27.1 |
 | hash_tcoff | 547,790 | 5.8 | 56.3 | 0.0 | 0.2 | 0.0 | 4.0 | 0.0 | 0.0 | 3.2 | 30.5 |
 | interp | 288,776 | 27.6 | 24.8 | 0.1 | 0.1 | 0.0 | 11.8 | 0.0 | 0.2 | 30.1 | 5.5 |
-| interp_tcoff | 346,025 | 1.7 | 24.9 | 0.1 | 0.1 | 0.0 | 16.3 | 0.0 | 0.0 | 18.9 | 38.1 |
+| interp_tcoff | 346,026 | 1.7 | 24.9 | 0.1 | 0.1 | 0.0 | 16.3 | 0.0 | 0.0 | 18.9 | 38.1 |
 | lexer | 448,855 | 11.7 | 62.4 | 0.0 | 1.0 | 0.0 | 2.2 | 0.0 | 0.5 | 4.5 | 17.6 |
 | lexer_tcoff | 515,033 | 5.1 | 68.9 | 0.0 | 0.1 | 0.0 | 2.2 | 0.0 | 0.0 | 1.4 | 22.2 |
 | list | 208,341 | 16.0 | 28.3 | 0.0 | 0.0 | 0.0 | 0.2 | 0.0 | 0.1 | 55.4 | 0.1 |
-| list_tcoff | 302,183 | 1.1 | 24.0 | 0.0 | 0.0 | 0.0 | 0.2 | 0.0 | 0.0 | 17.8 | 56.8 |
+| list_tcoff | 302,181 | 1.1 | 24.0 | 0.0 | 0.0 | 0.0 | 0.2 | 0.0 | 0.0 | 17.8 | 56.8 |
 | sort | 550,618 | 9.0 | 85.1 | 0.0 | 0.1 | 0.0 | 1.0 | 0.0 | 0.3 | 4.0 | 0.5 |
 | sort_tcoff | 683,894 | 2.9 | 83.2 | 0.0 | 0.0 | 0.0 | 1.4 | 0.0 | 0.0 | 1.5 | 10.9 |
 | strings | 407,418 | 15.6 | 65.5 | 0.0 | 0.2 | 0.0 | 1.7 | 0.0 | 0.2 | 8.6 | 8.3 |
-| strings_tcoff | 550,603 | 2.9 | 63.0 | 0.0 | 0.0 | 0.0 | 2.2 | 0.0 | 0.0 | 2.4 | 29.4 |
-| tree | 741,502 | 5.6 | 78.2 | 0.0 | 0.3 | 0.0 | 2.5 | 0.0 | 0.4 | 9.6 | 3.5 |
-| tree_tcoff | 933,555 | 1.7 | 75.4 | 0.0 | 0.4 | 0.0 | 2.9 | 0.0 | 0.0 | 3.4 | 16.1 |
+| strings_tcoff | 550,604 | 2.9 | 63.0 | 0.0 | 0.0 | 0.0 | 2.2 | 0.0 | 0.0 | 2.4 | 29.4 |
+| tree | 739,465 | 5.6 | 78.1 | 0.0 | 0.3 | 0.0 | 2.4 | 0.0 | 0.4 | 9.6 | 3.6 |
+| tree_tcoff | 933,558 | 1.7 | 75.4 | 0.0 | 0.4 | 0.0 | 2.9 | 0.0 | 0.0 | 3.4 | 16.1 |
