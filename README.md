@@ -183,7 +183,7 @@ as black boxes.
 | lfe_tage (next-PC part) | 42,647 | 803.5 | 12.5 | 23,868 | 47.7 % | 28 |
 | lfe_npc_p1 (next-PC part) | 1,675 | 160.2 | 70.0 | 448 | 72.3 % | 0 |
 | lfe_npc_glue (next-PC glue) | 62,494 | 201.1 | 32.2 | 20,416 | 38.2 % | 0 |
-| lfe_ftq (24 entries) | 64,020 | 243.6 | 31.1 | 20,431 | 51.2 % | 0 |
+| lfe_ftq (24 entries) | 64,050 | 226.2 | 22.2 | 20,439 | 51.3 % | 0 |
 | lfe_tcache | 146,254 | 212.7 | 9.4 | 149,825 | 47.8 % | 24 |
 | lfe_tcache_lookup (trace-cache part) | 7,931 | 685.3 | 13.7 | 2,615 | 61.9 % | 0 |
 | lfe_tcache_select (trace-cache part) | 959 | 876.1 | 101.5 | 257 | 75.4 % | 0 |
