@@ -32,6 +32,14 @@ rename through one valid/ready interface. It is written in Verilog-2005 for ASAP
                                     +------------------------------+
 ```
 
+## Release 1.0
+
+This is release 1.0. On its RTL, `make pnr` lays out every unit and part at 2.5 ns with no DRC or
+antenna violation, `make eqcheck` proves every synthesized and routed netlist equal to the RTL,
+and `make gate-sim` passes on the synthesized whole design. The release misses the bandwidth
+targets on eight kernels of the suite and the whole design's synthesis at 2.5 ns by 39.4 ps on
+the netlist; these and the other known issues are listed below.
+
 ## Features
 
 These work and are tested:
@@ -197,9 +205,9 @@ as black boxes.
 | lfe_uopq | 53,316 | 1005.9 | 17.6 | 16,538 | 54.4 % | 0 |
 | lfe_regs | 6,281 | 986.8 | 36.4 | 1,923 | 47.3 % | 0 |
 
-`make gate-sim` passed both its runs (the `loops` program on the synthesized netlist from a
-random two-state start, and reset from X with every control output known 64 cycles after its
-release) on the RTL before the I-cache's install hold and the FTQ's decode-redirect rule.
+`make gate-sim` passed both its runs on the present RTL: the `loops` program on the synthesized
+netlist from a random two-state start, and reset from X with every control output known 64
+cycles after its release.
 
 | Target (specification) | Figure | Result | Measured by |
 | --- | --- | --- | --- |
