@@ -135,6 +135,10 @@ module lfe_tb_backend (
   bit first_cycle_access = 1;
   bit trace = 0;  // print every redirect and port request
   bit direction_check = 1;
+  // At, or After through a fence, at or just behind a call, return or co-routine on its first
+  // delivery from a window or trace block, as found by predecode. It models interrupts, replays
+  // and fences there. After never names the transfer itself, because the port forbids that.
+  int unsigned cold_redirect_pct = 0;
   bit [63:0] sfence_pages[$];
 
   // STATE
@@ -166,6 +170,13 @@ module lfe_tb_backend (
   int pc_seen[bit [63:0]];
   bit next_seen = 0;
   bit next_trace = 0;
+
+  // first deliveries of return-stack transfers
+  int trace_seen[bit [63:0]];
+  bit site_first = 0;
+  bit site_trace = 0;
+  int behind_g = -1;
+  string behind_block;
 
   assign finished = board != null && g_done >= board.gold.size() && entries.size() == 0;
 
@@ -300,7 +311,38 @@ module lfe_tb_backend (
     p.taken = p.xfer == `LFE_XFER_COND ? next_pc != r.pc + 64'(r.len) : p.xfer != `LFE_XFER_NONE;
     if (u.pred_target != next_pc || (direction_check && u.pred_taken != p.taken)) begin
       p.need = NEED_BRANCH;
+      if (site_first && pushes_or_pops(p.xfer)) begin
+        board.reach(site_trace ? "cold_trace_branch" : "cold_window_branch");
+      end
       return p;
+    end
+
+    // redirects at and behind cold return-stack transfers
+    if (g == behind_g) begin
+      behind_g = -1;
+      if (p.xfer == `LFE_XFER_NONE && stream.range(1) != 0) begin
+        p.need = NEED_AFTER;
+        p.port = stream.range(1) != 0 ? PORT_FENCEI : PORT_SFENCE;
+        board.reach({behind_block, "_after"});
+      end else begin
+        p.need = NEED_AT_REPLAY;
+        p.target_g = g;
+        p.target = r.pc;
+        board.reach({behind_block, "_at_behind"});
+      end
+      return p;
+    end
+    if (cold_redirect_pct != 0 && site_first && pushes_or_pops(p.xfer) &&
+        stream.range(99) < cold_redirect_pct) begin
+      if (stream.range(1) != 0) begin
+        p.need = NEED_AT_REPLAY;
+        p.target_g = g;
+        p.target = r.pc;
+        board.reach(site_trace ? "cold_trace_at" : "cold_window_at");
+        return p;
+      end
+      behind_g = g + 1;
+      behind_block = site_trace ? "cold_trace" : "cold_window";
     end
 
     // random interrupt or replay, and random fences on non-transfers
@@ -422,6 +464,12 @@ module lfe_tb_backend (
     entries[pos].last_xfer = u.xfer;
     if (!pc_seen.exists(u.pc)) pc_seen[u.pc] = 0;
     pc_seen[u.pc]++;
+    if (entries[pos].trace) begin
+      if (!trace_seen.exists(u.pc)) trace_seen[u.pc] = 0;
+      trace_seen[u.pc]++;
+    end
+    site_trace = entries[pos].trace;
+    site_first = site_trace ? trace_seen[u.pc] == 1 : pc_seen[u.pc] == 1;
 
     p = classify(g_next, u);
     if (!p.error_replay) begin
@@ -699,6 +747,10 @@ module lfe_tb_backend (
     if (recent_starts.size() > 16) void'(recent_starts.pop_front());
   endfunction
 
+  function automatic bit pushes_or_pops(bit [2:0] xfer);
+    return xfer == `LFE_XFER_CALL || xfer >= `LFE_XFER_ICALL;
+  endfunction
+
   function automatic bit stalled();
     return stall_every != 0 && cycle % 64'(stall_every) < 64'(stall_length);
   endfunction
@@ -767,6 +819,7 @@ module lfe_tb_backend (
     past_end  = 0;
     meet_since = 0;
     force_ready = 0;
+    behind_g  = -1;
     g_next    = g_done;
     if (board != null) begin
       board.set_history_origin(g_done);

@@ -39,6 +39,14 @@ module lfe_tb_cover (
     EMBEDDED_CALL_NO_EXIT,
     RETURN_TO_OWN_PUSH,
     TC_DISABLE_HOT,
+    COLD_WINDOW_BRANCH,
+    COLD_WINDOW_AT,
+    COLD_WINDOW_AT_BEHIND,
+    COLD_WINDOW_AFTER,
+    COLD_TRACE_BRANCH,
+    COLD_TRACE_AT,
+    COLD_TRACE_AT_BEHIND,
+    COLD_TRACE_AFTER,
     BOARD_COVERS
   } board_cover_t;
 
@@ -53,7 +61,15 @@ module lfe_tb_cover (
       "deep_redirect_bound",
       "embedded_call_no_exit",
       "return_to_own_push",
-      "tc_disable_hot"
+      "tc_disable_hot",
+      "cold_window_branch",
+      "cold_window_at",
+      "cold_window_at_behind",
+      "cold_window_after",
+      "cold_trace_branch",
+      "cold_trace_at",
+      "cold_trace_at_behind",
+      "cold_trace_after"
   };
 
   lfe_tb_board                    board;
@@ -159,5 +175,30 @@ module lfe_tb_cover (
   // PLANNED CASES
   cov_tc_disable_hot :
   cover property (@(posedge clk) disable iff (!rst_n) rise[TC_DISABLE_HOT]);
+
+  // redirects at or just behind a return-stack transfer on its first delivery in its block kind
+  cov_cold_window_branch :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_WINDOW_BRANCH]);
+
+  cov_cold_window_at :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_WINDOW_AT]);
+
+  cov_cold_window_at_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_WINDOW_AT_BEHIND]);
+
+  cov_cold_window_after :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_WINDOW_AFTER]);
+
+  cov_cold_trace_branch :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_TRACE_BRANCH]);
+
+  cov_cold_trace_at :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_TRACE_AT]);
+
+  cov_cold_trace_at_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_TRACE_AT_BEHIND]);
+
+  cov_cold_trace_after :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_TRACE_AFTER]);
 
 endmodule
