@@ -326,7 +326,8 @@ Directed cases
 ~~~~~~~~~~~~~~
 
 Seven directed runs drive cases of the design review that need the trace cache, the return
-stack with its buffer, or a full FTQ, and one case that the random programs found. Each has a
+stack with its buffer, or a full FTQ, one drives a case that the random programs found, and one
+the repair of the return stack at transfers that predecode found. Each has a
 program of its own, which runs only in that run, its ``_tctoggle`` variant and its run in the
 second simulator, and each fails unless it reached the cover named in the last column, where
 one is named.
@@ -388,12 +389,35 @@ Run                      Program         Case and check                         
                                          return in the next window. The return
                                          stack must equal the correct path's after
                                          every redirect (``+require_ras_checks``).
+``ras_cold_site``        ``rascold``     Calls, returns and co-routines that         ``cold_window_branch``,
+                                         predecode finds, first in window blocks     ``cold_window_at``,
+                                         where every site runs once, then in hot     ``cold_window_at_behind``,
+                                         loops whose call sites stay cold until      ``cold_window_after``,
+                                         round 12, so that trace lines deliver them  ``cold_trace_branch``,
+                                         later. The back end replays each such       ``cold_trace_at``,
+                                         transfer at its first delivery from either  ``cold_trace_at_behind``,
+                                         kind of block, or replays the micro-op      ``cold_trace_after``
+                                         behind it, or restarts behind it with a
+                                         fence and an After
+                                         (``+cold_redirect_pct``). The return
+                                         stack must equal the correct path's after
+                                         every redirect (``+require_ras_checks``).
 =======================  ==============  ==========================================  ===========================
 
 ``nt_branch_end`` cannot see the fill unit's open line from the ports, so its cover takes the
 nearest situation that is visible: a Branch redirect, taken, at a conditional branch predicted
 not taken that is the last micro-op of a window block, whose next block was delivered from the
 trace cache before the redirect.
+
+``ras_cold_site`` cannot see which unit found a transfer either. It takes the first
+correct-path delivery of a call, return or co-routine as one that predecode found, and its
+first delivery from a trace block as a site that is cold in a hot line, although the BTB may
+have learned the site from its first window block by then. A ``jal`` call is never
+mispredicted once predecode has found it, so the Branch covers are reached at ``jalr`` calls,
+returns and co-routines. The run sends no After at the transfer itself, because the
+specification's redirect rules never send After for a transfer. It sends it behind the
+transfer instead, at a non-transfer with fence.i or sfence.vma, which repairs at the slot after
+the call.
 
 ``lfe_obs_tcache`` and ``lfe_obs_tfill`` are bound into the trace cache and the fill unit and
 read only the ports of *Larawag-IFU microarchitecture*, sections "lfe_tcache" and "lfe_tfill".
@@ -715,12 +739,30 @@ R6           ``cov_prio_lookup_during_write``     a trace lookup with ``lk_prio`
 14           none                                 the same, the kernels' own branch bounds
 planned      ``cov_tc_disable_hot``               *model*, ``TC_DISABLE`` written with a trace hit  ``tc_disable_traffic``,
                                                   in the 16 cycles before                           every ``_tctoggle`` run
+planned      ``cov_cold_window_branch``           *model*, Branch redirect at a call, return or     ``ras_cold_site``
+                                                  co-routine on its first correct-path delivery,
+                                                  in a window block
+planned      ``cov_cold_window_at``               *model*, At redirect at such a transfer           ``ras_cold_site``
+planned      ``cov_cold_window_at_behind``        *model*, At redirect at the micro-op after such   ``ras_cold_site``
+                                                  a transfer
+planned      ``cov_cold_window_after``            *model*, After redirect with a fence at the       ``ras_cold_site``
+                                                  non-transfer after such a transfer
+planned      ``cov_cold_trace_branch``            *model*, as ``cov_cold_window_branch``, on the    ``ras_cold_site``
+                                                  transfer's first delivery from a trace block
+planned      ``cov_cold_trace_at``                *model*, as ``cov_cold_window_at``, from a trace  ``ras_cold_site``
+                                                  block
+planned      ``cov_cold_trace_at_behind``         *model*, as ``cov_cold_window_at_behind``, from   ``ras_cold_site``
+                                                  a trace block
+planned      ``cov_cold_trace_after``             *model*, as ``cov_cold_window_after``, from a     ``ras_cold_site``
+                                                  trace block
 ===========  ===================================  ================================================  ==============================
 
 The runs named are those of ``test-top`` whose coverage data held the point, from one pass of
 every ``test-top`` run on a build with ``--coverage-user``. Rows 5 and 6 come from a second
 pass of nine runs, after their covers had been corrected (a fill-unit group that meets its
-kill is already unfit, and a line is never offered in the cycle that clears it). A model point counts what the
+kill is already unfit, and a line is never offered in the cycle that clears it). The
+``cov_cold_*`` rows come from the cover counts that ``ras_cold_site`` and its ``_tctoggle``
+variant print on the plain build, not from a coverage build. A model point counts what the
 testbench can tell from the ports. ``cov_nt_end_before_trace`` cannot see whether the fill
 unit's line was open, and ``cov_redirect_fill_complete`` takes a group holding a ``jalr`` kind
 for one that completes the line, so it misses lines that end at eight micro-ops or three

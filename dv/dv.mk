@@ -85,7 +85,7 @@ $(DV_SIM): $(DV_TB_FILES) $(DV_DEFINES_STAMP) $(wildcard $(RTL_DIR)/*.v $(RTL_DI
 DV_RANDOM_RUNS := $(foreach p,$(DV_PROGRAMS),$(foreach s,$(DV_SEEDS),$(p)_s$(s)))
 DV_DIRECTED_RUNS := straddle_fault fencei_fill sfence_walk axi_error inval_race reset_traffic \
   sfence_giant sfence_remap sfence_remap48 nt_branch_end fence_queued ras_commit_wrap \
-  deep_bound ftq_full_taken3 tc_disable_traffic ret_patch
+  deep_bound ftq_full_taken3 tc_disable_traffic ret_patch ras_cold_site
 DV_MEASURE_RUNS := $(foreach k,$(DV_KERNELS),measure_$(k) measure_$(k)_tcoff)
 
 dv_program = $(firstword $(subst _, ,$(1)))
@@ -119,6 +119,15 @@ DV_ARGS_ras_commit_wrap := +commit_min=1 +commit_max=4 +interrupt_per_mille=8 \
 DV_ARGS_deep_bound := +ready_pct=100 +commit_min=30 +commit_max=60 +interrupt_per_mille=0 \
   +fence_per_mille=0 +require_ras_checks +require_cover=deep_redirect_bound
 DV_ARGS_ret_patch := +require_ras_checks
+dv_empty :=
+dv_comma := ,
+dv_space := $(dv_empty) $(dv_empty)
+DV_COLD_COVERS := cold_window_branch cold_window_at cold_window_at_behind cold_window_after \
+  cold_trace_branch cold_trace_at cold_trace_at_behind cold_trace_after
+# Commit comes late, so that trace lines and the predictor's own blocks can reach a call site
+# before its first block has trained the BTB.
+DV_ARGS_ras_cold_site := +cold_redirect_pct=100 +commit_min=20 +commit_max=60 +require_ras_checks \
+  +require_cover=$(subst $(dv_space),$(dv_comma),$(strip $(DV_COLD_COVERS)))
 # Rename is held long enough for the FTQ to fill, and replays then name the oldest entry.
 DV_ARGS_ftq_full_taken3 := +ready_pct=100 +stall_every=200 +stall_length=120 \
   +interrupt_per_mille=40 +fence_per_mille=0 +require_cover=oldest_repair_full_taken3
@@ -129,6 +138,7 @@ DV_PROG_fence_queued := fencequeue
 DV_PROG_ras_commit_wrap := raswrap
 DV_PROG_deep_bound := deeprec
 DV_PROG_ret_patch := retpatch
+DV_PROG_ras_cold_site := rascold
 DV_PROG_ftq_full_taken3 := taken3
 DV_PROG_tc_disable_traffic := chicken
 DV_PROG_straddle_fault := sv39
