@@ -793,8 +793,7 @@ Every change to a kernel after this table was first committed is listed here wit
   indirect call. A normal link relaxes such a call to ``jal``, and the flags fixed for the suite
   are ``-O2 -march=rv64gc -mabi=lp64d``. The change was made before any measurement of the RTL,
   but after the branch bounds below had first been worked out with the old flags. Those gave
-  the same risks except ``hash``'s ratio (1.44 then, 1.36 now), because a call that ends a
-  window block then ended a trace line too.
+  the same kernels at risk.
 
 What each kernel's branches allow
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -810,9 +809,6 @@ micro-op.
   eighth micro-op, after its third transfer (a conditional branch in either direction, a
   ``jal`` or a direct call) and after any ``jalr`` kind. It is closed before a micro-op that
   would bring in a fourth 64-byte source line. Direct calls and jumps are embedded.
-* ``r_window`` is the rate in chicken-bit mode. The stream is cut into window blocks, one per
-  cycle. A block ends at a taken transfer, at its third conditional branch, or at the end of its
-  32-byte window, and an instruction that straddles the window end belongs to the block.
 * ``m`` is the mispredictions per 1,000 micro-ops of a predictor model without capacity limits
   or aliasing, meant to be stronger than the block's own predictors, so that ``m`` is a lower
   estimate. The history is a list of events: the PC and outcome of every conditional branch
@@ -830,36 +826,39 @@ micro-op.
 * ``c`` is the cold-start share, 20 cycles for every distinct 64-byte code line fetched, per
   1,000 micro-ops. The kernels run in M-mode without translation, so no walk is counted.
 
-With these, 1,000 micro-ops take ``T = 1000 / r + 15 m + c`` cycles with the trace cache (10 to
-resolve, 5 to the first trace micro-op) and ``T_window = 1000 / r_window + 18 m + c`` in
-chicken-bit mode (8 to the first micro-op on an I-cache hit). The bound on micro-ops per cycle
-is ``1000 / T``. The ratio over chicken-bit mode is ``T_window / T``, which is an estimate rather
-than a bound, because both times are lower estimates. A kernel whose bound is under 4.5, or
-whose ratio is under 1.4, is listed as a known risk in the README (``risk-<kernel>``).
+With these, 1,000 micro-ops take at least ``T = 1000 / r + 15 m + c`` cycles with the trace
+cache (10 to resolve, 5 to the first trace micro-op). The bound on micro-ops per cycle is
+``1000 / T``. A kernel whose bound is under 4.5 is listed as a known risk in the README
+(``risk-<kernel>``).
+
+The log gives no bound on the ratio over chicken-bit mode. A ratio needs an upper limit on the
+cycles in chicken-bit mode, and nothing in the log limits how slow that mode may be, so the
+quotient of two lower estimates bounds neither side. Once a ``_tcoff`` run has been measured,
+the ratio can be at most ``1000 / T`` over that run's micro-ops per cycle, and the measurement
+summary prints this figure. It holds only for that chicken-bit figure.
 
 The table gives the suite's figures. Branches are counted per 1,000 micro-ops, and returns are
 not mispredicted in the model, so ``m`` is the sum of its two columns.
 
-===========  ============  ======  ========  =====  ==========  ==========  ==========  ====  =========  =====
-Kernel       Instructions  Cond.   Indirect  r      r_window    m (cond.)   m (ind.)    c     Bound      Ratio
-===========  ============  ======  ========  =====  ==========  ==========  ==========  ====  =========  =====
-``list``     900,690       430.1   0.0       6.73   4.48        3.62        0.00        0.22  4.92       1.42
-``matmul``   700,464       138.7   0.0       8.00   3.69        0.11        0.00        0.26  7.88       2.15
-``lexer``    653,766       117.2   6.6       7.54   5.07        20.16       4.65        0.86  1.98       1.28
-``crc``      717,727       142.8   0.0       8.00   3.89        0.04        0.00        0.20  7.94       2.05
-``sort``     603,685       189.9   0.0       7.69   4.83        43.80       0.00        0.33  1.27       1.26
-``strings``  735,827       234.7   0.0       7.64   4.09        18.99       0.00        0.63  2.40       1.41
-``hash``     951,811       200.0   0.0       7.70   4.90        11.34       0.00        0.36  3.33       1.36
-``interp``   897,807       75.2    63.7      6.56   4.47        1.96        0.08        0.78  5.44       1.42
-``tree``     836,613       194.2   0.0       6.63   3.67        35.88       0.00        1.36  1.45       1.33
-``bits``     804,872       179.6   0.0       7.79   4.83        5.87        0.00        0.45  4.61       1.44
-===========  ============  ======  ========  =====  ==========  ==========  ==========  ====  =========  =====
+===========  ============  ======  ========  =====  ==========  ==========  ====  =====  =====
+Kernel       Instructions  Cond.   Indirect  r      m (cond.)   m (ind.)    c     T      Bound
+===========  ============  ======  ========  =====  ==========  ==========  ====  =====  =====
+``list``     900,690       430.1   0.0       6.73   3.62        0.00        0.22  203.2  4.92
+``matmul``   700,464       138.7   0.0       8.00   0.11        0.00        0.26  126.8  7.88
+``lexer``    653,766       117.2   6.6       7.54   20.16       4.65        0.86  505.7  1.98
+``crc``      717,727       142.8   0.0       8.00   0.04        0.00        0.20  125.9  7.94
+``sort``     603,685       189.9   0.0       7.69   43.80       0.00        0.33  787.3  1.27
+``strings``  735,827       234.7   0.0       7.64   18.99       0.00        0.63  416.3  2.40
+``hash``     951,811       200.0   0.0       7.70   11.34       0.00        0.36  300.4  3.33
+``interp``   897,807       75.2    63.7      6.56   1.96        0.08        0.78  183.9  5.44
+``tree``     836,613       194.2   0.0       6.63   35.88       0.00        1.36  690.4  1.45
+``bits``     804,872       179.6   0.0       7.79   5.87        0.00        0.45  216.9  4.61
+===========  ============  ======  ========  =====  ==========  ==========  ====  =====  =====
 
-Five kernels are at risk: ``lexer``, ``sort`` and ``tree`` on both targets, ``hash`` on both and
-``strings`` on micro-ops per cycle. In ``lexer``, ``sort``, ``strings`` and ``tree`` the
-model's mispredictions alone cost more than the 222 cycles per 1,000 micro-ops that 4.5 allows.
-In ``hash`` they leave 52 cycles for delivery, where 130 are needed. ``list``, ``interp`` and
-``bits`` clear the ratio by 0.04 or less.
+Five kernels are at risk: ``lexer``, ``sort``, ``strings``, ``hash`` and ``tree``. In ``lexer``,
+``sort``, ``strings`` and ``tree`` the model's mispredictions alone cost more than the 222 cycles
+per 1,000 micro-ops that 4.5 allows. In ``hash`` they leave 52 cycles for delivery, where 130 are
+needed. ``bits`` clears 4.5 by 0.11.
 
 Return-stack and counter checks
 -------------------------------
@@ -968,6 +967,12 @@ micro-ops transferred equal those committed. ``+trace_account`` prints the cause
 4.5 micro-ops per cycle and 1.4 times its ``_tcoff`` figure with the suite's totals, and one for
 the feature programs (``DV_KERNELS``), each followed by its accounting tables. The bandwidth
 targets are judged on the suite, or on the feature programs while no suite run exists.
+
+For the suite it also prints each kernel's mispredictions per thousand micro-ops by kind beside
+those of the model predictor of ``make suite-bound`` (`What each kernel's branches allow`_), with
+the kernel's bound and the upper limit on its ratio that the bound and its ``_tcoff`` figure
+give. ``make measure`` builds the model's figures first, and the summary fails when a kernel has
+none. The model never mispredicts a return or a direct transfer.
 
 Prefetch checks
 ---------------

@@ -69,13 +69,14 @@ DV_SUITE_MEASURE_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/measure_$(k).
   $(DV_OUT)/runs/measure_$(k)_tcoff.result)
 DV_SUITE_TEST_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/suite_$(k).result \
   $(DV_OUT)/runs/suite_$(k)_tctoggle.result)
+DV_SUITE_BOUND := $(DV_OUT)/runs/suite_bound.txt
 
 # The targets of dv/dv.mk took their prerequisites when they were read, so the suite's
 # results are added to them here as well as to the lists their recipes print.
 DV_MEASURE_RESULTS += $(DV_SUITE_MEASURE_RESULTS)
 DV_TEST_RESULTS += $(DV_SUITE_TEST_RESULTS)
 
-measure: $(DV_SUITE_MEASURE_RESULTS)
+measure: $(DV_SUITE_MEASURE_RESULTS) $(DV_SUITE_BOUND)
 test-top: $(DV_SUITE_TEST_RESULTS)
 
 # SUITE ALONE
@@ -86,7 +87,7 @@ dv-suite-golden: $(DV_SUITE_GOLDEN)
 test-suite: $(DV_SUITE_TEST_RESULTS)
 	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(DV_SUITE_TEST_RESULTS)
 
-measure-suite: $(DV_SUITE_MEASURE_RESULTS)
+measure-suite: $(DV_SUITE_MEASURE_RESULTS) $(DV_SUITE_BOUND)
 	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
 	  --measure $(DV_OUT)/runs $(DV_SUITE_MEASURE_RESULTS)
 
@@ -94,5 +95,14 @@ measure-suite: $(DV_SUITE_MEASURE_RESULTS)
 .PHONY: suite-bound
 
 suite-bound: $(foreach k,$(DV_SUITE),$(DV_OUT)/prog/kernel_$(k).gold)
-	$(PYTHON) $(DV_DIR)/scripts/kernel_bound.py \
+	@mkdir -p $(DV_OUT)/runs
+	$(PYTHON) $(DV_DIR)/scripts/kernel_bound.py --table $(DV_SUITE_BOUND) \
 	  $(foreach k,$(DV_SUITE),$(DV_OUT)/prog/kernel_$(k).elf)
+
+# The measurement summary prints the model predictor's figures beside the measured ones.
+$(DV_SUITE_BOUND): $(foreach k,$(DV_SUITE),$(DV_OUT)/prog/kernel_$(k).gold) \
+  $(DV_DIR)/scripts/kernel_bound.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(DV_DIR)/scripts/kernel_bound.py --table $@.tmp \
+	  $(foreach k,$(DV_SUITE),$(DV_OUT)/prog/kernel_$(k).elf)
+	mv $@.tmp $@

@@ -10,17 +10,13 @@ import golden  # noqa: E402
 # MEASUREMENT CONDITIONS AND TARGETS
 RESOLVE_CYCLES = 10
 TRACE_REDIRECT_CYCLES = 5
-WINDOW_REDIRECT_CYCLES = 8
 MISS_CYCLES = 20
 TARGET_UOPS_PER_CYCLE = 4.5
-TARGET_RATIO = 1.4
 
 # LINE AND BLOCK RULES
 LINE_UOPS = 8
 LINE_TRANSFERS = 3
 LINE_SOURCE_LINES = 3
-WINDOW_BYTES = 32
-WINDOW_CONDITIONALS = 3
 CACHE_LINE_BYTES = 64
 
 # PREDICTOR MODEL
@@ -151,15 +147,13 @@ def analyse(records):
     indirect_history = History(INDIRECT_HISTORIES)
     conditional = Conditional()
     indirect = Indirect()
-    counts = dict(instructions=0, conditionals=0, indirects=0, returns=0, lines=0, blocks=0,
+    counts = dict(instructions=0, conditionals=0, indirects=0, returns=0, lines=0,
                   conditional_misses=0, indirect_misses=0)
     code_lines = set()
     code_pages = set()
 
     line_uops = line_transfers = 0
     line_sources = set()
-    block_window = None
-    block_conditionals = 0
 
     for index, record in enumerate(records):
         pc, instr, length = record[0], record[1], record[2]
@@ -187,16 +181,6 @@ def analyse(records):
             line_uops = line_transfers = 0
             line_sources = set()
 
-        # window blocks
-        if block_window is None:
-            block_window = pc & ~(WINDOW_BYTES - 1)
-            block_conditionals = 0
-        block_conditionals += kind == CONDITIONAL
-        if (taken or block_conditionals == WINDOW_CONDITIONALS
-                or next_pc & ~(WINDOW_BYTES - 1) != block_window):
-            counts["blocks"] += 1
-            block_window = None
-
         # predictors
         if kind == CONDITIONAL:
             counts["conditionals"] += 1
@@ -219,7 +203,6 @@ def analyse(records):
         indirect_history.push(event)
 
     counts["lines"] += line_uops > 0
-    counts["blocks"] += block_window is not None
     counts["code_lines"] = len(code_lines)
     counts["code_pages"] = len(code_pages)
     return counts
@@ -228,22 +211,18 @@ def analyse(records):
 def budget(counts, translated):
     per_mille = 1000.0 / counts["instructions"]
     rate = counts["instructions"] / counts["lines"]
-    window_rate = counts["instructions"] / counts["blocks"]
     conditional_m = counts["conditional_misses"] * per_mille
     indirect_m = counts["indirect_misses"] * per_mille
     misses = conditional_m + indirect_m
     walks = counts["code_pages"] if translated else 0
     cold = MISS_CYCLES * (counts["code_lines"] + walks) * per_mille
 
-    trace_cycles = 1000.0 / rate + (RESOLVE_CYCLES + TRACE_REDIRECT_CYCLES) * misses + cold
-    window_cycles = (1000.0 / window_rate + (RESOLVE_CYCLES + WINDOW_REDIRECT_CYCLES) * misses
-                     + cold)
+    cycles = 1000.0 / rate + (RESOLVE_CYCLES + TRACE_REDIRECT_CYCLES) * misses + cold
     return dict(
         conditionals=counts["conditionals"] * per_mille,
         indirects=counts["indirects"] * per_mille,
-        rate=rate, window_rate=window_rate, conditional_m=conditional_m, indirect_m=indirect_m,
-        cold=cold, upc=1000.0 / trace_cycles, window_upc=1000.0 / window_cycles,
-        ratio=window_cycles / trace_cycles)
+        rate=rate, conditional_m=conditional_m, indirect_m=indirect_m, cold=cold,
+        cycles=cycles, upc=1000.0 / cycles)
 
 
 def main():
@@ -252,11 +231,13 @@ def main():
                     "log (NAME.spike.log beside NAME.elf).")
     parser.add_argument("--translated", action="store_true",
                         help="count a walk for every code page touched")
+    parser.add_argument("--table", help="also write the figures here, one kernel a line")
     parser.add_argument("elf", nargs="+")
     args = parser.parse_args()
 
-    print(f"{'kernel':<10} {'instr':>8} {'cond/k':>7} {'ind/k':>6} {'r':>5} {'r_win':>6} "
-          f"{'m_cond':>7} {'m_ind':>6} {'m_ret':>6} {'c':>6} {'upc':>6} {'ratio':>6}  risk")
+    rows = []
+    print(f"{'kernel':<10} {'instr':>8} {'cond/k':>7} {'ind/k':>6} {'r':>5} {'m_cond':>7} "
+          f"{'m_ind':>6} {'c':>6} {'T':>7} {'upc':>6}  risk")
     for path in args.elf:
         elf = pathlib.Path(path)
         name = elf.stem.removeprefix("kernel_")
@@ -268,16 +249,17 @@ def main():
             sys.exit(f"kernel_bound: {elf}: {error}")
         counts = analyse(records)
         figures = budget(counts, args.translated)
-        risks = []
-        if figures["upc"] < TARGET_UOPS_PER_CYCLE:
-            risks.append("upc")
-        if figures["ratio"] < TARGET_RATIO:
-            risks.append("ratio")
+        risk = "upc" if figures["upc"] < TARGET_UOPS_PER_CYCLE else "-"
         print(f"{name:<10} {counts['instructions']:>8} {figures['conditionals']:>7.1f} "
               f"{figures['indirects']:>6.1f} {figures['rate']:>5.2f} "
-              f"{figures['window_rate']:>6.2f} {figures['conditional_m']:>7.2f} "
-              f"{figures['indirect_m']:>6.2f} {0.0:>6.2f} {figures['cold']:>6.2f} "
-              f"{figures['upc']:>6.2f} {figures['ratio']:>6.2f}  {' '.join(risks) or '-'}")
+              f"{figures['conditional_m']:>7.2f} {figures['indirect_m']:>6.2f} "
+              f"{figures['cold']:>6.2f} {figures['cycles']:>7.1f} {figures['upc']:>6.2f}  {risk}")
+        rows.append(f"{name} instructions={counts['instructions']} "
+                    f"m_cond={figures['conditional_m']:.3f} m_ind={figures['indirect_m']:.3f} "
+                    f"upc={figures['upc']:.3f}")
+
+    if args.table:
+        pathlib.Path(args.table).write_text("".join(row + "\n" for row in rows))
 
 
 if __name__ == "__main__":

@@ -82,6 +82,19 @@ def read_runs(directory, results):
     return runs, accounts
 
 
+def read_bound(directory):
+    """Model predictor figures of make suite-bound, one kernel a line."""
+    path = pathlib.Path(directory) / "suite_bound.txt"
+    if not path.exists():
+        return None
+    bound = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        bound[fields[0]] = {key: float(value) for key, _, value in
+                            (field.partition("=") for field in fields[1:])}
+    return bound
+
+
 def percent(part, whole):
     return f"{100.0 * part / whole:.1f}" if whole else "-"
 
@@ -154,6 +167,23 @@ def accounting_tables(kernels, accounts):
               f"{run['btb_drops']:>5} {run['tage_drops']:>5}")
 
 
+def model_table(kernels, runs, accounts, bound):
+    print()
+    print("Mispredictions per 1,000 micro-ops by kind, against the model predictor of make "
+          "suite-bound")
+    print(f"{'kernel':<20} {'cond':>8} {'model':>6} {'indirect':>8} {'model':>6} {'return':>8} "
+          f"{'other':>8} {'bound':>6} {'ratio <=':>8}")
+    for kernel in kernels:
+        run, model = accounts[(kernel, False)], bound[kernel]
+        rates = {k: 1000.0 * run["mispredicts"][k] / run["uops"] if run["uops"] else 0.0
+                 for k in KINDS}
+        upc_off = float(runs[(kernel, True)].group(5))
+        ceiling = ratio_text(model["upc"], upc_off)
+        print(f"{kernel:<20} {rates['cond']:>8.2f} {model['m_cond']:>6.2f} "
+              f"{rates['indirect']:>8.2f} {model['m_ind']:>6.2f} {rates['return']:>8.2f} "
+              f"{rates['other']:>8.2f} {model['upc']:>6.2f} {ceiling:>8}")
+
+
 def measurements(directory, results, features, known, counts):
     runs, accounts = read_runs(directory, results)
     kernels = sorted({kernel for kernel, _ in runs} | {kernel for kernel, _ in accounts})
@@ -176,6 +206,14 @@ def measurements(directory, results, features, known, counts):
     if suite:
         bandwidth_table("Kernel suite", suite, runs, True)
         accounting_tables(suite, accounts)
+        bound = read_bound(directory)
+        unbounded = [k for k in suite if bound is None or k not in bound]
+        if unbounded:
+            print(f"FAIL  measurement: no model figures for {' '.join(unbounded)} "
+                  f"(suite_bound.txt of make suite-bound)")
+            counts["failed"] += 1
+        else:
+            model_table(suite, runs, accounts, bound)
     if programs:
         bandwidth_table("Feature programs", programs, runs, False)
         accounting_tables(programs, accounts)
