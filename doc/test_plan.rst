@@ -938,8 +938,16 @@ Priority  Cause                        Column     Holds after
 8         tag-port refusal             refusal    ``tag_refused``
 9         partial-hit truncation       partial    ``trace_partial``
 10        FTQ empty or full            ftq        ``ftq_unfetched`` low, or ``ftq_full``
-11        micro-op queue short for     queue      none of the above
-          any other reason
+11        short trace block            tshort     in its own cycle, a trace group was written in
+                                                  the cycle before
+12        short window block           wshort     in its own cycle, a decoded group was written in
+                                                  the cycle before
+13        I-cache path after a trace   switch     in its own cycle, nothing was written in the
+          block                                   cycle before, the newest group was a trace group
+                                                  and fetch has taken a block since it
+14        I-cache path gap             wgap       in its own cycle, nothing was written in the
+                                                  cycle before and the newest group was decoded
+15        fetch waiting                wait       any other cycle
 ========  ===========================  =========  ===============================================
 
 The event names are the signals of ``u_obs`` (*Larawag-IFU interface specification*,
@@ -947,6 +955,26 @@ The event names are the signals of ``u_obs`` (*Larawag-IFU interface specificati
 stream, and misses ahead of the refetch after a redirect so that a miss on the corrected path is
 not hidden in the cost of the misprediction. The rename column must stay empty under the
 measurement conditions, and the summary fails a run where it does not.
+
+Causes 11 to 15 split the cycles in which the queue is short with no event pending. Rename takes
+every micro-op offered under the measurement conditions, so a short queue offers at most the
+group written in the cycle before, and we classify the cycle by that write. The queue writes are
+``trace_uops`` and ``decode_uops``, and ``block_taken`` shows that fetch has taken a block.
+
+* ``tshort`` and ``wshort`` are cycles that deliver one group of fewer than eight micro-ops.
+  The queue takes one block's group per cycle, so a block that ends early (a trace line at its
+  third transfer or a ``jalr``, a window block at its taken exit or window end, or the tail of a
+  window block of more than eight) leaves the other lanes empty.
+* ``switch`` is a window block on its way through F0 to F3 behind a trace block. It reaches the
+  queue at least three cycles after the trace group, and the empty cycles between go here.
+* ``wgap`` is a cycle in which the I-cache path wrote nothing after a decoded group. The
+  testbench cannot see why, which can be a block held at F0 or F1 or a second request.
+* ``wait`` is a cycle in which fetch took no block after a trace group although the FTQ held
+  one. The testbench cannot see why here either (queue room, the trace data array or a flush).
+
+A trace block held until older window blocks have drained costs no cycle of its own, because
+their groups are written in those cycles. Its cost appears as ``switch`` cycles, because the
+window blocks behind it start late.
 
 For each run the testbench also prints these figures over the same window:
 

@@ -12,7 +12,7 @@ TARGET_RATIO = 1.4
 
 FEATURES = ["loops", "switch", "recursion", "callloop", "rvc"]
 CAUSES = ["backend", "miss", "decode", "mismatch", "override", "refusal", "partial", "ftq",
-          "queue"]
+          "tshort", "wshort", "switch", "wgap", "wait"]
 KINDS = ["cond", "indirect", "return", "other"]
 
 MEASURE = re.compile(r"^MEASURE (\S+) tc_disable=(\d) uops=(\d+) cycles=(\d+) upc=([\d.]+) "

@@ -45,7 +45,11 @@ module lfe_tb_measure (
     CAUSE_REFUSAL,
     CAUSE_PARTIAL,
     CAUSE_FTQ,
-    CAUSE_OTHER,
+    CAUSE_SHORT_TRACE,
+    CAUSE_SHORT_WINDOW,
+    CAUSE_SWITCH,
+    CAUSE_WINDOW_GAP,
+    CAUSE_FETCH_WAIT,
     CAUSES
   } cause_t;
 
@@ -56,6 +60,20 @@ module lfe_tb_measure (
     KIND_OTHER,
     KINDS
   } kind_t;
+
+  typedef enum int {
+    PATH_NONE,
+    PATH_TRACE,
+    PATH_WINDOW
+  } path_t;
+
+  // queue write of one cycle
+  typedef struct {
+    int    uops;
+    path_t path;
+    path_t newest;  // path of the newest group written up to this cycle
+    bit    taken;   // fetch took a block since that group
+  } write_t;
 
   typedef struct {
     longint unsigned cycles;
@@ -94,6 +112,11 @@ module lfe_tb_measure (
   int refusal_credit = 0;
   bit [63:0] starts_now[$];
   longint unsigned last_checked = 0;
+
+  // queue writes of the last two cycles, newest first
+  write_t written[2];
+  path_t newest_path = PATH_NONE;
+  bit taken_since_write = 0;
 
   // hot phase of a program and its override check
   bit override_check = 0;
@@ -144,7 +167,20 @@ module lfe_tb_measure (
     end
     if (pending[CAUSE_PARTIAL]) return CAUSE_PARTIAL;
     if (pending[CAUSE_FTQ]) return CAUSE_FTQ;
-    return CAUSE_OTHER;
+    return queue_cause();
+  endfunction
+
+  // SHORT QUEUE
+  // With rename always ready, a short queue offers only the group written in the cycle before,
+  // which was collected two negative edges back. A trace block held behind older window blocks
+  // costs no cycle of its own, because their groups are written meanwhile.
+  function automatic cause_t queue_cause();
+    write_t offered = written[1];
+    if (offered.path == PATH_TRACE) return CAUSE_SHORT_TRACE;
+    if (offered.path == PATH_WINDOW) return CAUSE_SHORT_WINDOW;
+    if (offered.newest == PATH_TRACE && offered.taken) return CAUSE_SWITCH;
+    if (offered.newest == PATH_WINDOW) return CAUSE_WINDOW_GAP;
+    return CAUSE_FETCH_WAIT;
   endfunction
 
   // TRANSFERS OF THIS EDGE
@@ -177,6 +213,9 @@ module lfe_tb_measure (
       stall_now = 0;
       named_now = 0;
       last_checked = board.uops_checked;
+      foreach (written[i]) written[i] = '{0, PATH_NONE, PATH_NONE, 1'b0};
+      newest_path = PATH_NONE;
+      taken_since_write = 0;
     end else if (board != null) begin
       edge_number = board.cycle;
       checked = board.uops_checked;
@@ -196,7 +235,8 @@ module lfe_tb_measure (
           tally.cause_cycles[cause]++;
           tally.cause_slots[cause] += longint'(`LFE_LANES) - longint'(delivered);
           if (print_cycles)
-            $display("@%0d accounting: %0d micro-ops, %s", edge_number, delivered, cause.name());
+            $display("@%0d accounting: %0d micro-ops, %s (%0d written)", edge_number, delivered,
+                     cause.name(), written[1].uops);
         end
         if (hot) hot_cycles++;
         if (edge_number == board.last_commit_edge) begin
@@ -219,6 +259,17 @@ module lfe_tb_measure (
   // A back-end redirect flushes the events of the path it removes, and the events of its own
   // cycle belong to that path too.
   function automatic void collect();
+    int uops = int'(trace_uops) + int'(decode_uops);
+
+    written[1] = written[0];
+    if (uops != 0) begin
+      newest_path = trace_uops != 0 ? PATH_TRACE : PATH_WINDOW;
+      taken_since_write = block_taken;
+    end else if (block_taken) begin
+      taken_since_write = 1;
+    end
+    written[0] = '{uops, uops == 0 ? PATH_NONE : newest_path, newest_path, taken_since_write};
+
     stall_now = uop_valid[0] && !uop_ready;
     named_now = redirect_valid && redirect_ftq_valid;
     if (named_now) begin

@@ -258,8 +258,8 @@ Every cycle of each run that misses a bandwidth target, given to one cause at th
 in % of the run's cycles (`make measure`, the test plan's "Cycle accounting"). A `_tcoff` row is
 the same kernel with `TC_DISABLE` set.
 
-| Run | Cycles | 8 micro-ops | Back-end | Miss | Decode | Mismatch | Override | Refusal | Partial | FTQ | Queue |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| Run | Cycles | 8 micro-ops | Back-end | Miss | Decode | Mismatch | Override | Refusal | Partial | FTQ | Short trace | Short window | Switch | Window gap | Wait |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | bits | 233,573 | 32.8 | 38.6 | 0.0 | 0.9 | 0.0 | 1.9 | 0.0 | 0.1 | 6.2 | 19.5 |
 | bits_tcoff | 325,770 | 9.3 | 35.6 | 0.0 | 0.4 | 0.0 | 2.4 | 0.0 | 0.0 | 4.6 | 47.7 |
 | hash | 513,200 | 13.3 | 46.8 | 0.0 | 0.3 | 0.0 | 4.0 | 0.0 | 0.8 | 7.7 | 27.1 |
