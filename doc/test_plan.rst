@@ -1094,7 +1094,7 @@ Proof                Unit and size      What it proves                          
                      512-bit history    block is offered to the FTQ two cycles    (``smtbmc``)
                                         later
 ``fetch_redirect``   ``lfe_fseq``,      the first block after a flush is taken    bounded, 7 cycles
-                     ``lfe_itlb``,      by F0 when offered, a taken              from a free state
+                     ``lfe_itlb``,      by F0 when offered, a taken               from a free state
                      ``lfe_icache``,    window block reaches predecode two        (``smtbmc``)
                      arrays cut         cycles later, and a trace block is read
                                         when offered and decoded in the next
