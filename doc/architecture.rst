@@ -40,8 +40,8 @@ Units
      - folded histories of the six tagged TAGE tables
    * - ``lfe_btb``
      - ``rtl/lfe_btb.v``, ``rtl/lfe_btb_update.v``
-     - main BTB, 1,024 sets of four ways over 32-byte windows, four transfers per way,
-       training pipeline
+     - main BTB, 1,024 sets of four ways over 32-byte windows, four transfers per way and
+       up to two ways per window, training pipeline
    * - ``lfe_itt``
      - ``rtl/lfe_itt.v``
      - 512-entry indirect target table for ``jalr`` exits that are not returns, which also
@@ -1229,7 +1229,9 @@ lfe_btb
 
 The main BTB has 4,096 entries in 1,024 sets of four ways. An entry describes one 32-byte
 window and holds up to four transfers, which is enough for three conditional branches and a
-taken exit after any start in the window. The set index is ``VA[14:5]``, so consecutive
+taken exit after any start in the window. A window with more transfers than that keeps its
+first four in one way (the lower way) and the rest in a second way of the same set under the
+same tag (the upper way), so a window holds up to eight. The set index is ``VA[14:5]``, so consecutive
 windows alternate between the two banks (bank ``VA[5]``). The tag is ``VA[29:15] ^ VA[44:30]``.
 A partial tag can alias, which costs time and never correctness, because predecode and the
 back end check every prediction.
@@ -1246,6 +1248,8 @@ Field         Bits   Meaning
 A way is ``{recent, tag, four transfers}`` (128 bits) and a set row is four ways (512 bits).
 Each bank is a 512 x 512 array on four ``fakeram7_256x256`` macros, eight macros in all. The
 transfers of a way are packed from slot 0 in rising ``end`` order, and no two share an end.
+At most two valid ways of a set share a tag. When two do, the lower way holds four transfers
+and every transfer of the upper way ends after the last one of the lower way.
 
 **Targets.** A region is 512 KB (``VA[63:19]``). A conditional branch reaches 4 KB and ``jal``
 reaches 1 MB, so every direct target within 512 KB of its window lies in the window's region
@@ -1276,6 +1280,14 @@ Port                          Dir    Meaning
 
 P1 gives the transfers at or after A in end order, packed from slot 0, and the caller takes
 them in slot order. The outputs hold while A is in P1 and change only at ``adv``.
+
+**Lookup.** The row is read for all four ways at the edge that starts P0, and the tags are
+compared in P0. Of two matching ways, the lower way is the one whose slot-0 transfer ends
+lower. The compare of the slot-0 ends runs beside the tag compare, so it adds only the pick
+after it. P0 lines up the eight transfers of the lower way and then the upper way, drops those
+that end at or before A's offset and registers the first four of the rest for P1. Four are
+enough, because a block ends at its third conditional or its first unconditional transfer. P1
+selects among these four registered transfers as before, with no search and no adder.
 
 **Training.** The committed block is registered on entry, because ``trn_blk`` comes late from the
 FTQ's read-out, so a request reaches the queue one cycle after ``trn_valid``. A committed block
@@ -1308,18 +1320,24 @@ buffer could not take its row. The oldest row of the write buffer always sits at
 pointer. The rules for the new row are:
 
 #. A way matches when the set was written since reset, the way holds a transfer and its tag
-   is equal.
+   is equal. The window's transfers are those of its lower way followed by those of its upper
+   way, up to eight in end order.
 #. In the block's span (ends after the start offset, up to and including the block end), the
    stored transfers that are not conditional, and the one at the block end, are removed. A
    committed block holds only not-taken conditionals before its exit, so the others are stale.
    Transfers outside the span stay.
 #. A taken exit is stored at the block end with its kind and target. A not-taken exit is kept
    only when a conditional was stored at that end, and it keeps that target.
-#. When four transfers stay and the exit is added, the stored one with the highest end leaves.
+#. When eight transfers stay and the exit is added, the stored one with the highest end leaves.
+#. The first four transfers in end order are written to the lower way and the rest to the
+   upper way. An upper way that is left without a transfer is written empty, which frees it.
 #. Without a matching way only a taken exit allocates, and the new way holds the exit alone.
    The victim is the lowest empty way, else the lowest way whose recent bit is clear.
-#. The matching or allocated way has its recent bit set. When all four would be set, the other
-   three are cleared.
+#. A window whose transfers no longer fit its lower way and that has no upper way takes one
+   (a spill). Its victim is chosen as above after the lower way's recent bit is set, so the
+   lower way is never the victim.
+#. The lower way and a written upper way have their recent bits set. When all four would be
+   set, only those stay set.
 #. The other ways of a set not written since reset are written empty.
 
 **Bank sharing.** Lookups, training reads and training writes meet in ``lfe_bank_arb`` (see

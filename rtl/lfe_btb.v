@@ -372,13 +372,18 @@ module lfe_btb #(
   end
 
   // P0 COMPARE
+  // A window keeps its first four transfers in one way and its later ones in a second way of
+  // the set under the same tag. The matching way whose first transfer ends lower is read
+  // first, so the eight transfers below are in end order.
   wire [ROW_BITS-1:0] p0_rdata = bank_rdata[p0_bank];
   wire p0_init = set_init_reg[{p0_row_reg, p0_bank}];
   reg [WAYS-1:0] p0_match;
-  reg [WAYS-1:0] p0_pick;
-  reg [XFERS*XFER_BITS-1:0] p0_xfers;
-  reg p0_lower;
+  reg [WAYS-1:0] p0_lower;
+  reg [WAYS-1:0] p0_upper;
+  reg [HOFF_W-1:0] p0_first_end[0:WAYS-1];
+  reg [2*XFERS*XFER_BITS-1:0] p0_xfers;  // lower way, then upper way
   integer w;
+  integer v;
   integer t;
 
   always @* begin
@@ -389,14 +394,21 @@ module lfe_btb #(
             (p0_rdata[w*WAY_BITS+W_XFERS_LSB+t*XFER_BITS+X_KIND_LSB+:KIND_W] != KIND_NONE);
       end
       p0_match[w] = p0_init && p0_match[w] && (p0_rdata[w*WAY_BITS+W_TAG_LSB+:TAG_W] == p0_tag_reg);
+      p0_first_end[w] = p0_rdata[w*WAY_BITS+W_XFERS_LSB+X_END_LSB+:HOFF_W];
     end
-    p0_lower = 1'b0;
-    p0_xfers = {(XFERS * XFER_BITS) {1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      p0_pick[w] = p0_match[w] && !p0_lower;
-      p0_lower = p0_lower || p0_match[w];
-      p0_xfers = p0_xfers |
-          ({(XFERS * XFER_BITS) {p0_pick[w]}} & p0_rdata[w*WAY_BITS+W_XFERS_LSB+:XFERS*XFER_BITS]);
+      p0_lower[w] = p0_match[w];
+      for (v = 0; v < WAYS; v = v + 1) begin
+        if (v != w && p0_match[v] && p0_first_end[v] < p0_first_end[w]) p0_lower[w] = 1'b0;
+      end
+      p0_upper[w] = p0_match[w] && !p0_lower[w];
+    end
+    p0_xfers = {(2 * XFERS * XFER_BITS) {1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      p0_xfers = p0_xfers | {
+        {(XFERS * XFER_BITS) {p0_upper[w]}} & p0_rdata[w*WAY_BITS+W_XFERS_LSB+:XFERS*XFER_BITS],
+        {(XFERS * XFER_BITS) {p0_lower[w]}} & p0_rdata[w*WAY_BITS+W_XFERS_LSB+:XFERS*XFER_BITS]
+      };
     end
   end
 
@@ -404,30 +416,30 @@ module lfe_btb #(
 
   // TRANSFERS AT OR AFTER THE START
   // Stored transfers are in end order, so dropping those that end at or before the start
-  // and packing the rest keeps the order.
+  // and packing the first four of the rest keeps the order.
   wire [OFF_W-1:0] p0_off = p0_pc_reg[OFF_W:1];
-  reg [XFERS-1:0] p0_keep;
+  reg [2*XFERS-1:0] p0_keep;
   reg [XFERS*XFER_BITS-1:0] p0_packed;
   reg [XFERS-1:0] p0_packed_valid;
-  reg [2:0] p0_rank;
+  reg [3:0] p0_rank;
   integer s;
 
   always @* begin
-    for (t = 0; t < XFERS; t = t + 1) begin
+    for (t = 0; t < 2 * XFERS; t = t + 1) begin
       p0_keep[t] = (p0_xfers[t*XFER_BITS+X_KIND_LSB+:KIND_W] != KIND_NONE) &&
           (p0_xfers[t*XFER_BITS+X_END_LSB+:HOFF_W] > {1'b0, p0_off});
     end
     p0_packed = {(XFERS * XFER_BITS) {1'b0}};
     p0_packed_valid = {XFERS{1'b0}};
-    p0_rank = 3'd0;
-    for (t = 0; t < XFERS; t = t + 1) begin
+    p0_rank = 4'd0;
+    for (t = 0; t < 2 * XFERS; t = t + 1) begin
       for (s = 0; s < XFERS; s = s + 1) begin
-        if (p0_keep[t] && p0_rank == s[2:0]) begin
+        if (p0_keep[t] && p0_rank == s[3:0]) begin
           p0_packed[s*XFER_BITS+:XFER_BITS] = p0_xfers[t*XFER_BITS+:XFER_BITS];
           p0_packed_valid[s] = 1'b1;
         end
       end
-      p0_rank = p0_rank + {2'd0, p0_keep[t]};
+      p0_rank = p0_rank + {3'd0, p0_keep[t]};
     end
   end
 

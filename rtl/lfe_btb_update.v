@@ -36,12 +36,15 @@ module lfe_btb_update #(
   localparam integer W_TAG_LSB = W_XFERS_LSB + XFERS_BITS;
   localparam integer W_RECENT_BIT = W_TAG_LSB + TAG_W;
   localparam integer WAY_BITS = W_RECENT_BIT + 1;
-  localparam integer RANK_W = 3;
+  localparam integer SLOTS = 2 * XFERS;  // a window's transfers over its two ways
+  localparam integer RANK_W = 4;
 
   localparam [KIND_W-1:0] KIND_NONE = `LFE_XFER_NONE;
   localparam [KIND_W-1:0] KIND_COND = `LFE_XFER_COND;
+  localparam [RANK_W-1:0] RANK_ONE = {{(RANK_W - 1) {1'b0}}, 1'b1};
 
   integer w;
+  integer v;
   integer t;
   integer j;
 
@@ -49,6 +52,7 @@ module lfe_btb_update #(
   reg [WAYS-1:0] way_valid;
   reg [WAYS-1:0] way_match;
   reg [WAYS-1:0] way_recent;
+  reg [HOFF_W-1:0] first_end[0:WAYS-1];
 
   always @* begin
     for (w = 0; w < WAYS; w = w + 1) begin
@@ -60,49 +64,68 @@ module lfe_btb_update #(
       way_valid[w]  = old_init && way_valid[w];
       way_match[w]  = way_valid[w] && (old_row[w*WAY_BITS+W_TAG_LSB+:TAG_W] == req_tag);
       way_recent[w] = way_valid[w] && old_row[w*WAY_BITS+W_RECENT_BIT];
+      first_end[w]  = old_row[w*WAY_BITS+W_XFERS_LSB+X_END_LSB+:HOFF_W];
     end
   end
 
-  // HIT AND VICTIM
-  // The victim is the lowest empty way, else the lowest way not recently used.
-  reg [WAYS-1:0] hit_pick;
+  // WINDOW WAYS
+  // Of two matching ways, the one whose first transfer ends lower holds the window's first
+  // four transfers and the other holds the rest, as the lookup reads them.
+  reg [WAYS-1:0] lower_pick;
+  reg [WAYS-1:0] upper_pick;
+
+  always @* begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      lower_pick[w] = way_match[w];
+      for (v = 0; v < WAYS; v = v + 1) begin
+        if (v != w && way_match[v] && first_end[v] < first_end[w]) lower_pick[w] = 1'b0;
+      end
+      upper_pick[w] = way_match[w] && !lower_pick[w];
+    end
+  end
+
+  wire hit = |way_match;
+  wire has_upper = |upper_pick;
+
+  reg [SLOTS*XFER_BITS-1:0] old_xfers;
+  always @* begin
+    old_xfers = {(SLOTS * XFER_BITS) {1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      old_xfers = old_xfers | {
+        {XFERS_BITS{upper_pick[w]}} & old_row[w*WAY_BITS+W_XFERS_LSB+:XFERS_BITS],
+        {XFERS_BITS{lower_pick[w]}} & old_row[w*WAY_BITS+W_XFERS_LSB+:XFERS_BITS]
+      };
+    end
+  end
+
+  // VICTIM
+  // The victim is the lowest empty way, else the lowest way not recently used. A spill takes
+  // its way after the window's lower way is marked, so it never picks that way.
+  wire [WAYS-1:0] claimed = hit ? lower_pick : {WAYS{1'b0}};
+  wire [WAYS-1:0] claim_marked = way_recent | claimed;
+  wire [WAYS-1:0] claim_recent = (&claim_marked) ? claimed : claim_marked;
   reg [WAYS-1:0] victim_pick;
   reg [WAYS-1:0] stale_pick;
-  reg            hit_lower;
   reg            empty_lower;
   reg            stale_lower;
 
   always @* begin
-    hit_lower   = 1'b0;
     empty_lower = 1'b0;
     stale_lower = 1'b0;
     for (w = 0; w < WAYS; w = w + 1) begin
-      hit_pick[w]    = way_match[w] && !hit_lower;
-      hit_lower      = hit_lower || way_match[w];
       victim_pick[w] = !way_valid[w] && !empty_lower;
       empty_lower    = empty_lower || !way_valid[w];
-      stale_pick[w]  = !way_recent[w] && !stale_lower;
-      stale_lower    = stale_lower || !way_recent[w];
+      stale_pick[w]  = !claim_recent[w] && !stale_lower;
+      stale_lower    = stale_lower || !claim_recent[w];
     end
     if (!empty_lower) victim_pick = stale_pick;
-  end
-
-  wire hit = |way_match;
-
-  reg [XFERS_BITS-1:0] old_xfers;
-  always @* begin
-    old_xfers = {XFERS_BITS{1'b0}};
-    for (w = 0; w < WAYS; w = w + 1) begin
-      old_xfers = old_xfers |
-          ({XFERS_BITS{hit_pick[w]}} & old_row[w*WAY_BITS+W_XFERS_LSB+:XFERS_BITS]);
-    end
   end
 
   // TRANSFERS OF THE BLOCK SPAN
   // A committed block holds no transfer before its end other than not-taken conditionals, so
   // any other stored transfer in its span is stale. The transfer at the end is replaced by
   // the exit.
-  reg [XFERS-1:0] keep;
+  reg [SLOTS-1:0] keep;
   reg             cond_at_end;
   reg [SEL_W-1:0] end_sel;
   reg [LOW_W-1:0] end_low;
@@ -111,7 +134,7 @@ module lfe_btb_update #(
     cond_at_end = 1'b0;
     end_sel     = {SEL_W{1'b0}};
     end_low     = {LOW_W{1'b0}};
-    for (t = 0; t < XFERS; t = t + 1) begin : span
+    for (t = 0; t < SLOTS; t = t + 1) begin : span
       reg [KIND_W-1:0] kind;
       reg [HOFF_W-1:0] xend;
       reg              in_span;
@@ -141,50 +164,62 @@ module lfe_btb_update #(
   wire update = hit || allocate;
 
   // MERGE IN END ORDER
-  // With four transfers kept and an exit to add, the stored transfer that ends last leaves.
-  wire [XFERS-1:0] kept = (exit_valid && (&keep)) ? {1'b0, keep[XFERS-2:0]} : keep;
-  reg [XFERS-1:0] after_exit;
+  // With eight transfers kept and an exit to add, the stored transfer that ends last leaves.
+  wire [SLOTS-1:0] kept = (exit_valid && (&keep)) ? {1'b0, keep[SLOTS-2:0]} : keep;
+  reg [SLOTS-1:0] after_exit;
   reg [RANK_W-1:0] rank;
   reg [RANK_W-1:0] exit_rank;
-  reg [XFERS_BITS-1:0] merged;
+  reg [SLOTS*XFER_BITS-1:0] merged;
 
   always @* begin
-    for (t = 0; t < XFERS; t = t + 1) begin
+    for (t = 0; t < SLOTS; t = t + 1) begin
       after_exit[t] = req_end < old_xfers[t*XFER_BITS+X_END_LSB+:HOFF_W];
     end
-    merged    = {XFERS_BITS{1'b0}};
+    merged    = {(SLOTS * XFER_BITS) {1'b0}};
     exit_rank = {RANK_W{1'b0}};
     rank      = {RANK_W{1'b0}};
-    for (t = 0; t < XFERS; t = t + 1) begin
+    for (t = 0; t < SLOTS; t = t + 1) begin
       if (kept[t] && old_xfers[t*XFER_BITS+X_END_LSB+:HOFF_W] < req_end) begin
-        exit_rank = exit_rank + {{(RANK_W - 1) {1'b0}}, 1'b1};
+        exit_rank = exit_rank + RANK_ONE;
       end
     end
-    for (t = 0; t < XFERS; t = t + 1) begin
-      for (j = 0; j < XFERS; j = j + 1) begin
+    for (t = 0; t < SLOTS; t = t + 1) begin
+      for (j = 0; j < SLOTS; j = j + 1) begin
         if (kept[t] && (rank + {{(RANK_W - 1) {1'b0}}, exit_valid && after_exit[t]}) == j[RANK_W-1:0]) begin
           merged[j*XFER_BITS+:XFER_BITS] = old_xfers[t*XFER_BITS+:XFER_BITS];
         end
       end
       rank = rank + {{(RANK_W - 1) {1'b0}}, kept[t]};
     end
-    for (j = 0; j < XFERS; j = j + 1) begin
+    for (j = 0; j < SLOTS; j = j + 1) begin
       if (exit_valid && exit_rank == j[RANK_W-1:0]) merged[j*XFER_BITS+:XFER_BITS] = exit_xfer;
     end
   end
 
+  // SPLIT OVER TWO WAYS
+  // The first four transfers go to the lower way and the rest to the upper way. An upper way
+  // left without transfers is written empty, which frees it.
+  wire spill = merged[XFERS*XFER_BITS+X_KIND_LSB+:KIND_W] != KIND_NONE;
+  wire [WAYS-1:0] lower_way = hit ? lower_pick : victim_pick;
+  wire [WAYS-1:0] upper_way = has_upper ? upper_pick : (hit && spill ? victim_pick : {WAYS{1'b0}});
+
   // RECENTLY USED BITS
-  // The touched way is marked, and when every way would be marked only it stays marked.
-  wire [WAYS-1:0] touched = hit ? hit_pick : victim_pick;
-  wire [WAYS-1:0] marked = way_recent | touched;
+  // The touched ways are marked, and when every way would be marked only they stay marked.
+  wire [WAYS-1:0] touched = lower_way | (spill ? upper_way : {WAYS{1'b0}});
+  wire [WAYS-1:0] freed = spill ? {WAYS{1'b0}} : upper_way;
+  wire [WAYS-1:0] marked = (way_recent & ~freed) | touched;
   wire [WAYS-1:0] recent_new = (&marked) ? touched : marked;
 
   // NEW ROW
   // Ways of a row never written since reset are written empty.
   always @* begin
     for (w = 0; w < WAYS; w = w + 1) begin
-      if (touched[w]) begin
-        new_row[w*WAY_BITS+:WAY_BITS] = {recent_new[w], req_tag, merged};
+      if (lower_way[w]) begin
+        new_row[w*WAY_BITS+:WAY_BITS] = {recent_new[w], req_tag, merged[0+:XFERS_BITS]};
+      end else if (upper_way[w]) begin
+        new_row[w*WAY_BITS+:WAY_BITS] = {
+          recent_new[w], req_tag, merged[XFERS_BITS+:XFERS_BITS]
+        };
       end else if (old_init) begin
         new_row[w*WAY_BITS+:WAY_BITS] = {
           recent_new[w], old_row[w*WAY_BITS+W_TAG_LSB+:TAG_W], old_row[w*WAY_BITS+:XFERS_BITS]

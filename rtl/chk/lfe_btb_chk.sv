@@ -7,6 +7,9 @@ module lfe_btb_chk #(
     input logic clk,
     input logic rst_n,
 
+    input logic                         adv,
+    input logic [                  3:0] p0_upper,
+    input logic [          2*XFERS-1:0] p0_keep,
     input logic [            XFERS-1:0] p1_xfer_valid,
     input logic [XFERS*`LFE_HOFF_W-1:0] p1_xfer_end,
     input logic                         trn_drop_event,
@@ -28,6 +31,8 @@ module lfe_btb_chk #(
   localparam int XFER_BITS = 28;
   localparam int WAY_BITS = 128;
   localparam int WAYS = 4;
+  localparam int TAG_LSB = XFERS * XFER_BITS;
+  localparam int TAG_W = 15;
   localparam int QUEUE = 8;
 
   // Transfers of a way are packed from slot 0, end in 1 to 17 and rise strictly.
@@ -58,6 +63,48 @@ module lfe_btb_chk #(
     wr_ordered = 1'b1;
     for (int w = 0; w < WAYS; w++) begin
       if (!way_ordered(wr_row[w*WAY_BITS+:WAY_BITS])) wr_ordered = 1'b0;
+    end
+  end
+
+  // Ways that share a tag hold one window: at most two, the lower one full, and every end of
+  // the upper one past every end of the lower one.
+  function automatic logic way_valid(input logic [WAY_BITS-1:0] way);
+    logic any;
+    any = 1'b0;
+    for (int t = 0; t < XFERS; t++) begin
+      if (way[t*XFER_BITS+:KIND_W] != `LFE_XFER_NONE) any = 1'b1;
+    end
+    return any;
+  endfunction
+
+  function automatic logic [HOFF_W-1:0] way_end(input logic [WAY_BITS-1:0] way, input int t);
+    return way[t*XFER_BITS+KIND_W+:HOFF_W];
+  endfunction
+
+  function automatic logic ways_split(input logic [WAY_BITS-1:0] lower,
+                                      input logic [WAY_BITS-1:0] upper);
+    return lower[(XFERS-1)*XFER_BITS+:KIND_W] != `LFE_XFER_NONE &&
+        way_end(lower, XFERS - 1) < way_end(upper, 0);
+  endfunction
+
+  logic wr_windows;
+  always_comb begin
+    wr_windows = 1'b1;
+    for (int a = 0; a < WAYS; a++) begin
+      int same;
+      same = 0;
+      for (int b = 0; b < WAYS; b++) begin
+        logic [WAY_BITS-1:0] way_a;
+        logic [WAY_BITS-1:0] way_b;
+        way_a = wr_row[a*WAY_BITS+:WAY_BITS];
+        way_b = wr_row[b*WAY_BITS+:WAY_BITS];
+        if (b != a && way_valid(way_a) && way_valid(way_b) &&
+            way_a[TAG_LSB+:TAG_W] == way_b[TAG_LSB+:TAG_W]) begin
+          same++;
+          if (!ways_split(way_a, way_b) && !ways_split(way_b, way_a)) wr_windows = 1'b0;
+        end
+      end
+      if (same > 1) wr_windows = 1'b0;
     end
   end
 
@@ -93,6 +140,10 @@ module lfe_btb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wr_grant |-> wr_ordered)
   else $error("btb: written row has transfers out of order or out of range");
 
+  a_write_windows :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_grant |-> wr_windows)
+  else $error("btb: written row holds a window in more than two ways or in overlapping ways");
+
   // TRAINING QUEUE
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) q_count_reg <= QUEUE)
@@ -114,5 +165,7 @@ module lfe_btb_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) trn_drop_event);
   c_four_xfers :
   cover property (@(posedge clk) disable iff (!rst_n) &p1_xfer_valid);
+  c_both_ways :
+  cover property (@(posedge clk) disable iff (!rst_n) adv && (|p0_upper) && p0_keep[XFERS-1]);
 
 endmodule
