@@ -169,9 +169,10 @@ def mutate(text, order):
     return None, None
 
 
-def draw(unit, test, extra=0):
+def draw(unit, test, extra=0, lines=""):
     """Draw a unit's share, or only the rows it lacks after a row left the table. With extra,
-    draw that many rows beyond what the unit holds, for a unit whose logic has changed."""
+    draw that many rows beyond what the unit holds, for a unit whose logic has changed. With
+    lines (file:first-last), draw only from that range of one of the unit's files."""
     share = split_share()[unit]
     rows = read_table()
     held = [row for row in rows if row[0] == unit]
@@ -181,9 +182,19 @@ def draw(unit, test, extra=0):
     if wanted <= 0:
         sys.exit(f"{unit}: its share of {share} is drawn; later draws only add rows")
     taken = {(row[1], row[5]) for row in held}
+    only_file, first, last = None, 0, 0
+    if lines:
+        only_file, span = lines.split(":")
+        first, last = (int(n) for n in span.split("-"))
+        if only_file not in UNITS[unit][1]:
+            sys.exit(f"{unit}: {only_file} is not one of its files")
     candidates = {"control": [], "data": []}
     for name in UNITS[unit][1]:
+        if only_file and name != only_file:
+            continue
         for number, kind, text in logic_lines(os.path.join(ROOT, "rtl", name)):
+            if only_file and not first <= number <= last:
+                continue
             if (name, text) not in taken:
                 candidates[kind].append((name, number, kind, text))
     held_control = sum(1 for row in held if row[3] == "control")
@@ -365,6 +376,8 @@ def main():
     draw_cmd.add_argument("test")
     draw_cmd.add_argument("--extra", type=int, default=0,
                           help="rows beyond those the unit holds, after its logic changed")
+    draw_cmd.add_argument("--lines", default="",
+                          help="draw only from this line range of one file, as lfe_btb.v:370-420")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -374,7 +387,7 @@ def main():
     sub.add_parser("shares")
     args = parser.parse_args()
     if args.cmd == "draw":
-        draw(args.unit, args.test, args.extra)
+        draw(args.unit, args.test, args.extra, args.lines)
     elif args.cmd == "run":
         sys.exit(run(args.units, args.build, args.jobs, [int(row) for row in args.rows.split(",") if row]))
     else:
