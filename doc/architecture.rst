@@ -1231,8 +1231,8 @@ The main BTB has 4,096 entries in 1,024 sets of four ways. An entry describes on
 window and holds up to four transfers, which is enough for three conditional branches and a
 taken exit after any start in the window. A window with more transfers than that keeps its
 first four in one way (the lower way) and the rest in a second way of the same set under the
-same tag (the upper way), so a window holds up to eight. The set index is ``VA[14:5]``, so consecutive
-windows alternate between the two banks (bank ``VA[5]``). The tag is ``VA[29:15] ^ VA[44:30]``.
+same tag (the upper way), so a window holds up to eight transfers. The set index is
+``VA[14:5]``, so consecutive windows alternate between the two banks (bank ``VA[5]``). The tag is ``VA[29:15] ^ VA[44:30]``.
 A partial tag can alias, which costs time and never correctness, because predecode and the
 back end check every prediction.
 
@@ -1283,9 +1283,9 @@ them in slot order. The outputs hold while A is in P1 and change only at ``adv``
 
 **Lookup.** The row is read for all four ways at the edge that starts P0, and the tags are
 compared in P0. Of two matching ways, the lower way is the one whose slot-0 transfer ends
-lower. The compare of the slot-0 ends runs beside the tag compare, so it adds only the pick
-after it. P0 lines up the eight transfers of the lower way and then the upper way, drops those
-that end at or before A's offset and registers the first four of the rest for P1. Four are
+lower. The compare of the slot-0 ends runs beside the tag compare. P0 lines up the eight
+transfers of the lower way and then the upper way, drops those that end at or before A's offset
+and registers the first four of the rest for P1. Four are
 enough, because a block ends at its third conditional or its first unconditional transfer. P1
 selects among these four registered transfers as before, with no search and no adder.
 
