@@ -1409,7 +1409,8 @@ Three rows have left the table, each because its line was gone: a counter increm
 output that was removed because nothing read it. The rows after each moved up. Their units were
 drawn again, and ``draw --extra`` added rows to the return stack, the BTB and the fill unit
 after their logic changed, and rows 34 to 37 to next-PC select, the trace cache, the FTQ and the
-I-cache after theirs did, so the table holds 38 rows.
+I-cache after theirs did. Row 38 was drawn with ``draw --extra 1 --lines`` from the BTB
+update's new pick of a window's two ways, so the table holds 39 rows.
 
 Each result below comes from ``mutants.py run`` on the tree in the last column, where the row's
 test passed unmutated, and a proved row's from ``make mutants-equiv`` on that tree. ``34a329b``
@@ -1484,6 +1485,8 @@ Row  Unit       Fault                                               Test        
                 trace take meet
 37   icache     error of a fill buffer raised on a lookup match     ``test-icache``     killed     6c91364
                 alone
+38   btb        the window's upper way taken as its lower way in    ``test-top``        killed     cdbe13a
+                training
 ===  =========  ==================================================  ==================  =========  =========
 
 Row 3 was killed by ``test-npc`` at its place in ``lfe_ubtb.v`` on an earlier tree that this
@@ -1510,6 +1513,10 @@ that run.
 
 Row 16 was drawn in the BTB's write-buffer block, and after edits to the file its text is
 nearest to the reset branch of the P1 hit registers, where it ran.
+
+Row 38 makes training read a spilled window's two ways in the wrong order. The BTB checker's
+``a_write_ordered`` fires in the ten runs of ``test-top`` whose windows spill, among them
+``tc_callloop_tcoff``, the three ``switch`` seeds and ``suite_list``.
 
 Rows 18, 20 and 26 survived ``test-bpu`` until it checked what they break. Each now names one
 run of ``test-bpu`` (``make test-bpu-<run>`` runs the seeds of that run in the list). We ran
