@@ -58,6 +58,22 @@ Target              Unit                What it drives
   ``pf_reset``.
 * ``test-bpu`` and ``test-tcache``: the runs listed in their sections below.
 
+A run that fails stays in its list, and it does not fail the target when the README's known
+issues name it. Each name covers exactly one run, so another run of the same test that starts
+failing still fails the target:
+
+* a top-level run is listed under its own name, which holds the program or case and the seed or
+  variant (``loops_s2``, ``rand_3_tctoggle``),
+* a run of the predictor testbench is listed as ``bpu-<test>-<seed>``,
+* a failure seen only in another build is listed under that build's tag and the run
+  (``coverage-<run>``).
+
+The other unit testbenches accept no listed failure. ``dv/scripts/summary.py`` matches names
+exactly. It takes a listed name without a hyphen as a top-level run, because the names of
+targets, risks and unit runs carry one, and it prints a note for every such run that the target
+did not run, so that a renamed or misspelt entry is seen. ``test-bpu`` prints the same note for
+a listed ``bpu-`` name that is no run of its list.
+
 Predictor unit testbench
 ------------------------
 
@@ -1332,7 +1348,8 @@ required.
 
 A run that stops on a failed check writes no data file. Such a run is no failure of the report
 when the README lists it as a known issue, under its own name, as ``coverage-<run>`` for a
-failure seen only in the coverage build, or as ``<testbench>-<test>`` for a unit testbench.
+failure seen only in the coverage build, or as ``<testbench>-<test>-<seed>`` for a unit
+testbench.
 
 We measured the figures below with ``make -j3 coverage`` and ``VL_JOBS=2`` on the present
 tree. No unit is below 90 %, so no test was added for coverage. ``exclusions.tsv`` removed 9

@@ -30,7 +30,8 @@ $(BPU_SIM): $(BPU_TB) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/sim/*
 	  echo "bpu: build failed"; exit 1)
 
 # Every run goes ahead after a failure, four at a time, and the target fails if any run
-# failed that the README's known issues do not list as `bpu-<test>`.
+# failed that the README's known issues do not list as `bpu-<test>-<seed>`. A listed name that
+# is no run of the list is reported.
 BPU_JOBS ?= 4
 
 test-bpu: $(BPU_SIM)
@@ -46,7 +47,7 @@ test-bpu: $(BPU_SIM)
 	  test=$${run%%:*}; seed=$${run##*:}; log=$(BPU_BUILD)/$$test.$$seed.log; \
 	  if grep -q "^pass" $$log.result 2>/dev/null; then \
 	    passed=$$((passed + 1)); echo "bpu $$test seed $$seed: pass"; \
-	  elif grep -q "^- \`bpu-$$test\`: " README.md; then \
+	  elif grep -q "^- \`bpu-$$test-$$seed\`: " README.md; then \
 	    known=$$((known + 1)); echo "KNOWN bpu $$test seed $$seed ($$log)"; \
 	    grep -m 8 "ERROR\|Error\|Assertion\|TEST FAILED" $$log | sed 's/^/  /'; \
 	  else \
@@ -54,6 +55,12 @@ test-bpu: $(BPU_SIM)
 	    grep -m 8 "ERROR\|Error\|Assertion\|TEST FAILED" $$log | sed 's/^/  /'; \
 	  fi; \
 	  grep "mispredicted blocks per thousand" $$log | sed "s/^/  $$test: /"; \
+	done; \
+	for name in $$(sed -n 's/^- `\(bpu-[^`]*\)`: .*/\1/p' README.md); do \
+	  case " $(foreach r,$(BPU_RUNS),bpu-$(subst :,-,$(r))) " in \
+	    *" $$name "*) ;; \
+	    *) echo "NOTE $$name is listed as a known issue but is not a run of this list";; \
+	  esac; \
 	done; \
 	echo "bpu: $$passed passed, $$failed failed"; \
 	if [ $$known -gt 0 ]; then echo "($$known failing on the known-issues list)"; fi; \

@@ -96,12 +96,12 @@ def main():
 
     # DATA FILES
     # A run that stops on a failed check writes no data, so a run on the known-issues list
-    # (by its own name, as coverage-<run> or as <testbench>-<test>) may leave none.
+    # (by its own name, as coverage-<run> or as <testbench>-<test>-<seed>) may leave none.
     known = read_known(args.known)
     missing = [pathlib.Path(path) for path in args.data if not pathlib.Path(path).is_file()]
     for path in missing:
         names = {path.stem, f"coverage-{path.stem}",
-                 f"{path.parent.name}-{path.stem.partition('.')[0]}"}
+                 f"{path.parent.name}-{path.stem.replace('.', '-')}"}
         if names & known:
             print(f"KNOWN no data file {path} ({', '.join(sorted(names & known))})")
         else:

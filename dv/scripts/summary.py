@@ -36,6 +36,17 @@ def read_known(path):
     return known
 
 
+def run_entries(known, build_tag):
+    """Known-issue names of top-level runs, which carry no hyphen, unlike targets and unit runs."""
+    names = set()
+    for name in known:
+        if build_tag and name.startswith(f"{build_tag}-"):
+            name = name[len(build_tag) + 1:]
+        if "-" not in name and not name.startswith("cov_"):
+            names.add(name)
+    return names
+
+
 def judge(name, ok, known, counts):
     if ok:
         counts["passed"] += 1
@@ -255,6 +266,12 @@ def main():
                 print(f"      {name}: no check fired (build error, crash or time-out)")
     if args.measure:
         measurements(args.measure, args.results, args.features.split(), known, counts)
+
+    # A listed run that this target did not run is reported, because a renamed or misspelt
+    # entry would otherwise pass unseen.
+    ran = {pathlib.Path(result).stem for result in args.results}
+    for name in sorted(run_entries(known, args.build_tag) - ran):
+        print(f"NOTE  {name} is listed as a known issue but is not a run of this target")
 
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     if counts["known"]:
