@@ -45,10 +45,14 @@ DV_VFLAGS ?=
 
 # PROGRAMS AND GOLDEN STREAMS
 # Spike's boot ROM jumps to the ELF entry, and golden.py drops everything before it.
-$(DV_OUT)/prog/%.elf: $(DV_CASES)/%.S $(DV_CASES)/common.h $(DV_CASES)/link.ld
+define dv_compile
 	@mkdir -p $(@D)
 	$(RISCV_CC) -march=rv64gc -mabi=lp64d -mno-relax -nostdlib -nostartfiles \
 	  -T $(DV_CASES)/link.ld -I$(DV_CASES) $< -o $@
+endef
+
+$(DV_OUT)/prog/%.elf: $(DV_CASES)/%.S $(DV_CASES)/common.h $(DV_CASES)/link.ld
+	$(dv_compile)
 
 $(DV_OUT)/prog/%.gold: $(DV_OUT)/prog/%.elf $(DV_DIR)/scripts/golden.py
 	timeout 120 $(SPIKE) --log-commits -l --isa=rv64gc --instructions=2000000 $< \
@@ -217,19 +221,23 @@ $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_tcoff,$(k),1,$(DV_ME
 
 # RANDOM PROGRAMS
 # Every line of the seed list holds a seed and the plusargs of its two runs. The programs are
-# written by the generator at build time and are not kept in the tree.
+# written by the generator at build time and are not kept in the tree. The list is read once,
+# each line joined into one word with colons.
 DV_RAND_LIST := $(DV_CASES)/rand_seeds.txt
-DV_RAND_SEEDS := $(shell awk '{ print $$1 }' $(DV_RAND_LIST))
-dv_rand_args = $(shell awk '$$1 == $(1) { $$1 = ""; print }' $(DV_RAND_LIST))
+DV_RAND_LINES := $(shell awk 'NF { line = $$1; for (i = 2; i <= NF; i++) line = line ":" $$i; \
+  print line }' $(DV_RAND_LIST))
+DV_RAND_SEEDS := $(foreach l,$(DV_RAND_LINES),$(firstword $(subst :, ,$(l))))
+$(foreach l,$(DV_RAND_LINES),$(eval DV_RAND_ARGS_$(firstword $(subst :, ,$(l))) := \
+  $(wordlist 2,$(words $(subst :, ,$(l))),$(subst :, ,$(l)))))
 DV_RAND_RUNS := $(foreach s,$(DV_RAND_SEEDS),rand_$(s) rand_$(s)_tctoggle)
+dv_rand_args = $(DV_RAND_ARGS_$(1))
 
 $(DV_OUT)/prog/rand_%.S: $(DV_DIR)/scripts/randprog.py
 	@mkdir -p $(@D)
 	$(PYTHON) $< --seed $* --output $@
 
 $(DV_OUT)/prog/rand_%.elf: $(DV_OUT)/prog/rand_%.S $(DV_CASES)/common.h $(DV_CASES)/link.ld
-	$(RISCV_CC) -march=rv64gc -mabi=lp64d -mno-relax -nostdlib -nostartfiles \
-	  -T $(DV_CASES)/link.ld -I$(DV_CASES) $< -o $@
+	$(dv_compile)
 
 .PRECIOUS: $(DV_OUT)/prog/rand_%.S $(DV_OUT)/prog/rand_%.elf
 
