@@ -296,9 +296,15 @@ programs once, the directed runs, and one run from a random two-state start
 (``loops_random_start``) in the second simulator. The reference model checks the four
 invariants of the specification: the delivered correct-path stream equals Spike's committed
 stream, no hit returns stale bytes, the history after every named redirect equals the correct
-path's, and every redirect yields its first micro-op within the bound. For the bound, a fill or
-walk that is still open when the first micro-op transfers counts with the latency it has
-reached, because the I-cache forwards the first beat of a fill before the last one arrives.
+path's, and every redirect yields its first micro-op within the bound. For the bound, only the
+fills and walks that the first block waits on earn an allowance. These are the fills of its own
+physical lines and the walks of its own pages, for the target's window and, when the first
+instruction straddles into it, the next window. The testbench translates the target through the
+program's page tables with the privilege and ``satp`` sent with the redirect, and it matches
+fills by line address on the AR channel and walks by VPN on the walker port. A delay caused by
+any other fill or walk therefore fails the check. A matching fill or walk that is still open
+when the first micro-op transfers counts with the latency it has reached, because the I-cache
+forwards the first beat of a fill before the last one arrives.
 Every run also prints cover counts, taken from the ports, of the situations that the directed
 runs aim at, and a run can require some of them to be non-zero.
 
@@ -1299,9 +1305,8 @@ an install cycle. An earlier form of this proof found that a fill unrelated to t
 wrong-path miss or a prefetch) could be installed in cycle 4 and hold F0 off, which a copy of
 the harness started from reset reached in the sixth cycle. The I-cache now holds installs after
 a back-end redirect until F0 takes a request, for at most four cycles, and the proof passes. The
-top-level check grants the miss allowance for every fill that completes between a redirect and
-its first micro-op or is still open then, so on its own it would not flag such a delay (``tb-bound-allowance`` in the
-README).
+top-level check grants the miss allowance only to the fills of the first block's own lines, so
+it flags such a delay as well.
 
 Coverage
 --------

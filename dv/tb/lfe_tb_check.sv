@@ -35,6 +35,8 @@ module lfe_tb_check #(
     input  logic                              redirect_valid,
     input  logic                              redirect_ftq_valid,
     input  logic [             `LFE_VA_W-1:0] redirect_target,
+    input  logic [            `LFE_PRIV_W-1:0] redirect_priv,
+    input  logic [              `LFE_XLEN-1:0] redirect_satp,
     input  logic [            `LFE_LANES-1:0] uop_valid,
     input  logic                              uop_ready,
     input  logic [             `LFE_VA_W-1:0] uop_pc0,
@@ -55,6 +57,17 @@ module lfe_tb_check #(
   import lfe_tb_ref_pkg::*;
 
   localparam int Ids = 1 << `LFE_AXI_ID_W;
+  localparam int FillMargin = 6;
+  localparam int WalkMargin = 4;
+
+  typedef struct {
+    longint unsigned start;
+    longint unsigned done;
+    bit              fill;   // AXI fill, else walk
+    bit [63:0]       line;
+    bit [35:0]       vpn;
+    bit [3:0]        mode;
+  } span_t;
 
   lfe_tb_board board;
   bit check_history = 1;
@@ -69,11 +82,17 @@ module lfe_tb_check #(
   bit walk_waiting = 0;
   longint unsigned walk_start;
   bit walk_open = 0;
+  bit [35:0] walk_vpn;
+  bit [3:0] walk_mode;
+  span_t spans[$];  // closed since the last redirect
 
   // REDIRECT BOUND
   bit waiting = 0;
   longint unsigned redirect_edge;
   bit [63:0] target;
+  bit [1:0] target_priv;
+  bit [63:0] target_satp;
+  bit [63:0] first_lines[$];  // physical lines of the first block
   bit ready_throughout;
   bit straddle;
   int older_entries;
@@ -118,6 +137,41 @@ module lfe_tb_check #(
     return 0;
   endfunction
 
+  // FIRST BLOCK OF A REDIRECT
+  // The first instruction, and its upper half when it straddles into the next window.
+  function automatic void add_first_lines();
+    xlate_t where;
+    for (int half = 0; half <= int'(straddle); half++) begin
+      where = translate(board.mem, target + 64'(2 * half), target_satp, target_priv);
+      if (where.ok) first_lines.push_back(line_of(where.pa));
+    end
+  endfunction
+
+  function automatic bit first_block_line(bit [63:0] line);
+    foreach (first_lines[i]) if (first_lines[i] == line) return 1;
+    return 0;
+  endfunction
+
+  // Sv39 walks carry VA[38:12] in the low 27 bits of the VPN.
+  function automatic bit first_block_page(bit [35:0] vpn, bit [3:0] mode);
+    bit [63:0] va;
+    for (int half = 0; half <= int'(straddle); half++) begin
+      va = target + 64'(2 * half);
+      if (mode == `LFE_SATP_SV48 ? vpn == va[47:12] : vpn[26:0] == va[38:12]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit first_block_span(span_t s);
+    return s.fill ? first_block_line(s.line) : first_block_page(s.vpn, s.mode);
+  endfunction
+
+  // Latency of a fill or walk from its start, or from the redirect if that came later.
+  function automatic longint unsigned latency_since(longint unsigned start, longint unsigned now,
+                                                    int margin);
+    return now - (start > redirect_edge ? start : redirect_edge) + longint'(margin);
+  endfunction
+
   // An sfence.vma by address covers a walk in flight when they agree on the largest page of
   // the walk's mode, and on the ASID when it names one.
   function automatic bit sfence_covers_walk(walk_t w);
@@ -130,7 +184,6 @@ module lfe_tb_check #(
     longint unsigned allowance = 8;
     longint unsigned latency = now - redirect_edge;
     bit quiet = 1;
-    span_t s;
 
     if (uop_pc0 != target) begin
       board.fail($sformatf(
@@ -140,27 +193,37 @@ module lfe_tb_check #(
                  target
                  ));
     end
-    foreach (board.spans[i]) begin
-      s = board.spans[i];
-      if (s.done > redirect_edge && s.done <= now) begin
-        allowance += s.done - (s.start > redirect_edge ? s.start : redirect_edge);
-        allowance += s.fill ? 6 : 4;
+
+    // Tables written since the redirect are read again, because a program can remap its code.
+    add_first_lines();
+
+    // Only the first block's own line and page earn the miss allowance. Other fills and walks
+    // still make the redirect unfit for the hit-latency figures.
+    foreach (spans[i]) begin
+      if (spans[i].done > redirect_edge && spans[i].done <= now) begin
         quiet = 0;
+        if (first_block_span(spans[i])) begin
+          allowance += latency_since(spans[i].start, spans[i].done,
+                                     spans[i].fill ? FillMargin : WalkMargin);
+        end
       end
     end
+
     // A fill can forward the first micro-op's beat before its last beat, so fills and walks
     // still open now count with the latency they have reached.
     foreach (fill_open[i]) begin
-      if (fill_open[i]) begin
-        allowance += now - (fill_start[i] > redirect_edge ? fill_start[i] : redirect_edge) + 6;
+      if (fill_open[i] && first_block_line(fill_line[i])) begin
+        allowance += latency_since(fill_start[i], now, FillMargin);
       end
     end
-    if (ar_waiting) begin
-      allowance += now - (ar_wait_start > redirect_edge ? ar_wait_start : redirect_edge) + 6;
+    if (ar_waiting && first_block_line(line_of(64'(axi_araddr)))) begin
+      allowance += latency_since(ar_wait_start, now, FillMargin);
     end
-    if (walk_open) allowance += now - (walk_start > redirect_edge ? walk_start : redirect_edge) + 4;
-    if (walk_waiting) begin
-      allowance += now - (walk_wait_start > redirect_edge ? walk_wait_start : redirect_edge) + 4;
+    if (walk_open && first_block_page(walk_vpn, walk_mode)) begin
+      allowance += latency_since(walk_start, now, WalkMargin);
+    end
+    if (walk_waiting && first_block_page(ptw_req_vpn, ptw_req_mode)) begin
+      allowance += latency_since(walk_wait_start, now, WalkMargin);
     end
     if (fill_in_flight || walk_open) quiet = 0;
     // A trace line cleared or killed between its selection and its read restarts the block
@@ -207,7 +270,7 @@ module lfe_tb_check #(
       redirects = 0;
       reads = 0;
       walks = 0;
-      if (board != null) board.spans.delete();
+      spans.delete();
     end else begin
       // fills
       if (axi_arvalid && !ar_waiting) begin
@@ -230,7 +293,8 @@ module lfe_tb_check #(
       if (axi_rvalid && axi_rready) begin
         if (axi_rresp != `LFE_AXI_RESP_OKAY) board.errored_line[fill_line[axi_rid]] = 1;
         if (axi_rlast) begin
-          board.spans.push_back('{start: fill_start[axi_rid], done: cycle, fill: 1});
+          spans.push_back('{start: fill_start[axi_rid], done: cycle, fill: 1,
+                            line: fill_line[axi_rid], vpn: 0, mode: 0});
           fill_open[axi_rid] = 0;
         end
       end
@@ -254,9 +318,12 @@ module lfe_tb_check #(
         walk_waiting = 0;
         walk_open = 1;
         walk_start = walk_wait_start;
+        walk_vpn = ptw_req_vpn;
+        walk_mode = ptw_req_mode;
       end
       if (ptw_resp_valid) begin
-        board.spans.push_back('{start: walk_start, done: cycle, fill: 0});
+        spans.push_back('{start: walk_start, done: cycle, fill: 0, line: 0, vpn: walk_vpn,
+                          mode: walk_mode});
         walk_open = 0;
       end
 
@@ -335,6 +402,8 @@ module lfe_tb_check #(
         waiting          = 1;
         redirect_edge    = cycle;
         target           = redirect_target;
+        target_priv      = redirect_priv;
+        target_satp      = redirect_satp;
         ready_throughout = 1;
         source_known     = 0;
         from_trace       = 0;
@@ -345,9 +414,9 @@ module lfe_tb_check #(
             board.redirect_target_g < board.gold.size()) begin
           straddle = board.gold.records[board.redirect_target_g].len != 2;
         end
-        while (board.spans.size() != 0 && board.spans[0].done <= cycle) begin
-          void'(board.spans.pop_front());
-        end
+        first_lines.delete();
+        add_first_lines();
+        while (spans.size() != 0 && spans[0].done <= cycle) void'(spans.pop_front());
       end
 
       // history at the observation point

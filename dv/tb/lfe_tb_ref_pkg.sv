@@ -735,12 +735,6 @@ package lfe_tb_ref_pkg;
   // SCOREBOARD
   // State shared by the back-end model, the port checks and the measurement.
   typedef struct {
-    longint unsigned start;
-    longint unsigned done;
-    bit              fill;   // AXI fill, else walk
-  } span_t;
-
-  typedef struct {
     longint unsigned at;
     bit [63:0]       value;
     int              g;
@@ -788,7 +782,6 @@ package lfe_tb_ref_pkg;
     longint                 trace_clear_edge                                 = -1;
     longint                 redirect_edges        [$             ];
     bit                     errored_line[bit                        [63:0]];
-    span_t                  spans                 [$             ];
     sfence_t                sfences               [$             ];
     walk_t                  walks                 [$             ];
 

@@ -358,6 +358,8 @@ module lfe_tb_top;
       .redirect_valid(s_redirect_valid),
       .redirect_ftq_valid(s_redirect_ftq_valid),
       .redirect_target(s_redirect_target),
+      .redirect_priv(s_ctx_priv),
+      .redirect_satp(s_ctx_satp),
       .uop_valid(m_uop_valid),
       .uop_ready(m_uop_ready),
       .uop_pc0(m_uop_pc[`LFE_VA_W-1:0]),

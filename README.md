@@ -231,6 +231,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-ratio`: after two rounds of changes the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`, accounting table below).
 - `lexer-miss-run`: `measure_lexer` takes 448,855 cycles (1.457 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule, the one kernel of the suite that drops; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
+- `straddle_fault`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (1 of 123 checked redirects, at cycle 1538 to `0x80202000` after 36 cycles against a bound of 27).
+- `straddle_fault_tctoggle`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (3 of 127 checked redirects fail, the first at cycle 2185 to `0x8000039a` after 35 cycles against a bound of 30).
 - `rand_3_tctoggle`: the run fails because no redirect bound was checked, since its seed holds rename ready in only 40 % of the cycles and no redirect of the run had rename ready from the redirect to its first micro-op (the same run checked 2 of about 440 before the testbench's random streams changed); every other check of the run passes.
 - `tc_callloop_tcoff`: the hot phase of `tccall` takes 385 P1 overrides against its limit of 110, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls; its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, which is the probable cause and is not proven.
 - `bpu-embedded_calls-1`: the run never holds 64 or more live return-stack pushes (it stays below 33), so its cover for a repair with a full speculative buffer fails; every history and return-stack check of the run passes.
@@ -240,7 +242,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `hash-loop-exits`: hash mispredicts about 4,000 more conditional branches than the model predictor, nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe` 2,580 against 214, `0x800000ec` 991 against 232, `0x80000374` 897 against 75); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
 - `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (165 on list, 7,669 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
 - `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp).
-- `tb-bound-allowance`: the top-level redirect-bound check grants the I-cache miss allowance to every fill that completes between a redirect and its first micro-op or is still open then, even one unrelated to the redirect, so it would not flag a delay caused by such a fill; the proof `fetch_redirect` covers that case for F0 instead.
 - `ras-after-unpredicted-call`: found by reading, not seen in a run: a `jal` call that only predecode finds (a sequential block with no transfer record) gets kind CALL but no record, so a later back-end After at that call rewrites the kind to none and its push would not be applied on repair.
 - `gate-sim-memory`: the random-start run of `make gate-sim` needs about 11 GB, and the out-of-memory killer ended it twice while other jobs shared the machine, so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
