@@ -580,8 +580,12 @@ the trace cache on and as ``rand_<seed>_tctoggle`` with ``+tc_toggle_per_mille=5
 seed also as the simulator's seed. They are kept out of ``test-top``, so that a planted fault
 run against ``test-top`` does not repeat them. A third of the seeds add back-pressure to the
 default knobs: rename held at random or in periodic stalls, long or short L2 latency, a slow AR
-channel, gaps between R beats, and a slow walker. Rename must be ready through at least one
-whole redirect, because a run fails unless it checked the redirect bound at least once.
+channel, gaps between R beats, and a slow walker. A run fails unless it checked the redirect
+bound at least once, which needs rename ready from a redirect to its first micro-op. Every
+random run therefore also gets ``+redirect_ready_pct=25``: after a quarter of the redirects,
+drawn from the back end's own stream, rename stays ready until the first micro-op of that
+redirect transfers, whatever the seed's plusargs hold. The seed's stalls apply after the other
+redirects.
 
 The table gives what each seed drew and the outcome of its two runs. The instruction counts are
 those of the golden stream.
@@ -591,28 +595,28 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 ====  ==========  ===  ======  =============  ============  ==================
 1     50 %        off  off     no             38,097        pass
 2     30 %        on   on      no             12,219        pass
-3     50 %        off  on      yes            16,406        toggled fail
+3     50 %        off  on      yes            16,406        pass
 4     50 %        on   off     no             9,758         pass
 5     70 %        off  off     no             11,685        pass
-6     30 %        on   on      yes            24,411        pass
+6     30 %        on   on      yes            24,411        both fail
 7     70 %        off  on      no             19,423        pass
 8     50 %        on   on      no             8,434         pass
 9     90 %        off  on      yes            20,257        pass
 10    30 %        on   off     no             10,101        pass
 11    90 %        off  off     no             9,705         pass
-12    90 %        on   off     yes            15,704        pass
+12    90 %        on   off     yes            15,704        both fail
 13    70 %        on   off     no             14,154        pass
 14    30 %        off  off     no             11,475        pass
 15    50 %        on   off     yes            6,629         pass
-16    70 %        on   on      no             12,223        pass
+16    70 %        on   on      no             12,223        plain fail
 17    90 %        off  off     no             11,309        pass
-18    50 %        on   on      yes            21,183        pass
-19    30 %        off  off     no             16,974        pass
+18    50 %        on   on      yes            21,183        both fail
+19    30 %        off  off     no             16,974        plain fail
 20    50 %        on   off     no             12,319        pass
-21    50 %        on   on      yes            17,033        pass
-22    50 %        on   off     no             14,255        pass
-23    70 %        off  on      no             25,511        pass
-24    90 %        off  on      yes            17,532        pass
+21    50 %        on   on      yes            17,033        toggled fail
+22    50 %        on   off     no             14,255        plain fail
+23    70 %        off  on      no             25,511        plain fail
+24    90 %        off  on      yes            17,532        plain fail
 25    90 %        off  off     no             6,897         pass
 26    50 %        off  on      no             24,479        pass
 27    90 %        off  off     yes            14,634        pass
@@ -624,16 +628,16 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 33    50 %        off  off     yes            6,848         pass
 34    70 %        off  off     no             16,124        pass
 35    70 %        off  off     no             10,204        pass
-36    70 %        on   on      yes            13,981        pass
+36    70 %        on   on      yes            13,981        toggled fail
 37    30 %        off  off     no             8,022         pass
 38    90 %        on   off     no             21,835        pass
 39    50 %        on   on      yes            15,976        pass
 40    90 %        off  off     no             30,530        pass
 41    90 %        on   off     no             9,202         pass
-42    30 %        on   on      yes            12,507        pass
+42    30 %        on   on      yes            12,507        both fail
 43    30 %        on   off     no             6,484         pass
 44    90 %        off  off     no             10,221        pass
-45    70 %        on   on      yes            14,666        pass
+45    70 %        on   on      yes            14,666        toggled fail
 46    30 %        on   off     no             20,645        pass
 47    70 %        on   off     no             19,953        pass
 48    70 %        on   off     yes            19,787        pass
@@ -645,13 +649,13 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 54    50 %        on   on      yes            17,427        pass
 55    30 %        off  on      no             20,107        pass
 56    30 %        on   off     no             24,419        pass
-57    30 %        on   off     yes            15,536        pass
+57    30 %        on   off     yes            15,536        toggled fail
 58    50 %        on   off     no             13,260        pass
 59    50 %        on   off     no             9,413         pass
-60    70 %        on   on      yes            18,598        pass
-61    90 %        on   on      no             12,327        pass
-62    50 %        on   off     no             9,949         pass
-63    90 %        on   off     yes            19,116        pass
+60    70 %        on   on      yes            18,598        both fail
+61    90 %        on   on      no             12,327        toggled fail
+62    50 %        on   off     no             9,949         toggled fail
+63    90 %        on   off     yes            19,116        toggled fail
 64    90 %        on   off     no             11,905        pass
 ====  ==========  ===  ======  =============  ============  ==================
 
@@ -663,8 +667,23 @@ the copy without it, seed 61 patches it to ``c.nop``), and seed 38, which patche
 left the return's record in the FTQ entry, and a repair that ended the entry at that record
 (the decode redirect itself in seed 7, a later At in seed 61) applied the pop of a return that
 was never executed. The FTQ now drops such records at the decode redirect, and ``ret_patch``
-repeats the case in a directed run. The toggled run of seed 3 checked no redirect bound
-(``rand_3_tctoggle``), because rename is ready in only 40 % of its cycles.
+repeats the case in a directed run.
+
+With rename held ready after a share of the redirects, every random run checks the redirect
+bound, from 28 to 447 times, and the toggled run of seed 3 passes. Because only the first
+block's own fills and walks earn an allowance, 22 random runs, ``straddle_fault`` and
+``straddle_fault_tctoggle`` fail the bound. The first micro-op is held up in three ways:
+
+* A walk of another page, requested on the wrong path before the redirect, is still
+  outstanding. The walker port carries one walk at a time, so the walk of the target's page
+  waits for its response.
+* Wrong-path fills hold all four fill buffers, and the read of the target's line waits for a
+  free buffer.
+* The read of the target's line waits on the AR channel behind reads of other lines
+  (``rand_18``).
+
+The bound of the specification counts none of these waits. Each failing run stays in its list
+and is named in the README's known issues.
 
 Cover points
 ------------

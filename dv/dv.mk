@@ -230,7 +230,11 @@ DV_RAND_SEEDS := $(foreach l,$(DV_RAND_LINES),$(firstword $(subst :, ,$(l))))
 $(foreach l,$(DV_RAND_LINES),$(eval DV_RAND_ARGS_$(firstword $(subst :, ,$(l))) := \
   $(wordlist 2,$(words $(subst :, ,$(l))),$(subst :, ,$(l)))))
 DV_RAND_RUNS := $(foreach s,$(DV_RAND_SEEDS),rand_$(s) rand_$(s)_tctoggle)
-dv_rand_args = $(DV_RAND_ARGS_$(1))
+
+# Rename stays ready from a quarter of the redirects to their first micro-op, so that every
+# seed checks the redirect bound however rarely its own plusargs hold rename ready.
+DV_RAND_COMMON_ARGS := +redirect_ready_pct=25
+dv_rand_args = $(DV_RAND_ARGS_$(1)) $(DV_RAND_COMMON_ARGS)
 
 $(DV_OUT)/prog/rand_%.S: $(DV_DIR)/scripts/randprog.py
 	@mkdir -p $(@D)

@@ -132,6 +132,7 @@ module lfe_tb_backend (
   bit remote_patch = 0;  // stores into fetched lines are another core's patch
   int unsigned stall_every = 0;  // rename holds ready low for stall_length cycles in each period
   int unsigned stall_length = 0;
+  int unsigned redirect_ready_pct = 0;  // % of redirects ready up to their first micro-op
   bit first_cycle_access = 1;
   bit trace = 0;  // print every redirect and port request
   bit direction_check = 1;
@@ -154,6 +155,7 @@ module lfe_tb_backend (
   bit past_end = 0;
   bit first_access = 0;
   bit force_ready = 0;
+  bit ready_to_first = 0;  // rename ready until the redirect's first micro-op
   longint unsigned meet_since = 0;
 
   // stores that the top hands to the L2 model as patches of the image
@@ -767,6 +769,7 @@ module lfe_tb_backend (
     past_end  = 0;
     meet_since = 0;
     force_ready = 0;
+    ready_to_first = 0;
     g_next    = g_done;
     if (board != null) begin
       board.set_history_origin(g_done);
@@ -809,6 +812,7 @@ module lfe_tb_backend (
     end else begin
       // this edge's transfers, then the redirect sampled with them
       if (s_uop_valid[0] && s_uop_ready && !m_redirect_valid) begin
+        ready_to_first = 0;
         for (int i = 0; i < `LFE_LANES; i++) begin
           if (s_uop_valid[i]) take_lane(lane(i));
         end
@@ -817,6 +821,7 @@ module lfe_tb_backend (
       if (m_redirect_valid) begin
         redirect_sampled();
         last_redirect_gap = 0;
+        ready_to_first = redirect_ready_pct != 0 && stream.range(99) < redirect_ready_pct;
       end
 
       // the fences of the first cycle after reset need no redirect of their own
@@ -841,7 +846,8 @@ module lfe_tb_backend (
       try_commit();
       force_ready = 0;
       drive_redirect();
-      s_uop_ready <= force_ready || (!hold && !stalled() && stream.range(99) < ready_pct);
+      s_uop_ready <= force_ready || (!hold && !stalled() && stream.range(99) < ready_pct) ||
+          (!hold && ready_to_first);
     end
   end
 

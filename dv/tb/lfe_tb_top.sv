@@ -746,6 +746,7 @@ module lfe_tb_top;
     if ($test$plusargs("remote_patch")) backend.remote_patch = 1;
     if ($value$plusargs("stall_every=%d", value)) backend.stall_every = value;
     if ($value$plusargs("stall_length=%d", value)) backend.stall_length = value;
+    if ($value$plusargs("redirect_ready_pct=%d", value)) backend.redirect_ready_pct = value;
     if ($value$plusargs("tc_toggle_per_mille=%d", value)) tc_toggle_per_mille = value;
     if ($test$plusargs("expect_stale_walk")) expect_stale_walk = 1;
     if ($test$plusargs("no_dup_read_check")) l2.dup_read_check = 0;
