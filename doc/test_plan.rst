@@ -70,9 +70,11 @@ failing still fails the target:
 
 The other unit testbenches accept no listed failure. ``dv/scripts/summary.py`` matches names
 exactly. It takes a listed name without a hyphen as a top-level run, because the names of
-targets, risks and unit runs carry one, and it prints a note for every such run that the target
-did not run, so that a renamed or misspelt entry is seen. ``test-bpu`` prints the same note for
-a listed ``bpu-`` name that is no run of its list.
+targets, risks and unit runs carry one. The targets of ``dv/dv.mk`` give it every top-level run
+of the makefiles, and it prints a note for every listed run that is none of them, so that a
+renamed or misspelt entry is seen. Called without that list, it notes every listed run that the
+target did not run. ``test-bpu`` prints the same note for a listed ``bpu-`` name that is no run
+of its list.
 
 Predictor unit testbench
 ------------------------

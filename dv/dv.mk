@@ -256,6 +256,13 @@ DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS) \
 DV_MEASURE_RESULTS := $(foreach r,$(DV_MEASURE_RUNS),$(DV_OUT)/runs/$(r).result)
 DV_TRACE_RESULTS := $(foreach r,$(DV_TRACE_RUNS),$(DV_OUT)/runs/$(r).result)
 
+# The summary is told every top-level run, so that it can tell a known issue of another target
+# from a listed name that no target runs.
+dv_defined_runs = $(notdir $(basename $(DV_TEST_RESULTS) $(DV_RAND_RESULTS) \
+  $(DV_MEASURE_RESULTS) $(DV_TRACE_RESULTS) $(DV_SUITE_TEST_RESULTS) $(DV_SUITE_MEASURE_RESULTS)))
+DV_SUMMARY = $(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
+  --defined "$(sort $(dv_defined_runs))"
+
 .PHONY: test-top test-trace test-rand test-tb measure dv-golden dv-sim
 
 dv-golden: $(DV_GOLDEN)
@@ -263,15 +270,13 @@ dv-golden: $(DV_GOLDEN)
 dv-sim: $(DV_SIM)
 
 test-top: $(DV_TEST_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(DV_SUMMARY_ARGS) \
-	  $(DV_TEST_RESULTS)
+	$(DV_SUMMARY) $(DV_SUMMARY_ARGS) $(DV_TEST_RESULTS)
 
 test-rand: $(DV_RAND_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(DV_RAND_RESULTS)
+	$(DV_SUMMARY) $(DV_RAND_RESULTS)
 
 test-trace: $(DV_TRACE_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
-	  $(DV_TRACE_RESULTS)
+	$(DV_SUMMARY) $(DV_TRACE_RESULTS)
 
 # SELF-TEST OF THE TESTBENCH'S RETURN-STACK MODEL
 DV_SELFTEST := $(DV_OUT)/selftest/Vlfe_tb_selftest
@@ -287,6 +292,5 @@ test-tb: $(DV_SELFTEST)
 	grep -q "^TEST PASSED lfe_tb_selftest$$" $(DV_OUT)/selftest/selftest.log
 
 measure: $(DV_MEASURE_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
-	  --measure $(DV_OUT)/runs --features "$(DV_KERNELS)" \
+	$(DV_SUMMARY) --measure $(DV_OUT)/runs --features "$(DV_KERNELS)" \
 	  $(DV_MEASURE_RESULTS)

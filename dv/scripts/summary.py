@@ -241,6 +241,7 @@ def main():
     parser.add_argument("--features", default=" ".join(FEATURES),
                         help="feature programs, tabled apart from the suite")
     parser.add_argument("--build-tag", help="a known issue named TAG-<run> also applies")
+    parser.add_argument("--defined", help="every top-level run of the makefiles, space-separated")
     parser.add_argument("results", nargs="+")
     args = parser.parse_args()
 
@@ -267,11 +268,16 @@ def main():
     if args.measure:
         measurements(args.measure, args.results, args.features.split(), known, counts)
 
-    # A listed run that this target did not run is reported, because a renamed or misspelt
-    # entry would otherwise pass unseen.
+    # A listed run that no target runs is reported, because a renamed or misspelt entry would
+    # otherwise pass unseen. Without the full list every listed run outside this target is.
     ran = {pathlib.Path(result).stem for result in args.results}
-    for name in sorted(run_entries(known, args.build_tag) - ran):
-        print(f"NOTE  {name} is listed as a known issue but is not a run of this target")
+    listed = run_entries(known, args.build_tag) - ran
+    if args.defined is not None:
+        for name in sorted(listed - set(args.defined.split())):
+            print(f"NOTE  {name} is listed as a known issue but is no run of the makefiles")
+    else:
+        for name in sorted(listed):
+            print(f"NOTE  {name} is listed as a known issue but is not a run of this target")
 
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     if counts["known"]:
