@@ -673,8 +673,8 @@ repeats the case in a directed run.
 
 With rename held ready after a share of the redirects, every random run checks the redirect
 bound, from 28 to 447 times, and the toggled run of seed 3 passes. Because only the first
-block's own fills and walks earn an allowance, 22 random runs, ``straddle_fault`` and
-``straddle_fault_tctoggle`` fail the bound. The first micro-op is held up in three ways:
+block's own fills and walks earn an allowance, 22 random runs, ``straddle_fault``,
+``straddle_fault_tctoggle`` and, in the second simulator, ``p_straddle_fault`` fail the bound. The first micro-op is held up in three ways:
 
 * A walk of another page, requested on the wrong path before the redirect, is still
   outstanding. The walker port carries one walk at a time, so the walk of the target's page

@@ -257,11 +257,11 @@ DV_MEASURE_RESULTS := $(foreach r,$(DV_MEASURE_RUNS),$(DV_OUT)/runs/$(r).result)
 DV_TRACE_RESULTS := $(foreach r,$(DV_TRACE_RUNS),$(DV_OUT)/runs/$(r).result)
 
 # The summary is told every top-level run, so that it can tell a known issue of another target
-# from a listed name that no target runs.
-dv_defined_runs = $(notdir $(basename $(DV_TEST_RESULTS) $(DV_RAND_RESULTS) \
+# from a listed name that no target runs. Other makefiles add the runs of their own targets.
+DV_SUMMARY_RUNS = $(notdir $(basename $(DV_TEST_RESULTS) $(DV_RAND_RESULTS) \
   $(DV_MEASURE_RESULTS) $(DV_TRACE_RESULTS) $(DV_SUITE_TEST_RESULTS) $(DV_SUITE_MEASURE_RESULTS)))
 DV_SUMMARY = $(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
-  --defined "$(sort $(dv_defined_runs))"
+  --defined "$(sort $(DV_SUMMARY_RUNS))"
 
 .PHONY: test-top test-trace test-rand test-tb measure dv-golden dv-sim
 

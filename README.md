@@ -233,6 +233,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
 - `straddle_fault`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (1 of 123 checked redirects, at cycle 1538 to `0x80202000` after 36 cycles against a bound of 27).
 - `straddle_fault_tctoggle`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (3 of 127 checked redirects fail, the first at cycle 2185 to `0x8000039a` after 35 cycles against a bound of 30).
+- `p_straddle_fault`: in the second simulator, the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (3 of 135 checked redirects fail, the first at cycle 802 to `0x400003fe` after 31 cycles against a bound of 24).
 - `rand_6`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (3 of 162 checked redirects fail, the first at cycle 10114 to `0x80000442` after 128 cycles against a bound of 73).
 - `rand_6_tctoggle`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (2 of 153 checked redirects fail, the first at cycle 4442 to `0x80002218` after 153 cycles against a bound of 122).
 - `rand_12`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (4 of 98 checked redirects fail, the first at cycle 1682 to `0x80000160` after 108 cycles against a bound of 96).
