@@ -35,10 +35,11 @@ $(foreach r,$(DV_DIRECTED_RUNS),$(eval $(call poppy_run,p_$(r),$(DV_PROG_$(r)),7
 $(eval $(call poppy_run,loops_random_start,loops,3,--two-state=random:3 --two-state-module lfe_top,))
 
 POPPY_RESULTS := $(foreach r,$(POPPY_RUNS),$(POPPY_OUT)/$(r).result)
+DV_SUMMARY_RUNS += $(POPPY_RUNS)
 
 .PHONY: test-sim2
 test-sim2: $(POPPY_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(POPPY_RESULTS)
+	$(DV_SUMMARY) $(POPPY_RESULTS)
 
 # SYNTHESIS: the whole design at the slow corner (ASAP7 SS, RVT), with the macros' Liberty files
 # from the platform. The run is too long for CI, so ci does not depend on it.
