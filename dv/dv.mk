@@ -45,10 +45,14 @@ DV_VFLAGS ?=
 
 # PROGRAMS AND GOLDEN STREAMS
 # Spike's boot ROM jumps to the ELF entry, and golden.py drops everything before it.
-$(DV_OUT)/prog/%.elf: $(DV_CASES)/%.S $(DV_CASES)/common.h $(DV_CASES)/link.ld
+define dv_compile
 	@mkdir -p $(@D)
 	$(RISCV_CC) -march=rv64gc -mabi=lp64d -mno-relax -nostdlib -nostartfiles \
 	  -T $(DV_CASES)/link.ld -I$(DV_CASES) $< -o $@
+endef
+
+$(DV_OUT)/prog/%.elf: $(DV_CASES)/%.S $(DV_CASES)/common.h $(DV_CASES)/link.ld
+	$(dv_compile)
 
 $(DV_OUT)/prog/%.gold: $(DV_OUT)/prog/%.elf $(DV_DIR)/scripts/golden.py
 	timeout 120 $(SPIKE) --log-commits -l --isa=rv64gc --instructions=2000000 $< \
@@ -227,19 +231,27 @@ $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_tcoff,$(k),1,$(DV_ME
 
 # RANDOM PROGRAMS
 # Every line of the seed list holds a seed and the plusargs of its two runs. The programs are
-# written by the generator at build time and are not kept in the tree.
+# written by the generator at build time and are not kept in the tree. The list is read once,
+# each line joined into one word with colons.
 DV_RAND_LIST := $(DV_CASES)/rand_seeds.txt
-DV_RAND_SEEDS := $(shell awk '{ print $$1 }' $(DV_RAND_LIST))
-dv_rand_args = $(shell awk '$$1 == $(1) { $$1 = ""; print }' $(DV_RAND_LIST))
+DV_RAND_LINES := $(shell awk 'NF { line = $$1; for (i = 2; i <= NF; i++) line = line ":" $$i; \
+  print line }' $(DV_RAND_LIST))
+DV_RAND_SEEDS := $(foreach l,$(DV_RAND_LINES),$(firstword $(subst :, ,$(l))))
+$(foreach l,$(DV_RAND_LINES),$(eval DV_RAND_ARGS_$(firstword $(subst :, ,$(l))) := \
+  $(wordlist 2,$(words $(subst :, ,$(l))),$(subst :, ,$(l)))))
 DV_RAND_RUNS := $(foreach s,$(DV_RAND_SEEDS),rand_$(s) rand_$(s)_tctoggle)
+
+# Rename stays ready from a quarter of the redirects to their first micro-op, so that every
+# seed checks the redirect bound however rarely its own plusargs hold rename ready.
+DV_RAND_COMMON_ARGS := +redirect_ready_pct=25
+dv_rand_args = $(DV_RAND_ARGS_$(1)) $(DV_RAND_COMMON_ARGS)
 
 $(DV_OUT)/prog/rand_%.S: $(DV_DIR)/scripts/randprog.py
 	@mkdir -p $(@D)
 	$(PYTHON) $< --seed $* --output $@
 
 $(DV_OUT)/prog/rand_%.elf: $(DV_OUT)/prog/rand_%.S $(DV_CASES)/common.h $(DV_CASES)/link.ld
-	$(RISCV_CC) -march=rv64gc -mabi=lp64d -mno-relax -nostdlib -nostartfiles \
-	  -T $(DV_CASES)/link.ld -I$(DV_CASES) $< -o $@
+	$(dv_compile)
 
 .PRECIOUS: $(DV_OUT)/prog/rand_%.S $(DV_OUT)/prog/rand_%.elf
 
@@ -254,6 +266,13 @@ DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS) \
 DV_MEASURE_RESULTS := $(foreach r,$(DV_MEASURE_RUNS),$(DV_OUT)/runs/$(r).result)
 DV_TRACE_RESULTS := $(foreach r,$(DV_TRACE_RUNS),$(DV_OUT)/runs/$(r).result)
 
+# The summary is told every top-level run, so that it can tell a known issue of another target
+# from a listed name that no target runs. Other makefiles add the runs of their own targets.
+DV_SUMMARY_RUNS = $(notdir $(basename $(DV_TEST_RESULTS) $(DV_RAND_RESULTS) \
+  $(DV_MEASURE_RESULTS) $(DV_TRACE_RESULTS) $(DV_SUITE_TEST_RESULTS) $(DV_SUITE_MEASURE_RESULTS)))
+DV_SUMMARY = $(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
+  --defined "$(sort $(DV_SUMMARY_RUNS))"
+
 .PHONY: test-top test-trace test-rand test-tb measure dv-golden dv-sim
 
 dv-golden: $(DV_GOLDEN)
@@ -261,15 +280,13 @@ dv-golden: $(DV_GOLDEN)
 dv-sim: $(DV_SIM)
 
 test-top: $(DV_TEST_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(DV_SUMMARY_ARGS) \
-	  $(DV_TEST_RESULTS)
+	$(DV_SUMMARY) $(DV_SUMMARY_ARGS) $(DV_TEST_RESULTS)
 
 test-rand: $(DV_RAND_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(DV_RAND_RESULTS)
+	$(DV_SUMMARY) $(DV_RAND_RESULTS)
 
 test-trace: $(DV_TRACE_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
-	  $(DV_TRACE_RESULTS)
+	$(DV_SUMMARY) $(DV_TRACE_RESULTS)
 
 # SELF-TEST OF THE TESTBENCH'S RETURN-STACK MODEL
 DV_SELFTEST := $(DV_OUT)/selftest/Vlfe_tb_selftest
@@ -285,6 +302,5 @@ test-tb: $(DV_SELFTEST)
 	grep -q "^TEST PASSED lfe_tb_selftest$$" $(DV_OUT)/selftest/selftest.log
 
 measure: $(DV_MEASURE_RESULTS)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
-	  --measure $(DV_OUT)/runs --features "$(DV_KERNELS)" \
+	$(DV_SUMMARY) --measure $(DV_OUT)/runs --features "$(DV_KERNELS)" \
 	  $(DV_MEASURE_RESULTS)

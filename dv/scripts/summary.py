@@ -36,6 +36,17 @@ def read_known(path):
     return known
 
 
+def run_entries(known, build_tag):
+    """Known-issue names of top-level runs, which carry no hyphen, unlike targets and unit runs."""
+    names = set()
+    for name in known:
+        if build_tag and name.startswith(f"{build_tag}-"):
+            name = name[len(build_tag) + 1:]
+        if "-" not in name and not name.startswith("cov_"):
+            names.add(name)
+    return names
+
+
 def judge(name, ok, known, counts):
     if ok:
         counts["passed"] += 1
@@ -268,6 +279,7 @@ def main():
     parser.add_argument("--features", default=" ".join(FEATURES),
                         help="feature programs, tabled apart from the suite")
     parser.add_argument("--build-tag", help="a known issue named TAG-<run> also applies")
+    parser.add_argument("--defined", help="every top-level run of the makefiles, space-separated")
     parser.add_argument("results", nargs="+")
     args = parser.parse_args()
 
@@ -293,6 +305,17 @@ def main():
                 print(f"      {name}: no check fired (build error, crash or time-out)")
     if args.measure:
         measurements(args.measure, args.results, args.features.split(), known, counts)
+
+    # A listed run that no target runs is reported, because a renamed or misspelt entry would
+    # otherwise pass unseen. Without the full list every listed run outside this target is.
+    ran = {pathlib.Path(result).stem for result in args.results}
+    listed = run_entries(known, args.build_tag) - ran
+    if args.defined is not None:
+        for name in sorted(listed - set(args.defined.split())):
+            print(f"NOTE  {name} is listed as a known issue but is no run of the makefiles")
+    else:
+        for name in sorted(listed):
+            print(f"NOTE  {name} is listed as a known issue but is not a run of this target")
 
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     if counts["known"]:
