@@ -107,28 +107,41 @@ module lfe_ras (
   wire [DEPTH_W-1:0] rst_depth = rep_ckpt[CKPT_DEPTH_LSB+:DEPTH_W];
   wire [PTR_W-1:0] rst_ptr = rep_ckpt[CKPT_PTR_LSB+:PTR_W];
 
-  wire [IDX_W-1:0] live_lo = commit_ptr_reg[IDX_W-1:0];
-  wire [IDX_W-1:0] cur_hi = alloc_ptr_reg[IDX_W-1:0];
+  // The range masks of the current state are kept in registers beside the pointers, so that
+  // the search of every cycle starts from flops instead of from two pointer compares.
+  reg [ENTRIES-1:0] alloc_below_reg;  // index below the allocation index
+  reg [ENTRIES-1:0] commit_above_reg;  // index at or above the commit index
+
   wire [IDX_W-1:0] rst_hi = rst_ptr[IDX_W-1:0];
   wire cur_wrap = alloc_ptr_reg[IDX_W] != commit_ptr_reg[IDX_W];
   wire rst_wrap = rst_ptr[IDX_W] != commit_ptr_reg[IDX_W];
 
-  reg [ENTRIES-1:0] cur_live;
-  reg [ENTRIES-1:0] cur_below;
-  reg [ENTRIES-1:0] rst_live;
   reg [ENTRIES-1:0] rst_below;
+  reg [ENTRIES-1:0] p1_alloc_below;
   integer i;
 
   always @* begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      cur_below[i] = i < cur_hi;
       rst_below[i] = i < rst_hi;
-      if (cur_wrap) cur_live[i] = (i >= live_lo) || (i < cur_hi);
-      else cur_live[i] = (i >= live_lo) && (i < cur_hi);
-      if (rst_wrap) rst_live[i] = (i >= live_lo) || (i < rst_hi);
-      else rst_live[i] = (i >= live_lo) && (i < rst_hi);
+      p1_alloc_below[i] = i < p1_ptr_reg[IDX_W-1:0];
     end
   end
+
+  wire [ENTRIES-1:0] cur_below = alloc_below_reg;
+  wire [ENTRIES-1:0] cur_live = cur_wrap ? commit_above_reg | alloc_below_reg :
+                                           commit_above_reg & alloc_below_reg;
+  wire [ENTRIES-1:0] rst_live = rst_wrap ? commit_above_reg | rst_below :
+                                           commit_above_reg & rst_below;
+
+  // mask below an index after the index steps by one
+  function [ENTRIES-1:0] below_step;
+    input [ENTRIES-1:0] below;
+    input [IDX_W-1:0] index;
+    begin
+      below_step = below | ({{(ENTRIES - 1) {1'b0}}, 1'b1} << index);
+      if (&index) below_step = {ENTRIES{1'b0}};
+    end
+  endfunction
 
   // SLOT SEARCHES
   // Every cycle searches the current state for the slot that becomes the one below the top
@@ -349,40 +362,52 @@ module lfe_ras (
       .addrs     (rep_addrs)
   );
 
-  wire [PTR_W-1:0] rep_alloc = rst_ptr + {{(PTR_W - 1) {1'b0}}, rep_len != LEN_ZERO};
-  wire [PTR_W-1:0] adv_alloc = alloc_ptr_reg + {{(PTR_W - 1) {1'b0}}, adv_len != LEN_ZERO};
+  wire [  PTR_W-1:0] rep_alloc = rst_ptr + {{(PTR_W - 1) {1'b0}}, rep_len != LEN_ZERO};
+  wire [  PTR_W-1:0] adv_alloc = alloc_ptr_reg + {{(PTR_W - 1) {1'b0}}, adv_len != LEN_ZERO};
+
+  // Each mask is stepped before the late select, as its pointer is.
+  wire [ENTRIES-1:0] rep_below_step = below_step(rst_below, rst_hi);
+  wire [ENTRIES-1:0] p1_below_step = below_step(p1_alloc_below, p1_ptr_reg[IDX_W-1:0]);
+  wire [ENTRIES-1:0] adv_below_step = below_step(alloc_below_reg, alloc_ptr_reg[IDX_W-1:0]);
+  wire [ENTRIES-1:0] rep_below_mask = (rep_len != LEN_ZERO) ? rep_below_step : rst_below;
+  wire [ENTRIES-1:0] p1_below_mask = (p1_len != LEN_ZERO) ? p1_below_step : p1_alloc_below;
+  wire [ENTRIES-1:0] adv_below_mask = (adv_len != LEN_ZERO) ? adv_below_step : alloc_below_reg;
 
   // NEXT STATE
   always @(posedge clk) begin
     if (!rst_n) begin
-      depth_reg      <= DEPTH_ZERO;
-      alloc_ptr_reg  <= {PTR_W{1'b0}};
-      top_reg        <= {ADDR_W{1'b0}};
-      below_reg      <= {ADDR_W{1'b0}};
-      below_hold_reg <= 1'b0;
-      p1_first_reg   <= 1'b0;
-      p1_fix_reg     <= 1'b0;
+      depth_reg       <= DEPTH_ZERO;
+      alloc_ptr_reg   <= {PTR_W{1'b0}};
+      alloc_below_reg <= {ENTRIES{1'b0}};
+      top_reg         <= {ADDR_W{1'b0}};
+      below_reg       <= {ADDR_W{1'b0}};
+      below_hold_reg  <= 1'b0;
+      p1_first_reg    <= 1'b0;
+      p1_fix_reg      <= 1'b0;
     end else begin
       p1_first_reg <= adv_valid && !rep_valid && !ovr_valid;
       if (rep_valid) begin
-        depth_reg      <= rep_depth;
-        alloc_ptr_reg  <= rep_alloc;
-        top_reg        <= rep_top;
-        below_reg      <= rep_below;
-        below_hold_reg <= rep_below_deep;
+        depth_reg       <= rep_depth;
+        alloc_ptr_reg   <= rep_alloc;
+        alloc_below_reg <= rep_below_mask;
+        top_reg         <= rep_top;
+        below_reg       <= rep_below;
+        below_hold_reg  <= rep_below_deep;
       end else if (ovr_valid) begin
-        depth_reg      <= p1_depth;
-        alloc_ptr_reg  <= p1_alloc;
-        top_reg        <= p1_top;
-        below_reg      <= p1_below;
-        below_hold_reg <= 1'b0;
+        depth_reg       <= p1_depth;
+        alloc_ptr_reg   <= p1_alloc;
+        alloc_below_reg <= p1_below_mask;
+        top_reg         <= p1_top;
+        below_reg       <= p1_below;
+        below_hold_reg  <= 1'b0;
       end else if (adv_valid) begin
-        depth_reg      <= adv_depth;
-        alloc_ptr_reg  <= adv_alloc;
-        top_reg        <= adv_top;
-        below_reg      <= adv_below;
-        below_hold_reg <= adv_below_deep;
-        p1_fix_reg     <= adv_below_own;
+        depth_reg       <= adv_depth;
+        alloc_ptr_reg   <= adv_alloc;
+        alloc_below_reg <= adv_below_mask;
+        top_reg         <= adv_top;
+        below_reg       <= adv_below;
+        below_hold_reg  <= adv_below_deep;
+        p1_fix_reg      <= adv_below_own;
       end else begin
         below_reg      <= below_cur;
         below_hold_reg <= 1'b0;
@@ -403,15 +428,15 @@ module lfe_ras (
     else hold_reg <= hold_value;
   end
 
+  // The start state of the block in P1 loads in every cycle and is read only while
+  // p1_first_reg is set, so the late advance drives no enable.
   always @(posedge clk) begin
-    if (adv_valid) begin
-      p1_depth_reg <= depth_reg;
-      p1_ptr_reg <= alloc_ptr_reg;
-      p1_top_reg <= top_reg;
-      p1_below_reg <= below_cur;
-      p1_sum_pcnt_reg <= adv_pcnt;
-      p1_sum_ptop_reg <= adv_ptop[VA_W-1:1];
-    end
+    p1_depth_reg <= depth_reg;
+    p1_ptr_reg <= alloc_ptr_reg;
+    p1_top_reg <= top_reg;
+    p1_below_reg <= below_cur;
+    p1_sum_pcnt_reg <= adv_pcnt;
+    p1_sum_ptop_reg <= adv_ptop[VA_W-1:1];
   end
 
   // BUFFER WRITES
@@ -455,11 +480,15 @@ module lfe_ras (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      commit_pend_reg <= 1'b0;
-      commit_ptr_reg  <= {PTR_W{1'b0}};
+      commit_pend_reg  <= 1'b0;
+      commit_ptr_reg   <= {PTR_W{1'b0}};
+      commit_above_reg <= {ENTRIES{1'b1}};
     end else begin
       commit_pend_reg <= commit_valid;
-      if (commit_free) commit_ptr_reg <= commit_ptr_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
+      if (commit_free) begin
+        commit_ptr_reg   <= commit_ptr_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
+        commit_above_reg <= ~below_step(~commit_above_reg, commit_idx);
+      end
     end
   end
 

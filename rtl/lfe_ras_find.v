@@ -38,22 +38,29 @@ module lfe_ras_find #(
   end
 
   // Entries below the allocation index are younger than those at or above it, because the
-  // live range wraps there.
+  // live range wraps there. The highest match of each range is found in parallel, and the
+  // younger range wins when it has one.
   wire    [ENTRIES-1:0] match_young = match & below_alloc;
-  wire    [ENTRIES-1:0] candidates = (|match_young) ? match_young : match;
 
   // HIGHEST CANDIDATE
-  reg     [ENTRIES-1:0] pick;
-  reg                   higher;
+  reg     [ENTRIES-1:0] pick_young;
+  reg     [ENTRIES-1:0] pick_any;
+  reg                   higher_young;
+  reg                   higher_any;
   integer               m;
 
   always @* begin
-    higher = 1'b0;
+    higher_young = 1'b0;
+    higher_any   = 1'b0;
     for (m = ENTRIES - 1; m >= 0; m = m - 1) begin
-      pick[m] = candidates[m] && !higher;
-      higher  = higher || candidates[m];
+      pick_young[m] = match_young[m] && !higher_young;
+      pick_any[m]   = match[m] && !higher_any;
+      higher_young  = higher_young || match_young[m];
+      higher_any    = higher_any || match[m];
     end
   end
+
+  wire [ENTRIES-1:0] pick = higher_young ? pick_young : pick_any;
 
   // ADDRESS SELECT
   integer k;

@@ -17,6 +17,8 @@ module lfe_ras_chk (
 
     input logic [6:0] alloc_ptr_reg,
     input logic [6:0] commit_ptr_reg,
+    input logic [63:0] alloc_below_reg,
+    input logic [63:0] commit_above_reg,
     input logic [6:0] rst_ptr,
     input logic [6:0] p1_ptr_reg,
     input logic       commit_pend_reg,
@@ -98,6 +100,21 @@ module lfe_ras_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       p1_write |-> (ovr_valid ? p1_count <= live_count : p1_count < live_count))
   else $error("ras: P1 writes an entry that its block does not hold");
+
+  // The range masks follow their pointers.
+  function automatic logic [ENTRIES-1:0] below_index(input logic [5:0] index);
+    for (int k = 0; k < ENTRIES; k++) below_index[k] = k < int'(index);
+  endfunction
+
+  a_alloc_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_below_reg == below_index(alloc_ptr_reg[5:0]))
+  else $error("ras: allocation mask differs from the allocation pointer");
+
+  a_commit_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_above_reg == ~below_index(commit_ptr_reg[5:0]))
+  else $error("ras: commit mask differs from the commit pointer");
 
   a_commit_live :
   assert property (@(posedge clk) disable iff (!rst_n) commit_pend_reg |-> live_count != 0)
