@@ -120,7 +120,10 @@ module lfe_tfill #(
   reg [INSTR_W-1:0] grp_instr_reg[0:LANES-1];
   reg [PC_W-1:0] grp_next_reg[0:LANES-1];  // predicted next PC
   reg [XFER_W-1:0] grp_kind_reg[0:LANES-1];
-  reg [IMM_W-1:0] grp_imm_reg[0:LANES-1];
+  reg [PC_W-1:0] grp_target_reg[0:LANES-1];
+  reg [PC_W-1:0] grp_fall_reg[0:LANES-1];
+  reg [PC_W-1:0] fl_target[0:LANES-1];  // lane addresses of the arriving group
+  reg [PC_W-1:0] fl_fall[0:LANES-1];
   reg [LANES-1:0] grp_rvc_reg;
   reg [LANES-1:0] grp_taken_reg;
   reg [LANES-1:0] grp_exc_reg;
@@ -147,16 +150,17 @@ module lfe_tfill #(
       grp_way_reg <= fl_src_way;
       for (l = 0; l < LANES; l = l + 1) begin
         base = l * UOP_W;
-        grp_pc_reg[l]    <= fl_uop[base+`LFE_PDI_PC_LSB+1+:PC_W];
-        grp_idx_reg[l]   <= fl_uop[base+`LFE_PDI_FTQ_LSB+:IDX_W];
-        grp_slot_reg[l]  <= fl_uop[base+`LFE_PDI_SLOT_LSB+:SLOT_W];
-        grp_instr_reg[l] <= fl_uop[base+`LFE_PDI_INSTR_LSB+:INSTR_W];
-        grp_rvc_reg[l]   <= fl_uop[base+`LFE_PDI_RVC_BIT];
-        grp_taken_reg[l] <= fl_uop[base+`LFE_PDI_PTAKEN_BIT];
-        grp_next_reg[l]  <= fl_uop[base+`LFE_PDI_PTARGET_LSB+1+:PC_W];
-        grp_exc_reg[l]   <= fl_uop[base+`LFE_PDI_EXC_LSB+:`LFE_EXC_W] != `LFE_EXC_NONE;
-        grp_kind_reg[l]  <= fl_uop[base+`LFE_UOP_XFER_LSB+:XFER_W];
-        grp_imm_reg[l]   <= fl_uop[base+`LFE_UOP_IMM_LSB+:IMM_W];
+        grp_pc_reg[l]     <= fl_uop[base+`LFE_PDI_PC_LSB+1+:PC_W];
+        grp_idx_reg[l]    <= fl_uop[base+`LFE_PDI_FTQ_LSB+:IDX_W];
+        grp_slot_reg[l]   <= fl_uop[base+`LFE_PDI_SLOT_LSB+:SLOT_W];
+        grp_instr_reg[l]  <= fl_uop[base+`LFE_PDI_INSTR_LSB+:INSTR_W];
+        grp_rvc_reg[l]    <= fl_uop[base+`LFE_PDI_RVC_BIT];
+        grp_taken_reg[l]  <= fl_uop[base+`LFE_PDI_PTAKEN_BIT];
+        grp_next_reg[l]   <= fl_uop[base+`LFE_PDI_PTARGET_LSB+1+:PC_W];
+        grp_exc_reg[l]    <= fl_uop[base+`LFE_PDI_EXC_LSB+:`LFE_EXC_W] != `LFE_EXC_NONE;
+        grp_kind_reg[l]   <= fl_uop[base+`LFE_UOP_XFER_LSB+:XFER_W];
+        grp_target_reg[l] <= fl_target[l];
+        grp_fall_reg[l]   <= fl_fall[l];
       end
     end
   end
@@ -165,7 +169,6 @@ module lfe_tfill #(
   // Every lane forms its stored micro-op and its transfer record in parallel with the scan.
   wire [TCU_W-1:0] lane_tcu[0:LANES-1];
   wire [TXR_W-1:0] lane_txr[0:LANES-1];  // slot left zero
-  wire [PC_W-1:0] lane_fall[0:LANES-1];
   wire [LANES-1:0] lane_xfer;
   wire [LANES-1:0] lane_cond;
   wire [LANES-1:0] lane_ends;  // jalr kind, the line ends after it
@@ -174,19 +177,18 @@ module lfe_tfill #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : gen_lane
       lfe_tfill_lane u_lane (
-          .pc   (grp_pc_reg[lane]),
-          .instr(grp_instr_reg[lane]),
-          .rvc  (grp_rvc_reg[lane]),
-          .taken(grp_taken_reg[lane]),
-          .next (grp_next_reg[lane]),
-          .kind (grp_kind_reg[lane]),
-          .imm  (grp_imm_reg[lane]),
-          .tcu  (lane_tcu[lane]),
-          .txr  (lane_txr[lane]),
-          .fall (lane_fall[lane]),
-          .xfer (lane_xfer[lane]),
-          .cond (lane_cond[lane]),
-          .ends (lane_ends[lane])
+          .pc    (grp_pc_reg[lane]),
+          .instr (grp_instr_reg[lane]),
+          .rvc   (grp_rvc_reg[lane]),
+          .taken (grp_taken_reg[lane]),
+          .kind  (grp_kind_reg[lane]),
+          .target(grp_target_reg[lane]),
+          .fall  (grp_fall_reg[lane]),
+          .tcu   (lane_tcu[lane]),
+          .txr   (lane_txr[lane]),
+          .xfer  (lane_xfer[lane]),
+          .cond  (lane_cond[lane]),
+          .ends  (lane_ends[lane])
       );
     end
   endgenerate
@@ -510,7 +512,7 @@ module lfe_tfill #(
         xfer_add  = xfer_add | xfer_pre[k+1];
         cond_add  = cond_add | cond_pre[k+1];
         last_cond = last_cond | lane_cond[k];
-        last_fall = last_fall | lane_fall[k];
+        last_fall = last_fall | grp_fall_reg[k];
         last_idx  = last_idx | grp_idx_reg[k];
         last_slot = last_slot | grp_slot_reg[k];
       end
@@ -607,7 +609,7 @@ module lfe_tfill #(
         xfer_acc = xfer_acc | (xfer_pre[k+1] - new_base_xfer);
         cond_acc = cond_acc | (cond_pre[k+1] - new_base_cond);
         new_last_cond = new_last_cond | lane_cond[k];
-        new_fall = new_fall | lane_fall[k];
+        new_fall = new_fall | grp_fall_reg[k];
         new_idx = new_idx | grp_idx_reg[k];
         new_slot = new_slot | grp_slot_reg[k];
       end
@@ -733,6 +735,29 @@ module lfe_tfill #(
 
   always @(posedge clk) begin
     if (grp_seen) chain_next_reg <= chain_next;
+  end
+
+  // LANE ADDRESSES
+  // Targets and fall-through addresses are added before the group register, so that the scan
+  // cycle, which ends in the write-queue push, carries no adder.
+  // The target of a jalr kind is the predicted one, every other target is the static one.
+  localparam [PC_W-1:0] HALF_STEP = {{(PC_W - 1) {1'b0}}, 1'b1};  // 16-bit instruction
+  localparam [PC_W-1:0] WORD_STEP = {{(PC_W - 2) {1'b0}}, 2'b10};  // 32-bit instruction
+
+  always @* begin : lane_addresses
+    integer l;
+    integer base;
+    reg [PC_W-1:0] pc;
+    reg [IMM_W-2:0] half;  // branch and jump offsets are even
+    for (l = 0; l < LANES; l = l + 1) begin
+      base = l * UOP_W;
+      pc   = fl_uop[base+`LFE_PDI_PC_LSB+1+:PC_W];
+      half = fl_uop[base+`LFE_UOP_IMM_LSB+1+:IMM_W-1];
+      if (fl_uop[base+`LFE_UOP_XFER_LSB+2])
+        fl_target[l] = fl_uop[base+`LFE_PDI_PTARGET_LSB+1+:PC_W];
+      else fl_target[l] = pc + {{(PC_W - IMM_W + 1) {half[IMM_W-2]}}, half};
+      fl_fall[l] = pc + (fl_uop[base+`LFE_PDI_RVC_BIT] ? HALF_STEP : WORD_STEP);
+    end
   end
 
   // WRITE QUEUE
