@@ -10,6 +10,8 @@ array set arg {
   -units ""
   -memory_max_bits 4096
   -threads 1
+  -max_slew ""
+  -seed 0
 }
 if {[llength $argv] % 2 != 0} {
   error "synth.tcl: arguments come in name value pairs: $argv"
@@ -20,7 +22,7 @@ foreach {name value} $argv {
   }
   set arg($name) $value
 }
-foreach name {-top -filelist -sdc -out -cell_libs -macro_libs -units} {
+foreach name {-top -filelist -sdc -out -cell_libs -macro_libs -units -max_slew} {
   if {$arg($name) eq ""} {
     error "synth.tcl: $name is missing"
   }
@@ -90,7 +92,13 @@ foreach dir $include_dirs {
 }
 read_rtl -top $arg(-top) {*}$include_args {*}$sources
 read_sdc $arg(-sdc)
-synthesize
+
+# The libraries' slew limit is set on the design, because only a limit there makes synthesis
+# buffer the wide nets. Without it they were left to layout, and the netlist timing charged
+# their slew to whichever late path a draw of the gate order put behind a weak driver.
+set_max_transition $arg(-max_slew) [current_design]
+
+synthesize -seed $arg(-seed)
 write_netlist $out/$arg(-top).v
 
 # REPORTS

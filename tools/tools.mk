@@ -65,6 +65,10 @@ SYNTH_UNITS := u_npc:lfe_npc u_ftq:lfe_ftq u_fseq:lfe_fseq u_itlb:lfe_itlb u_ica
   u_tcache:lfe_tcache u_tfill:lfe_tfill u_predecode:lfe_predecode u_decode:lfe_decode \
   u_trace_decode:lfe_decode u_uopq:lfe_uopq u_regs:lfe_regs
 SYNTH_THREADS ?= 4
+# the cell libraries' default_max_transition, in ps
+SYNTH_MAX_SLEW ?= 320
+# Another seed draws another gate order from the same RTL.
+SYNTH_SEED ?= 0
 SYNTH_TIMEOUT ?= 1800
 # The FTQ's entries (48 x 417 bits) are flops by design and lie over the flow's 4,096-bit
 # memory limit, so this run raises the limit to build them.
@@ -80,5 +84,6 @@ synth:
 	  -cell_libs "$(SYNTH_CELL_LIBS)" -macro_libs "$(SYNTH_MACRO_LIBS)" \
 	  -dont_use "$(SYNTH_DONT_USE)" -units "$(SYNTH_UNITS)" \
 	  -memory_max_bits $(SYNTH_MEMORY_MAX_BITS) -threads $(SYNTH_THREADS) \
+	  -max_slew $(SYNTH_MAX_SLEW) -seed $(SYNTH_SEED) \
 	  > $(SYNTH_OUT)/synth.log 2>&1 || { tail -20 $(SYNTH_OUT)/synth.log; exit 2; }
 	$(PYTHON) tools/synth_summary.py --out $(SYNTH_OUT) --units "$(SYNTH_UNITS)"
