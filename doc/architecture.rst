@@ -639,10 +639,10 @@ The return stack's restore-and-act cycle is short by construction. The slot belo
 kept in a register and the slot below that is searched one cycle ahead, an override takes its
 start state from registers, a repair's third search goes only into that register, each value
 passes a single select after the block's actions are worked out on their sources, and a commit
-reaches neither the top nor a restore. In ``make synth`` the netlist misses 2.5 ns by 39 ps, in
-the fill unit. In the return stack, three bits of ``hold_reg`` miss by up to 32 ps on the unit's
-own search from ``alloc_ptr_reg``, which no repair passes, and the worst repair path into the
-stack, from the FTQ's commit pointer, keeps 116 ps.
+reaches neither the top nor a restore. The search into ``hold_reg`` starts from the registered
+range masks of the buffer, not from ``alloc_ptr_reg``, and the block's P1 start state loads in
+every cycle, so the late advance drives only the state select. In ``make synth`` no path of the
+return stack fails.
 
 lfe_tage
 ~~~~~~~~
@@ -1429,7 +1429,10 @@ to the allocation pointer, and each committed block that pushed frees the oldest
 
 Slot k of the speculative stack holds the youngest push to slot k in the live entries, and the
 commit stack's slot k when there is none. A freed entry resolves to the commit stack, which
-holds the same address. The top (slot ``(depth - 1) mod 32``) and the slot below it are held in
+holds the same address. Beside the two pointers we keep their range masks in registers (entries
+below the allocation index, entries at or above the commit index), stepped with the pointers,
+so the search of every cycle starts from flops. It finds the highest match below the
+allocation index and the highest match overall at once, and takes the first when there is one. The top (slot ``(depth - 1) mod 32``) and the slot below it are held in
 registers, so an advance or an override never searches the buffer in the cycle that uses the
 result. The unit searches in these cases only, each from registers.
 
@@ -1810,7 +1813,9 @@ hands them to the trace cache through a write queue. It sees every group of wind
 micro-ops that enters the micro-op queue from F3. Decode delivers the group late in the cycle,
 so we register it on arrival and scan its eight lanes against the open line in the next cycle.
 One lane's records are formed in ``rtl/lfe_tfill_lane.v`` and the queue is
-``rtl/lfe_tfill_queue.v``.
+``rtl/lfe_tfill_queue.v``. Each lane's target and fall-through address are added before the
+group register, so the scan cycle, which ends in the queue push, holds no adder. The path from
+decode through that adder keeps 160 ps in ``make synth``.
 
 ==============================  =====  ==============================================================
 Port                            Dir    Meaning
