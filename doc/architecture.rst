@@ -591,8 +591,10 @@ The last rule covers an After at a call or return, and an At just behind an embe
 where the FTQ rewrites the exit as ``NONE`` although the instruction executed. It relies on the
 records of a window entry naming only decoded transfers, which the FTQ ensures at a decode
 redirect (`lfe_ftq`_), because a record that the bytes no longer hold would apply the action of
-an instruction that was never executed. The action of a
-Branch (``rep_ras_op``) pushes ``rep_ras_addr``, its end address. Every other push takes its
+an instruction that was never executed. It also relies on a record at every call, return and
+co-routine that a Branch has made the exit, which the FTQ writes when the BPU did not predict
+the transfer, so that the entry keeps the action through every later rewrite and at commit.
+The action of a Branch (``rep_ras_op``) pushes ``rep_ras_addr``, its end address. Every other push takes its
 address from the named block's own buffer entry in push order, which the restore leaves
 intact, so the FTQ stores no return addresses. A repair that names no entry, and a name
 mismatch or At at slot 0 (which leave no records and no exit), apply nothing.
@@ -887,6 +889,16 @@ decode At keeps only conditionals). A record of another kind is a transfer that 
 expected but predecode did not find, for example a return that self-modifying code or a page
 switch replaced. Kept, it would give its return-stack action to any repair or commit that ends
 the entry at it, although the instruction was never executed.
+
+A Branch (back-end or decode) that ends the entry at a call, return or co-routine leaves a
+record of that kind at the new exit (``END`` in a window entry, the slot in a trace entry),
+because a later After at that instruction rewrites the kind as ``NONE`` and the action must then
+come from the record. A record of that kind already there keeps its predicted fields. Otherwise
+the BPU did not predict the transfer (a ``jal`` call that only predecode found, or a ``jalr``
+that only the back end resolved), and the first record that is free or sits at the exit becomes
+one of that kind, marked not taken with zero history bits. Training then still sees the
+transfer as unpredicted, and the ITT takes only a record marked taken as the prediction of a
+return. A kept entry has at most two records before its exit, so a free record always exists.
 
 A Branch (back-end or decode) of a call or return kind also drives its action on
 ``rep_ras_op`` with that end address as the push address. The return stack takes every other

@@ -463,12 +463,19 @@ The back end sends Branch for a transfer whose resolved next PC differs from ``p
 and also for one whose resolved direction differs from ``pred_taken`` even when the target equals
 the fall-through address (a ``jr`` to the next instruction), because the history records the
 direction. It also sends Branch with ``s_redirect_taken = 0`` for a non-transfer that the front
-end predicted taken. Branch is never sent for any other instruction. After is
-never sent for a transfer. A redirect that names nothing drops every uncommitted FTQ entry and
-restores the history and the return stack of the last committed entry, where the entries
-committed up to the cycle in which the redirect is sampled count as committed. It is used after
-reset, and by a back end that has discarded everything it received, which then commits nothing
-until it has received micro-ops of the new path.
+end predicted taken. Branch is never sent for any other instruction. A micro-op that a Branch
+named may be named again by a later After or At while its entry is uncommitted.
+
+After may also name a transfer, when fetch must restart behind it for another reason (a trap
+taken after it, or a debug step). Its return-stack action then holds, and it appends no history
+pair, because the path continues at the After's target and not at its own. An At at a transfer
+squashes it, so neither its action nor its pair is applied.
+
+A redirect that names nothing drops every uncommitted FTQ entry and restores the history and
+the return stack of the last committed entry, where the entries committed up to the cycle in
+which the redirect is sampled count as committed. It is used after reset, and by a back end that
+has discarded everything it received, which then commits nothing until it has received
+micro-ops of the new path.
 
 Every micro-op in the front end is younger than every micro-op it has delivered, so a redirect
 removes all of them. From the cycle after the redirect is sampled, ``m_uop_valid`` is low until

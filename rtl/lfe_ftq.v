@@ -339,10 +339,15 @@ module lfe_ftq #(
   // A decode redirect also drops the records that the decoded bytes contradict, because a
   // repair or commit that ends the entry at one would apply its stale return-stack action.
   // A conditional is kept, and so is a record at the new end of predecode's kind.
+  wire [XPOS_W-1:0] exit_pos = rep_trace ? {1'b0, rep_slot} : fix_end;
+  wire exit_rec_due = ras_action(fix_kind) != RAS_NONE;
+
   reg [XRECS*XREC_W-1:0] fix_xrec;
   reg [XRECS-1:0] pre_taken;  // kept taken records before the redirect slot
   reg [XFER_W-1:0] rec_kind;
   reg rec_decoded;
+  reg rec_free;
+  reg exit_recorded;
   integer r;
 
   always @* begin
@@ -363,6 +368,26 @@ module lfe_ftq #(
       end else if ((fix_xrec[r*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W] > fix_end) ||
                    (dec_rep && !rec_decoded)) begin
         fix_xrec[r*XREC_W+`LFE_XREC_VALID_BIT] = 1'b0;
+      end
+    end
+
+    // A Branch that ends the entry at a call, return or co-routine also leaves a record of that
+    // kind at the exit, because a later After there rewrites the kind as NONE and the repair
+    // and commit then take the action from the record. One that the BPU did not predict gets a
+    // record marked not taken, so that training still sees it as unpredicted.
+    exit_recorded = !exit_rec_due;
+    for (r = 0; r < XRECS; r = r + 1) begin
+      rec_kind = fix_xrec[r*XREC_W+`LFE_XREC_KIND_LSB+:XFER_W];
+      rec_free = !fix_xrec[r*XREC_W+`LFE_XREC_VALID_BIT] ||
+                 (fix_xrec[r*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W] == exit_pos);
+      if (!exit_recorded && rec_free) begin
+        if (!fix_xrec[r*XREC_W+`LFE_XREC_VALID_BIT] || (rec_kind != fix_kind)) begin
+          fix_xrec[r*XREC_W+:XREC_W] = {XREC_W{1'b0}};
+          fix_xrec[r*XREC_W+`LFE_XREC_VALID_BIT] = 1'b1;
+          fix_xrec[r*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W] = exit_pos;
+          fix_xrec[r*XREC_W+`LFE_XREC_KIND_LSB+:XFER_W] = fix_kind;
+        end
+        exit_recorded = 1'b1;
       end
     end
   end

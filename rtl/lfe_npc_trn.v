@@ -87,7 +87,8 @@ module lfe_npc_trn (
   // A return trains the ITT when its target was mispredicted or the ITT hit in P1, so that the
   // table learns only the returns that the return stack gets wrong. A wrong target shows in the
   // exit record's history pair, which P1 hashed from the predicted target, unless both targets
-  // hash alike.
+  // hash alike. A record marked not taken was written by the FTQ for a return that the BPU did
+  // not predict, so it is no prediction and the return trains.
   wire [3:0] next_half = trn_blk[`LFE_BLK_NEXT_LSB+1+:4];  // next PC [4:1]
   wire itt_hit = trn_blk[`LFE_BLK_META_LSB+`LFE_META_ITT_LSB];
   wire is_return = (kind == `LFE_XFER_RET) || (kind == `LFE_XFER_CORET);
@@ -100,7 +101,7 @@ module lfe_npc_trn (
   always @* begin
     exit_pair_ok = 1'b0;
     for (e = 0; e < XRECS; e = e + 1) begin
-      if (xrec[e*XREC_W+`LFE_XREC_VALID_BIT] &&
+      if (xrec[e*XREC_W+`LFE_XREC_VALID_BIT] && xrec[e*XREC_W+`LFE_XREC_TAKEN_BIT] &&
           (xrec[e*XREC_W+`LFE_XREC_POS_LSB+:XPOS_W] == exit_pos) &&
           (xrec[e*XREC_W+`LFE_XREC_KIND_LSB+:XFER_W] == kind) &&
           (xrec[e*XREC_W+`LFE_XREC_HBITS_LSB+:`LFE_GHIST_BITS] == exit_pair)) begin

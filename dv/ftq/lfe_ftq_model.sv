@@ -200,6 +200,27 @@ package lfe_ftq_model_pkg;
     return result;
   endfunction
 
+  // A Branch that ends the entry at a call, return or co-routine leaves a record of that kind
+  // at the exit. A record of the kind already there is kept, and otherwise the first record
+  // that is free or sits at the exit becomes one marked not taken.
+  function automatic blk_t with_exit_record(blk_t blk, int exit_pos, logic [`LFE_XFER_W-1:0] kind);
+    blk_t result = blk;
+    logic [`LFE_XREC_W-1:0] rec;
+    if (ras_action(kind) == RasNone) return blk;
+    for (int r = 0; r < `LFE_XRECS; r++) begin
+      rec = blk_xrec(blk, r);
+      if (rec[`LFE_XREC_VALID_BIT] && xrec_pos(rec) != exit_pos) continue;
+      if (rec[`LFE_XREC_VALID_BIT] && rec[`LFE_XREC_KIND_LSB+:`LFE_XFER_W] == kind) return blk;
+      rec = '0;
+      rec[`LFE_XREC_VALID_BIT] = 1'b1;
+      rec[`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W] = `LFE_XREC_POS_W'(exit_pos);
+      rec[`LFE_XREC_KIND_LSB+:`LFE_XFER_W] = kind;
+      result[`LFE_BLK_XREC_LSB+r*`LFE_XREC_W+:`LFE_XREC_W] = rec;
+      return result;
+    end
+    return blk;
+  endfunction
+
   // Pairs reapplied by a repair at a slot: a trace entry's kept taken records before the
   // slot, in program order, then the kept redirecting transfer when it is taken.
   function automatic void repair_pairs(blk_t blk, int slot, logic taken,
@@ -348,8 +369,9 @@ package lfe_ftq_model_pkg;
                         slot + 1, count, pairs);
       end
       repair_pairs(blk, slot, rdr_taken, history_bits(end_addr, rdr_target), count, pairs);
-      return with_cut(with_exit(blk, end_hoff, rdr_taken, rdr_xfer, rdr_target), int'(end_hoff),
-                      slot + 1, count, pairs);
+      return with_exit_record(with_cut(with_exit(blk, end_hoff, rdr_taken, rdr_xfer, rdr_target),
+                                       int'(end_hoff), slot + 1, count, pairs),
+                              blk_trace(blk) ? slot : int'(end_hoff), rdr_xfer);
     endfunction
 
     // An At decode redirect cuts the entry before the straddling instruction. Its end_hoff,
@@ -367,10 +389,11 @@ package lfe_ftq_model_pkg;
       end
       repair_pairs(blk, int'(in.dec_slot), in.dec_taken, history_bits(end_addr, in.dec_target),
                    count, pairs);
-      return with_decoded_records(
+      return with_exit_record(
+          with_decoded_records(
           with_cut(with_exit(blk, in.dec_end_hoff, in.dec_taken, in.dec_kind, in.dec_target),
                    int'(in.dec_end_hoff), 0, count, pairs), int'(in.dec_end_hoff), 1'b0,
-          in.dec_kind);
+          in.dec_kind), blk_trace(blk) ? int'(in.dec_slot) : int'(in.dec_end_hoff), in.dec_kind);
     endfunction
 
     function blk_t decode_training(blk_t blk, inputs_t in);
