@@ -169,9 +169,21 @@ def mutate(text, order):
     return None, None
 
 
-def draw(unit, test, extra=0):
+def changed_lines(name, since):
+    """Line numbers of rtl/name that differ from the git revision since."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", f"rtl/{name}"],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def draw(unit, test, extra=0, since=None):
     """Draw a unit's share, or only the rows it lacks after a row left the table. With extra,
-    draw that many rows beyond what the unit holds, for a unit whose logic has changed."""
+    draw that many rows beyond what the unit holds, for a unit whose logic has changed. With
+    since, draw them only from the lines changed since that git revision."""
     share = split_share()[unit]
     rows = read_table()
     held = [row for row in rows if row[0] == unit]
@@ -183,7 +195,10 @@ def draw(unit, test, extra=0):
     taken = {(row[1], row[5]) for row in held}
     candidates = {"control": [], "data": []}
     for name in UNITS[unit][1]:
+        changed = changed_lines(name, since) if since else None
         for number, kind, text in logic_lines(os.path.join(ROOT, "rtl", name)):
+            if changed is not None and number not in changed:
+                continue
             if (name, text) not in taken:
                 candidates[kind].append((name, number, kind, text))
     held_control = sum(1 for row in held if row[3] == "control")
@@ -365,6 +380,8 @@ def main():
     draw_cmd.add_argument("test")
     draw_cmd.add_argument("--extra", type=int, default=0,
                           help="rows beyond those the unit holds, after its logic changed")
+    draw_cmd.add_argument("--since", default=None,
+                          help="with --extra, draw only among the lines changed since this revision")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -374,7 +391,9 @@ def main():
     sub.add_parser("shares")
     args = parser.parse_args()
     if args.cmd == "draw":
-        draw(args.unit, args.test, args.extra)
+        if args.since and not args.extra:
+            sys.exit("--since needs --extra")
+        draw(args.unit, args.test, args.extra, args.since)
     elif args.cmd == "run":
         sys.exit(run(args.units, args.build, args.jobs, [int(row) for row in args.rows.split(",") if row]))
     else:
