@@ -161,8 +161,7 @@ Run                 What it drives                              Required
                     cycles at a time, At and After at 4 %       after and later than an embedded
                                                                 call, Branch, After and At at
                                                                 every slot 0 to 7 of a block with
-                                                                an embedded call, a repair with 64
-                                                                live pushes, decode At
+                                                                an embedded call, decode At
 ``itt_targets``     four sections, each with branches of        at most 20 missed indirect jumps
                     period 2 and 3 and an indirect jump whose   per thousand after warm-up
                     target they select, window blocks only
@@ -1024,6 +1023,10 @@ Proof                Unit and size      What it proves                          
                      arrays cut         cycles later, and a trace block is read
                                         when offered and decoded in the next
                                         cycle
+``ras_buffer``       ``lfe_ras``, 16    at most the held blocks plus 3 buffer     induction, depth
+                     buffer entries     entries are live, so the buffer never     2 (``smtbmc``)
+                     behind 4 FTQ       fills
+                     blocks
 ===================  =================  ========================================  =================
 
 A bounded depth counts cycles from the first, in which reset is asserted, except in
@@ -1042,7 +1045,8 @@ in that cycle, a data write that sets the valid bit in a kill cycle, valid bits 
 kills, and a write in progress that a kill of its own source does not cancel; for
 ``predecode_first`` a group emitted only in the second cycle of a bundle; for ``uopq_first``
 an output register loaded only while rename is ready; for ``ras_repair`` a repair that restores
-the depth without applying the block's actions again; for ``npc_redirect`` a repair that leaves
+the depth without applying the block's actions again; for ``ras_buffer`` a repair that
+allocates from the current pointer instead of its checkpoint's; for ``npc_redirect`` a repair that leaves
 its lookup to be issued again; for ``fetch_redirect`` an I-cache hit taken only on a retry, and
 a trace bypass that waits for an unfetched entry. The faults of ``tfill_kill``,
 ``tcache_inval``, ``predecode_first`` and ``uopq_first`` were run as bounded proofs of 9, 12, 6
@@ -1164,6 +1168,33 @@ The harness is written against the return stack with several pushes per block (p
 *Larawag-IFU microarchitecture*). The same harness also passed at 6 cycles, in 3 minutes 40 seconds, which is too
 long to keep the target near five minutes, so ``ras_repair.sby`` stays at 5. In simulation the same property is checked by the testbench, which compares
 ``u_obs.ras_top`` and ``u_obs.ras_depth`` with its reference model after every redirect.
+
+Return-stack buffer
+~~~~~~~~~~~~~~~~~~~
+
+The speculative buffer takes one entry for each block that pushes at all, at its advance from
+P0 or at a repair or override that gives it pushes, and frees the oldest entry at the third
+clock edge after a pushing block commits. Entries therefore belong to blocks, not to pushes,
+and at most the FTQ's 48 blocks, the block in P1 and two commits on their way own one. That is
+51 of the 64 entries, so the buffer never fills and a repair never meets a full buffer.
+
+``ras_buffer`` proves this bound at a small size. The return stack runs with 16 buffer entries
+and 8-bit addresses (``ENTRIES`` and ``IDX_W`` of ``lfe_ras.v`` and ``LFE_RAS_CKPT_W`` are
+changed in the proof's copies) against a shadow FTQ of 5 blocks in order, the 4 FTQ entries and
+a block waiting in P1 for one, which is one block more than the design can hold. Each held block
+keeps the allocation pointer of its checkpoint and whether it owns an entry. In each cycle the
+harness may advance a block from P0 with any summary, override in the block's first P1 cycle,
+repair at any held block with any actions or name nothing, and commit the oldest block, which
+reaches the unit through the training read-out's register as in the design. The harness counts
+the entries that the specification frees. The properties are that the allocation pointer is at
+most the held blocks plus 3 entries ahead of that count, and fewer than 16 ahead, strengthened
+by the facts that each held checkpoint and the allocation pointer equal the count plus the
+entries owned by the older blocks and the commits on their way. The same harness at 64 entries
+behind 49 held blocks was still undecided after 7 minutes in ``smtbmc`` and 16 minutes in ``abc
+pdr``, so the full size rests on the bound's form, held blocks plus 3, which gives 52 there with
+the harness's extra block. In simulation the assertion ``a_buffer_room`` of ``lfe_ras_chk``
+checks the full-size unit's own pointers, and the cover of a repair with a full buffer is
+excluded from coverage with this proof as its reason.
 
 First bundle and first group after a flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

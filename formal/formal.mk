@@ -9,7 +9,7 @@ FORMAL_OUT := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 1200
 
 FORMAL_PROOFS := ftq_order tfill_kill tcache_inval predecode_first uopq_first ras_repair \
-  npc_redirect fetch_redirect
+  npc_redirect fetch_redirect ras_buffer
 
 FORMAL_FILES_ftq_order := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_ftq.v)
 FORMAL_FILES_tfill_kill := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh \
@@ -23,6 +23,7 @@ FORMAL_FILES_predecode_first := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_rvc_expa
 FORMAL_FILES_uopq_first := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_uopq.v)
 FORMAL_FILES_ras_repair := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_ras_apply.v \
   lfe_ras_find.v lfe_ras.v)
+FORMAL_FILES_ras_buffer := $(FORMAL_FILES_ras_repair)
 
 # The redirect-bound proofs take the RAM wrapper's stand-in with free read data.
 FORMAL_RAM_FREE := $(addprefix $(FORMAL_DIR)/,free_value.sv ram_free.sv)
@@ -36,6 +37,18 @@ FORMAL_FILES_fetch_redirect := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_fseq.v lf
 # The return stack is proved with 8-bit addresses, because 64-bit ones leave the solver
 # undecided within the time limit. Only the copy of the defines is changed.
 FORMAL_EDIT_ras_repair := sed -i 's/^`define LFE_VA_W .*/`define LFE_VA_W 8/' lfe_defs.vh &&
+
+# The buffer proof runs the return stack with 16 buffer entries behind an FTQ of 4 blocks,
+# because at 64 entries behind 48 blocks it was still undecided after 7 minutes in smtbmc and
+# 16 in abc pdr. The copies' checkpoint is narrowed to the smaller pointer, and the edits are
+# checked.
+FORMAL_EDIT_ras_buffer := $(FORMAL_EDIT_ras_repair) \
+  sed -i 's/^`define LFE_RAS_CKPT_W .*/`define LFE_RAS_CKPT_W 11/' lfe_defs.vh && \
+  grep -q '^`define LFE_RAS_CKPT_W 11$$' lfe_defs.vh && \
+  sed -i 's/localparam integer ENTRIES = 64;/localparam integer ENTRIES = 16;/' lfe_ras.v && \
+  grep -q 'localparam integer ENTRIES = 16;' lfe_ras.v && \
+  sed -i 's/localparam integer IDX_W = 6;/localparam integer IDX_W = 4;/' lfe_ras.v && \
+  grep -q 'localparam integer IDX_W = 4;' lfe_ras.v &&
 
 # Next-PC select is proved with a history ring of 512 bits, still longer than the longest
 # history (256 bits), because elaborating the update of the full ring takes most of the time.

@@ -1824,7 +1824,6 @@ module lfe_bpu_tb;
         required.push_back("partial hit ending before an embedded call");
         required.push_back("partial hit ending just after an embedded call");
         required.push_back("partial hit ending later than an embedded call");
-        required.push_back("repair with 64 or more live pushes");
         required.push_back("checked decode At repair");
         foreach (kinds[k]) begin
           for (int slot = 0; slot < `LFE_TC_UOPS; slot++)

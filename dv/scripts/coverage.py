@@ -71,7 +71,7 @@ def read_exclusions(path):
     for text in pathlib.Path(path).read_text().splitlines()[1:]:
         if text.strip():
             file, kind, source, reason = text.split("\t")
-            if kind != "line" and kind not in BRANCH_KINDS or not reason.strip():
+            if kind not in ("line", "cover") and kind not in BRANCH_KINDS or not reason.strip():
                 fail(f"{path}: exclusion needs a point kind and a reason: {text!r}")
             rows.append((file, kind, source.strip(), reason))
     return rows
@@ -134,8 +134,21 @@ def main():
     # EXCLUSIONS
     # A row removes the points that start on its line, every point for "line" and the points
     # of one branch kind otherwise.
+    # A "cover" row names a checker cover by its label, one that a proof shows unreachable, so
+    # its count must stay at 0.
     excluded = set()
+    excluded_covers = set()
     for file, kind, source, reason in read_exclusions(args.exclusions):
+        if kind == "cover":
+            named = {key for key in covers
+                     if key[0] == source and pathlib.PurePath(key[1]).as_posix().endswith(file)}
+            if not named:
+                fail(f"exclusion matches no cover point: {file}: {source!r}")
+            for key in named:
+                if covers[key]:
+                    fail(f"excluded cover {key[0]} was reached {covers[key]} times: {reason}")
+            excluded_covers |= named
+            continue
         text = pathlib.Path(file).read_text().splitlines()
         where = {number for number, line in enumerate(text, 1) if line.strip() == source}
         hits = {index for index, (name, line, fields, _) in enumerate(rtl)
@@ -203,7 +216,8 @@ def main():
     seen = set()
     print("cover points:")
     for (name, file, line), count in sorted(covers.items()):
-        print(f"  {count:>10}  {name}  {file}:{line}")
+        note = "  (excluded)" if (name, file, line) in excluded_covers else ""
+        print(f"  {count:>10}  {name}  {file}:{line}{note}")
         seen.add(name)
         if name.startswith("cov_") and count == 0:
             if name in known:

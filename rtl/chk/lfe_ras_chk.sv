@@ -80,6 +80,12 @@ module lfe_ras_chk (
   assert property (@(posedge clk) disable iff (!rst_n) live_count <= 7'(ENTRIES))
   else $error("ras: %0d live buffer entries, or commit passed allocation", live_count);
 
+  // The buffer takes one entry per pushing block, and at most 48 FTQ blocks, the P1 block and
+  // two commits on their way to the buffer hold one (the proof ras_buffer).
+  a_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) live_count < 7'(ENTRIES))
+  else $error("ras: the speculative buffer is full, %0d live entries", live_count);
+
   a_restore_range :
   assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> rst_count <= live_count)
   else $error("ras: restore names buffer entries that were never allocated");
@@ -144,6 +150,8 @@ module lfe_ras_chk (
   cover property (@(posedge clk) disable iff (!rst_n) commit_pend_reg && commit_len > 1);
   c_restore_commit :
   cover property (@(posedge clk) disable iff (!rst_n) rep_valid && commit_valid);
+  c_repair_full_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n) rep_valid && live_count == 7'(ENTRIES));
   c_deep_return :
   cover property (@(posedge clk) disable iff (!rst_n)
       adv_valid && adv_op == `LFE_RAS_POP && top_depth > 32);

@@ -233,7 +233,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
 - `rand_3_tctoggle`: the run fails because no redirect bound was checked, since its seed holds rename ready in only 40 % of the cycles and no redirect of the run had rename ready from the redirect to its first micro-op (the same run checked 2 of about 440 before the testbench's random streams changed); every other check of the run passes.
 - `tc_callloop_tcoff`: the hot phase of `tccall` takes 385 P1 overrides against its limit of 110, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls; its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, which is the probable cause and is not proven.
-- `bpu-embedded_calls`: the run never holds 64 or more live return-stack pushes (it stays below 33), so its cover for a repair with a full speculative buffer fails; every history and return-stack check of the run passes.
 - `itt_trace_exits`: this predictor-testbench case is not in the run list, because every seed tried puts two indirect-jump contexts in one ITT row, so the trace-exit target limit cannot be judged until its program avoids row sharing.
 - `bpu-learn_phases-seeds`: seeds 2 and 3 of the predictor-testbench case `learn_phases` fail (390 and 401 mispredictions at `0x8007e03c`, about 40 per thousand blocks against the case's limit of 10); only seed 1 is in the run list, and the cause is not found.
 - `hash-loop-exits`: hash mispredicts about 4,000 more conditional branches than the model predictor, nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe` 2,580 against 214, `0x800000ec` 991 against 232, `0x80000374` 897 against 75); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
