@@ -294,7 +294,8 @@ package lfe_bpu_model_pkg;
     ShapeRandom,
     ShapePeriod,    // one loop branch of fixed period
     ShapeIndirect,  // indirect jumps whose target follows the branches before them
-    ShapePatterns   // patterned branches whose patterns change with the phase
+    ShapePatterns,  // patterned branches whose patterns change with the phase
+    ShapeSlots      // a call, return or co-routine at every slot of a window
   } prog_shape_e;
 
   typedef struct {
@@ -437,6 +438,8 @@ package lfe_bpu_model_pkg;
     va_t entry;
     va_t func_start[$];
     int rec_pick;
+    int line_funcs[$];  // functions whose start alone holds a line, when any are named
+    bit line_start[va_t];
 
     // The instruction at any PC. Off the laid-out code (wrong paths only) the front end
     // sees 16-bit non-transfers, so any PC decodes.
@@ -719,6 +722,70 @@ package lfe_bpu_model_pkg;
       count.push_back(list.size());
     endfunction
 
+    // Main calls every function, slot by slot, and jumps back. A function of slot k holds k
+    // fills and then its transfer, a call of the leaf, a return or a co-routine jump, so that
+    // from a window-aligned start the transfer sits at slot k. Every instruction is 2 bytes and
+    // every function 96, so with a window-aligned base and no padding each one starts a window.
+    // Its last window is a jump to itself, so that fetch past a return that the BPU missed stays
+    // there and does not find the next function's transfer before the correct path does. The
+    // last three copies of the call family alone start a trace line.
+    function void build_slots(ref proto_t list[$], ref int first[$], ref int count[$]);
+      int func_len = 32;
+      kind_t kinds[3] = '{`LFE_XFER_CALL, `LFE_XFER_RET, `LFE_XFER_CORET};
+      int copies[3] = '{9, 2, 2};
+      int family_base[3];
+      int funcs = 0;
+      int leaf;
+      int main_len;
+      foreach (kinds[f]) begin
+        family_base[f] = funcs + 1;
+        funcs += 16 * copies[f];
+      end
+      leaf = funcs + 1;
+      main_len = ((funcs + 1 + 15) / 16) * 16;
+
+      first.push_back(0);
+      for (int slot = 0; slot < 16; slot++) begin
+        foreach (kinds[family]) begin
+          for (int copy = 0; copy < copies[family]; copy++)
+            add(list, 0, 2, `LFE_XFER_CALL, 2, family_base[family] + 16 * copy + slot, -1);
+        end
+      end
+      while (list.size() < main_len - 1) add(list, 0, 2, `LFE_XFER_NONE, 0, 0, -1);
+      add(list, 0, 2, `LFE_XFER_JAL, 1, 0, -1);
+      count.push_back(list.size());
+
+      for (int f = 1; f <= funcs; f++) begin
+        int index = f - 1;
+        int family = 0;
+        int base = list.size();
+        int slot;
+        int copy;
+        while (index >= 16 * copies[family]) begin
+          index -= 16 * copies[family];
+          family++;
+        end
+        slot = index % 16;
+        copy = index / 16;
+        first.push_back(base);
+        for (int i = 0; i < func_len - 1; i++) begin
+          if (i == slot) add(list, f, 2, kinds[family], 2, leaf, -1);
+          else add(list, f, 2, `LFE_XFER_NONE, 0, 0, -1);
+        end
+        add(list, f, 2, `LFE_XFER_RET, 0, 0, -1);
+        add(list, f, 2, `LFE_XFER_JAL, 1, func_len, -1);
+        for (int i = 1; i < 16; i++) add(list, f, 2, `LFE_XFER_NONE, 0, 0, -1);
+        count.push_back(list.size() - base);
+        if (family == 0 && copy >= copies[0] - 3) line_funcs.push_back(f);
+      end
+
+      // leaf
+      first.push_back(list.size());
+      add(list, leaf, 2, `LFE_XFER_NONE, 0, 0, -1);
+      add(list, leaf, 2, `LFE_XFER_RET, 0, 0, -1);
+      count.push_back(2);
+    endfunction
+
     // A pattern that is neither constant nor a copy of the one it replaces.
     function void new_pattern(int beh);
       logic [15:0] old = conds[beh].pattern;
@@ -747,6 +814,8 @@ package lfe_bpu_model_pkg;
       inds.delete();
       func_start.delete();
       lines.delete();
+      line_funcs.delete();
+      line_start.delete();
       rec_pick = 0;
       line_pct = c.line_pct;
       case (c.shape)
@@ -773,6 +842,11 @@ package lfe_bpu_model_pkg;
         ShapePatterns: begin
           build_patterns(c, list, first, count);
           layout(c, list, first, count);
+        end
+        ShapeSlots: begin
+          build_slots(list, first, count);
+          layout(c, list, first, count);
+          foreach (line_funcs[i]) line_start[func_start[line_funcs[i]]] = 1'b1;
         end
         default: begin
           build_random(c, list, first, count);
@@ -955,6 +1029,7 @@ package lfe_bpu_model_pkg;
 
     function bit has_line(va_t a);
       longint unsigned h = longint'(a[31:1]) * 64'd2654435761;
+      if (line_funcs.size() > 0) return line_start.exists(a);
       return code.exists(a) && int'((h >> 16) % 100) < line_pct;
     endfunction
 

@@ -41,6 +41,8 @@ module lfe_bpu_tb;
     int learn_limit;  // mispredicted blocks per thousand, -1 when not checked
     int indirect_limit;  // mispredicted indirect jumps per thousand, -1 when not checked
     int phase_at;  // learn_phases: cycle of the reset that starts the second phase
+    int found_per_mille;  // After or At at a call, return or co-routine that the BPU missed
+    int xfer_per_mille;  // After or At at one that the BPU predicted in a trace block
   } test_cfg_t;
 
   typedef struct {
@@ -99,6 +101,7 @@ module lfe_bpu_tb;
     logic [`LFE_GHIST_PTR_W-1:0] end_hptr;  // history pointer after its surviving pairs
     int pushes;
     int calls;  // embedded calls
+    int found_slot;  // call that a decode redirect found, -1 for none
   endclass
 
   // DUT PORTS
@@ -349,6 +352,14 @@ module lfe_bpu_tb;
   longint unsigned cur_seq;
   longint unsigned retire_q[$];
   lfe_bpu_state pending_expect;
+
+  // After or At that follows a back-end Branch at a transfer the BPU missed
+  bit follow_valid;
+  redirect_t follow;
+  lfe_bpu_state follow_expect;
+  bit hold_valid;  // the followed entry must not commit before the follow-up is sent
+  longint unsigned hold_seq;
+  int turns[string];  // After, At and none take turns at each kind, place and slot
 
   // registered back-end redirect, applied by the FTQ in the next cycle
   redirect_t rdr_reg;
@@ -850,6 +861,44 @@ module lfe_bpu_tb;
     if (ent.exists(r.seq)) ent[r.seq].final_state = arch.copy();
   endfunction
 
+  function automatic string redirect_name(logic [`LFE_RDR_KIND_W-1:0] kind);
+    case (kind)
+      `LFE_RDR_AT: return "At";
+      `LFE_RDR_AFTER: return "After";
+      default: return "Branch";
+    endcase
+  endfunction
+
+  function automatic int next_turn(string key, int choices);
+    if (!turns.exists(key)) turns[key] = 0;
+    turns[key]++;
+    return (turns[key] - 1) % choices;
+  endfunction
+
+  // An After at a call, return or co-routine keeps its return-stack action but appends no
+  // history pair, because fetch restarts at the After's target. An At squashes it.
+  function automatic void transfer_redirect(longint unsigned seq, op_t op, redirect_t r, bit after,
+                                            string how);
+    string place = ent.exists(seq) && ent[seq].trace ? "trace" : "window";
+    bit taken;
+    va_t next;
+    instr_t ins;
+    if (after) begin
+      prog.execute(op.pc, arch, cfg.prog, taken, next, ins);
+      arch.act(ras_action(op.kind), op.pc + va_t'(op.len));
+      r.kind   = `LFE_RDR_AFTER;
+      r.target = next;
+    end else begin
+      r.kind   = `LFE_RDR_AT;
+      r.xfer   = `LFE_XFER_NONE;
+      r.target = op.pc;
+    end
+    arch.next_pc = r.target;
+    reach($sformatf("%s at %s %s in a %s block at slot %0d", redirect_name(r.kind), how,
+                    kind_name(op.kind), place, op.slot));
+    decide(r);
+  endfunction
+
   function automatic void execute_ops(longint unsigned seq, op_t ops[$]);
     foreach (ops[i]) begin
       op_t op = ops[i];
@@ -857,6 +906,7 @@ module lfe_bpu_tb;
       bit taken;
       va_t next;
       instr_t ins;
+      lfe_bpu_state prior;  // correct path before the micro-op
       if (!started || wrong_path) return;
       if (op.pc != arch.next_pc) begin
         fail("delivered stream", $sformatf(
@@ -888,6 +938,23 @@ module lfe_bpu_tb;
       r.rvc = op.len == 2;
       r.xfer = op.kind;
 
+      // A call that a decode redirect found, and one that the BPU predicted in a trace block,
+      // take an After, an At or neither in turn, so that the program moves on.
+      if (ras_action(op.kind) != RasNone && (cfg.found_per_mille > 0 || cfg.xfer_per_mille > 0)) begin
+        bit found = ent.exists(seq) && ent[seq].found_slot == op.slot;
+        bit in_trace = ent.exists(seq) && ent[seq].trace;
+        string key = $sformatf("%s %s %0d", kind_name(op.kind), in_trace ? "trace" : "window",
+                               op.slot);
+        int choice = 2;
+        if (found && chance(cfg.found_per_mille)) choice = next_turn({"found ", key}, 3);
+        else if (!found && in_trace && op.pred_taken && chance(cfg.xfer_per_mille))
+          choice = next_turn({"predicted ", key}, 3);
+        if (choice < 2) begin
+          transfer_redirect(seq, op, r, choice == 0, found ? "a found" : "a predicted");
+          return;
+        end
+      end
+
       // exceptions, interrupts and replays squash the micro-op
       if (chance(
               cfg.at_per_mille
@@ -909,6 +976,7 @@ module lfe_bpu_tb;
         return;
       end
 
+      if (cfg.found_per_mille > 0) prior = arch.copy();
       prog.execute(op.pc, arch, cfg.prog, taken, next, ins);
       if (op.kind == `LFE_XFER_JALR || op.kind == `LFE_XFER_ICALL) count_indirect(seq, op, next);
       if (taken) arch.taken_transfer(op.pc + va_t'(op.len), next);
@@ -941,6 +1009,33 @@ module lfe_bpu_tb;
         r.target = next;
         if (ent.exists(seq)) ent[seq].corrected = 1'b1;
         decide(r);
+        // The Branch finds a return, co-routine or indirect call, and an After, an At or
+        // neither follows in turn.
+        if (ras_action(op.kind) != RasNone && !op.pred_taken && cfg.found_per_mille > 0 &&
+            chance(cfg.found_per_mille)) begin
+          int choice = next_turn($sformatf("Branch %s %0d", kind_name(op.kind), op.slot), 3);
+          bit after = choice == 0;
+          if (choice < 2) begin
+            follow = r;
+            follow_expect = after ? arch.copy() : prior.copy();
+            if (after) begin
+              follow.kind = `LFE_RDR_AFTER;
+              follow_expect.hist = prior.hist;
+            end else begin
+              follow.kind = `LFE_RDR_AT;
+              follow.xfer = `LFE_XFER_NONE;
+              follow.target = op.pc;
+            end
+            follow.taken = 1'b0;
+            follow_expect.next_pc = follow.target;
+            follow_valid = 1'b1;
+            hold_valid = 1'b1;
+            hold_seq = seq;
+            reach($sformatf("%s after a Branch at a found %s in a %s block at slot %0d",
+                            redirect_name(follow.kind), kind_name(op.kind),
+                            ent.exists(seq) && ent[seq].trace ? "trace" : "window", op.slot));
+          end
+        end
         return;
       end
     end
@@ -1048,6 +1143,11 @@ module lfe_bpu_tb;
       ent[send.seq].taken_final = send.kind == `LFE_RDR_BRANCH && send.taken;
       ent[send.seq].end_hptr = hptr_after(ent[send.seq].blk, send.slot, send.kind == `LFE_RDR_BRANCH && send.taken);
       if (send.kind == `LFE_RDR_AT && send.slot == 0) begin
+        // an At after a Branch at the same micro-op removes the entry that the Branch closed
+        if (ent[send.seq].closed && retire_q.size() > 0 && retire_q[$] == send.seq) begin
+          void'(retire_q.pop_back());
+          ent[send.seq].closed = 1'b0;
+        end
         if (send.seq == commit_seq && retire_q.size() == 0 && rnd(
                 0, 99
             ) < cfg.same_cycle_commit_pct && cycle >= ent[send.seq].ready_at) begin
@@ -1071,7 +1171,8 @@ module lfe_bpu_tb;
         fail("model", $sformatf(
              "oldest finished entry %0d, oldest uncommitted %0d", head, commit_seq));
         void'(retire_q.pop_front());
-      end else if (empty_commit || (cycle >= ent[head].ready_at && cycle >= commit_stall_until &&
+      end else if (empty_commit || (!(hold_valid && head == hold_seq) &&
+                                    cycle >= ent[head].ready_at && cycle >= commit_stall_until &&
                                     rnd(
               0, 99
           ) < cfg.commit_pct)) begin
@@ -1204,6 +1305,8 @@ module lfe_bpu_tb;
     cur_valid = 1'b0;
     retire_q.delete();
     rdr_reg = '{default: 0};
+    follow_valid = 1'b0;
+    hold_valid = 1'b0;
     check_valid = 1'b0;
     p0_known = 1'b0;
     p1_known = 1'b0;
@@ -1428,6 +1531,7 @@ module lfe_bpu_tb;
           s.act(ras_action(dec_now.kind), end_addr);
         end
         reach(dec_now.at ? "decode At repair" : "decode Branch repair");
+        if (!dec_now.at && ras_action(dec_now.kind) != RasNone) e.found_slot = dec_now.slot;
         if (cycle >= warm_cycle) decode_after_warm++;
         e.corrected = 1'b1;
         e.taken_final = dec_now.taken;
@@ -1474,6 +1578,7 @@ module lfe_bpu_tb;
       e.line = sel_line;
       e.pushes = block_pushes;
       e.calls = block_calls;
+      e.found_slot = -1;
       ent[bpu_seq] = e;
       spec_pushes += block_pushes;
       fe = block_after;
@@ -1531,6 +1636,23 @@ module lfe_bpu_tb;
       pending = '{default: 0};
       wrong_path = 1'b0;
       cur_valid = 1'b0;
+      if (send.none) begin
+        follow_valid = 1'b0;
+        hold_valid = 1'b0;
+      end else if (follow_valid && send.seq == follow.seq && send.slot == follow.slot &&
+                   send.kind == `LFE_RDR_BRANCH) begin
+        // the back end names the same micro-op again, and the path after it is wrong
+        pending = follow;
+        pending.valid = 1'b1;
+        pending.due = cycle + longint'(rnd(1, 4));
+        pending_expect = follow_expect.copy();
+        arch = follow_expect.copy();
+        if (ent.exists(follow.seq)) ent[follow.seq].final_state = follow_expect.copy();
+        wrong_path = 1'b1;
+        follow_valid = 1'b0;
+      end else if (hold_valid && send.seq == hold_seq && !follow_valid) begin
+        hold_valid = 1'b0;
+      end
     end else begin
       rdr_reg = '{default: 0};
     end
@@ -1593,6 +1715,8 @@ module lfe_bpu_tb;
     cfg.learn_limit = -1;
     cfg.indirect_limit = -1;
     cfg.phase_at = 0;
+    cfg.found_per_mille = 0;
+    cfg.xfer_per_mille = 0;
     cfg.prog.shape = ShapeRandom;
     cfg.prog.sections = 0;
     cfg.prog.line_pct = 0;
@@ -1767,6 +1891,21 @@ module lfe_bpu_tb;
         cfg.learn_limit = 10;
         cfg.phase_at = int'(run_cycles / 2);
       end
+      "found_calls": begin
+        // an After or At at the calls, returns and co-routines that the BPU missed, and at the
+        // calls of trace blocks
+        cfg.prog.shape = ShapeSlots;
+        cfg.prog.pad_max = 0;
+        cfg.prog.recursion = 1'b0;
+        cfg.prog.line_pct = 50;
+        cfg.found_per_mille = 1000;
+        cfg.xfer_per_mille = 1000;
+        cfg.commit_min = 10;
+        cfg.commit_max = 40;
+        cfg.at_per_mille = 2;
+        cfg.after_per_mille = 2;
+        cfg.handler_pct = 0;
+      end
       default: begin
         $display("TEST FAILED bpu: unknown test %s", test_name);
         $fatal(1, "unknown test");
@@ -1828,6 +1967,20 @@ module lfe_bpu_tb;
         foreach (kinds[k]) begin
           for (int slot = 0; slot < `LFE_TC_UOPS; slot++)
             required.push_back($sformatf("%s repair at slot %0d of a block with embedded calls", kinds[k], slot));
+        end
+      end
+      "found_calls": begin
+        string kinds[2] = '{"After", "At"};
+        foreach (kinds[k]) begin
+          for (int slot = 0; slot < Slots; slot++) begin
+            required.push_back($sformatf("%s at a found CALL in a window block at slot %0d", kinds[k], slot));
+            required.push_back($sformatf("%s after a Branch at a found RET in a window block at slot %0d",
+                                         kinds[k], slot));
+            required.push_back($sformatf("%s after a Branch at a found CORET in a window block at slot %0d",
+                                         kinds[k], slot));
+          end
+          for (int slot = 0; slot < `LFE_TC_UOPS; slot++)
+            required.push_back($sformatf("%s at a predicted CALL in a trace block at slot %0d", kinds[k], slot));
         end
       end
       "itt_targets": required.push_back("indirect exit of a window block");
