@@ -1042,7 +1042,8 @@ A bounded depth counts cycles from the first, in which reset is asserted, except
 below). Induction covers every reachable state. ``make formal`` took 11 minutes 36 seconds (131,
 26, 44, 19, 13, 75, 198 and 190 seconds for the eight proofs, in table order) on a machine with
 a load average near 23, so it is part of ``make ci``. ``fetch_redirect`` was timed before the
-I-cache's install hold; after it, the proof took 114 seconds on its own.
+I-cache's install hold; after it, the proof took 114 seconds on its own. ``ras_buffer`` was
+added after that run and took 7 seconds on its own.
 
 Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
 its proof: for ``ftq_order`` a commit taken without checking the fetch pointer, an At at slot 0
@@ -1448,7 +1449,8 @@ Three rows have left the table, each because its line was gone: a counter increm
 output that was removed because nothing read it. The rows after each moved up. Their units were
 drawn again, and ``draw --extra`` added rows to the return stack, the BTB and the fill unit
 after their logic changed, and rows 34 to 37 to next-PC select, the trace cache, the FTQ and the
-I-cache after theirs did, so the table holds 38 rows.
+I-cache after theirs did. ``draw --extra 2 --since`` then drew rows 38 and 39 from the lines of
+the FTQ's exit record alone, so the table holds 40 rows.
 
 Each result below comes from ``mutants.py run`` on the tree in the last column, where the row's
 test passed unmutated, and a proved row's from ``make mutants-equiv`` on that tree. ``34a329b``
@@ -1523,6 +1525,10 @@ Row  Unit       Fault                                               Test        
                 trace take meet
 37   icache     error of a fill buffer raised on a lookup match     ``test-icache``     killed     6c91364
                 alone
+38   ftq        exit record written only over a free record of      ``test-ftq``        killed     63ffd14
+                another kind
+39   ftq        exit record written into every free record after    ``test-ftq``        killed     63ffd14
+                the exit
 ===  =========  ==================================================  ==================  =========  =========
 
 Row 3 was killed by ``test-npc`` at its place in ``lfe_ubtb.v`` on an earlier tree that this
