@@ -190,7 +190,8 @@ and ``make test`` runs the first two and every run of the third.
        and applies the block's actions again up to the redirect slot, with the push addresses
        from the block's own buffer entry.
      - ``embedded_calls`` (``test-bpu``, repair at every slot of blocks with one to three
-       embedded calls, with the buffer full of live entries and at a return to own push),
+       embedded calls and at a return to own push), the proof ``ras_buffer`` (the buffer never
+       fills),
        ``tc_callloop`` (``test-top``, hot loops with calls whose return falls in the same line
        or the next, return-stack check after every redirect)
    * - 12
