@@ -179,8 +179,15 @@ Run                 What it drives                              Required
                     cycles at a time, At and After at 4 %       after and later than an embedded
                                                                 call, Branch, After and At at
                                                                 every slot 0 to 7 of a block with
-                                                                an embedded call, a repair with 64
-                                                                live pushes, decode At
+                                                                an embedded call, decode At
+``found_calls``     main calls 208 functions of 96 bytes slot   After and At at a call found by a
+                    by slot, each starting a window with its    decode redirect at every slot 0 to
+                    call, return or co-routine at slot 0 to     15 of a window block, After and At
+                    15, three of the nine calls of a slot       after a Branch at a return and a
+                    starting a line, and After, At or neither   co-routine that the BPU missed at
+                    in turn at every transfer that the BPU      every slot 0 to 15, After and At at
+                    missed and at every call of a trace block   a call at every slot 0 to 7 of a
+                                                                trace block
 ``itt_targets``     four sections, each with branches of        at most 20 missed indirect jumps
                     period 2 and 3 and an indirect jump whose   per thousand after warm-up
                     target they select, window blocks only
@@ -1142,6 +1149,10 @@ Proof                Unit and size      What it proves                          
                      arrays cut         cycles later, and a trace block is read
                                         when offered and decoded in the next
                                         cycle
+``ras_buffer``       ``lfe_ras``, 16    at most the held blocks plus 3 buffer     induction, depth
+                     buffer entries     entries are live, so the buffer never     2 (``smtbmc``)
+                     behind 4 FTQ       fills
+                     blocks
 ===================  =================  ========================================  =================
 
 A bounded depth counts cycles from the first, in which reset is asserted, except in
@@ -1149,7 +1160,8 @@ A bounded depth counts cycles from the first, in which reset is asserted, except
 below). Induction covers every reachable state. ``make formal`` took 11 minutes 36 seconds (131,
 26, 44, 19, 13, 75, 198 and 190 seconds for the eight proofs, in table order) on a machine with
 a load average near 23, so it is part of ``make ci``. ``fetch_redirect`` was timed before the
-I-cache's install hold; after it, the proof took 114 seconds on its own.
+I-cache's install hold; after it, the proof took 114 seconds on its own. ``ras_buffer`` was
+added after that run and took 7 seconds on its own.
 
 Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
 its proof: for ``ftq_order`` a commit taken without checking the fetch pointer, an At at slot 0
@@ -1160,7 +1172,8 @@ in that cycle, a data write that sets the valid bit in a kill cycle, valid bits 
 kills, and a write in progress that a kill of its own source does not cancel; for
 ``predecode_first`` a group emitted only in the second cycle of a bundle; for ``uopq_first``
 an output register loaded only while rename is ready; for ``ras_repair`` a repair that restores
-the depth without applying the block's actions again; for ``npc_redirect`` a repair that leaves
+the depth without applying the block's actions again; for ``ras_buffer`` a repair that
+allocates from the current pointer instead of its checkpoint's; for ``npc_redirect`` a repair that leaves
 its lookup to be issued again; for ``fetch_redirect`` an I-cache hit taken only on a retry, and
 a trace bypass that waits for an unfetched entry. The faults of ``tfill_kill``,
 ``tcache_inval``, ``predecode_first`` and ``uopq_first`` were run as bounded proofs of 9, 12, 6
@@ -1282,6 +1295,33 @@ The harness is written against the return stack with several pushes per block (p
 *Larawag-IFU microarchitecture*). The same harness also passed at 6 cycles, in 3 minutes 40 seconds, which is too
 long to keep the target near five minutes, so ``ras_repair.sby`` stays at 5. In simulation the same property is checked by the testbench, which compares
 ``u_obs.ras_top`` and ``u_obs.ras_depth`` with its reference model after every redirect.
+
+Return-stack buffer
+~~~~~~~~~~~~~~~~~~~
+
+The speculative buffer takes one entry for each block that pushes at all, at its advance from
+P0 or at a repair or override that gives it pushes, and frees the oldest entry at the third
+clock edge after a pushing block commits. Entries therefore belong to blocks, not to pushes,
+and at most the FTQ's 48 blocks, the block in P1 and two commits on their way own one. That is
+51 of the 64 entries, so the buffer never fills and a repair never meets a full buffer.
+
+``ras_buffer`` proves this bound at a small size. The return stack runs with 16 buffer entries
+and 8-bit addresses (``ENTRIES`` and ``IDX_W`` of ``lfe_ras.v`` and ``LFE_RAS_CKPT_W`` are
+changed in the proof's copies) against a shadow FTQ of 5 blocks in order, the 4 FTQ entries and
+a block waiting in P1 for one, which is one block more than the design can hold. Each held block
+keeps the allocation pointer of its checkpoint and whether it owns an entry. In each cycle the
+harness may advance a block from P0 with any summary, override in the block's first P1 cycle,
+repair at any held block with any actions or name nothing, and commit the oldest block, which
+reaches the unit through the training read-out's register as in the design. The harness counts
+the entries that the specification frees. The properties are that the allocation pointer is at
+most the held blocks plus 3 entries ahead of that count, and fewer than 16 ahead, strengthened
+by the facts that each held checkpoint and the allocation pointer equal the count plus the
+entries owned by the older blocks and the commits on their way. The same harness at 64 entries
+behind 49 held blocks was still undecided after 7 minutes in ``smtbmc`` and 16 minutes in ``abc
+pdr``, so the full size rests on the bound's form, held blocks plus 3, which gives 52 there with
+the harness's extra block. In simulation the assertion ``a_buffer_room`` of ``lfe_ras_chk``
+checks the full-size unit's own pointers, and the cover of a repair with a full buffer is
+excluded from coverage with this proof as its reason.
 
 First bundle and first group after a flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1528,7 +1568,8 @@ output that was removed because nothing read it. The rows after each moved up. T
 drawn again, and ``draw --extra`` added rows to the return stack, the BTB and the fill unit
 after their logic changed, and rows 34 to 37 to next-PC select, the trace cache, the FTQ and the
 I-cache after theirs did. Row 38 was drawn with ``draw --extra 1 --lines`` from the BTB
-update's new pick of a window's two ways, so the table holds 39 rows.
+update's new pick of a window's two ways, and ``draw --extra 2 --since`` then drew rows 39
+and 40 from the lines of the FTQ's exit record alone, so the table holds 41 rows.
 
 Each result below comes from ``mutants.py run`` on the tree in the last column, where the row's
 test passed unmutated, and a proved row's from ``make mutants-equiv`` on that tree. ``34a329b``
@@ -1605,6 +1646,10 @@ Row  Unit       Fault                                               Test        
                 alone
 38   btb        the window's upper way taken as its lower way in    ``test-top``        killed     cdbe13a
                 training
+39   ftq        exit record written only over a free record of      ``test-ftq``        killed     63ffd14
+                another kind
+40   ftq        exit record written into every free record after    ``test-ftq``        killed     63ffd14
+                the exit
 ===  =========  ==================================================  ==================  =========  =========
 
 Row 3 was killed by ``test-npc`` at its place in ``lfe_ubtb.v`` on an earlier tree that this

@@ -258,7 +258,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `rand_61_tctoggle`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (1 of 101 checked redirects, at cycle 8198 to `0x40000000` after 44 cycles against a bound of 41).
 - `rand_62_tctoggle`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (1 of 123 checked redirects, at cycle 7625 to `0x800004f4` after 29 cycles against a bound of 27).
 - `rand_63_tctoggle`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (1 of 102 checked redirects, at cycle 22231 to `0x80000fd0` after 35 cycles against a bound of 29).
-- `bpu-embedded_calls-1`: the run never holds 64 or more live return-stack pushes (it stays below 33), so its cover for a repair with a full speculative buffer fails; every history and return-stack check of the run passes.
 - `itt_trace_exits`: this predictor-testbench case is not in the run list, because every seed tried puts two indirect-jump contexts in one ITT row, so the trace-exit target limit cannot be judged until its program avoids row sharing.
 - `bpu-learn_phases-2`: seed 2 of the predictor-testbench case `learn_phases` fails with 390 mispredictions at `0x8007e03c`, about 40 per thousand blocks against the case's limit of 10, and the cause is not found.
 - `bpu-learn_phases-3`: seed 3 of the same case fails with 401 mispredictions at `0x8007e03c`, about 40 per thousand blocks against the limit of 10, and the cause is not found.
