@@ -264,7 +264,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `hash-loop-exits`: hash mispredicts about 4,000 more conditional branches than the model predictor, nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe` 2,580 against 214, `0x800000ec` 991 against 232, `0x80000374` 897 against 75); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
 - `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (165 on list, 7,669 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
 - `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp).
-- `ras-after-unpredicted-call`: found by reading, not seen in a run: a `jal` call that only predecode finds (a sequential block with no transfer record) gets kind CALL but no record, so a later back-end After at that call rewrites the kind to none and its push would not be applied on repair.
 - `gate-sim-memory`: the random-start run of `make gate-sim` needs about 11 GB, and the out-of-memory killer ended it twice while other jobs shared the machine, so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
 - `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 3,497 nets stay over it and 11 over the maximum capacitance, which are left to the layout's repair.
