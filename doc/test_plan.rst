@@ -186,8 +186,7 @@ an ITT row, because the limit does not hold then. Seed 1 of ``itt_targets`` shar
 the list runs seed 2.
 
 The test ``itt_trace_exits`` runs the same program with lines at three starts in five, so that
-trace blocks end at the jump, and also limits the jumps at a trace exit. It is not in the list
-yet, because every seed from 1 to 7 puts two window contexts in one ITT row.
+trace blocks end at the jump, and also limits the jumps at a trace exit. The list runs seed 1.
 
 Trace cache unit testbench
 --------------------------

@@ -10,7 +10,7 @@ BPU_SIM := $(BPU_BUILD)/Vlfe_bpu_tb
 BPU_CYCLES ?= 60000
 BPU_RUNS := random:1 random:2 random:3 slots:1 deep_calls:1 deep_calls:2 ras_wrap:1 \
   backpressure:1 reset_traffic:1 reset_traffic:2 learn_biased:1 learn_calls:1 embedded_calls:1 \
-  itt_targets:2 learn_period:1 learn_phases:1
+  itt_targets:2 itt_trace_exits:1 learn_period:1 learn_phases:1 learn_phases:2 learn_phases:3
 # Units are found by module name in the RTL folder, so the list follows the design as it
 # grows.
 BPU_TB := $(BPU_DIR)/lfe_bpu_model.sv $(BPU_DIR)/lfe_bpu_mon.sv $(BPU_DIR)/lfe_bpu_bind.sv \
