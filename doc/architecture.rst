@@ -1312,7 +1312,10 @@ pointer. The rules for the new row are:
 #. In the block's span (ends after the start offset, up to and including the block end), the
    stored transfers that are not conditional, and the one at the block end, are removed. A
    committed block holds only not-taken conditionals before its exit, so the others are stale.
-   Transfers outside the span stay.
+   Transfers outside the span stay. A block without an exit (kind ``NONE``) keeps a conditional
+   stored at its end, because nothing in the block shows it stale. A not-taken branch that ends
+   exactly at the window end is such a conditional, and it would otherwise be removed on every
+   commit and missed when it is next taken.
 #. A taken exit is stored at the block end with its kind and target. A not-taken exit is kept
    only when a conditional was stored at that end, and it keeps that target.
 #. When four transfers stay and the exit is added, the stored one with the highest end leaves.

@@ -183,7 +183,9 @@ step from two copies in flight, or a dropped training update, only delays learni
 leave a few mispredictions per thousand for these. The indirect runs fail their stimulus when
 one block start and history lead to two targets, or when two contexts of the warm program share
 an ITT row, because the limit does not hold then. Seed 1 of ``itt_targets`` shares a row, so
-the list runs seed 2.
+the list runs seed 2. Seeds 2 and 3 of ``learn_phases`` place a patterned branch at the very end
+of a window, so that blocks run through it not taken and the BTB must keep it for the next taken
+outcome.
 
 The test ``itt_trace_exits`` runs the same program with lines at three starts in five, so that
 trace blocks end at the jump, and also limits the jumps at a trace exit. The list runs seed 1.

@@ -101,7 +101,8 @@ module lfe_btb_update #(
   // TRANSFERS OF THE BLOCK SPAN
   // A committed block holds no transfer before its end other than not-taken conditionals, so
   // any other stored transfer in its span is stale. The transfer at the end is replaced by
-  // the exit.
+  // the exit. A block without an exit shows nothing against a conditional stored at its end,
+  // so that one stays, or a not-taken branch that ends at the window end would be lost.
   reg [XFERS-1:0] keep;
   reg             cond_at_end;
   reg [SEL_W-1:0] end_sel;
@@ -120,7 +121,8 @@ module lfe_btb_update #(
       xend    = old_xfers[t*XFER_BITS+X_END_LSB+:HOFF_W];
       in_span = (xend > {1'b0, req_off}) && (xend <= req_end);
       at_end  = xend == req_end;
-      keep[t] = (kind != KIND_NONE) && !(in_span && (at_end || kind != KIND_COND));
+      keep[t] = (kind != KIND_NONE) &&
+          !(in_span && ((at_end && req_kind != KIND_NONE) || kind != KIND_COND));
       if (kind == KIND_COND && at_end) begin
         cond_at_end = 1'b1;
         end_sel     = old_xfers[t*XFER_BITS+X_SEL_LSB+:SEL_W];
