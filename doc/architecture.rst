@@ -44,8 +44,8 @@ Units
        training pipeline
    * - ``lfe_itt``
      - ``rtl/lfe_itt.v``
-     - 512-entry indirect target table for ``jalr`` exits that are not returns, which also
-       learns the returns that the return stack mispredicts
+     - 512-entry four-way indirect target table for ``jalr`` exits that are not returns, which
+       also learns the returns that the return stack mispredicts
    * - ``lfe_bank_arb``
      - ``rtl/lfe_bank_arb.v``
      - two-bank arbitration between lookups and training, one instance in ``lfe_btb`` and one
@@ -1338,57 +1338,68 @@ earliest.
 lfe_itt
 ~~~~~~~
 
-The indirect target table has 512 direct-mapped entries in two banks of 256. It predicts the target
-of ``jalr`` exits that are not returns (``JALR``, ``ICALL``). It also learns returns whose target
-the return stack got wrong, such as a ``jr t0`` dispatch that the hint rules make a return, but P1
-takes every return's target from the return stack. It is keyed on the block start A, because a
-block has at most one indirect exit, and on the path history through the folds of TAGE table 2 (32
-history bits). With ``fi``, ``fa`` and ``fb`` that table's index fold and tag folds A and B:
+The indirect target table has 512 entries in two banks of 64 sets of four ways. It predicts the
+target of ``jalr`` exits that are not returns (``JALR``, ``ICALL``). It also learns returns whose
+target the return stack got wrong, such as a ``jr t0`` dispatch that the hint rules make a
+return, but P1 takes every return's target from the return stack. It is keyed on the block start
+A, because a block has at most one indirect exit, and on the path history through the folds of
+TAGE table 2 (32 history bits). With ``fi``, ``fa`` and ``fb`` that table's index fold and tag
+folds A and B, R = ``{A[21:6], A[4:1]}`` and H = ``{fa, fb, 0}``:
 
 * bank ``A[5]`` (the BTB's bank bit, so ``lk_ready`` depends on ``lk_pc`` alone)
-* row ``A[13:6] ^ A[21:14] ^ fi[7:0] ^ fi[9:8]``
-* tag ``A[39:22] ^ {fa, fb, 0} ^ A[4:1]`` (18 bits)
+* set ``R[5:0] ^ R[11:6] ^ R[17:12] ^ R[19:18] ^ fi[5:0] ^ fi[9:6]`` (6 bits)
+* tag ``A[35:22] ^ A[39:36] ^ H[13:0] ^ H[17:14] ^ {A[12:6], A[4:1]}`` (14 bits)
 
-Lookup and training form the row and tag with the same function, from ``lk_pc`` and ``lk_fold``
+The set takes the start's offset, so that blocks starting at different points of one window
+(window and trace blocks ending at the same jump) usually fall in different sets. Up to four
+contexts that share a set each keep a way, and the tags tell them apart.
+
+Lookup and training form the set and tag with the same functions, from ``lk_pc`` and ``lk_fold``
 in the lookup cycle and from ``trn_pc`` and ``trn_fold`` (the FTQ's snapshot of the same folds at
-the block start) at commit. An entry is ``{confidence (2), tag (18), target VA[48:1]}`` (68
-bits), and each bank sits on two ``fakeram7_256x34`` macros. The target is sign-extended from
-``VA[48]``, which gives back every Sv39 and Sv48 address and every bare address below 2^48.
-Valid bits are 512 flops, cleared at reset, and a bit is set one cycle after its entry is
+the block start) at commit. An entry is ``{confidence (2), tag (14), target VA[48:1]}`` (64
+bits), and way w of a set row takes bits [64w+63:64w]. Each bank is one ``fakeram7_64x256``
+macro, one set per word. The target is sign-extended from ``VA[48]``, which gives back every
+Sv39 and Sv48 address and every bare address below 2^48. Valid bits and recent bits are 512
+flops each, one per entry, cleared at reset. A valid bit is set one cycle after its entry is
 written, as in ``lfe_btb``.
 
-The ports follow ``lfe_btb`` for the lookup, with ``lk_fold`` added. ``p1_hit`` is a valid entry
-whose tag matches and whose confidence is 1 to 3, ``p1_target`` its target, and ``p1_meta``
-equals ``p1_hit`` (``LFE_ITT_META_W`` is 1). A new entry therefore predicts only after its target
-has been seen a second time. ``trn_pc`` is the block start, not the ``jalr``'s own PC,
-``trn_fold`` the block's fold snapshot and ``trn_target`` its committed next PC. The table cannot
-see the exit kind, so ``lfe_npc`` raises ``trn_valid`` only for a block that it should learn.
+The ports follow ``lfe_btb`` for the lookup, with ``lk_fold`` added. P0 compares the tags of
+the four ways of the set read, and ``p1_hit`` is a valid way whose tag matches and whose
+confidence is 1 to 3, ``p1_target`` its target, and ``p1_meta`` equals ``p1_hit``
+(``LFE_ITT_META_W`` is 1). A new entry therefore predicts only after its target has been seen a
+second time. ``trn_pc`` is the block start, not the ``jalr``'s own PC, ``trn_fold`` the block's
+fold snapshot and ``trn_target`` its committed next PC. The table cannot see the exit kind, so
+``lfe_npc`` raises ``trn_valid`` only for a block that it should learn.
 
-After training on a committed block with start A, fold snapshot F and target T, the entry at
-the row and tag of (A, F) is updated as follows.
+After training on a committed block with start A, fold snapshot F and target T, one way of the
+set of (A, F) is updated. It is the way whose tag matches, if any. Otherwise it is the victim,
+which is the lowest empty way, else the lowest way with confidence 0, else the lowest way whose
+recent bit is clear. The update is as follows.
 
 ============================================  ================================================
-Entry at training                             Update
+Way at training                               Update
 ============================================  ================================================
 tag match, same target                        confidence up by one, saturating at 3
 tag match, other target, confidence 1 to 3    confidence down by one
 tag match, other target, confidence 0         target replaced, confidence 0
 no match, P1 hit (``trn_meta`` is 1)          none, the entry was replaced since the lookup
-no match, valid, confidence 1 to 3            confidence down by one
-no match, empty or confidence 0               allocated with the new tag and target,
+no match, victim valid, confidence 1 to 3     victim's confidence down by one
+no match, victim empty or confidence 0        victim filled with the new tag and target,
                                               confidence 0
 ============================================  ================================================
 
-So a block that commits the same target twice under the same history hits with that target
-from the next lookup after the second update is written, unless another block maps to the
-same entry in between.
+The matching or filled way has its recent bit set, and when all four would be set, the other three
+are cleared. Training never fills a way while another way of the set holds the same tag, so at
+most one way hits, and the checker asserts this. A block that commits the same target twice under
+the same history hits with that target from the next lookup after the second update is written,
+unless a fifth context of the set evicts it in between.
 
 The committed block is registered on entry, because the training inputs come late from the
 FTQ's read-out, and it reaches a four-request queue one cycle after ``trn_valid``. A request
 that finds the queue full is dropped, and the internal pulse ``trn_drop_event`` is high in that
 cycle for the bound checker. Unlike the drops of the BTB and TAGE, it is not in the cycle
-accounting. The training pipeline is that of ``lfe_btb``, with entries in place of set rows,
-and the banks are shared through ``lfe_bank_arb``.
+accounting. The training pipeline is that of ``lfe_btb``, with a set row of four ways, and the
+banks are shared through ``lfe_bank_arb``.
 
 lfe_bank_arb
 ~~~~~~~~~~~~
@@ -2020,14 +2031,14 @@ Array                       Organization                                Macros
 I-cache data                4 ways x 2 halves x 256 x 256               8 x ``fakeram7_256x256``
 I-cache tags                2 copies x 4 ways x 256 x 34                8 x ``fakeram7_256x34``
 BTB                         2 banks x 512 x 512 (a set row of 4 ways)   8 x ``fakeram7_256x256``
-ITT                         2 banks x 256 x 68                          4 x ``fakeram7_256x34``
+ITT                         2 banks x 64 x 256 (a set row of 4 ways)    2 x ``fakeram7_64x256``
 TAGE base                   2 banks x 1,024 x 8                         4 x ``fakeram_512x8``
 TAGE T1 to T6               6 tables x 2 banks x 512 x 16               24 x ``fakeram_512x8``
 trace tag/descriptor        8 ways x 64 x 512                           16 x ``fakeram7_64x256``
 trace data                  512 x 1,024                                 8 x ``fakeram7_256x256``
 ==========================  ==========================================  ================================
 
-These are 80 macros in all. Every other array is flops: the micro-BTB, the ITLB, the FTQ, the
+These are 78 macros in all. Every other array is flops: the micro-BTB, the ITLB, the FTQ, the
 history ring, the return stack, the fill unit's write queue, TAGE's useful bits, and the valid
 bits, source records and replacement state of the caches and predictors, with the trace
 lines' folds and paths. Valid bits, pointers, useful bits and replacement state are reset.
@@ -2042,7 +2053,7 @@ synthesis and the layout config raise ``SYNTH_MEMORY_MAX_BITS`` to 32,768 bits.
 Floorplan
 ---------
 
-We lay out the design unit by unit, because the whole front end (about 790,000 cells and 80
+We lay out the design unit by unit, because the whole front end (about 790,000 cells and 78
 macros) is far larger than one layout run can take. Every unit uses the same flow
 configuration and the same unit constraints, which give the 2.5 ns clock and a fifth of the
 period at every port, as at the top. A unit without macros is placed freely in a square core.

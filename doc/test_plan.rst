@@ -181,14 +181,16 @@ their pairs differ). Once trained, every prediction comes from a saturated tagge
 from an ITT entry of its own, so the steady state has no mispredicted block. A lost counter
 step from two copies in flight, or a dropped training update, only delays learning. The limits
 leave a few mispredictions per thousand for these. The indirect runs fail their stimulus when
-one block start and history lead to two targets, or when two contexts of the warm program share
-an ITT row, because the limit does not hold then. Seed 1 of ``itt_targets`` shares a row, so
-the list runs seed 2. Seeds 2 and 3 of ``learn_phases`` place a patterned branch at the very end
+one block start and history lead to two targets, or when five contexts of the warm program
+share a four-way ITT set, because the limit does not hold then. The list runs seed 2 of
+``itt_targets``. Seeds 2 and 3 of ``learn_phases`` place a patterned branch at the very end
 of a window, so that blocks run through it not taken and the BTB must keep it for the next taken
 outcome.
 
 The test ``itt_trace_exits`` runs the same program with lines at three starts in five, so that
 trace blocks end at the jump, and also limits the jumps at a trace exit. The list runs seed 1.
+We also ran seed 1 of ``itt_targets`` and seeds 2 to 6 of ``itt_trace_exits``, and none of them
+puts five contexts in one set.
 
 Trace cache unit testbench
 --------------------------

@@ -35,13 +35,16 @@ module lfe_itt (
 
   // GEOMETRY
   localparam integer VA_W = `LFE_VA_W;
-  localparam integer BANK_ROWS = 256;
-  localparam integer ROW_W = 8;
-  localparam integer ENTRIES = 2 * BANK_ROWS;
-  localparam integer TAG_W = 18;
+  localparam integer SETS = 64;  // per bank
+  localparam integer SET_W = 6;
+  localparam integer WAYS = 4;
+  localparam integer WAY_W = 2;
+  localparam integer ENTRIES = 2 * SETS * WAYS;
+  localparam integer TAG_W = 14;
   localparam integer CONF_W = 2;
   localparam integer TARGET_W = 48;  // VA[48:1], sign-extended from VA[48]
   localparam integer ENTRY_W = TARGET_W + TAG_W + CONF_W;
+  localparam integer ROW_W = WAYS * ENTRY_W;  // way 0 in the low bits, one macro word
   localparam integer BANK_BIT = 5;  // same bank bit as the BTB
 
   // entry fields
@@ -66,35 +69,39 @@ module lfe_itt (
   localparam [QCNT_W-1:0] QUEUE_FULL = QUEUE[QCNT_W-1:0];
   localparam [QCNT_W-1:0] QCNT_ONE = {{(QCNT_W - 1) {1'b0}}, 1'b1};
   localparam [QPTR_W-1:0] QPTR_ONE = {{(QPTR_W - 1) {1'b0}}, 1'b1};
-  localparam integer WBUF = 2;  // entries waiting for a write
+  localparam integer WBUF = 2;  // rows waiting for a write
 
   // HASHES
-  function [ROW_W-1:0] row_hash;
-    input [21:6] pc_bits;
+  // The set takes the start's offset as well, so that blocks starting in one window spread
+  // over the sets. The tag takes A[12:6] to make up for the narrow set.
+  function [SET_W-1:0] set_hash;
+    input [19:0] address;  // {A[21:6], A[4:1]}
     input [`LFE_FOLD_IDX_W-1:0] fold_index;
     begin
-      row_hash = pc_bits[13:6] ^ pc_bits[21:14] ^ fold_index[7:0] ^ {6'd0, fold_index[9:8]};
+      set_hash = address[5:0] ^ address[11:6] ^ address[17:12] ^ {4'd0, address[19:18]} ^
+          fold_index[5:0] ^ {2'd0, fold_index[9:6]};
     end
   endfunction
 
   function [TAG_W-1:0] tag_hash;
     input [39:22] pc_high;
-    input [4:1] pc_offset;
-    input [`LFE_FOLD_TAGA_W-1:0] fold_tag_a;
-    input [`LFE_FOLD_TAGB_W-1:0] fold_tag_b;
+    input [10:0] pc_low;  // {A[12:6], A[4:1]}
+    input [17:0] folds;  // {fold A, fold B, 0}
     begin
-      tag_hash = pc_high ^ {fold_tag_a, fold_tag_b, 1'b0} ^ {14'd0, pc_offset};
+      tag_hash = pc_high[35:22] ^ {10'd0, pc_high[39:36]} ^ folds[13:0] ^ {10'd0, folds[17:14]} ^
+          {3'd0, pc_low};
     end
   endfunction
 
   // LOOKUP IN CYCLE N
   wire lk_bank = lk_pc[BANK_BIT];
-  wire [ROW_W-1:0] lk_row = row_hash(lk_pc[21:6], lk_fold[FOLD_IDX_LSB+:`LFE_FOLD_IDX_W]);
+  wire [SET_W-1:0] lk_set = set_hash(
+      {lk_pc[21:6], lk_pc[4:1]}, lk_fold[FOLD_IDX_LSB+:`LFE_FOLD_IDX_W]
+  );
   wire [TAG_W-1:0] lk_tag = tag_hash(
       lk_pc[39:22],
-      lk_pc[4:1],
-      lk_fold[FOLD_TAGA_LSB+:`LFE_FOLD_TAGA_W],
-      lk_fold[FOLD_TAGB_LSB+:`LFE_FOLD_TAGB_W]
+      {lk_pc[12:6], lk_pc[4:1]},
+      {lk_fold[FOLD_TAGA_LSB+:`LFE_FOLD_TAGA_W], lk_fold[FOLD_TAGB_LSB+:`LFE_FOLD_TAGB_W], 1'b0}
   );
 
   // TRAINING REQUEST
@@ -121,12 +128,17 @@ module lfe_itt (
   end
 
   wire req_bank = req_pc_reg[BANK_BIT];
-  wire [ROW_W-1:0] req_row = row_hash(req_pc_reg[21:6], req_fold_reg[0+:`LFE_FOLD_IDX_W]);
+  wire [SET_W-1:0] req_set = set_hash(
+      {req_pc_reg[21:6], req_pc_reg[4:1]}, req_fold_reg[0+:`LFE_FOLD_IDX_W]
+  );
   wire [TAG_W-1:0] req_tag = tag_hash(
       req_pc_reg[39:22],
-      req_pc_reg[4:1],
-      req_fold_reg[`LFE_FOLD_IDX_W+:`LFE_FOLD_TAGA_W],
-      req_fold_reg[`LFE_FOLD_IDX_W+`LFE_FOLD_TAGA_W+:`LFE_FOLD_TAGB_W]
+      {req_pc_reg[12:6], req_pc_reg[4:1]},
+      {
+        req_fold_reg[`LFE_FOLD_IDX_W+:`LFE_FOLD_TAGA_W],
+        req_fold_reg[`LFE_FOLD_IDX_W+`LFE_FOLD_TAGA_W+:`LFE_FOLD_TAGB_W],
+        1'b0
+      }
   );
 
   // TRAINING QUEUE
@@ -134,7 +146,7 @@ module lfe_itt (
   reg [QPTR_W-1:0] q_head_reg;
   reg [QPTR_W-1:0] q_tail_reg;
   reg q_bank_reg[0:QUEUE-1];
-  reg [ROW_W-1:0] q_row_reg[0:QUEUE-1];
+  reg [SET_W-1:0] q_set_reg[0:QUEUE-1];
   reg [TAG_W-1:0] q_tag_reg[0:QUEUE-1];
   reg [TARGET_W-1:0] q_target_reg[0:QUEUE-1];
   reg q_hit_reg[0:QUEUE-1];  // the P1 lookup hit
@@ -166,7 +178,7 @@ module lfe_itt (
   always @(posedge clk) begin
     if (q_push) begin
       q_bank_reg[q_tail_reg]   <= req_bank;
-      q_row_reg[q_tail_reg]    <= req_row;
+      q_set_reg[q_tail_reg]    <= req_set;
       q_tag_reg[q_tail_reg]    <= req_tag;
       q_target_reg[q_tail_reg] <= req_target_reg;
       q_hit_reg[q_tail_reg]    <= req_hit_reg;
@@ -174,16 +186,16 @@ module lfe_itt (
   end
 
   wire head_bank = q_bank_reg[q_head_reg];
-  wire [ROW_W-1:0] head_row = q_row_reg[q_head_reg];
+  wire [SET_W-1:0] head_set = q_set_reg[q_head_reg];
 
   // TRAINING PIPELINE
-  // read: the queue head reads its entry; mod: the entry is updated from the read data;
-  // write: a changed entry waits in a two-entry buffer until its bank is free. A read waits
-  // while an update of the same entry is in mod or in the buffer, and while the buffer could
-  // not take its result.
+  // read: the queue head reads its set; mod: one way is updated from the read data; write:
+  // a changed row waits in a two-row buffer until its bank is free. A read waits while an
+  // update of the same set is in mod or in the buffer, and while the buffer could not take
+  // its result.
   reg mod_valid_reg;
   reg mod_bank_reg;
-  reg [ROW_W-1:0] mod_row_reg;
+  reg [SET_W-1:0] mod_set_reg;
   reg [TAG_W-1:0] mod_tag_reg;
   reg [TARGET_W-1:0] mod_target_reg;
   reg mod_hit_reg;
@@ -192,17 +204,19 @@ module lfe_itt (
   reg wbuf_head_reg;
   reg wbuf_tail_reg;
   reg wbuf_bank_reg[0:WBUF-1];
-  reg [ROW_W-1:0] wbuf_row_reg[0:WBUF-1];
-  reg [ENTRY_W-1:0] wbuf_data_reg[0:WBUF-1];
+  reg [SET_W-1:0] wbuf_set_reg[0:WBUF-1];
+  reg [WAY_W-1:0] wbuf_way_reg[0:WBUF-1];
+  reg [ROW_W-1:0] wbuf_data_reg[0:WBUF-1];
 
   wire wr_want = wbuf_valid_reg[wbuf_head_reg];
   wire wr_bank = wbuf_bank_reg[wbuf_head_reg];
-  wire [ROW_W-1:0] wr_row = wbuf_row_reg[wbuf_head_reg];
-  wire [ENTRY_W-1:0] wr_data = wbuf_data_reg[wbuf_head_reg];
+  wire [SET_W-1:0] wr_set = wbuf_set_reg[wbuf_head_reg];
+  wire [WAY_W-1:0] wr_way = wbuf_way_reg[wbuf_head_reg];
+  wire [ROW_W-1:0] wr_data = wbuf_data_reg[wbuf_head_reg];
 
-  wire rd_hazard = (mod_valid_reg && mod_bank_reg == head_bank && mod_row_reg == head_row) ||
-      (wbuf_valid_reg[0] && wbuf_bank_reg[0] == head_bank && wbuf_row_reg[0] == head_row) ||
-      (wbuf_valid_reg[1] && wbuf_bank_reg[1] == head_bank && wbuf_row_reg[1] == head_row);
+  wire rd_hazard = (mod_valid_reg && mod_bank_reg == head_bank && mod_set_reg == head_set) ||
+      (wbuf_valid_reg[0] && wbuf_bank_reg[0] == head_bank && wbuf_set_reg[0] == head_set) ||
+      (wbuf_valid_reg[1] && wbuf_bank_reg[1] == head_bank && wbuf_set_reg[1] == head_set);
   wire rd_room = !(&wbuf_valid_reg) && !(mod_valid_reg && (|wbuf_valid_reg));
   wire rd_want = (q_count_reg != {QCNT_W{1'b0}}) && !rd_hazard && rd_room;
   wire rd_bank = head_bank;
@@ -232,7 +246,7 @@ module lfe_itt (
   );
 
   // ARRAYS
-  wire [ENTRY_W-1:0] bank_rdata[0:1];
+  wire [ROW_W-1:0] bank_rdata[0:1];
 
   genvar bank;
   generate
@@ -243,27 +257,29 @@ module lfe_itt (
       wire rd_access = rd_grant && (rd_bank == BANK_ID);
 
       lfe_ram_1rw #(
-          .DEPTH(BANK_ROWS),
-          .WIDTH(ENTRY_W),
-          .MACRO("fakeram7_256x34")
+          .DEPTH(SETS),
+          .WIDTH(ROW_W),
+          .MACRO("fakeram7_64x256")
       ) u_ram (
           .clk  (clk),
           .ce   (lk_access || wr_access || rd_access),
           .we   (wr_access),
-          .addr (lk_access ? lk_row : wr_access ? wr_row : head_row),
+          .addr (lk_access ? lk_set : wr_access ? wr_set : head_set),
           .wdata(wr_data),
           .rdata(bank_rdata[bank])
       );
     end
   endgenerate
 
-  // VALID BITS
+  // VALID AND RECENT BITS
   // A valid bit is set one cycle after its write, to keep the late grant off the 512 enables.
   // No read sees the gap, because a lookup of the entry reaches P0 and a training read of it
-  // reaches mod two cycles after the write at the earliest.
+  // reaches mod two cycles after the write at the earliest. The recent bits of a set mark the
+  // ways that training matched or filled lately.
   reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES-1:0] recent_reg;
   reg set_valid_reg;
-  reg [ROW_W:0] set_entry_reg;  // {bank, row}
+  reg [SET_W+WAY_W:0] set_entry_reg;  // {bank, set, way}
 
   always @(posedge clk) begin
     if (!rst_n) set_valid_reg <= 1'b0;
@@ -271,7 +287,7 @@ module lfe_itt (
   end
 
   always @(posedge clk) begin
-    set_entry_reg <= {wr_bank, wr_row};
+    set_entry_reg <= {wr_bank, wr_set, wr_way};
   end
 
   always @(posedge clk) begin
@@ -280,22 +296,37 @@ module lfe_itt (
   end
 
   // P0 COMPARE
-  reg [ROW_W-1:0] p0_row_reg;
+  reg [SET_W-1:0] p0_set_reg;
   reg [TAG_W-1:0] p0_tag_reg;
 
   always @(posedge clk) begin
     if (lk_valid) begin
-      p0_row_reg <= lk_row;
+      p0_set_reg <= lk_set;
       p0_tag_reg <= lk_tag;
     end
   end
 
-  wire [TARGET_W-1:0] p0_target = bank_rdata[p0_bank][E_TARGET_LSB+:TARGET_W];
+  wire [ROW_W-1:0] p0_row = bank_rdata[p0_bank];
+  wire [WAYS-1:0] p0_valid = valid_reg[{p0_bank, p0_set_reg, {WAY_W{1'b0}}}+:WAYS];
+  reg [WAYS-1:0] p0_way_hit;
+  reg [TARGET_W-1:0] p0_target;
+  integer pw;
+
   // An entry predicts once its target has been seen twice, so a fresh entry of a return that
-  // the stack got wrong once does not replace the stack's prediction.
-  wire p0_hit = valid_reg[{p0_bank, p0_row_reg}] &&
-      (bank_rdata[p0_bank][E_TAG_LSB+:TAG_W] == p0_tag_reg) &&
-      (bank_rdata[p0_bank][E_CONF_LSB+:CONF_W] != CONF_ZERO);
+  // the stack got wrong once does not replace the stack's prediction. Training never leaves
+  // two ways of a set with one tag, so the target is an OR of the hitting ways.
+  always @* begin
+    p0_target = {TARGET_W{1'b0}};
+    for (pw = 0; pw < WAYS; pw = pw + 1) begin
+      p0_way_hit[pw] = p0_valid[pw] &&
+          (p0_row[pw*ENTRY_W+E_TAG_LSB+:TAG_W] == p0_tag_reg) &&
+          (p0_row[pw*ENTRY_W+E_CONF_LSB+:CONF_W] != CONF_ZERO);
+      p0_target = p0_target |
+          ({TARGET_W{p0_way_hit[pw]}} & p0_row[pw*ENTRY_W+E_TARGET_LSB+:TARGET_W]);
+    end
+  end
+
+  wire p0_hit = |p0_way_hit;
 
   // P1 REGISTERS
   reg p1_hit_reg;
@@ -317,14 +348,45 @@ module lfe_itt (
   assign p1_target = {{(VA_W - TARGET_W - 1) {p1_target_reg[TARGET_W-1]}}, p1_target_reg, 1'b0};
   assign p1_meta = p1_hit_reg;
 
-  // ENTRY UPDATE
-  wire [ENTRY_W-1:0] old_entry = bank_rdata[mod_bank_reg];
-  wire old_valid = valid_reg[{mod_bank_reg, mod_row_reg}];
+  // WAY CHOICE
+  // A matching way is updated. Otherwise the victim is the lowest empty way, else the lowest
+  // way with no confidence left, else the lowest way that is not recent.
+  wire [ROW_W-1:0] old_row = bank_rdata[mod_bank_reg];
+  wire [WAYS-1:0] old_valid = valid_reg[{mod_bank_reg, mod_set_reg, {WAY_W{1'b0}}}+:WAYS];
+  wire [WAYS-1:0] old_recent = recent_reg[{mod_bank_reg, mod_set_reg, {WAY_W{1'b0}}}+:WAYS];
+  reg [WAYS-1:0] old_match;
+  reg [WAYS-1:0] old_spent;  // valid with confidence 0
+  integer mw;
+
+  always @* begin
+    for (mw = 0; mw < WAYS; mw = mw + 1) begin
+      old_match[mw] = old_valid[mw] && (old_row[mw*ENTRY_W+E_TAG_LSB+:TAG_W] == mod_tag_reg);
+      old_spent[mw] = old_valid[mw] && (old_row[mw*ENTRY_W+E_CONF_LSB+:CONF_W] == CONF_ZERO);
+    end
+  end
+
+  wire [WAYS-1:0] empty = ~old_valid;
+  wire [WAYS-1:0] stale = ~old_recent;
+  wire [WAYS-1:0] candidates = (|old_match) ? old_match : (|empty) ? empty :
+      (|old_spent) ? old_spent : (|stale) ? stale : {WAYS{1'b1}};
+  reg [WAY_W-1:0] way;
+  integer cw;
+
+  always @* begin
+    way = {WAY_W{1'b0}};
+    for (cw = WAYS - 1; cw >= 0; cw = cw - 1) begin
+      if (candidates[cw]) way = cw[WAY_W-1:0];
+    end
+  end
+
+  wire any_match = |old_match;
+  wire [ENTRY_W-1:0] old_entry = old_row[way*ENTRY_W+:ENTRY_W];
+  wire way_valid = old_valid[way];
   wire [TAG_W-1:0] old_tag = old_entry[E_TAG_LSB+:TAG_W];
   wire [CONF_W-1:0] old_conf = old_entry[E_CONF_LSB+:CONF_W];
   wire [TARGET_W-1:0] old_target = old_entry[E_TARGET_LSB+:TARGET_W];
-  wire old_match = old_valid && (old_tag == mod_tag_reg);
 
+  // ENTRY UPDATE
   reg new_write;
   reg [CONF_W-1:0] new_conf;
   reg [TARGET_W-1:0] new_target;
@@ -335,7 +397,7 @@ module lfe_itt (
     new_write  = 1'b0;
     new_conf   = CONF_ZERO;
     new_target = mod_target_reg;
-    if (old_match) begin
+    if (any_match) begin
       if (old_target == mod_target_reg) begin
         new_write = old_conf != CONF_MAX;
         new_conf  = (old_conf == CONF_MAX) ? CONF_MAX : old_conf + CONF_ONE;
@@ -348,14 +410,30 @@ module lfe_itt (
       end
     end else if (!mod_hit_reg) begin
       new_write = 1'b1;
-      if (old_valid && old_conf != CONF_ZERO) begin
+      if (way_valid && old_conf != CONF_ZERO) begin
         new_conf   = old_conf - CONF_ONE;
         new_target = old_target;
       end
     end
   end
 
-  wire [TAG_W-1:0] new_tag = (old_match || !old_valid || old_conf == CONF_ZERO) ? mod_tag_reg : old_tag;
+  wire fill = !any_match && !mod_hit_reg && (!way_valid || old_conf == CONF_ZERO);
+  wire [TAG_W-1:0] new_tag = (any_match || fill) ? mod_tag_reg : old_tag;
+  wire [ENTRY_W-1:0] new_entry = {new_conf, new_tag, new_target};
+  reg [ROW_W-1:0] new_row;
+  integer rw;
+
+  always @* begin
+    new_row = old_row;
+    for (rw = 0; rw < WAYS; rw = rw + 1) begin
+      if (way == rw[WAY_W-1:0]) new_row[rw*ENTRY_W+:ENTRY_W] = new_entry;
+    end
+  end
+
+  // The used way is marked recent, and when every way would be marked only it stays marked.
+  wire [WAYS-1:0] touched = {{(WAYS - 1) {1'b0}}, 1'b1} << way;
+  wire [WAYS-1:0] marked = old_recent | touched;
+  wire [WAYS-1:0] recent_new = (&marked) ? touched : marked;
 
   // PIPELINE STATE
   assign q_pop = rd_grant;
@@ -380,11 +458,19 @@ module lfe_itt (
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      recent_reg <= {ENTRIES{1'b0}};
+    end else if (mod_valid_reg && (any_match || fill)) begin
+      recent_reg[{mod_bank_reg, mod_set_reg, {WAY_W{1'b0}}}+:WAYS] <= recent_new;
+    end
+  end
+
   // The mod fields load in every cycle and are used only with mod_valid_reg, so the late
   // grant drives no enable.
   always @(posedge clk) begin
     mod_bank_reg   <= head_bank;
-    mod_row_reg    <= head_row;
+    mod_set_reg    <= head_set;
     mod_tag_reg    <= q_tag_reg[q_head_reg];
     mod_target_reg <= q_target_reg[q_head_reg];
     mod_hit_reg    <= q_hit_reg[q_head_reg];
@@ -393,8 +479,9 @@ module lfe_itt (
   always @(posedge clk) begin
     if (wbuf_push) begin
       wbuf_bank_reg[wbuf_tail_reg] <= mod_bank_reg;
-      wbuf_row_reg[wbuf_tail_reg]  <= mod_row_reg;
-      wbuf_data_reg[wbuf_tail_reg] <= {new_conf, new_tag, new_target};
+      wbuf_set_reg[wbuf_tail_reg]  <= mod_set_reg;
+      wbuf_way_reg[wbuf_tail_reg]  <= way;
+      wbuf_data_reg[wbuf_tail_reg] <= new_row;
     end
   end
 

@@ -390,7 +390,7 @@ module lfe_bpu_tb;
   longint unsigned trace_indirect_seen;
   longint unsigned trace_indirect_missed;
   va_t itt_context[string];
-  string itt_rows[string];
+  string itt_sets[string][$];
 
   // back-end corrections after warm-up by instruction, and decode corrections
   int unsigned missed_at[string];
@@ -948,13 +948,15 @@ module lfe_bpu_tb;
   endfunction
 
   // The limit holds only when every context of the warm program has an ITT entry of its own,
-  // so two contexts that share a row are a fault of the stimulus.
+  // so a fifth context in one four-way set is a fault of the stimulus.
   function automatic void check_itt_entry(va_t a, logic [31:0] hist, va_t target);
     logic [9:0] fi = '0;
     logic [8:0] fa = '0;
     logic [7:0] fb = '0;
-    logic [7:0] row;
-    logic [17:0] tag;
+    logic [19:0] address = {a[21:6], a[4:1]};
+    logic [17:0] folds;
+    logic [5:0] set;
+    logic [13:0] tag;
     string place;
     string owner;
     for (int i = 0; i < 32; i++) begin
@@ -962,15 +964,20 @@ module lfe_bpu_tb;
       fa[i%9]  ^= hist[i];
       fb[i%8]  ^= hist[i];
     end
-    row = a[13:6] ^ a[21:14] ^ fi[7:0] ^ {6'b0, fi[9:8]};
-    tag = a[39:22] ^ {fa, fb, 1'b0} ^ {14'b0, a[4:1]};
-    place = $sformatf("bank %0d row %0d", a[5], row);
+    folds = {fa, fb, 1'b0};
+    set = address[5:0] ^ address[11:6] ^ address[17:12] ^ {4'b0, address[19:18]} ^ fi[5:0] ^
+        {2'b0, fi[9:6]};
+    tag = a[35:22] ^ {10'b0, a[39:36]} ^ folds[13:0] ^ {10'b0, folds[17:14]} ^
+        {3'b0, a[12:6], a[4:1]};
+    place = $sformatf("bank %0d set %0d", a[5], set);
     owner = $sformatf("tag %h target %h", tag, target);
-    if (itt_rows.exists(place) && itt_rows[place] != owner) begin
-      fail("stimulus", $sformatf(
-           "ITT %s holds %s and %s (block %h history %h)", place, itt_rows[place], owner, a, hist));
+    foreach (itt_sets[place][i]) if (itt_sets[place][i] == owner) return;
+    itt_sets[place].push_back(owner);
+    if (itt_sets[place].size() > 4) begin
+      string held = "";
+      foreach (itt_sets[place][i]) held = {held, i == 0 ? "" : ", ", itt_sets[place][i]};
+      fail("stimulus", $sformatf("ITT %s holds %s (block %h history %h)", place, held, a, hist));
     end
-    itt_rows[place] = owner;
   endfunction
 
   // An indirect jump's prediction is the next PC of its block as written, so a jump that is

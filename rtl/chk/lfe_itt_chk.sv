@@ -13,6 +13,7 @@ module lfe_itt_chk (
     input logic       rd_hazard,
     input logic       mod_valid_reg,
     input logic       new_write,
+    input logic [3:0] old_match,
     input logic [1:0] wbuf_valid_reg,
     input logic       wbuf_head_reg,
     input logic       wbuf_tail_reg,
@@ -33,6 +34,10 @@ module lfe_itt_chk (
       (wbuf_valid_reg == 2'b00 || wbuf_valid_reg == 2'b11) ? wbuf_head_reg == wbuf_tail_reg :
       wbuf_valid_reg[wbuf_head_reg] && wbuf_tail_reg != wbuf_head_reg)
   else $error("itt: write buffer head is not its oldest entry");
+
+  a_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) mod_valid_reg |-> $onehot0(old_match))
+  else $error("itt: two ways of a set hold the same tag");
 
   a_read_order :
   assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> !rd_hazard)

@@ -48,8 +48,8 @@ These work and are tested:
   At redirects, decode redirects, trace name-mismatch repairs, ordered commit and training.
 - A two-stage predictor: next-PC select with a 64-entry micro-BTB (a taken branch costs no
   bubble, and back-to-back trace blocks none either), then a 4,096-entry 4-way main BTB with a
-  512-entry indirect target table, a TAGE predictor (bimodal base and six tagged tables, three
-  predictions per block) and a 32-entry return stack with a 64-entry speculative buffer and a
+  512-entry four-way indirect target table, a TAGE predictor (bimodal base and six tagged tables,
+  three predictions per block) and a 32-entry return stack with a 64-entry speculative buffer and a
   checkpoint in every FTQ entry. P1 overrides the micro-BTB with one bubble. A block applies
   up to three pushes of embedded calls and its exit's action, the micro-BTB carries each block's
   return-stack summary, and history folds and the return stack are repaired exactly at every
@@ -234,7 +234,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `rand_3_tctoggle`: the run fails because no redirect bound was checked, since its seed holds rename ready in only 40 % of the cycles and no redirect of the run had rename ready from the redirect to its first micro-op (the same run checked 2 of about 440 before the testbench's random streams changed); every other check of the run passes.
 - `tc_callloop_tcoff`: the hot phase of `tccall` takes 385 P1 overrides against its limit of 110, because with `TC_DISABLE` set the loop that calls one leaf function twice in a row overrides about once per iteration with a P1 block that misses one or both calls; its 32-byte window holds six transfers, more than the four that the main BTB keeps for a window, which is the probable cause and is not proven.
 - `bpu-embedded_calls`: the run never holds 64 or more live return-stack pushes (it stays below 33), so its cover for a repair with a full speculative buffer fails; every history and return-stack check of the run passes.
-- `bpu-itt_trace_exits-1`: every seed tried puts two indirect-jump contexts in one row of the direct-mapped ITT, which cannot keep both, so the testbench flags the shared rows and 83 of every 1,000 indirect jumps after warm-up are missed (182 at trace exits) against the case's limit of 20.
 - `hash-loop-exits`: hash mispredicts about 4,000 more conditional branches than the model predictor, nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe` 2,580 against 214, `0x800000ec` 991 against 232, `0x80000374` 897 against 75); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
 - `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (165 on list, 7,669 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
 - `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp).
