@@ -187,7 +187,7 @@ as black boxes.
 | lfe_ubtb (next-PC part) | 75,529 | 561.8 | 16.2 | 24,287 | 49.9 % | 0 |
 | lfe_ras (next-PC part) | 118,143 | 147.2 | 41.9 | 36,048 | 51.7 % | 0 |
 | lfe_btb (next-PC part) | 17,252 | 361.4 | 32.5 | 54,874 | 46.4 % | 8 |
-| lfe_itt (next-PC part) | 6,114 | 1153.2 | 24.2 | 5,143 | 47.8 % | 4 |
+| lfe_itt (next-PC part) | 10,566 | 828.2 | 25.4 | 10,056 | 46.5 % | 2 |
 | lfe_tage (next-PC part) | 42,647 | 803.5 | 12.5 | 23,868 | 47.7 % | 28 |
 | lfe_npc_p1 (next-PC part) | 1,675 | 160.2 | 70.0 | 448 | 72.3 % | 0 |
 | lfe_npc_glue (next-PC glue) | 62,494 | 201.1 | 32.2 | 20,416 | 38.2 % | 0 |
