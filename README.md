@@ -48,8 +48,8 @@ These work and are tested:
   At redirects, decode redirects, trace name-mismatch repairs, ordered commit and training.
 - A two-stage predictor: next-PC select with a 64-entry micro-BTB (a taken branch costs no
   bubble, and back-to-back trace blocks none either), then a 4,096-entry 4-way main BTB with a
-  512-entry indirect target table, a TAGE predictor (bimodal base and six tagged tables, three
-  predictions per block) and a 32-entry return stack with a 64-entry speculative buffer and a
+  512-entry four-way indirect target table, a TAGE predictor (bimodal base and six tagged tables,
+  three predictions per block) and a 32-entry return stack with a 64-entry speculative buffer and a
   checkpoint in every FTQ entry. P1 overrides the micro-BTB with one bubble. A block applies
   up to three pushes of embedded calls and its exit's action, the micro-BTB carries each block's
   return-stack summary, and history folds and the return stack are repaired exactly at every
@@ -189,7 +189,7 @@ as black boxes.
 | lfe_ubtb (next-PC part) | 75,529 | 561.8 | 16.2 | 24,287 | 49.9 % | 0 |
 | lfe_ras (next-PC part) | 118,143 | 147.2 | 41.9 | 36,048 | 51.7 % | 0 |
 | lfe_btb (next-PC part) | 19,687 | 241.0 | 29.9 | 55,623 | 46.2 % | 8 |
-| lfe_itt (next-PC part) | 6,114 | 1153.2 | 24.2 | 5,143 | 47.8 % | 4 |
+| lfe_itt (next-PC part) | 10,566 | 828.2 | 25.4 | 10,056 | 46.5 % | 2 |
 | lfe_tage (next-PC part) | 42,647 | 803.5 | 12.5 | 23,868 | 47.7 % | 28 |
 | lfe_npc_p1 (next-PC part) | 1,675 | 160.2 | 70.0 | 448 | 72.3 % | 0 |
 | lfe_npc_glue (next-PC glue) | 62,494 | 201.1 | 32.2 | 20,416 | 38.2 % | 0 |
@@ -258,9 +258,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `rand_61_tctoggle`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (1 of 101 checked redirects, at cycle 8198 to `0x40000000` after 44 cycles against a bound of 41).
 - `rand_62_tctoggle`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (1 of 123 checked redirects, at cycle 7625 to `0x800004f4` after 29 cycles against a bound of 27).
 - `rand_63_tctoggle`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (1 of 102 checked redirects, at cycle 22231 to `0x80000fd0` after 35 cycles against a bound of 29).
-- `itt_trace_exits`: this predictor-testbench case is not in the run list, because every seed tried puts two indirect-jump contexts in one ITT row, so the trace-exit target limit cannot be judged until its program avoids row sharing.
-- `bpu-learn_phases-2`: seed 2 of the predictor-testbench case `learn_phases` fails with 390 mispredictions at `0x8007e03c`, about 40 per thousand blocks against the case's limit of 10, and the cause is not found.
-- `bpu-learn_phases-3`: seed 3 of the same case fails with 401 mispredictions at `0x8007e03c`, about 40 per thousand blocks against the limit of 10, and the cause is not found.
 - `hash-loop-exits`: hash mispredicts about 4,000 more conditional branches than the model predictor, nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe` 2,580 against 214, `0x800000ec` 991 against 232, `0x80000374` 897 against 75); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
 - `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (165 on list, 7,669 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
 - `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp).
