@@ -514,6 +514,27 @@ cycles whenever such an event is accepted between the redirect and the first mic
 The bound holds when the FTQ is not full of entries older than the redirect point and the
 walker and L2 answer within bounded time.
 
+Requests held across the redirect
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every walk and read that the front end has in flight when a back-end redirect is sampled belongs
+to the squashed path. No new request for a squashed block is made in the cycle of the redirect
+or later, and a fill buffer whose read is not yet valid on AR is freed without a read. A request
+that its port cannot withdraw still holds its resource, and the first block's own requests wait
+for it. Each of the following terms is then added to the bound. They count from the edge at
+which the redirect is sampled, and apply only to requests for pages and lines outside the first
+block.
+
+* A walk that is valid on the walker port or accepted and not yet answered at the redirect adds
+  the cycles to its response.
+* A read with ``ARVALID`` high at the redirect adds the cycles to its ``ARREADY``.
+* When four reads are in flight at the redirect, the cycles to the first last beat among them
+  are added, plus 3. A read is in flight from the first cycle in which its ``ARVALID`` is high
+  to its last beat.
+
+A walk or read in flight for a page or line of the first block serves that block, and its
+latency already counts as the latency of the first block's own miss.
+
 Commit port
 -----------
 
@@ -578,8 +599,9 @@ fill, and the needed half is forwarded as soon as it arrives. A fill that ended 
 the next lookup of its line with an access fault and is then freed. It is also freed by a
 redirect, or reused for a new miss when every buffer is busy (a wrong-path error that nobody
 looks up again must not hold a buffer), in which case a later lookup of that line misses and
-fetches it again. A buffer allocated in the same cycle in which fence.i, or an invalidation of
-its line, is accepted starts stale. A stale fill that ends in error is retired without an
+fetches it again. A back-end redirect frees every buffer whose read is not yet valid on AR,
+demand and prefetch fills alike. A buffer allocated in the same cycle in which fence.i, or an
+invalidation of its line, is accepted starts stale. A stale fill that ends in error is retired without an
 answer.
 
 The I-cache also reads lines ahead of fetch for blocks waiting in the FTQ (prefetch fills).
@@ -593,7 +615,7 @@ for both kinds together.
   left for a demand miss.
 * A prefetch fill is stale under exactly the rules of a demand fill (fence.i, or an
   invalidation of its line, accepted in or after its allocation cycle). A redirect does not
-  cancel a prefetch fill, which completes and installs.
+  cancel a prefetch fill whose read is valid on AR, which completes and installs.
 * A prefetch fill that ends in error installs nothing and answers no lookup. Its buffer is freed
   after its last beat, and the next lookup of the line misses and issues a demand read.
 * ``ARVALID`` is low in a cycle only when every buffer allocated in an earlier cycle has issued
