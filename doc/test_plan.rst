@@ -298,15 +298,31 @@ programs once, the directed runs, and one run from a random two-state start
 (``loops_random_start``) in the second simulator. The reference model checks the four
 invariants of the specification: the delivered correct-path stream equals Spike's committed
 stream, no hit returns stale bytes, the history after every named redirect equals the correct
-path's, and every redirect yields its first micro-op within the bound. For the bound, only the
-fills and walks that the first block waits on earn an allowance. These are the fills of its own
-physical lines and the walks of its own pages, for the target's window and, when the first
-instruction straddles into it, the next window. The testbench translates the target through the
-program's page tables with the privilege and ``satp`` sent with the redirect, and it matches
-fills by line address on the AR channel and walks by VPN on the walker port. A delay caused by
-any other fill or walk therefore fails the check. A matching fill or walk that is still open
-when the first micro-op transfers counts with the latency it has reached, because the I-cache
-forwards the first beat of a fill before the last one arrives.
+path's, and every redirect yields its first micro-op within the bound.
+
+For the bound, the fills and walks of the first block earn the miss allowance. These are the
+fills of its own physical lines and the walks of its own pages, for the target's window and,
+when the first instruction straddles into it, the next window. The testbench translates the
+target through the program's page tables with the privilege and ``satp`` sent with the
+redirect, and it matches fills by line address on the AR channel and walks by VPN on the walker
+port. A matching fill or walk that is still open when the first micro-op transfers counts with
+the latency it has reached, because the I-cache forwards the first beat of a fill before the
+last one arrives.
+
+Requests of the squashed path that are held at the redirect add the terms of the
+specification's "Requests held across the redirect", and only when they are for other pages and
+lines. The testbench samples them at the redirect edge, after that edge's own handshakes:
+
+* A walk valid on the walker port, or accepted and not yet answered, adds the cycles to its
+  response.
+* A read with ``ARVALID`` high adds the cycles to its ``ARREADY``.
+* When four reads are in flight, none of them for a line of the first block, the cycles to the
+  first last beat among them are added, plus 3. A read is in flight from its first ``ARVALID``
+  cycle up to and including its last beat.
+
+A held request that is still open when the first micro-op transfers counts with the cycles it
+has reached. A request that becomes valid after the redirect earns nothing, because the front
+end makes no new request for a squashed block. Any other delay fails the check.
 Every run also prints cover counts, taken from the ports, of the situations that the directed
 runs aim at, and a run can require some of them to be non-zero.
 
@@ -624,25 +640,25 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 3     50 %        off  on      yes            16,406        pass
 4     50 %        on   off     no             9,758         pass
 5     70 %        off  off     no             11,685        pass
-6     30 %        on   on      yes            24,411        both fail
+6     30 %        on   on      yes            24,411        pass
 7     70 %        off  on      no             19,423        pass
 8     50 %        on   on      no             8,434         pass
 9     90 %        off  on      yes            20,257        pass
 10    30 %        on   off     no             10,101        pass
 11    90 %        off  off     no             9,705         pass
-12    90 %        on   off     yes            15,704        both fail
+12    90 %        on   off     yes            15,704        plain fail
 13    70 %        on   off     no             14,154        pass
 14    30 %        off  off     no             11,475        pass
 15    50 %        on   off     yes            6,629         pass
-16    70 %        on   on      no             12,223        plain fail
+16    70 %        on   on      no             12,223        pass
 17    90 %        off  off     no             11,309        pass
 18    50 %        on   on      yes            21,183        both fail
 19    30 %        off  off     no             16,974        plain fail
 20    50 %        on   off     no             12,319        pass
-21    50 %        on   on      yes            17,033        toggled fail
+21    50 %        on   on      yes            17,033        pass
 22    50 %        on   off     no             14,255        plain fail
-23    70 %        off  on      no             25,511        plain fail
-24    90 %        off  on      yes            17,532        plain fail
+23    70 %        off  on      no             25,511        pass
+24    90 %        off  on      yes            17,532        pass
 25    90 %        off  off     no             6,897         pass
 26    50 %        off  on      no             24,479        pass
 27    90 %        off  off     yes            14,634        pass
@@ -660,10 +676,10 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 39    50 %        on   on      yes            15,976        pass
 40    90 %        off  off     no             30,530        pass
 41    90 %        on   off     no             9,202         pass
-42    30 %        on   on      yes            12,507        both fail
+42    30 %        on   on      yes            12,507        pass
 43    30 %        on   off     no             6,484         pass
 44    90 %        off  off     no             10,221        pass
-45    70 %        on   on      yes            14,666        toggled fail
+45    70 %        on   on      yes            14,666        pass
 46    30 %        on   off     no             20,645        pass
 47    70 %        on   off     no             19,953        pass
 48    70 %        on   off     yes            19,787        pass
@@ -675,11 +691,11 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 54    50 %        on   on      yes            17,427        pass
 55    30 %        off  on      no             20,107        pass
 56    30 %        on   off     no             24,419        pass
-57    30 %        on   off     yes            15,536        toggled fail
+57    30 %        on   off     yes            15,536        pass
 58    50 %        on   off     no             13,260        pass
 59    50 %        on   off     no             9,413         pass
-60    70 %        on   on      yes            18,598        both fail
-61    90 %        on   on      no             12,327        toggled fail
+60    70 %        on   on      yes            18,598        pass
+61    90 %        on   on      no             12,327        pass
 62    50 %        on   off     no             9,949         toggled fail
 63    90 %        on   off     yes            19,116        toggled fail
 64    90 %        on   off     no             11,905        pass
@@ -696,20 +712,21 @@ was never executed. The FTQ now drops such records at the decode redirect, and `
 repeats the case in a directed run.
 
 With rename held ready after a share of the redirects, every random run checks the redirect
-bound, from 28 to 447 times, and the toggled run of seed 3 passes. Because only the first
-block's own fills and walks earn an allowance, 22 random runs, ``straddle_fault``,
-``straddle_fault_tctoggle`` and, in the second simulator, ``p_straddle_fault`` fail the bound. The first micro-op is held up in three ways:
+bound, from 28 to 447 times, and the toggled run of seed 3 passes. With the terms for requests
+held across the redirect, ``straddle_fault``, ``straddle_fault_tctoggle``, ``p_straddle_fault``
+and 14 random runs that used to miss the bound pass. Eight random runs still fail it:
+``rand_12``, ``rand_18``, ``rand_18_tctoggle``, ``rand_19``, ``rand_22`` and the toggled runs
+of seeds 36, 62 and 63. In each failing redirect no held request explains the wait. A read of a
+squashed line instead becomes valid on AR after the redirect, which the specification does not
+allow.
 
-* A walk of another page, requested on the wrong path before the redirect, is still
-  outstanding. The walker port carries one walk at a time, so the walk of the target's page
-  waits for its response.
-* Wrong-path fills hold all four fill buffers, and the read of the target's line waits for a
-  free buffer.
-* The read of the target's line waits on the AR channel behind reads of other lines
-  (``rand_18``).
+* With three reads already in flight, that read takes the last fill buffer, and the read of the
+  target's line waits for the first last beat (``rand_12``, ``rand_19``, ``rand_22`` and the
+  toggled runs of seeds 36, 62 and 63).
+* In ``rand_18`` and ``rand_18_tctoggle`` the read holds the AR channel, under a slow
+  ``ARREADY``, ahead of the read of the target's line.
 
-The bound of the specification counts none of these waits. Each failing run stays in its list
-and is named in the README's known issues.
+Each failing run stays in its list and is named in the README's known issues.
 
 Cover points
 ------------

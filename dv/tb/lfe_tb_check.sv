@@ -100,6 +100,21 @@ module lfe_tb_check #(
   bit source_known;
   bit from_trace;
 
+  // SQUASHED REQUESTS HELD ACROSS THE REDIRECT
+  bit walk_held;
+  bit [35:0] walk_held_vpn;
+  bit [3:0] walk_held_mode;
+  bit walk_held_answered;
+  longint unsigned walk_held_done;
+  bit read_held;
+  bit [63:0] read_held_line;
+  bit read_held_accepted;
+  longint unsigned read_held_done;
+  bit buffers_full;
+  bit [63:0] full_lines[$];  // lines of the reads in flight
+  bit full_beat_seen;
+  longint unsigned full_first_beat;
+
   // OUTPUT HOLD
   bit held = 0;
   bit redirect_seen = 0;
@@ -162,6 +177,11 @@ module lfe_tb_check #(
     return 0;
   endfunction
 
+  function automatic bit first_block_read_in(bit [63:0] lines[$]);
+    foreach (lines[i]) if (first_block_line(lines[i])) return 1;
+    return 0;
+  endfunction
+
   function automatic bit first_block_span(span_t s);
     return s.fill ? first_block_line(s.line) : first_block_page(s.vpn, s.mode);
   endfunction
@@ -178,6 +198,31 @@ module lfe_tb_check #(
     if (sfence_asid_valid && sfence_asid != w.asid) return 0;
     if (w.mode == `LFE_SATP_SV48) return sfence_addr[47:39] == w.vpn[35:27];
     return sfence_addr[38:30] == w.vpn[26:18];
+  endfunction
+
+  // Sampled after this edge's handshakes, so that a request accepted or answered at the
+  // redirect counts from here with zero cycles. A read whose last beat is at this edge is still
+  // in flight.
+  function automatic void note_held_requests();
+    bit beat_now = axi_rvalid && axi_rready && axi_rlast;
+
+    walk_held = walk_open || ptw_req_valid;
+    walk_held_vpn = walk_open ? walk_vpn : ptw_req_vpn;
+    walk_held_mode = walk_open ? walk_mode : ptw_req_mode;
+    walk_held_answered = 0;
+
+    read_held = axi_arvalid;
+    read_held_line = line_of(64'(axi_araddr));
+    read_held_accepted = axi_arready;
+    read_held_done = cycle;
+
+    full_lines.delete();
+    foreach (fill_open[i]) if (fill_open[i]) full_lines.push_back(fill_line[i]);
+    if (axi_arvalid && !axi_arready) full_lines.push_back(line_of(64'(axi_araddr)));
+    if (beat_now) full_lines.push_back(fill_line[axi_rid]);
+    buffers_full = full_lines.size() >= `LFE_IC_FILL_BUFS;
+    full_beat_seen = beat_now;
+    full_first_beat = cycle;
   endfunction
 
   task automatic finish_bound(longint unsigned now);
@@ -233,6 +278,18 @@ module lfe_tb_check #(
       quiet = 0;
     end
     if (straddle) allowance += 10;
+
+    // Squashed requests that the first block waits behind
+    if (walk_held && !first_block_page(walk_held_vpn, walk_held_mode)) begin
+      allowance += latency_since(redirect_edge, walk_held_answered ? walk_held_done : now, 0);
+    end
+    if (read_held && !first_block_line(read_held_line)) begin
+      allowance += latency_since(redirect_edge, read_held_accepted ? read_held_done : now, 0);
+    end
+    if (buffers_full && !first_block_read_in(full_lines)) begin
+      allowance += latency_since(redirect_edge, full_beat_seen ? full_first_beat : now, 3);
+    end
+
     if (!ready_throughout || older_entries >= `LFE_FTQ_DEPTH) return;
 
     board.bound_checked++;
@@ -282,6 +339,10 @@ module lfe_tb_check #(
       end
       ar_valid_seen = axi_arvalid && !axi_arready;
       if (axi_arvalid && axi_arready) begin
+        if (waiting && read_held && !read_held_accepted) begin
+          read_held_accepted = 1;
+          read_held_done = cycle;
+        end
         ar_waiting = 0;
         reads++;
         board.ar_unused[line_of(64'(axi_araddr))] = 1;
@@ -293,6 +354,10 @@ module lfe_tb_check #(
       if (axi_rvalid && axi_rready) begin
         if (axi_rresp != `LFE_AXI_RESP_OKAY) board.errored_line[fill_line[axi_rid]] = 1;
         if (axi_rlast) begin
+          if (waiting && buffers_full && !full_beat_seen) begin
+            full_beat_seen  = 1;
+            full_first_beat = cycle;
+          end
           spans.push_back('{start: fill_start[axi_rid], done: cycle, fill: 1,
                             line: fill_line[axi_rid], vpn: 0, mode: 0});
           fill_open[axi_rid] = 0;
@@ -322,6 +387,10 @@ module lfe_tb_check #(
         walk_mode = ptw_req_mode;
       end
       if (ptw_resp_valid) begin
+        if (waiting && walk_held && !walk_held_answered) begin
+          walk_held_answered = 1;
+          walk_held_done = cycle;
+        end
         spans.push_back('{start: walk_start, done: cycle, fill: 0, line: 0, vpn: walk_vpn,
                           mode: walk_mode});
         walk_open = 0;
@@ -416,6 +485,7 @@ module lfe_tb_check #(
         end
         first_lines.delete();
         add_first_lines();
+        note_held_requests();
         while (spans.size() != 0 && spans[0].done <= cycle) void'(spans.pop_front());
       end
 
