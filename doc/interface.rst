@@ -701,7 +701,7 @@ the same map.
    * - 0x68
      - ``IC_MISSES``
      - RO
-     - fill buffers allocated for demand misses
+     - demand reads accepted on AR
    * - 0x70
      - ``ITLB_MISSES``
      - RO

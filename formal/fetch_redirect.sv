@@ -254,6 +254,7 @@ module fetch_redirect (
       .miss_event     (),
       .access_event   (),
       .pf_issue_event (),
+      .demand_issue_event (),
       .pf_useful_event()
   );
 

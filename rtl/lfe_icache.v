@@ -72,6 +72,7 @@ module lfe_icache (
     output wire miss_event,
     output wire access_event,
     output wire pf_issue_event,
+    output wire demand_issue_event,
     output wire pf_useful_event
 );
 
@@ -371,7 +372,8 @@ module lfe_icache (
   endfunction
 
   // MISS ALLOCATION
-  wire demand_alloc = f1_active && !array_hit && !lk_busy && lk_free;
+  // The F1 block is squashed by a back-end redirect in the same cycle, and so is its miss.
+  wire demand_alloc = f1_active && !array_hit && !lk_busy && lk_free && !be_flush;
   wire [WAY_W-1:0] demand_way = pick_victim(f1_valid_ways, f1_plru, lk_way_taken);
 
   assign err_ack = resp_err;
@@ -553,7 +555,8 @@ module lfe_icache (
       .m_axi_rdata   (m_axi_rdata),
       .m_axi_rresp   (m_axi_rresp),
       .m_axi_rlast   (m_axi_rlast),
-      .pf_issue_event(pf_issue_event)
+      .pf_issue_event(pf_issue_event),
+      .demand_issue_event(demand_issue_event)
   );
 
 endmodule

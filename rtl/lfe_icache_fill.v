@@ -72,7 +72,8 @@ module lfe_icache_fill (
     input  wire                       m_axi_rlast,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output wire pf_issue_event
+    output wire pf_issue_event,
+    output wire demand_issue_event
 );
 
   localparam BUFS = `LFE_IC_FILL_BUFS;
@@ -267,8 +268,9 @@ module lfe_icache_fill (
   assign inst_kill = rst_n && !inst_hold && |(inst_first & victim_reg);
 
   // AR REGISTER
+  // A back-end redirect frees the buffers still waiting for AR, so none of them is loaded then.
   wire ar_open = !ar_valid_reg || m_axi_arready;
-  wire ar_from_wait = |ar_wait_reg;
+  wire ar_from_wait = (|ar_wait_reg) && !be_flush;
   wire ar_from_alloc = alloc_valid && !ar_from_wait;
   wire ar_load = ar_open && (ar_from_wait || alloc_valid);
 
@@ -347,6 +349,13 @@ module lfe_icache_fill (
           (busy_reg[next_index] && done[next_index] &&
            (stale_reg[next_index] || (be_flush && err_reg[next_index])))) begin
         busy_next[next_index] = 1'b0;
+      end
+
+      // A read not yet on AR at a back-end redirect is for a squashed block, and is dropped so
+      // that it cannot hold a buffer or the AR channel ahead of the new path.
+      if (be_flush && ar_wait_reg[next_index]) begin
+        busy_next[next_index] = 1'b0;
+        ar_wait_next[next_index] = 1'b0;
       end
 
       // A prefetch that ended in error is released after its last beat and answers no lookup.
@@ -459,5 +468,6 @@ module lfe_icache_fill (
   assign m_axi_arprot = {AR_PROT_INSTR, AR_PROT_NONSECURE, ar_privileged_reg};
   assign m_axi_rready = rst_n;
   assign pf_issue_event = m_axi_arvalid && m_axi_arready && ar_prefetch_reg;
+  assign demand_issue_event = m_axi_arvalid && m_axi_arready && !ar_prefetch_reg;
 
 endmodule

@@ -538,9 +538,13 @@ module lfe_top (
       .m_axi_rdata   (m_axi_rdata),
       .m_axi_rresp   (m_axi_rresp),
       .m_axi_rlast   (m_axi_rlast),
-      .miss_event    (ic_miss_event),
+      // The allocation pulse is watched only by the I-cache unit testbench.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .miss_event    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .access_event  (ic_access_event),
       .pf_issue_event(pf_issue_event),
+      .demand_issue_event(ic_miss_event),
       .pf_useful_event(pf_useful_event)
   );
 

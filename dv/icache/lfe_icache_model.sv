@@ -262,6 +262,7 @@ package lfe_icache_model_pkg;
     int install_wait;  // cycles left in which an install waits after a back-end flush
     bit prev_ar_wait;
     logic [47:0] prev_araddr;
+    longint ar_since;  // first cycle of the request now on AR
     logic [1:0] prev_arid;
     logic [14:0] prev_ar_fields;
     bit prev_rst_n;
@@ -571,6 +572,7 @@ package lfe_icache_model_pkg;
       if (o.be_flush === 1'b1) install_wait = 4;
       else if (o.req_valid === 1'b1 && o.req_ready === 1'b1) install_wait = 0;
       else if (install_wait > 0) install_wait--;
+      if (o.arvalid && !prev_ar_wait) ar_since = cycle;
       prev_ar_wait = o.arvalid && !o.arready;
       prev_araddr = o.araddr;
       prev_arid = o.arid;
@@ -1545,8 +1547,24 @@ package lfe_icache_model_pkg;
 
     // FLUSH
     function void on_flush(obs_t o);
+      bit on_ar_kept = 0;
       if (o.be_flush !== 1'b1) return;
       bump("flushes");
+      // A fill whose read is not on AR at a back-end flush is dropped without a read. Waiting
+      // reads go to AR before new ones, so the read on AR is the oldest waiting fill of its line
+      // allocated before that read became valid.
+      foreach (fills[i]) begin
+        if (fills[i].state == FillWaitAr) begin
+          if (o.arvalid === 1'b1 && o.arready !== 1'b1 && !on_ar_kept &&
+              line_t'(o.araddr[47:6]) == fills[i].line &&
+              fills[i].alloc < (prev_ar_wait ? ar_since : cycle)) begin
+            on_ar_kept = 1;
+          end else begin
+            fills[i].state = FillRetired;
+            bump("dropped_by_flush");
+          end
+        end
+      end
       foreach (fills[i]) begin
         if (fills[i].state == FillError) begin
           if (fills[i].done_cycle < cycle) begin

@@ -61,6 +61,7 @@ module lfe_icache_tb;
   logic                       pf_tlb_hit;
   logic [      `LFE_PA_W-1:0] pf_tlb_pa;
   logic                       pf_issue_event;
+  logic                       demand_issue_event;
   logic                       pf_useful_event;
 
   always #5 clk = ~clk;
@@ -117,6 +118,7 @@ module lfe_icache_tb;
       .miss_event    (miss_event),
       .access_event  (access_event),
       .pf_issue_event(pf_issue_event),
+      .demand_issue_event(demand_issue_event),
       .pf_useful_event(pf_useful_event)
   );
 
@@ -634,6 +636,9 @@ module lfe_icache_tb;
       model.step(o);
       update(o);
       last = o;
+      // every AR handshake is either a prefetch or a demand read
+      if (o.rst_n === 1'b1 && demand_issue_event !== (o.arvalid && o.arready && !pf_issue_event))
+        model.fail("demand_issue_event does not mark exactly the demand AR handshakes");
       if (directed && o.arvalid === 1'b1 && o.arready === 1'b1)
         reads.push_back('{int'(o.arid), line_t'(o.araddr[47:6]), int'(o.araddr[5]), 0, model.cycle,
                           o.pf_issue_event === 1'b1});
