@@ -231,31 +231,21 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-ratio`: after two rounds of changes the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`, accounting table below).
 - `lexer-miss-run`: `measure_lexer` takes 448,855 cycles (1.457 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule, the one kernel of the suite that drops; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
-- `straddle_fault`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (1 of 123 checked redirects, at cycle 1538 to `0x80202000` after 36 cycles against a bound of 27).
-- `straddle_fault_tctoggle`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (3 of 127 checked redirects fail, the first at cycle 2185 to `0x8000039a` after 35 cycles against a bound of 30).
+- `straddle_fault`: a wrong-path walk of another page is outstanding at the redirect, a wait that the specification's bound allows and the testbench check does not yet (1 of 123 checked redirects, at cycle 1510 to `0x80202000` after 33 cycles against 30, or 38 with the wait).
+- `straddle_fault_tctoggle`: a wrong-path walk of another page is outstanding at the redirect, a wait that the specification's bound allows and the testbench check does not yet (3 of 127 checked redirects fail, the first at cycle 2185 to `0x8000039a` after 35 cycles against 30, or 40 with the wait).
 - `p_straddle_fault`: in the second simulator, the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (3 of 135 checked redirects fail, the first at cycle 802 to `0x400003fe` after 31 cycles against a bound of 24).
-- `rand_6`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (3 of 162 checked redirects fail, the first at cycle 10114 to `0x80000442` after 128 cycles against a bound of 73).
-- `rand_6_tctoggle`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (2 of 153 checked redirects fail, the first at cycle 4442 to `0x80002218` after 153 cycles against a bound of 122).
-- `rand_12`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (4 of 98 checked redirects fail, the first at cycle 1682 to `0x80000160` after 108 cycles against a bound of 96).
-- `rand_12_tctoggle`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (2 of 95 checked redirects fail, the first at cycle 2759 to `0x80000040` after 147 cycles against a bound of 77).
-- `rand_16`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (1 of 132 checked redirects, at cycle 7440 to `0x40000000` after 49 cycles against a bound of 46).
-- `rand_18`: the redirect bound is missed because the read of the target's line waits on the AR channel behind reads of other lines (1 of 180 checked redirects, at cycle 5480 to `0x8000060c` after 44 cycles against a bound of 36).
-- `rand_18_tctoggle`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (2 of 157 checked redirects fail, the first at cycle 7080 to `0x8000233e` after 203 cycles against a bound of 169). In the second, the read of the target's line waits on the AR channel behind reads of other lines.
-- `rand_19`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (1 of 97 checked redirects, at cycle 6912 to `0x800000f0` after 37 cycles against a bound of 35).
-- `rand_21_tctoggle`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (1 of 166 checked redirects, at cycle 12858 to `0x80002100` after 50 cycles against a bound of 47).
-- `rand_22`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (1 of 83 checked redirects, at cycle 5766 to `0x8000027a` after 23 cycles against a bound of 21).
-- `rand_23`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (1 of 259 checked redirects, at cycle 9063 to `0x8000027c` after 19 cycles against a bound of 15).
-- `rand_24`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (1 of 155 checked redirects, at cycle 13877 to `0x40000000` after 48 cycles against a bound of 32).
-- `rand_36_tctoggle`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (1 of 139 checked redirects, at cycle 17894 to `0x80000490` after 62 cycles against a bound of 60).
-- `rand_42`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (3 of 101 checked redirects fail, the first at cycle 8280 to `0x40000000` after 284 cycles against a bound of 182).
-- `rand_42_tctoggle`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (1 of 90 checked redirects, at cycle 7326 to `0x800005f2` after 133 cycles against a bound of 111).
-- `rand_45_tctoggle`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (1 of 172 checked redirects, at cycle 8922 to `0x8000034c` after 60 cycles against a bound of 56).
-- `rand_57_tctoggle`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (1 of 124 checked redirects, at cycle 1689 to `0x80002146` after 70 cycles against a bound of 68).
-- `rand_60`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (4 of 158 checked redirects fail, the first at cycle 6151 to `0x8000048c` after 89 cycles against a bound of 57).
-- `rand_60_tctoggle`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (1 of 153 checked redirects, at cycle 16999 to `0x40000000` after 112 cycles against a bound of 76).
-- `rand_61_tctoggle`: the redirect bound is missed because a wrong-path walk of another page is still outstanding at the redirect and the walk of the target's page waits for it (1 of 101 checked redirects, at cycle 8198 to `0x40000000` after 44 cycles against a bound of 41).
-- `rand_62_tctoggle`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (1 of 123 checked redirects, at cycle 7625 to `0x800004f4` after 29 cycles against a bound of 27).
-- `rand_63_tctoggle`: the redirect bound is missed because wrong-path fills hold all four fill buffers at the redirect and the read of the target's line waits for one (1 of 102 checked redirects, at cycle 22231 to `0x80000fd0` after 35 cycles against a bound of 29).
+- `rand_6`: a wrong-path walk of another page is outstanding at the redirect, a wait that the specification's bound allows and the testbench check does not yet (1 of 155 checked redirects, at cycle 24301 to `0x80000438` after 118 cycles against 74, or 123 with the wait).
+- `rand_6_tctoggle`: a wrong-path walk of another page is outstanding at the redirect, a wait that the specification's bound allows and the testbench check does not yet (2 of 144 checked redirects fail, the first at cycle 10676 to `0x80000446` after 149 cycles against 76, or 154 with the wait).
+- `rand_12`: wrong-path fills hold all four fill buffers at the redirect, a wait that the specification's bound allows and the testbench check does not yet (2 of 88 checked redirects fail, the first at cycle 1734 to `0x80004614` after 180 cycles against 152, or 191 with the wait).
+- `rand_12_tctoggle`: wrong-path fills hold all four fill buffers at the redirect, a wait that the specification's bound allows and the testbench check does not yet (1 of 82 checked redirects, at cycle 8150 to `0x80004614` after 196 cycles against 183, or 207 with the wait).
+- `rand_16`: a wrong-path walk of another page is outstanding at the redirect, a wait that the specification's bound allows and the testbench check does not yet (1 of 129 checked redirects, at cycle 7395 to `0x40000000` after 59 cycles against 55, or 68 with the wait).
+- `rand_18_tctoggle`: a wrong-path walk of another page is outstanding at the redirect, a wait that the specification's bound allows and the testbench check does not yet (1 of 162 checked redirects, at cycle 2253 to `0x80000534` after 168 cycles against 83, or 177 with the wait).
+- `rand_24`: a wrong-path walk of another page is outstanding at the redirect, a wait that the specification's bound allows and the testbench check does not yet (1 of 162 checked redirects, at cycle 13877 to `0x40000000` after 48 cycles against 32, or 53 with the wait).
+- `rand_36_tctoggle`: a wrong-path walk of another page is outstanding at the redirect, a wait that the specification's bound allows and the testbench check does not yet (1 of 118 checked redirects, at cycle 8715 to `0x40000000` after 82 cycles against 81, or 91 with the wait).
+- `rand_42`: a wrong-path walk of another page is outstanding at the redirect, a wait that the specification's bound allows and the testbench check does not yet (3 of 97 checked redirects fail, the first at cycle 12714 to `0x80000542` after 192 cycles against 85, or 197 with the wait).
+- `rand_60`: a wrong-path walk of another page is outstanding at the redirect, a wait that the specification's bound allows and the testbench check does not yet (2 of 157 checked redirects fail, the first at cycle 14172 to `0x40000000` after 112 cycles against 81, or 122 with the wait).
+- `rand_60_tctoggle`: a wrong-path walk of another page is outstanding at the redirect, a wait that the specification's bound allows and the testbench check does not yet (5 of 135 checked redirects fail, the first at cycle 2121 to `0x800040ee` after 93 cycles against 62, or 98 with the wait).
+- `rand_61_tctoggle`: a wrong-path walk of another page is outstanding at the redirect, a wait that the specification's bound allows and the testbench check does not yet (2 of 114 checked redirects fail, the first at cycle 3251 to `0x40000000` after 44 cycles against 40, or 54 with the wait).
 - `bpu-embedded_calls-1`: the run never holds 64 or more live return-stack pushes (it stays below 33), so its cover for a repair with a full speculative buffer fails; every history and return-stack check of the run passes.
 - `itt_trace_exits`: this predictor-testbench case is not in the run list, because every seed tried puts two indirect-jump contexts in one ITT row, so the trace-exit target limit cannot be judged until its program avoids row sharing.
 - `bpu-learn_phases-2`: seed 2 of the predictor-testbench case `learn_phases` fails with 390 mispredictions at `0x8007e03c`, about 40 per thousand blocks against the case's limit of 10, and the cause is not found.
