@@ -1528,7 +1528,8 @@ output that was removed because nothing read it. The rows after each moved up. T
 drawn again, and ``draw --extra`` added rows to the return stack, the BTB and the fill unit
 after their logic changed, and rows 34 to 37 to next-PC select, the trace cache, the FTQ and the
 I-cache after theirs did. Row 38 was drawn with ``draw --extra 1 --lines`` from the BTB
-update's new pick of a window's two ways, so the table holds 39 rows.
+update's new pick of a window's two ways, and row 39 in the same way from the fill buffers'
+drop of unissued reads at a back-end redirect, so the table holds 40 rows.
 
 Each result below comes from ``mutants.py run`` on the tree in the last column, where the row's
 test passed unmutated, and a proved row's from ``make mutants-equiv`` on that tree. ``34a329b``
@@ -1605,6 +1606,8 @@ Row  Unit       Fault                                               Test        
                 alone
 38   btb        the window's upper way taken as its lower way in    ``test-top``        killed     cdbe13a
                 training
+39   icache     a fill buffer dropped at a redirect left waiting    ``test-icache``     killed     aee1eed
+                for AR
 ===  =========  ==================================================  ==================  =========  =========
 
 Row 3 was killed by ``test-npc`` at its place in ``lfe_ubtb.v`` on an earlier tree that this
@@ -1617,6 +1620,9 @@ then fills the set of that hit until a line is replaced, where the extra touch o
 replacement tree would change the victim. The trace cache's checker now asserts that the tree
 is touched only in the cycle after a hit (``a_touch_after_hit``), and every run of
 ``test-tcache`` kills the row with it.
+
+Row 39 leaves a dropped buffer marked as waiting, so its read still goes out on AR after the
+redirect. The I-cache model fails every seed of ``test-icache`` on it.
 
 After ``34a329b`` the FTQ, next-PC select, the history ring, the prefetcher and the trace cache
 were changed around the lines of rows 0 to 2, 21 to 23 and 33, but none of those lines. These
