@@ -646,17 +646,17 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 9     90 %        off  on      yes            20,257        pass
 10    30 %        on   off     no             10,101        pass
 11    90 %        off  off     no             9,705         pass
-12    90 %        on   off     yes            15,704        plain fail
+12    90 %        on   off     yes            15,704        pass
 13    70 %        on   off     no             14,154        pass
 14    30 %        off  off     no             11,475        pass
 15    50 %        on   off     yes            6,629         pass
 16    70 %        on   on      no             12,223        pass
 17    90 %        off  off     no             11,309        pass
-18    50 %        on   on      yes            21,183        both fail
-19    30 %        off  off     no             16,974        plain fail
+18    50 %        on   on      yes            21,183        pass
+19    30 %        off  off     no             16,974        pass
 20    50 %        on   off     no             12,319        pass
 21    50 %        on   on      yes            17,033        pass
-22    50 %        on   off     no             14,255        plain fail
+22    50 %        on   off     no             14,255        pass
 23    70 %        off  on      no             25,511        pass
 24    90 %        off  on      yes            17,532        pass
 25    90 %        off  off     no             6,897         pass
@@ -670,7 +670,7 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 33    50 %        off  off     yes            6,848         pass
 34    70 %        off  off     no             16,124        pass
 35    70 %        off  off     no             10,204        pass
-36    70 %        on   on      yes            13,981        toggled fail
+36    70 %        on   on      yes            13,981        pass
 37    30 %        off  off     no             8,022         pass
 38    90 %        on   off     no             21,835        pass
 39    50 %        on   on      yes            15,976        pass
@@ -696,8 +696,8 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 59    50 %        on   off     no             9,413         pass
 60    70 %        on   on      yes            18,598        pass
 61    90 %        on   on      no             12,327        pass
-62    50 %        on   off     no             9,949         toggled fail
-63    90 %        on   off     yes            19,116        toggled fail
+62    50 %        on   off     no             9,949         pass
+63    90 %        on   off     yes            19,116        pass
 64    90 %        on   off     no             11,905        pass
 ====  ==========  ===  ======  =============  ============  ==================
 
@@ -712,21 +712,12 @@ was never executed. The FTQ now drops such records at the decode redirect, and `
 repeats the case in a directed run.
 
 With rename held ready after a share of the redirects, every random run checks the redirect
-bound, from 28 to 447 times, and the toggled run of seed 3 passes. With the terms for requests
-held across the redirect, ``straddle_fault``, ``straddle_fault_tctoggle``, ``p_straddle_fault``
-and 14 random runs that used to miss the bound pass. Eight random runs still fail it:
-``rand_12``, ``rand_18``, ``rand_18_tctoggle``, ``rand_19``, ``rand_22`` and the toggled runs
-of seeds 36, 62 and 63. In each failing redirect no held request explains the wait. A read of a
-squashed line instead becomes valid on AR after the redirect, which the specification does not
-allow.
-
-* With three reads already in flight, that read takes the last fill buffer, and the read of the
-  target's line waits for the first last beat (``rand_12``, ``rand_19``, ``rand_22`` and the
-  toggled runs of seeds 36, 62 and 63).
-* In ``rand_18`` and ``rand_18_tctoggle`` the read holds the AR channel, under a slow
-  ``ARREADY``, ahead of the read of the target's line.
-
-Each failing run stays in its list and is named in the README's known issues.
+bound, from 28 to 447 times, and the toggled run of seed 3 passes. Before the terms for
+requests held across the redirect, 22 random runs, ``straddle_fault``,
+``straddle_fault_tctoggle`` and ``p_straddle_fault`` missed the bound, because a walk of
+another page was still outstanding, wrong-path fills held all four fill buffers, or a read of
+another line held the AR channel. With those terms, and with the front end freeing fill
+buffers not yet valid on AR at a redirect, all 25 pass.
 
 Cover points
 ------------
