@@ -1043,6 +1043,7 @@ Port                            Dir     Meaning
                                         the miss response
 ``access_event``                out     a request was accepted
 ``pf_issue_event``              out     AR handshake of a prefetch fill
+``demand_issue_event``          out     AR handshake of a demand fill
 ``pf_useful_event``             out     first hit on a line brought by a prefetch fill
 ==============================  ======  ============================================================
 
@@ -1052,7 +1053,10 @@ has already claimed is never taken and the lowest index wins among equals. A mis
 fill buffer if none holds the line and one is free, and reports a miss. The requester retries.
 A retry of a line whose critical half has arrived is a forwarded hit. A demand fill that ended
 in error answers the next lookup of its line with ``resp_err`` and is then freed (a flush also
-frees it).
+frees it). A miss in the cycle of a back-end redirect allocates nothing, because its block is
+squashed. The redirect also frees every buffer whose read is still waiting for the AR register,
+demand and prefetch alike, and no waiting read is loaded in that cycle. A read already valid on
+AR must stay there until accepted, so it completes and installs as usual.
 
 An install writes the array through the port that F0 reads, and it comes first, so
 ``req_ready`` is low in an install cycle. After a back-end redirect (``be_flush``), installs
@@ -1101,7 +1105,8 @@ line, at least two buffers are idle and F1 does not allocate in the same cycle, 
 always finds a buffer and takes the one allocation of the cycle. The victim way is chosen by the
 demand rules from the block's set. From then on the buffer is an ordinary fill: it issues its
 AR through the same register, forwards halves to a demand lookup that joins it, installs, and
-becomes stale on fence.i or an invalidation of its line. A redirect does not touch it.
+becomes stale on fence.i or an invalidation of its line. A redirect frees it only while its
+read waits for the AR register.
 
 **Errors.** A prefetch fill that ends in error is freed one cycle after its last beat. It is
 never installed and never answers ``resp_err``, and it is not taken as a reclaimable error
@@ -1109,7 +1114,9 @@ buffer. A demand lookup that joined it misses again after the release and alloca
 fill, which gets the error itself.
 
 **Events.** ``access_event`` is every accepted request. ``pf_issue_event`` is the AR handshake
-of a buffer allocated by the prefetcher, taken from a bit that travels with the AR register.
+of a buffer allocated by the prefetcher, taken from a bit that travels with the AR register, and
+``demand_issue_event`` is the handshake of any other buffer. ``IC_MISSES`` counts the latter,
+because a demand fill dropped at a redirect never reads.
 For ``pf_useful_event`` every buffer has an unused bit, set at a prefetch allocation and
 cleared by the first forwarded hit, and every cache location has a mark bit (1,024 flops,
 reset), written with the buffer's unused bit at install and cleared by an array hit. The event
