@@ -528,8 +528,8 @@ block.
 * A walk that is valid on the walker port or accepted and not yet answered at the redirect adds
   the cycles to its response.
 * A read with ``ARVALID`` high at the redirect adds the cycles to its ``ARREADY``.
-* When four reads are in flight at the redirect, the cycles to the first last beat among them
-  are added, plus 3. A read is in flight from the first cycle in which its ``ARVALID`` is high
+* When four reads are in flight at the redirect and none of them is for a line of the first
+  block, the cycles to the first last beat among them are added, plus 3. A read is in flight from the first cycle in which its ``ARVALID`` is high
   to its last beat.
 
 A walk or read in flight for a page or line of the first block serves that block, and its
