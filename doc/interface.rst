@@ -536,8 +536,9 @@ block.
   the cycles to its response.
 * A read with ``ARVALID`` high at the redirect adds the cycles to its ``ARREADY``.
 * When four reads are in flight at the redirect and none of them is for a line of the first
-  block, the cycles to the first last beat among them are added, plus 3. A read is in flight from the first cycle in which its ``ARVALID`` is high
-  to its last beat.
+  block, the cycles to the first last beat among them are added, plus 3. A read is in flight
+  from the first cycle in which its ``ARVALID`` is high up to and including the cycle of its
+  last beat.
 
 A walk or read in flight for a page or line of the first block serves that block, and its
 latency already counts as the latency of the first block's own miss.
