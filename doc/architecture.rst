@@ -587,14 +587,15 @@ point. The actions of an entry in its FTQ form are:
 * or, when ``KIND`` is ``NONE``, the action of a valid record at the last micro-op (the entry's
   last slot in a trace entry, ``END`` in a window entry).
 
-The last rule covers an After at a call or return, and an At just behind an embedded call,
-where the FTQ rewrites the exit as ``NONE`` although the instruction executed. It relies on the
+The last rule covers an At just behind an embedded call, where the FTQ rewrites the exit as
+``NONE`` although the call executed. It relies on the
 records of a window entry naming only decoded transfers, which the FTQ ensures at a decode
 redirect (`lfe_ftq`_), because a record that the bytes no longer hold would apply the action of
-an instruction that was never executed. It also relies on a record at every call, return and
-co-routine that a Branch has made the exit, which the FTQ writes when the BPU did not predict
-the transfer, so that the entry keeps the action through every later rewrite and at commit.
-The action of a Branch (``rep_ras_op``) pushes ``rep_ras_addr``, its end address. Every other push takes its
+an instruction that was never executed. An After at a transfer is applied as a Branch of the
+same instruction, so its exit keeps the transfer's kind and the rule for ``NONE`` does not apply
+to it. The action of a Branch or After (``rep_ras_op``) pushes ``rep_ras_addr``, its end address,
+and is taken once, because the exit record at that instruction is read only for an exit of kind
+``NONE``. Every other push takes its
 address from the named block's own buffer entry in push order, which the restore leaves
 intact, so the FTQ stores no return addresses. A repair that names no entry, and a name
 mismatch or At at slot 0 (which leave no records and no exit), apply nothing.
@@ -603,7 +604,7 @@ mismatch or At at slot 0 (which leave no records and no exit), apply nothing.
 Repair               Actions applied after the restore
 ===================  ======================================================================
 Branch at s          the embedded pushes before s, then the action of the resolved kind
-After at s           the embedded pushes before s, then the recorded action at s
+After at s           the embedded pushes before s, then the action of the resolved kind
 At at s              the embedded pushes before s, including one at slot s - 1
 decode redirect      the action of predecode's kind (window entries have no embedded calls)
 decode At            none
@@ -865,7 +866,7 @@ window is the entry's, because the instruction starts inside it.
 Redirect      ``END``         ``TAKEN``      kind      ``NEXT``            trains micro-BTB
 ============  ==============  =============  ========  ==================  ==================
 Branch        ``E``           resolved       resolved  target              yes
-After         ``E``           0              NONE      target              no
+After         ``E``           resolved       resolved  target              no
 At            ``P``           0              NONE      instruction's PC    no
 decode        predecode's     predecode's    its       predecode's target  yes
 decode At     ``P``           0              NONE      instruction's PC    yes, as end 17,
@@ -879,7 +880,8 @@ new ``END``, in a trace entry those at or after the new ``TLEN``, which is the s
 (Branch, After) or the slot (At). The kept record of the redirecting instruction keeps its
 predicted direction. ``HBITS`` and ``HCNT`` become the pairs the repair appends: in a trace
 entry the kept taken records before the slot, in program order, then in both kinds the
-resolved pair of a Branch that is kept taken (``rep_hist_cnt``, ``rep_hist_bits``). The entry's
+resolved pair of a Branch or After that is kept taken (``rep_hist_cnt``, ``rep_hist_bits``).
+An After at a non-transfer has kind ``NONE`` and is not taken, so it appends no pair. The entry's
 fall-through becomes the instruction's end address, ``pc`` plus 2 or 4, or for a decode redirect
 the window base plus ``2 * end_hoff``.
 
@@ -890,19 +892,21 @@ expected but predecode did not find, for example a return that self-modifying co
 switch replaced. Kept, it would give its return-stack action to any repair or commit that ends
 the entry at it, although the instruction was never executed.
 
-A Branch (back-end or decode) that ends the entry at a call, return or co-routine leaves a
-record of that kind at the new exit (``END`` in a window entry, the slot in a trace entry),
-because a later After at that instruction rewrites the kind as ``NONE`` and the action must then
-come from the record. A record of that kind already there keeps its predicted fields. Otherwise
+A Branch (back-end or decode) or back-end After that ends the entry at a call, return or
+co-routine leaves a record of that kind at the new exit (``END`` in a window entry, the slot in
+a trace entry), so that the records hold every call, return and co-routine that the entry
+executed. A later redirect at that instruction gives the kind again (Branch, After) or cuts the
+record with the exit (At), so the return stack never takes the action from this record. A
+record of that kind already there keeps its predicted fields. Otherwise
 the BPU did not predict the transfer (a ``jal`` call that only predecode found, or a ``jalr``
 that only the back end resolved), and the first record that is free or sits at the exit becomes
 one of that kind, marked not taken with zero history bits. Training then still sees the
 transfer as unpredicted, and the ITT takes only a record marked taken as the prediction of a
 return. A kept entry has at most two records before its exit, so a free record always exists.
 
-A Branch (back-end or decode) of a call or return kind also drives its action on
-``rep_ras_op`` with that end address as the push address. The return stack takes every other
-action of the rewritten entry from ``rep_blk`` (`Repair and commit`_). The snapshot fields of the named entry
+A Branch (back-end or decode) or back-end After of a call or return kind also drives its
+action on ``rep_ras_op`` with that end address as the push address. The return stack takes every
+other action of the rewritten entry from ``rep_blk`` (`Repair and commit`_). The snapshot fields of the named entry
 (``HPTR``, ``FOLD``, ``RAS``) go out with ``rep_blk`` and ``rep_snap_valid``. A redirect that
 names no entry sends the snapshot of the oldest uncommitted entry, when one is left, which is
 the state after every entry committed before the repair cycle.

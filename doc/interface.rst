@@ -85,7 +85,7 @@ Ports
    * - ``s_redirect_taken``
      - in
      - 1
-     - resolved direction (Branch only)
+     - resolved direction (Branch and After), 0 for a non-transfer
    * - ``s_redirect_target``
      - in
      - 64
@@ -467,9 +467,12 @@ end predicted taken. Branch is never sent for any other instruction. A micro-op 
 named may be named again by a later After or At while its entry is uncommitted.
 
 After may also name a transfer, when fetch must restart behind it for another reason (a trap
-taken after it, or a debug step). Its return-stack action then holds, and it appends no history
-pair, because the path continues at the After's target and not at its own. An At at a transfer
-squashes it, so neither its action nor its pair is applied.
+taken after it, or a debug step). The transfer has then executed, so the back end gives its
+kind and resolved direction as it would for a Branch, and the After is applied as a Branch of
+the same instruction. Its return-stack action holds, and when it is taken its history pair is
+appended with ``s_redirect_target`` as the next PC. Unlike a Branch, an After trains nothing.
+An After at a non-transfer has ``s_redirect_xfer = NONE`` and ``s_redirect_taken = 0``. An At at
+a transfer squashes it, so neither its action nor its pair is applied.
 
 A redirect that names nothing drops every uncommitted FTQ entry and restores the history and
 the return stack of the last committed entry, where the entries committed up to the cycle in
@@ -899,8 +902,8 @@ limit applies.
 
 When ``hist_check`` is high, ``hist_newest`` equals the newest 64 bits of the history of the
 correct path up to the redirect point. That history holds every taken transfer that retires
-before the named instruction, and the named instruction itself when the redirect is Branch with
-``s_redirect_taken = 1``.
+before the named instruction, and the named instruction itself when the redirect is Branch or
+After with ``s_redirect_taken = 1``.
 
 When ``hist_check`` is high, ``ras_top`` and ``ras_depth`` also equal the top and depth of the
 correct path's return stack, under the rule of `History and return stack`_, after every

@@ -324,9 +324,8 @@ module lfe_ftq #(
   wire [HOFF_W-1:0] at_end = {1'b0, rep_pc[4:1]};
 
   wire [HOFF_W-1:0] fix_end = rep_at ? at_end : (be_rep ? be_end : dec_rdr_end_hoff);
-  wire fix_taken = !rep_at && !rep_after && (be_rep ? rdr_taken_reg : dec_rdr_taken);
-  wire [XFER_W-1:0] fix_kind = (rep_at || rep_after) ? `LFE_XFER_NONE :
-                               (be_rep ? rdr_xfer_reg : dec_rdr_kind);
+  wire fix_taken = !rep_at && (be_rep ? rdr_taken_reg : dec_rdr_taken);
+  wire [XFER_W-1:0] fix_kind = rep_at ? `LFE_XFER_NONE : (be_rep ? rdr_xfer_reg : dec_rdr_kind);
   wire [VA_W-1:0] fix_next = rep_at ? rep_pc : rep_target;
   wire [HBITS_W-1:0] fix_hash = hist_hash(fix_end[3:0], fix_next[4:1]);
 
@@ -371,10 +370,9 @@ module lfe_ftq #(
       end
     end
 
-    // A Branch that ends the entry at a call, return or co-routine also leaves a record of that
-    // kind at the exit, because a later After there rewrites the kind as NONE and the repair
-    // and commit then take the action from the record. One that the BPU did not predict gets a
-    // record marked not taken, so that training still sees it as unpredicted.
+    // A Branch or After that ends the entry at a call, return or co-routine also leaves a record
+    // of that kind at the exit. One that the BPU did not predict gets a record marked not taken,
+    // so that training still sees it as unpredicted.
     exit_recorded = !exit_rec_due;
     for (r = 0; r < XRECS; r = r + 1) begin
       rec_kind = fix_xrec[r*XREC_W+`LFE_XREC_KIND_LSB+:XFER_W];
@@ -448,13 +446,15 @@ module lfe_ftq #(
   assign rep_hist_bits = fix_pairs;
 
   // RETURN-STACK ACTION
-  // A call or return named by a back-end or decode Branch is applied after the restore. A
-  // decode redirect gives its end in halfwords from the entry's window base. The end address
-  // also becomes the rewritten entry's fall-through, which the return stack pushes at commit.
+  // A call or return named by a back-end Branch or After, or by a decode Branch, is applied
+  // after the restore. The rewritten exit then has that kind, so the return stack does not take
+  // the action a second time from the exit record. A decode redirect gives its end in halfwords
+  // from the entry's window base. The end address also becomes the rewritten entry's
+  // fall-through, which the return stack pushes at commit.
   wire [VA_W-1:0] dec_end_addr = {
     dec_rdr_end_hoff[HOFF_W-1] ? rep_win + WIN_ONE : rep_win, dec_rdr_end_hoff[HOFF_W-2:0], 1'b0
   };
-  wire ras_branch = (be_rep && rdr_named_reg && !rep_at && !rep_after) || (dec_rep && !dec_rdr_at);
+  wire ras_branch = (be_rep && rdr_named_reg && !rep_at) || (dec_rep && !dec_rdr_at);
 
   assign rep_ras_op   = ras_branch ? ras_action(fix_kind) : RAS_NONE;
   assign rep_ras_addr = be_rep ? rdr_end_addr_reg : dec_end_addr;

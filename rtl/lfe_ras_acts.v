@@ -71,8 +71,8 @@ module lfe_ras_acts (
   end
 
   // EXIT ACTION
-  // A repair rewrites an After at a call or return, and an At just behind an embedded call, as
-  // an exit of kind NONE, so the record at the last micro-op then gives the action.
+  // A repair rewrites an At just behind an embedded call as an exit of kind NONE, so the record
+  // at the last micro-op then gives the action.
   always @* begin
     exit_from_rec = 1'b0;
     if (kind != `LFE_XFER_NONE) begin

@@ -875,8 +875,8 @@ module lfe_bpu_tb;
     return (turns[key] - 1) % choices;
   endfunction
 
-  // An After at a call, return or co-routine keeps its return-stack action but appends no
-  // history pair, because fetch restarts at the After's target. An At squashes it.
+  // An After at a call, return or co-routine executes it, so its return-stack action and its
+  // history pair both hold. An At squashes it.
   function automatic void transfer_redirect(longint unsigned seq, op_t op, redirect_t r, bit after,
                                             string how);
     string place = ent.exists(seq) && ent[seq].trace ? "trace" : "window";
@@ -885,8 +885,10 @@ module lfe_bpu_tb;
     instr_t ins;
     if (after) begin
       prog.execute(op.pc, arch, cfg.prog, taken, next, ins);
+      if (taken) arch.taken_transfer(op.pc + va_t'(op.len), next);
       arch.act(ras_action(op.kind), op.pc + va_t'(op.len));
       r.kind   = `LFE_RDR_AFTER;
+      r.taken  = taken;
       r.target = next;
     end else begin
       r.kind   = `LFE_RDR_AT;
@@ -1020,13 +1022,12 @@ module lfe_bpu_tb;
             follow_expect = after ? arch.copy() : prior.copy();
             if (after) begin
               follow.kind = `LFE_RDR_AFTER;
-              follow_expect.hist = prior.hist;
             end else begin
               follow.kind = `LFE_RDR_AT;
               follow.xfer = `LFE_XFER_NONE;
+              follow.taken = 1'b0;
               follow.target = op.pc;
             end
-            follow.taken = 1'b0;
             follow_expect.next_pc = follow.target;
             follow_valid = 1'b1;
             hold_valid = 1'b1;
@@ -1140,8 +1141,8 @@ module lfe_bpu_tb;
     // the named entry closes with the redirect, and may commit in the same cycle with its
     // corrected exit
     if (send_now && !send.none && ent.exists(send.seq)) begin
-      ent[send.seq].taken_final = send.kind == `LFE_RDR_BRANCH && send.taken;
-      ent[send.seq].end_hptr = hptr_after(ent[send.seq].blk, send.slot, send.kind == `LFE_RDR_BRANCH && send.taken);
+      ent[send.seq].taken_final = send.kind != `LFE_RDR_AT && send.taken;
+      ent[send.seq].end_hptr = hptr_after(ent[send.seq].blk, send.slot, send.kind != `LFE_RDR_AT && send.taken);
       if (send.kind == `LFE_RDR_AT && send.slot == 0) begin
         // an At after a Branch at the same micro-op removes the entry that the Branch closed
         if (ent[send.seq].closed && retire_q.size() > 0 && retire_q[$] == send.seq) begin

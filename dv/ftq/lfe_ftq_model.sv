@@ -200,9 +200,9 @@ package lfe_ftq_model_pkg;
     return result;
   endfunction
 
-  // A Branch that ends the entry at a call, return or co-routine leaves a record of that kind
-  // at the exit. A record of the kind already there is kept, and otherwise the first record
-  // that is free or sits at the exit becomes one marked not taken.
+  // A Branch or After that ends the entry at a call, return or co-routine leaves a record of
+  // that kind at the exit. A record of the kind already there is kept, and otherwise the first
+  // record that is free or sits at the exit becomes one marked not taken.
   function automatic blk_t with_exit_record(blk_t blk, int exit_pos, logic [`LFE_XFER_W-1:0] kind);
     blk_t result = blk;
     logic [`LFE_XREC_W-1:0] rec;
@@ -363,11 +363,8 @@ package lfe_ftq_model_pkg;
                         ), int'(end_hoff), slot, count, pairs);
       end
       end_hoff = `LFE_HOFF_W'((end_addr - window) >> 1);
-      if (rdr_kind == `LFE_RDR_AFTER) begin
-        repair_pairs(blk, slot, 1'b0, '0, count, pairs);
-        return with_cut(with_exit(blk, end_hoff, 1'b0, `LFE_XFER_NONE, rdr_target), int'(end_hoff),
-                        slot + 1, count, pairs);
-      end
+
+      // Branch and After alike
       repair_pairs(blk, slot, rdr_taken, history_bits(end_addr, rdr_target), count, pairs);
       return with_exit_record(with_cut(with_exit(blk, end_hoff, rdr_taken, rdr_xfer, rdr_target),
                                        int'(end_hoff), slot + 1, count, pairs),
@@ -451,7 +448,7 @@ package lfe_ftq_model_pkg;
           e.rep_train      = rdr_kind != `LFE_RDR_AT && rdr_kind != `LFE_RDR_AFTER;
           e.rep_window     = !blk_trace(named);
           e.rep_blk        = training_block(corrected);
-          e.rep_ras_op     = e.rep_train ? ras_action(rdr_xfer) : RasNone;
+          e.rep_ras_op     = rdr_kind != `LFE_RDR_AT ? ras_action(rdr_xfer) : RasNone;
           e.rep_ras_addr   = end_addr;
         end else begin
           // the snapshot of the oldest uncommitted entry, when one is left

@@ -176,6 +176,7 @@ module lfe_ftq_tb;
       "redirect branch taken",
       "redirect branch not taken",
       "redirect after",
+      "redirect after transfer",
       "redirect at",
       "redirect at slot 0",
       "back-to-back redirects",
@@ -512,9 +513,16 @@ module lfe_ftq_tb;
       end
       if (!s_redirect_taken) s_redirect_target = pc + (rvc ? 64'd2 : 64'd4);
     end else if (choice < 7) begin
-      s_redirect_kind  = `LFE_RDR_AFTER;
-      s_redirect_xfer  = `LFE_XFER_NONE;
-      s_redirect_taken = 1'b0;
+      s_redirect_kind = `LFE_RDR_AFTER;
+      if (chance(50)) begin
+        s_redirect_xfer  = `LFE_XFER_NONE;
+        s_redirect_taken = 1'b0;
+      end else begin
+        // a transfer behind which fetch restarts for another reason
+        s_redirect_xfer  = random_transfer();
+        s_redirect_taken = s_redirect_xfer == `LFE_XFER_COND ? chance(50) : 1'b1;
+        if (!s_redirect_taken) s_redirect_target = pc + (rvc ? 64'd2 : 64'd4);
+      end
     end else begin
       s_redirect_kind  = `LFE_RDR_AT;
       s_redirect_xfer  = `LFE_XFER_NONE;
@@ -686,7 +694,8 @@ module lfe_ftq_tb;
                              window_of(blk_start(model.entry_at(seq)))) >> 1);
             live_end[pos(seq)] = end_hoff;
             count_event(
-                s_redirect_kind == `LFE_RDR_AFTER ? "redirect after" :
+                s_redirect_kind == `LFE_RDR_AFTER ?
+                  (s_redirect_xfer == `LFE_XFER_NONE ? "redirect after" : "redirect after transfer") :
                   s_redirect_taken ? "redirect branch taken" : "redirect branch not taken");
           end
         endcase
