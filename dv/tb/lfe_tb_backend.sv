@@ -278,6 +278,10 @@ module lfe_tb_backend (
     end
     if (g + 1 >= board.gold.size()) return p;
 
+    // an After at a transfer carries its kind and direction as a Branch does
+    p.xfer  = board.gold.xfer(g);
+    p.taken = p.xfer == `LFE_XFER_COND ? next_pc != r.pc + 64'(r.len) : p.xfer != `LFE_XFER_NONE;
+
     if (remote_patch && patches_fetched_line(g, r)) begin
       p.need = NEED_AFTER;
       p.port = PORT_PATCH;
@@ -309,8 +313,6 @@ module lfe_tb_backend (
 
     // A transfer whose target is its own fall-through address is mispredicted when its
     // direction is, because the history holds its bits only when it is followed as taken.
-    p.xfer  = board.gold.xfer(g);
-    p.taken = p.xfer == `LFE_XFER_COND ? next_pc != r.pc + 64'(r.len) : p.xfer != `LFE_XFER_NONE;
     if (u.pred_target != next_pc || (direction_check && u.pred_taken != p.taken)) begin
       p.need = NEED_BRANCH;
       if (site_first && pushes_or_pops(p.xfer)) begin
@@ -533,11 +535,11 @@ module lfe_tb_backend (
     cause = rob[$];
     pos = entry_pos(cause.entry);
     expect_history = board.history_before[cause.g];
-    if (m_redirect_kind == `LFE_RDR_BRANCH && m_redirect_taken) begin
+    if (m_redirect_kind != `LFE_RDR_AT && m_redirect_taken) begin
       expect_history = board.history_before[cause.g+1];
     end
     board.hist_expect.push_back('{at: cycle, value: expect_history, g: cause.g,
-                                after: m_redirect_kind == `LFE_RDR_BRANCH && m_redirect_taken,
+                                after: m_redirect_kind != `LFE_RDR_AT && m_redirect_taken,
                                 ras_after: m_redirect_kind != `LFE_RDR_AT});
     if (m_redirect_kind == `LFE_RDR_BRANCH && cause.uop.xfer == `LFE_XFER_COND && pos >= 0 &&
         entries[pos].conds >= 2) begin
@@ -695,7 +697,7 @@ module lfe_tb_backend (
     m_redirect_xfer <= board.gold.records[cause.g].len == 0 ? `LFE_XFER_NONE : board.gold.xfer(
         cause.g
     );
-    m_redirect_taken <= pend.need == NEED_BRANCH && pend.taken;
+    m_redirect_taken <= (pend.need == NEED_BRANCH || pend.need == NEED_AFTER) && pend.taken;
     m_redirect_target <= pend.target;
     m_ctx_priv <= target_record.priv;
     m_ctx_satp <= target_record.satp;
