@@ -1569,7 +1569,10 @@ drawn again, and ``draw --extra`` added rows to the return stack, the BTB and th
 after their logic changed, and rows 34 to 37 to next-PC select, the trace cache, the FTQ and the
 I-cache after theirs did. Row 38 was drawn with ``draw --extra 1 --lines`` from the BTB
 update's new pick of a window's two ways, and ``draw --extra 2 --since`` then drew rows 39
-and 40 from the lines of the FTQ's exit record alone, so the table holds 41 rows.
+and 40 from the lines of the FTQ's exit record alone. When an After at a transfer became a
+Branch without training, the changed lines were all declarations, which the draw never takes,
+so ``draw --extra 1 --lines`` drew row 41 from the exit-record block that such an After now
+reaches. The table holds 42 rows.
 
 Each result below comes from ``mutants.py run`` on the tree in the last column, where the row's
 test passed unmutated, and a proved row's from ``make mutants-equiv`` on that tree. ``34a329b``
@@ -1650,6 +1653,9 @@ Row  Unit       Fault                                               Test        
                 another kind
 40   ftq        exit record written into every free record after    ``test-ftq``        killed     63ffd14
                 the exit
+41   ftq        exit record left out at a call, return or co-       ``test-ftq``        killed     c2157a1
+                routine, and written as kind NONE at every other
+                exit
 ===  =========  ==================================================  ==================  =========  =========
 
 Row 3 was killed by ``test-npc`` at its place in ``lfe_ubtb.v`` on an earlier tree that this
@@ -1680,6 +1686,10 @@ nearest to the reset branch of the P1 hit registers, where it ran.
 Row 38 makes training read a spilled window's two ways in the wrong order. The BTB checker's
 ``a_write_ordered`` fires in the ten runs of ``test-top`` whose windows spill, among them
 ``tc_callloop_tcoff``, the three ``switch`` seeds and ``suite_list``.
+
+On ``c2157a1``, where an After at a transfer is applied as a Branch of that instruction, rows 1,
+39, 40 and 41 were run against ``test-ftq``, and all four were killed. The other rows were not
+run on that tree.
 
 Rows 18, 20 and 26 survived ``test-bpu`` until it checked what they break. Each now names one
 run of ``test-bpu`` (``make test-bpu-<run>`` runs the seeds of that run in the list). We ran

@@ -261,6 +261,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `itt_trace_exits`: this predictor-testbench case is not in the run list, because every seed tried puts two indirect-jump contexts in one ITT row, so the trace-exit target limit cannot be judged until its program avoids row sharing.
 - `bpu-learn_phases-2`: seed 2 of the predictor-testbench case `learn_phases` fails with 390 mispredictions at `0x8007e03c`, about 40 per thousand blocks against the case's limit of 10, and the cause is not found.
 - `bpu-learn_phases-3`: seed 3 of the same case fails with 401 mispredictions at `0x8007e03c`, about 40 per thousand blocks against the limit of 10, and the cause is not found.
+- `bpu-found_calls-1`: seed 1 of the predictor-testbench case `found_calls` never sends an After or an At after a Branch at a co-routine that the BPU missed at slot 14 of a window block, since an After at a transfer appends its history pair. Every check of the case passes, but the first encounter of that co-routine now falls mid-block, and longer runs (120,000 cycles) do not reach it either.
+- `bpu-found_calls-2`: seed 2 of the same case never sends an At after a Branch at a return that the BPU missed at slot 14 of a window block, for the same reason. Every check of the case passes.
 - `hash-loop-exits`: hash mispredicts about 4,000 more conditional branches than the model predictor, nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe` 2,580 against 214, `0x800000ec` 991 against 232, `0x80000374` 897 against 75); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
 - `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (165 on list, 7,669 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
 - `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp).
