@@ -32,13 +32,17 @@ rename through one valid/ready interface. It is written in Verilog-2005 for ASAP
                                     +------------------------------+
 ```
 
-## Release 1.0
+## Release 1.0 and after
 
-This is release 1.0. On its RTL, `make pnr` lays out every unit and part at 2.5 ns with no DRC or
-antenna violation, `make eqcheck` proves every synthesized and routed netlist equal to the RTL,
-and `make gate-sim` passes on the synthesized whole design. The release misses the bandwidth
-targets on eight kernels of the suite and the whole design's synthesis at 2.5 ns by 39.4 ps on
-the netlist; these and the other known issues are listed below.
+Release 1.0 was laid out by `make pnr` on every unit and part at 2.5 ns with no DRC or antenna
+violation, `make eqcheck` proved every synthesized and routed netlist equal to its RTL, and
+`make gate-sim` passed on the synthesized whole design. Since then, main has mended the return
+stack after a call, return or co-routine that only predecode or the back end found, kept a
+window's transfers past the fourth in a second BTB way, given the ITT four ways per set, kept a
+not-taken branch at a window's end in the BTB, dropped unissued fills at a back-end redirect,
+and made an After that names a transfer act as a Branch that trains nothing. The layout table
+below says which rows were measured on the present RTL. The bandwidth targets are still missed
+on eight kernels of the suite; these and the other known issues are listed below.
 
 ## Features
 
@@ -178,8 +182,10 @@ repeatable.
 (`syn/lfe_unit.sdc`, one config `syn/config.mk`). Next-PC select is laid out by its parts (the
 BTB, TAGE, ITT, micro-BTB, return stack and P1 logic) and its glue, the trace cache whole and
 by its lookup, selection and write parts, and the FTQ at half its depth, as the floorplan
-section of `doc/architecture.rst` says. Each row was measured by `make pnr-UNIT` on the unit's
-present RTL. Every layout is routed with no DRC or antenna violation and meets 2.5 ns at the
+section of `doc/architecture.rst` says. Each row was measured by `make pnr-UNIT`, the rows of
+`lfe_btb` and `lfe_itt` on their present RTL and the others on the RTL of release 1.0. Since
+release 1.0, `lfe_ras`, `lfe_ftq`, `lfe_tfill`, `lfe_icache` and the next-PC glue have changed
+and were not laid out again. Every layout is routed with no DRC or antenna violation and meets 2.5 ns at the
 slow corner and hold at the fast corner. `make eqcheck` proved the synthesized and the routed
 netlist of every row equal to its RTL, and also the FTQ at full depth and the top with its units
 as black boxes.
