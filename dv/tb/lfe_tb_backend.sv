@@ -138,8 +138,12 @@ module lfe_tb_backend (
   bit direction_check = 1;
   // At, or After through a fence, at or just behind a call, return or co-routine on its first
   // delivery from a window or trace block, as found by predecode. It models interrupts, replays
-  // and fences there. After never names the transfer itself, because the port forbids that.
+  // and fences there.
   int unsigned cold_redirect_pct = 0;
+  // Those At redirects become an After at the transfer itself, with its kind and resolved
+  // direction as a Branch would give them. It models a trap taken behind the transfer, or a
+  // debug step, and fetch restarts at the next golden instruction.
+  bit after_at_site = 0;
   bit [63:0] sfence_pages[$];
 
   // STATE
@@ -337,6 +341,11 @@ module lfe_tb_backend (
     if (cold_redirect_pct != 0 && site_first && pushes_or_pops(p.xfer) &&
         stream.range(99) < cold_redirect_pct) begin
       if (stream.range(1) != 0) begin
+        if (after_at_site) begin
+          p.need = NEED_AFTER;
+          board.reach(site_trace ? "cold_trace_after_site" : "cold_window_after_site");
+          return p;
+        end
         p.need = NEED_AT_REPLAY;
         p.target_g = g;
         p.target = r.pc;
@@ -533,11 +542,11 @@ module lfe_tb_backend (
     cause = rob[$];
     pos = entry_pos(cause.entry);
     expect_history = board.history_before[cause.g];
-    if (m_redirect_kind == `LFE_RDR_BRANCH && m_redirect_taken) begin
+    if (m_redirect_kind != `LFE_RDR_AT && m_redirect_taken) begin
       expect_history = board.history_before[cause.g+1];
     end
     board.hist_expect.push_back('{at: cycle, value: expect_history, g: cause.g,
-                                after: m_redirect_kind == `LFE_RDR_BRANCH && m_redirect_taken,
+                                after: m_redirect_kind != `LFE_RDR_AT && m_redirect_taken,
                                 ras_after: m_redirect_kind != `LFE_RDR_AT});
     if (m_redirect_kind == `LFE_RDR_BRANCH && cause.uop.xfer == `LFE_XFER_COND && pos >= 0 &&
         entries[pos].conds >= 2) begin
@@ -695,7 +704,7 @@ module lfe_tb_backend (
     m_redirect_xfer <= board.gold.records[cause.g].len == 0 ? `LFE_XFER_NONE : board.gold.xfer(
         cause.g
     );
-    m_redirect_taken <= pend.need == NEED_BRANCH && pend.taken;
+    m_redirect_taken <= (pend.need == NEED_BRANCH || pend.need == NEED_AFTER) && pend.taken;
     m_redirect_target <= pend.target;
     m_ctx_priv <= target_record.priv;
     m_ctx_satp <= target_record.satp;

@@ -47,6 +47,8 @@ module lfe_tb_cover (
     COLD_TRACE_AT,
     COLD_TRACE_AT_BEHIND,
     COLD_TRACE_AFTER,
+    COLD_WINDOW_AFTER_SITE,
+    COLD_TRACE_AFTER_SITE,
     BOARD_COVERS
   } board_cover_t;
 
@@ -69,7 +71,9 @@ module lfe_tb_cover (
       "cold_trace_branch",
       "cold_trace_at",
       "cold_trace_at_behind",
-      "cold_trace_after"
+      "cold_trace_after",
+      "cold_window_after_site",
+      "cold_trace_after_site"
   };
 
   lfe_tb_board                    board;
@@ -200,5 +204,12 @@ module lfe_tb_cover (
 
   cov_cold_trace_after :
   cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_TRACE_AFTER]);
+
+  // After at the transfer itself
+  cov_cold_window_after_site :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_WINDOW_AFTER_SITE]);
+
+  cov_cold_trace_after_site :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_TRACE_AFTER_SITE]);
 
 endmodule

@@ -744,6 +744,7 @@ module lfe_tb_top;
     if ($value$plusargs("fence_kind=%d", value)) backend.fence_kind = value;
     if ($value$plusargs("redirect_meet_pct=%d", value)) backend.redirect_meet_pct = value;
     if ($value$plusargs("cold_redirect_pct=%d", value)) backend.cold_redirect_pct = value;
+    if ($test$plusargs("after_at_site")) backend.after_at_site = 1;
     if ($test$plusargs("remote_patch")) backend.remote_patch = 1;
     if ($value$plusargs("stall_every=%d", value)) backend.stall_every = value;
     if ($value$plusargs("stall_length=%d", value)) backend.stall_length = value;
