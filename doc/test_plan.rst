@@ -433,6 +433,15 @@ Run                      Program         Case and check                         
                                          (``+cold_redirect_pct``). The return
                                          stack must equal the correct path's after
                                          every redirect (``+require_ras_checks``).
+``ras_after_site``       ``rascold``     As ``ras_cold_site``, but the replay at     ``cold_window_after_site``,
+                                         the transfer becomes an After at the        ``cold_trace_after_site``
+                                         transfer itself (``+after_at_site``), with
+                                         its kind and resolved direction, and fetch
+                                         restarts at the next instruction of the
+                                         golden stream. The history and return
+                                         stack must equal the correct path's, so
+                                         they include the transfer's own action
+                                         and, when taken, its history pair.
 =======================  ==============  ==========================================  ===========================
 
 ``nt_branch_end`` cannot see the fill unit's open line from the ports, so its cover takes the
@@ -445,10 +454,11 @@ correct-path delivery of a call, return or co-routine as one that predecode foun
 first delivery from a trace block as a site that is cold in a hot line, although the BTB may
 have learned the site from its first window block by then. A ``jal`` call is never
 mispredicted once predecode has found it, so the Branch covers are reached at ``jalr`` calls,
-returns and co-routines. The run sends no After at the transfer itself, because the
-specification's redirect rules never send After for a transfer. It sends it behind the
-transfer instead, at a non-transfer with fence.i or sfence.vma, which repairs at the slot after
-the call.
+returns and co-routines. The run sends After only behind the transfer, at a non-transfer with
+fence.i or sfence.vma, which repairs at the slot after the call. ``ras_after_site`` sends the
+After at the transfer itself, as a trap taken behind it or a debug step would. It fills
+``s_redirect_xfer`` and ``s_redirect_taken`` as for a Branch of the same instruction, and the
+back end then waits until every older micro-op has retired, as for any After.
 
 ``lfe_obs_tcache`` and ``lfe_obs_tfill`` are bound into the trace cache and the fill unit and
 read only the ports of *Larawag-IFU microarchitecture*, sections "lfe_tcache" and "lfe_tfill".
@@ -805,14 +815,19 @@ planned      ``cov_cold_trace_at_behind``         *model*, as ``cov_cold_window_
                                                   a trace block
 planned      ``cov_cold_trace_after``             *model*, as ``cov_cold_window_after``, from a     ``ras_cold_site``
                                                   trace block
+planned      ``cov_cold_window_after_site``       *model*, After redirect at a call, return or      ``ras_after_site``
+                                                  co-routine on its first correct-path delivery,
+                                                  in a window block
+planned      ``cov_cold_trace_after_site``        *model*, as ``cov_cold_window_after_site``, from  ``ras_after_site``
+                                                  a trace block
 ===========  ===================================  ================================================  ==============================
 
 The runs named are those of ``test-top`` whose coverage data held the point, from one pass of
 every ``test-top`` run on a build with ``--coverage-user``. Rows 5 and 6 come from a second
 pass of nine runs, after their covers had been corrected (a fill-unit group that meets its
 kill is already unfit, and a line is never offered in the cycle that clears it). The
-``cov_cold_*`` rows come from the cover counts that ``ras_cold_site`` and its ``_tctoggle``
-variant print on the plain build, not from a coverage build. A model point counts what the
+``cov_cold_*`` rows come from the cover counts that ``ras_cold_site``, ``ras_after_site`` and
+their ``_tctoggle`` variants print on the plain build, not from a coverage build. A model point counts what the
 testbench can tell from the ports. ``cov_nt_end_before_trace`` cannot see whether the fill
 unit's line was open, and ``cov_redirect_fill_complete`` takes a group holding a ``jalr`` kind
 for one that completes the line, so it misses lines that end at eight micro-ops or three

@@ -89,7 +89,7 @@ $(DV_SIM): $(DV_TB_FILES) $(DV_DEFINES_STAMP) $(wildcard $(RTL_DIR)/*.v $(RTL_DI
 DV_RANDOM_RUNS := $(foreach p,$(DV_PROGRAMS),$(foreach s,$(DV_SEEDS),$(p)_s$(s)))
 DV_DIRECTED_RUNS := straddle_fault fencei_fill sfence_walk axi_error inval_race reset_traffic \
   sfence_giant sfence_remap sfence_remap48 nt_branch_end fence_queued ras_commit_wrap \
-  deep_bound ftq_full_taken3 tc_disable_traffic ret_patch ras_cold_site
+  deep_bound ftq_full_taken3 tc_disable_traffic ret_patch ras_cold_site ras_after_site
 DV_MEASURE_RUNS := $(foreach k,$(DV_KERNELS),measure_$(k) measure_$(k)_tcoff)
 
 dv_program = $(firstword $(subst _, ,$(1)))
@@ -132,6 +132,8 @@ DV_COLD_COVERS := cold_window_branch cold_window_at cold_window_at_behind cold_w
 # before its first block has trained the BTB.
 DV_ARGS_ras_cold_site := +cold_redirect_pct=100 +commit_min=20 +commit_max=60 +require_ras_checks \
   +require_cover=$(subst $(dv_space),$(dv_comma),$(strip $(DV_COLD_COVERS)))
+DV_ARGS_ras_after_site := +cold_redirect_pct=100 +after_at_site +commit_min=20 +commit_max=60 \
+  +require_ras_checks +require_cover=cold_window_after_site,cold_trace_after_site
 # Rename is held long enough for the FTQ to fill, and replays then name the oldest entry.
 DV_ARGS_ftq_full_taken3 := +ready_pct=100 +stall_every=200 +stall_length=120 \
   +interrupt_per_mille=40 +fence_per_mille=0 +require_cover=oldest_repair_full_taken3
@@ -143,6 +145,7 @@ DV_PROG_ras_commit_wrap := raswrap
 DV_PROG_deep_bound := deeprec
 DV_PROG_ret_patch := retpatch
 DV_PROG_ras_cold_site := rascold
+DV_PROG_ras_after_site := rascold
 DV_PROG_ftq_full_taken3 := taken3
 DV_PROG_tc_disable_traffic := chicken
 DV_PROG_straddle_fault := sv39
