@@ -282,6 +282,10 @@ module lfe_tb_backend (
     end
     if (g + 1 >= board.gold.size()) return p;
 
+    // an After at a transfer carries its kind and direction as a Branch does
+    p.xfer  = board.gold.xfer(g);
+    p.taken = p.xfer == `LFE_XFER_COND ? next_pc != r.pc + 64'(r.len) : p.xfer != `LFE_XFER_NONE;
+
     if (remote_patch && patches_fetched_line(g, r)) begin
       p.need = NEED_AFTER;
       p.port = PORT_PATCH;
@@ -313,8 +317,6 @@ module lfe_tb_backend (
 
     // A transfer whose target is its own fall-through address is mispredicted when its
     // direction is, because the history holds its bits only when it is followed as taken.
-    p.xfer  = board.gold.xfer(g);
-    p.taken = p.xfer == `LFE_XFER_COND ? next_pc != r.pc + 64'(r.len) : p.xfer != `LFE_XFER_NONE;
     if (u.pred_target != next_pc || (direction_check && u.pred_taken != p.taken)) begin
       p.need = NEED_BRANCH;
       if (site_first && pushes_or_pops(p.xfer)) begin
