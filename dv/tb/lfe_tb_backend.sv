@@ -138,8 +138,12 @@ module lfe_tb_backend (
   bit direction_check = 1;
   // At, or After through a fence, at or just behind a call, return or co-routine on its first
   // delivery from a window or trace block, as found by predecode. It models interrupts, replays
-  // and fences there. After never names the transfer itself, because the port forbids that.
+  // and fences there.
   int unsigned cold_redirect_pct = 0;
+  // Those At redirects become an After at the transfer itself, with its kind and resolved
+  // direction as a Branch would give them. It models a trap taken behind the transfer, or a
+  // debug step, and fetch restarts at the next golden instruction.
+  bit after_at_site = 0;
   bit [63:0] sfence_pages[$];
 
   // STATE
@@ -339,6 +343,11 @@ module lfe_tb_backend (
     if (cold_redirect_pct != 0 && site_first && pushes_or_pops(p.xfer) &&
         stream.range(99) < cold_redirect_pct) begin
       if (stream.range(1) != 0) begin
+        if (after_at_site) begin
+          p.need = NEED_AFTER;
+          board.reach(site_trace ? "cold_trace_after_site" : "cold_window_after_site");
+          return p;
+        end
         p.need = NEED_AT_REPLAY;
         p.target_g = g;
         p.target = r.pc;
