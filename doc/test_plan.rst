@@ -376,11 +376,11 @@ Directed cases
 ~~~~~~~~~~~~~~
 
 Seven directed runs drive cases of the design review that need the trace cache, the return
-stack with its buffer, or a full FTQ, one drives a case that the random programs found, and one
-the repair of the return stack at transfers that predecode found. Each has a
-program of its own, which runs only in that run, its ``_tctoggle`` variant and its run in the
-second simulator, and each fails unless it reached the cover named in the last column, where
-one is named.
+stack with its buffer, or a full FTQ, one drives a case that the random programs found, and two
+the repair of the return stack at transfers that predecode or the back end found. Each has a
+program that runs only in the directed runs (``ras_cold_site`` and ``ras_after_site`` share
+theirs), their ``_tctoggle`` variants and their runs in the second simulator, and each fails
+unless it reached the cover named in the last column, where one is named.
 
 =======================  ==============  ==========================================  ===========================
 Run                      Program         Case and check                              Required cover
