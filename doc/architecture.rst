@@ -1358,9 +1358,11 @@ pointer. The rules for the new row are:
 **Reset.** The arrays are never cleared. A 1,024-bit register of sets written since reset is
 cleared instead, so the BTB is empty after reset and no array content is read before it is
 written. The queue and the training pipeline are reset. A set's bit is set one cycle after its
-row write, to keep the bank grant off the 1,024 enables. No read sees the gap, because a lookup
-of the set reaches P0, and a training read of it reaches mod, two cycles after the write at the
-earliest.
+row write, to keep the bank grant off the 1,024 enables. No lookup sees the gap, because a
+lookup of the set reaches P0 two cycles after the write at the earliest. A training read takes
+its set's bit in the read cycle and carries it into mod in a register, so the 1,024-bit select
+stays off the row update. A read one cycle after the write of its set would miss the bit, so
+the bit of that write is forwarded to it.
 
 lfe_itt
 ~~~~~~~

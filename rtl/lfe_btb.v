@@ -266,6 +266,7 @@ module lfe_btb #(
   reg mod_taken_reg;
   reg [SEL_W-1:0] mod_sel_reg;
   reg [LOW_W-1:0] mod_low_reg;
+  reg mod_init_reg;
 
   reg [WBUF-1:0] wbuf_valid_reg;
   reg wbuf_head_reg;
@@ -338,8 +339,8 @@ module lfe_btb #(
   // SET INITIALISED SINCE RESET
   // The rows are never cleared, so a set reads as empty until training first writes it. The
   // bit is set one cycle after the write, to keep the late grant off the 1,024 enables. No
-  // read sees the gap, because a lookup of the set reaches P0 and a training read of it
-  // reaches mod two cycles after the write at the earliest.
+  // lookup sees the gap, because a lookup of the set reaches P0 two cycles after the write at
+  // the earliest.
   reg [SETS-1:0] set_init_reg;
   reg init_valid_reg;
   reg [SET_W-1:0] init_set_reg;
@@ -357,6 +358,10 @@ module lfe_btb #(
     if (!rst_n) set_init_reg <= {SETS{1'b0}};
     else if (init_valid_reg) set_init_reg[init_set_reg] <= 1'b1;
   end
+
+  // The training read takes the set's bit in the read cycle, to keep the 1,024-way select off
+  // the row update. A bit still on its way from the write one cycle earlier is forwarded.
+  wire head_init = set_init_reg[head_set] || (init_valid_reg && init_set_reg == head_set);
 
   // P0 REGISTERS
   reg [ROW_W-1:0] p0_row_reg;
@@ -523,7 +528,7 @@ module lfe_btb #(
       .ROW_BITS(ROW_BITS)
   ) u_update (
       .old_row  (bank_rdata[mod_set_reg[0]]),
-      .old_init (set_init_reg[mod_set_reg]),
+      .old_init (mod_init_reg),
       .req_tag  (mod_tag_reg),
       .req_off  (mod_off_reg),
       .req_end  (mod_end_reg),
@@ -569,6 +574,7 @@ module lfe_btb #(
     mod_taken_reg <= q_taken_reg[q_head_reg];
     mod_sel_reg   <= q_sel_reg[q_head_reg];
     mod_low_reg   <= q_low_reg[q_head_reg];
+    mod_init_reg  <= head_init;
   end
 
   always @(posedge clk) begin
