@@ -1800,6 +1800,10 @@ more reset cycle inside the unit would drop a lookup or a line offered then. The
 take the 16,896 source-record flops off the reset net and the reset and the handshake ports off
 the enable of the 1,377-bit line register, and they leave the behaviour at every port unchanged.
 
+The writer forms the set index and the 10-bit start fold from ``wr_line`` and loads them with
+the line register. The way choice then starts from flops, and the tag write and its line reach
+``chg_vec`` early enough for the FTQ's marks, which select one bit of the 512 for every entry.
+
 Synthesis of the unit alone at the slow corner (RVT cells, 2.5 ns clock, a fifth of the period
 at each port) and static timing of its netlist without wires gave these paths.
 

@@ -81,6 +81,8 @@ module lfe_tcache_write (
   reg  [           1:0] state_reg;
   reg  [`LFE_TFL_W-1:0] line_reg;
   reg  [     WAY_W-1:0] way_reg;
+  reg  [     SET_W-1:0] set_reg;
+  reg  [    HASH_W-1:0] hash_reg;
 
   wire                  idle = (state_reg == ST_IDLE);
 
@@ -117,14 +119,19 @@ module lfe_tcache_write (
   assign wr_abort = cancel;
 
   // LINE FIELDS
-  wire [  PC_W-1:0] start = line_reg[`LFE_TFL_NAME_LSB+:PC_W];
   wire [PATH_W-1:0] path = line_reg[`LFE_TFL_NAME_LSB+PC_W+:PATH_W];
   wire [ CTX_W-1:0] ctx = line_reg[`LFE_TFL_CTX_LSB+:CTX_W];
   wire [ LEN_W-1:0] len = line_reg[`LFE_TFL_LEN_LSB+:LEN_W];
   wire [  PC_W-1:0] next = line_reg[`LFE_TFL_NEXT_LSB+:PC_W];
-  wire [ TAG_W-1:0] tag = start[PC_W-1:SET_W];
+  wire [ TAG_W-1:0] tag = line_reg[`LFE_TFL_NAME_LSB+SET_W+:TAG_W];
 
-  assign tag_set = start[SET_W-1:0] ^ start[2*SET_W-1:SET_W];
+  // The set index and the start fold are formed from the offered line and loaded with it,
+  // because the way choice that follows them ends in the FTQ's stale marks.
+  wire [  PC_W-1:0] offer_start = wr_line[`LFE_TFL_NAME_LSB+:PC_W];
+  wire [ CTX_W-1:0] offer_ctx = wr_line[`LFE_TFL_CTX_LSB+:CTX_W];
+  wire [ SET_W-1:0] offer_set = offer_start[SET_W-1:0] ^ offer_start[2*SET_W-1:SET_W];
+
+  assign tag_set = set_reg;
 
   // DESCRIPTOR
   reg     [      RECS-1:0] rec_valid;
@@ -241,7 +248,8 @@ module lfe_tcache_write (
     end
   endfunction
 
-  wire [HASH_W-1:0] line_hash = start_fold(tag, ctx);
+  wire [HASH_W-1:0] offer_hash = start_fold(offer_start[PC_W-1:SET_W], offer_ctx);
+  wire [HASH_W-1:0] line_hash = hash_reg;
 
   reg [WAYS-1:0] start_match;
   reg [WAYS-1:0] name_match;
@@ -362,6 +370,8 @@ module lfe_tcache_write (
   always @(posedge clk) begin
     if (idle) begin
       line_reg <= wr_line;
+      set_reg  <= offer_set;
+      hash_reg <= offer_hash;
     end
     if (tag_we) begin
       way_reg <= way_choice;
