@@ -1372,9 +1372,11 @@ pointer. The rules for the new row are:
 **Reset.** The arrays are never cleared. A 1,024-bit register of sets written since reset is
 cleared instead, so the BTB is empty after reset and no array content is read before it is
 written. The queue and the training pipeline are reset. A set's bit is set one cycle after its
-row write, to keep the bank grant off the 1,024 enables. No read sees the gap, because a lookup
-of the set reaches P0, and a training read of it reaches mod, two cycles after the write at the
-earliest.
+row write, to keep the bank grant off the 1,024 enables. No lookup sees the gap, because a
+lookup of the set reaches P0 two cycles after the write at the earliest. A training read takes
+its set's bit in the read cycle and carries it into mod in a register, so the 1,024-bit select
+stays off the row update. A read one cycle after the write of its set would miss the bit, so
+the bit of that write is forwarded to it.
 
 lfe_itt
 ~~~~~~~
@@ -1822,6 +1824,10 @@ inside the unit, because every input is sampled normally in the first cycle afte
 more reset cycle inside the unit would drop a lookup or a line offered then. The two changes
 take the 16,896 source-record flops off the reset net and the reset and the handshake ports off
 the enable of the 1,377-bit line register, and they leave the behaviour at every port unchanged.
+
+The writer forms the set index and the 10-bit start fold from ``wr_line`` and loads them with
+the line register. The way choice then starts from flops, and the tag write and its line reach
+``chg_vec`` early enough for the FTQ's marks, which select one bit of the 512 for every entry.
 
 Synthesis of the unit alone at the slow corner (RVT cells, 2.5 ns clock, a fifth of the period
 at each port) and static timing of its netlist without wires gave these paths.
