@@ -180,14 +180,17 @@ Run                 What it drives                              Required
                                                                 call, Branch, After and At at
                                                                 every slot 0 to 7 of a block with
                                                                 an embedded call, decode At
-``found_calls``     main calls 208 functions of 96 bytes slot   After and At at a call found by a
+``found_calls``     main calls 240 functions of 96 bytes slot   After and At at a call found by a
                     by slot, each starting a window with its    decode redirect at every slot 0 to
                     call, return or co-routine at slot 0 to     15 of a window block, After and At
-                    15, three of the nine calls of a slot       after a Branch at a return and a
-                    starting a line, and After, At or neither   co-routine that the BPU missed at
-                    in turn at every transfer that the BPU      every slot 0 to 15, After and At at
-                    missed and at every call of a trace block   a call at every slot 0 to 7 of a
-                                                                trace block
+                    15, nine calls, three returns and three     after a Branch at a return and a
+                    co-routines at each slot, three of the      co-routine that the BPU missed at
+                    nine calls starting a line, no random At    every slot 0 to 15, After and At at
+                    or After ahead of a transfer that the BPU   a call at every slot 0 to 7 of a
+                    missed in its block, and at every missed    trace block
+                    transfer and every call of a trace block
+                    the After or At that is still unreached
+                    there, else After, At or neither in turn
 ``itt_targets``     four sections, each with branches of        at most 20 missed indirect jumps
                     period 2 and 3 and an indirect jump whose   per thousand after warm-up
                     target they select, window blocks only

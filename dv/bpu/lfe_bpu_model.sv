@@ -732,7 +732,7 @@ package lfe_bpu_model_pkg;
     function void build_slots(ref proto_t list[$], ref int first[$], ref int count[$]);
       int func_len = 32;
       kind_t kinds[3] = '{`LFE_XFER_CALL, `LFE_XFER_RET, `LFE_XFER_CORET};
-      int copies[3] = '{9, 2, 2};
+      int copies[3] = '{9, 3, 3};  // a spare return and co-routine at each slot
       int family_base[3];
       int funcs = 0;
       int leaf;

@@ -875,6 +875,29 @@ module lfe_bpu_tb;
     return (turns[key] - 1) % choices;
   endfunction
 
+  // After (0), At (1) or neither (2) at a transfer. A redirect whose cover is still missing goes
+  // first, and the seed only picks between two missing ones, so that each combination is reached
+  // at its first chance rather than at a turn that the random path may never give it.
+  function automatic int steer(string key, string after_goal, string at_goal);
+    bit need_after = !covered.exists(after_goal);
+    bit need_at = !covered.exists(at_goal);
+    if (need_after && need_at) return rnd(0, 1);
+    if (need_after) return 0;
+    if (need_at) return 1;
+    return next_turn(key, 3);
+  endfunction
+
+  // A call, return or co-routine ahead in the block that the BPU missed and the back end or
+  // decode will find.
+  function automatic bit missed_ahead(longint unsigned seq, op_t ops[$], int from);
+    for (int j = from + 1; j < ops.size(); j++) begin
+      if (ras_action(ops[j].kind) != RasNone &&
+          (!ops[j].pred_taken || (ent.exists(seq) && ent[seq].found_slot == ops[j].slot)))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // An After at a call, return or co-routine executes it, so its return-stack action and its
   // history pair both hold. An At squashes it.
   function automatic void transfer_redirect(longint unsigned seq, op_t op, redirect_t r, bit after,
@@ -909,6 +932,7 @@ module lfe_bpu_tb;
       va_t next;
       instr_t ins;
       lfe_bpu_state prior;  // correct path before the micro-op
+      bit keep_slot;
       if (!started || wrong_path) return;
       if (op.pc != arch.next_pc) begin
         fail("delivered stream", $sformatf(
@@ -941,30 +965,39 @@ module lfe_bpu_tb;
       r.xfer = op.kind;
 
       // A call that a decode redirect found, and one that the BPU predicted in a trace block,
-      // take an After, an At or neither in turn, so that the program moves on.
+      // take whichever of After and At is still missing, and then After, At or neither in turn,
+      // so that the program moves on.
       if (ras_action(op.kind) != RasNone && (cfg.found_per_mille > 0 || cfg.xfer_per_mille > 0)) begin
         bit found = ent.exists(seq) && ent[seq].found_slot == op.slot;
         bit in_trace = ent.exists(seq) && ent[seq].trace;
-        string key = $sformatf("%s %s %0d", kind_name(op.kind), in_trace ? "trace" : "window",
-                               op.slot);
+        string place = in_trace ? "trace" : "window";
+        string key = $sformatf("%s %s %0d", kind_name(op.kind), place, op.slot);
+        string how = found ? "a found" : "a predicted";
+        string goal = $sformatf("at %s %s in a %s block at slot %0d", how, kind_name(op.kind),
+                                 place, op.slot);
         int choice = 2;
-        if (found && chance(cfg.found_per_mille)) choice = next_turn({"found ", key}, 3);
+        if (found && chance(cfg.found_per_mille))
+          choice = steer({"found ", key}, {"After ", goal}, {"At ", goal});
         else if (!found && in_trace && op.pred_taken && chance(cfg.xfer_per_mille))
-          choice = next_turn({"predicted ", key}, 3);
+          choice = steer({"predicted ", key}, {"After ", goal}, {"At ", goal});
         if (choice < 2) begin
-          transfer_redirect(seq, op, r, choice == 0, found ? "a found" : "a predicted");
+          transfer_redirect(seq, op, r, choice == 0, how);
           return;
         end
       end
 
+      // Random restarts wait until a missed transfer in the block has been found, or they
+      // would move it off its slot.
+      keep_slot = (cfg.found_per_mille > 0 || cfg.xfer_per_mille > 0) && missed_ahead(seq, ops, i);
+
       // exceptions, interrupts and replays squash the micro-op
-      if (chance(
+      if (!keep_slot && (chance(
               cfg.at_per_mille
           ) || (op.slot >= 11 && chance(
               cfg.late_slot_per_mille
           )) || (op.kind == `LFE_XFER_RET && chance(
               cfg.at_ret_per_mille
-          ))) begin
+          )))) begin
         r.kind = `LFE_RDR_AT;
         r.xfer = `LFE_XFER_NONE;
         if (rnd(0, 99) < cfg.handler_pct) begin
@@ -986,7 +1019,7 @@ module lfe_bpu_tb;
       arch.next_pc = next;
 
       // a non-transfer may restart fetch after itself
-      if (op.kind == `LFE_XFER_NONE && !op.pred_taken && (chance(
+      if (op.kind == `LFE_XFER_NONE && !op.pred_taken && !keep_slot && (chance(
               cfg.after_per_mille
           ) || (op.slot >= 11 && chance(
               cfg.late_slot_per_mille
@@ -1011,11 +1044,15 @@ module lfe_bpu_tb;
         r.target = next;
         if (ent.exists(seq)) ent[seq].corrected = 1'b1;
         decide(r);
-        // The Branch finds a return, co-routine or indirect call, and an After, an At or
-        // neither follows in turn.
+        // The Branch finds a return, co-routine or indirect call, and an After or an At
+        // follows while its cover is missing, then the three take turns.
         if (ras_action(op.kind) != RasNone && !op.pred_taken && cfg.found_per_mille > 0 &&
             chance(cfg.found_per_mille)) begin
-          int choice = next_turn($sformatf("Branch %s %0d", kind_name(op.kind), op.slot), 3);
+          string goal = $sformatf("after a Branch at a found %s in a %s block at slot %0d",
+                                   kind_name(op.kind),
+                                   ent.exists(seq) && ent[seq].trace ? "trace" : "window", op.slot);
+          int choice = steer($sformatf("Branch %s %0d", kind_name(op.kind), op.slot),
+                             {"After ", goal}, {"At ", goal});
           bit after = choice == 0;
           if (choice < 2) begin
             follow = r;
@@ -1032,9 +1069,7 @@ module lfe_bpu_tb;
             follow_valid = 1'b1;
             hold_valid = 1'b1;
             hold_seq = seq;
-            reach($sformatf("%s after a Branch at a found %s in a %s block at slot %0d",
-                            redirect_name(follow.kind), kind_name(op.kind),
-                            ent.exists(seq) && ent[seq].trace ? "trace" : "window", op.slot));
+            reach({redirect_name(follow.kind), " ", goal});
           end
         end
         return;
