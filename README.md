@@ -233,8 +233,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-ratio`: after two rounds of changes the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`, accounting table below).
 - `lexer-miss-run`: `measure_lexer` takes 448,855 cycles (1.457 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule, the one kernel of the suite that drops; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
-- `bpu-found_calls-1`: seed 1 of the predictor-testbench case `found_calls` never sends an After or an At after a Branch at a co-routine that the BPU missed at slot 14 of a window block, since an After at a transfer appends its history pair. Every check of the case passes, but the first encounter of that co-routine now falls mid-block, and longer runs (120,000 cycles) do not reach it either.
-- `bpu-found_calls-2`: seed 2 of the same case never sends an At after a Branch at a return that the BPU missed at slot 14 of a window block, for the same reason. Every check of the case passes.
 - `hash-loop-exits`: hash mispredicts about 4,000 more conditional branches than the model predictor, nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe` 2,580 against 214, `0x800000ec` 991 against 232, `0x80000374` 897 against 75); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
 - `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (165 on list, 7,669 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
 - `return-empty-stack`: found while tracing the redirect-bound runs, not a failing check: next-PC select predicts a return from an empty return stack (depth 0, top 0), so the wrong path fetches address 0 and starts walks and fills of page 0 (54 such blocks in `straddle_fault`, 80 in `rand_12`), which cost walker and fill-buffer time that later redirects wait for.
