@@ -1875,8 +1875,9 @@ micro-ops that enters the micro-op queue from F3. Decode delivers the group late
 so we register it on arrival and scan its eight lanes against the open line in the next cycle.
 One lane's records are formed in ``rtl/lfe_tfill_lane.v`` and the queue is
 ``rtl/lfe_tfill_queue.v``. Each lane's target and fall-through address are added before the
-group register, so the scan cycle, which ends in the queue push, holds no adder. The path from
-decode through that adder keeps 160 ps in ``make synth``.
+group register, so the scan cycle, which ends in the queue push, holds no adder. The offset
+leaves decode late, so the static target is summed by a parallel-prefix adder written out in
+the RTL. Synthesis had built a plain ``+`` there as a ripple chain that missed the clock.
 
 ==============================  =====  ==============================================================
 Port                            Dir    Meaning

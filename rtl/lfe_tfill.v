@@ -744,6 +744,35 @@ module lfe_tfill #(
   localparam [PC_W-1:0] HALF_STEP = {{(PC_W - 1) {1'b0}}, 1'b1};  // 16-bit instruction
   localparam [PC_W-1:0] WORD_STEP = {{(PC_W - 2) {1'b0}}, 2'b10};  // 32-bit instruction
 
+  // The static target is summed by a prefix adder written out here, because synthesis built
+  // this add as a ripple chain that missed the clock behind the late offset from decode.
+  function [PC_W-1:0] prefix_add;
+    input [PC_W-1:0] left;
+    input [PC_W-1:0] right;
+    reg [PC_W-1:0] generate_bits;
+    reg [PC_W-1:0] propagate_bits;
+    reg [PC_W-1:0] generate_next;
+    reg [PC_W-1:0] propagate_next;
+    integer span;
+    integer bit_index;
+    begin
+      generate_bits  = left & right;
+      propagate_bits = left ^ right;
+      for (span = 1; span < PC_W; span = span + span) begin
+        generate_next  = generate_bits;
+        propagate_next = propagate_bits;
+        for (bit_index = span; bit_index < PC_W; bit_index = bit_index + 1) begin
+          generate_next[bit_index] = generate_bits[bit_index] |
+              (propagate_bits[bit_index] & generate_bits[bit_index-span]);
+          propagate_next[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
+        end
+        generate_bits  = generate_next;
+        propagate_bits = propagate_next;
+      end
+      prefix_add = left ^ right ^ {generate_bits[PC_W-2:0], 1'b0};
+    end
+  endfunction
+
   always @* begin : lane_addresses
     integer l;
     integer base;
@@ -755,7 +784,7 @@ module lfe_tfill #(
       half = fl_uop[base+`LFE_UOP_IMM_LSB+1+:IMM_W-1];
       if (fl_uop[base+`LFE_UOP_XFER_LSB+2])
         fl_target[l] = fl_uop[base+`LFE_PDI_PTARGET_LSB+1+:PC_W];
-      else fl_target[l] = pc + {{(PC_W - IMM_W + 1) {half[IMM_W-2]}}, half};
+      else fl_target[l] = prefix_add(pc, {{(PC_W - IMM_W + 1) {half[IMM_W-2]}}, half});
       fl_fall[l] = pc + (fl_uop[base+`LFE_PDI_RVC_BIT] ? HALF_STEP : WORD_STEP);
     end
   end
