@@ -171,12 +171,11 @@ one of the 121,172 served from the trace cache within 5.
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
 (`syn/lfe_top.sdc`), and holds the netlist to the cell libraries' 320 ps slew limit. On the
-present RTL it gives 804,533 cells (131,123 registers) and 206,648 um2 with the macros, and meets
-2.5 ns on the netlist with an ideal clock by 2.0 ps, with no failing endpoint, while synthesis's
-estimate with layout wires meets it by 110.5 ps. The worst netlist path runs from the redirect
-port (`s_redirect_rvc`) into the FTQ's redirect end address. Another draw of the gate order from
-the same RTL meets it by 32.4 ps. `tools/README.rst` gives the runs that show the figure to be
-repeatable.
+present RTL it gives 801,821 cells (131,992 registers) and 208,944 um2 with the macros, and
+misses 2.5 ns on the netlist with an ideal clock by 16.5 ps at one endpoint (the BTB's training
+update into its write buffer), while synthesis's estimate with layout wires meets it by 74.8 ps.
+The same RTL gives the same netlist and figure on every run, but a small change anywhere in the
+RTL moves paths elsewhere by up to about 100 ps (`tools/README.rst`).
 
 `make pnr` lays out each unit alone with its ports given a fifth of the period
 (`syn/lfe_unit.sdc`, one config `syn/config.mk`). Next-PC select is laid out by its parts (the
@@ -223,7 +222,7 @@ cycles after its release.
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
 | Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.096 at worst, suite total 2.134) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc, matmul and list, missed on seven kernels (1.07 at worst, suite total 1.28) | `make measure` |
-| Stage logic at the slow corner | 2.5 ns | met by 2.0 ps on the netlist with an ideal clock, by 110.5 ps in synthesis's estimate with layout wires | `make synth` |
+| Stage logic at the slow corner | 2.5 ns | missed by 16.5 ps on the netlist with an ideal clock (one endpoint), met by 74.8 ps in synthesis's estimate with layout wires | `make synth` |
 | Layout at 2.5 ns | every unit | met on every unit and part, worst setup slack 147.2 ps (`lfe_ras`) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
@@ -245,7 +244,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp).
 - `gate-sim-memory`: the random-start run of `make gate-sim` needs about 11 GB, and the out-of-memory killer ended it twice while other jobs shared the machine, so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
-- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 3,497 nets stay over it and 11 over the maximum capacitance, which are left to the layout's repair.
+- `target-timing`: after two rounds of changes on the present RTL `make synth` misses 2.5 ns by 16.5 ps on the netlist (one endpoint, the BTB's training update from its set register into its write buffer), and the estimate with layout wires meets it by 74.8 ps; the same RTL without the fill unit's prefix adder missed by 16.7 ps at 132 endpoints (the ITT's training update into its write buffer), so these training updates, which no lookup waits for, are the paths to pipeline next.
+- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 3,909 nets stay over it and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle).
