@@ -41,7 +41,7 @@ stack after a call, return or co-routine that only predecode or the back end fou
 window's transfers past the fourth in a second BTB way, given the ITT four ways per set, kept a
 not-taken branch at a window's end in the BTB, dropped unissued fills at a back-end redirect,
 and made an After that names a transfer act as a Branch that trains nothing. The layout table
-below says which rows were measured on the present RTL. The bandwidth targets are still missed
+below says on which RTL each row was measured. The bandwidth targets are still missed
 on eight kernels of the suite; these and the other known issues are listed below.
 
 ## Features
@@ -140,33 +140,33 @@ instructions each):
 
 | Kernel | Micro-ops per cycle | With `TC_DISABLE` | Ratio | Back-end recovery, % of cycles | Partial-hit truncation, % of cycles |
 | --- | --- | --- | --- | --- | --- |
-| list | 4.323 | 2.981 | 1.45 | 28.3 | 0.1 |
-| matmul | 5.018 | 2.975 | 1.69 | 25.6 | 0.9 |
-| lexer | 1.457 | 1.269 | 1.15 | 62.4 | 0.5 |
-| crc | 5.683 | 2.814 | 2.02 | 1.1 | 0.0 |
-| sort | 1.096 | 0.883 | 1.24 | 85.1 | 0.3 |
-| strings | 1.806 | 1.336 | 1.35 | 65.5 | 0.2 |
-| hash | 1.855 | 1.738 | 1.07 | 46.8 | 0.8 |
-| interp | 3.109 | 2.595 | 1.20 | 24.8 | 0.2 |
-| tree | 1.131 | 0.896 | 1.26 | 78.1 | 0.4 |
 | bits | 3.446 | 2.471 | 1.39 | 38.6 | 0.1 |
-| suite total | 2.134 | 1.662 | 1.28 | | |
+| crc | 5.683 | 2.814 | 2.02 | 1.1 | 0.0 |
+| hash | 1.941 | 1.858 | 1.04 | 44.2 | 0.7 |
+| interp | 3.441 | 2.904 | 1.18 | 15.2 | 0.1 |
+| lexer | 1.453 | 1.267 | 1.15 | 62.4 | 0.5 |
+| list | 3.645 | 3.040 | 1.20 | 23.7 | 0.1 |
+| matmul | 5.018 | 2.975 | 1.69 | 25.6 | 0.9 |
+| sort | 1.097 | 0.885 | 1.24 | 84.8 | 0.5 |
+| strings | 1.862 | 1.361 | 1.37 | 65.3 | 0.4 |
+| tree | 1.132 | 0.910 | 1.24 | 78.2 | 0.5 |
+| suite total | 2.148 | 1.699 | 1.26 | | |
 
 The feature programs, short tests rather than kernels:
 
 | Program | Micro-ops per cycle | With `TC_DISABLE` | Ratio |
 | --- | --- | --- | --- |
-| callloop | 1.726 | 1.546 | 1.12 |
-| loops | 1.202 | 0.940 | 1.28 |
-| recursion | 2.115 | 1.836 | 1.15 |
+| callloop | 1.726 | 1.545 | 1.12 |
+| loops | 1.178 | 1.018 | 1.16 |
+| recursion | 2.135 | 1.836 | 1.16 |
 | rvc | 1.415 | 1.611 | 0.88 |
-| switch | 0.515 | 0.441 | 1.17 |
+| switch | 0.514 | 0.444 | 1.16 |
 
 `make measure` prints the full accounting of every run. Over the suite, no trace tag lookup is
-refused, the BTB drops no training update, TAGE drops at most 165 (on list), and P1 overrides cost 0 to
-12 % of the cycles. Over the suite and the feature programs,
+refused, the BTB drops no training update, TAGE drops at most 3,686 (on list), and P1 overrides cost 0 to
+14 % of the cycles. Over the suite and the feature programs,
 every redirect served from the I-cache delivered its first micro-op within 8 cycles, and every
-one of the 121,172 served from the trace cache within 5.
+one of the 117,058 served from the trace cache within 5.
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
@@ -181,10 +181,11 @@ RTL moves paths elsewhere by up to about 100 ps (`tools/README.rst`).
 (`syn/lfe_unit.sdc`, one config `syn/config.mk`). Next-PC select is laid out by its parts (the
 BTB, TAGE, ITT, micro-BTB, return stack and P1 logic) and its glue, the trace cache whole and
 by its lookup, selection and write parts, and the FTQ at half its depth, as the floorplan
-section of `doc/architecture.rst` says. Each row was measured by `make pnr-UNIT`, the rows of
-`lfe_btb` and `lfe_itt` on their present RTL and the others on the RTL of release 1.0. Since
-release 1.0, `lfe_ras`, `lfe_ftq`, `lfe_tfill`, `lfe_icache` and the next-PC glue have changed
-and were not laid out again. Every layout is routed with no DRC or antenna violation and meets 2.5 ns at the
+section of `doc/architecture.rst` says. Each row was measured by `make pnr-UNIT`: `lfe_itt` on
+its present RTL, `lfe_btb` on its RTL with the window spill but before its two later changes (the
+stored conditional at a window's end and the registered written bit), and the others on the RTL
+of release 1.0. Since release 1.0, `lfe_ras`, `lfe_ftq`, `lfe_tfill`, `lfe_icache`, the trace
+cache's writer and the next-PC glue have changed and were not laid out again. Every layout is routed with no DRC or antenna violation and meets 2.5 ns at the
 slow corner and hold at the fast corner. `make eqcheck` proved the synthesized and the routed
 netlist of every row equal to its RTL, and also the FTQ at full depth and the top with its units
 as black boxes.
@@ -220,10 +221,10 @@ cycles after its release.
 | --- | --- | --- | --- |
 | Redirect to first micro-op, I-cache hit | at most 8 cycles | met, 8 at most | `make measure` |
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
-| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.096 at worst, suite total 2.134) | `make measure` |
-| Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc, matmul and list, missed on seven kernels (1.07 at worst, suite total 1.28) | `make measure` |
+| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.097 at worst, suite total 2.148) | `make measure` |
+| Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc and matmul, missed on eight kernels (1.04 at worst, suite total 1.26) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed by 16.5 ps on the netlist with an ideal clock (one endpoint), met by 74.8 ps in synthesis's estimate with layout wires | `make synth` |
-| Layout at 2.5 ns | every unit | met on every unit and part, worst setup slack 147.2 ps (`lfe_ras`) | `make pnr` |
+| Layout at 2.5 ns | every unit | met on every unit and part laid out (mostly on release 1.0 RTL, see above), worst setup slack 147.2 ps (`lfe_ras`) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
@@ -234,16 +235,17 @@ below).
 
 Each line names the test, run or target that shows the issue, then the reason.
 
-- `target-bandwidth`: after two rounds of changes on the suite the 4.5 micro-ops per cycle target is met on crc (5.683) and matmul (5.018) and missed on the other eight kernels (worst 1.096 on sort, suite total 2.134); back-end misprediction recovery takes 25 to 85 % of the cycles of seven of them, and list (4.323) loses 55 % of its cycles to an empty FTQ, because prediction delivers fewer than one block per cycle while its six-micro-op trace blocks hit in full (`make measure`, accounting table below).
-- `target-ratio`: after two rounds of changes the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02), matmul (1.69) and list (1.45) and missed on the other seven kernels (worst 1.07 on hash, suite total 1.28), because both modes lose the same misprediction cycles; partial-hit truncation now takes at most 0.9 % of the cycles of any kernel (`make measure`, accounting table below).
-- `lexer-miss-run`: `measure_lexer` takes 448,855 cycles (1.457 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule, the one kernel of the suite that drops; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
+- `target-bandwidth`: after two rounds of changes on the suite the 4.5 micro-ops per cycle target is met on crc (5.683) and matmul (5.018) and missed on the other eight kernels (worst 1.097 on sort, suite total 2.148); back-end misprediction recovery takes 15 to 85 % of the cycles of seven of them, and list (3.645) loses 62 % of its cycles to an empty FTQ, because prediction delivers fewer than one block per cycle while its trace blocks hit in full (`make measure`, accounting table below, and `list-fill-drop`).
+- `target-ratio`: after two rounds of changes the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02) and matmul (1.69) and missed on the other eight kernels (worst 1.04 on hash, suite total 1.26), because both modes lose the same misprediction cycles; partial-hit truncation takes at most 0.9 % of the cycles of any kernel (`make measure`, accounting table below).
+- `lexer-miss-run`: `measure_lexer` takes 449,813 cycles (1.453 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
-- `hash-loop-exits`: hash mispredicts about 4,000 more conditional branches than the model predictor, nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe` 2,580 against 214, `0x800000ec` 991 against 232, `0x80000374` 897 against 75); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
-- `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (165 on list, 7,669 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
+- `hash-loop-exits`: hash mispredicts about 2,400 more conditional branches than the model predictor (13.88 against 11.34 per 1,000 micro-ops, `make measure`), earlier found nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe`, `0x800000ec`, `0x80000374`); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
+- `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (3,686 on list, 7,628 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
 - `return-empty-stack`: found while tracing the redirect-bound runs, not a failing check: next-PC select predicts a return from an empty return stack (depth 0, top 0), so the wrong path fetches address 0 and starts walks and fills of page 0 (54 such blocks in `straddle_fault`, 80 in `rand_12`), which cost walker and fill-buffer time that later redirects wait for.
 - `btb-after-taken-cond`: found by reading, not seen failing: a block committed after an After at a branch that was predicted taken drops that branch from the BTB, as before, so it is missed on its next taken pass (performance only).
 - `ftq-stale-exit-record`: found by reading, not seen failing: a record that the BTB wrote for a call, return or co-routine at an instruction that resolves as a non-transfer stays at the exit when an After names that instruction, and would give its return-stack action to repair and commit; predecode's check of every predicted transfer drops such records at a decode redirect first, so no run has reached it.
-- `prediction-throughput`: crc, interp and list spend 30 to 55 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (20,643 on crc, 62,257 on interp).
+- `list-fill-drop`: `measure_list` takes 247,103 cycles (3.645 micro-ops per cycle, 1.20 times `TC_DISABLE`) against 208,341 (4.323, 1.45) before the I-cache began dropping the fills not yet on AR and the demand miss of the squashed F1 block at a back-end redirect; the same program on the testbench builds just before and after that change gives 208,341 and 246,971 cycles, the extra cycles show as an empty FTQ (62.3 % against 55.4 %) and TAGE drops rose from 165 to 3,686, and the cause is not found.
+- `prediction-throughput`: crc, interp and list spend 34 to 62 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (`make measure`).
 - `gate-sim-memory`: the random-start run of `make gate-sim` needs about 11 GB, and the out-of-memory killer ended it twice while other jobs shared the machine, so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
 - `target-timing`: after two rounds of changes on the present RTL `make synth` misses 2.5 ns by 16.5 ps on the netlist (one endpoint, the BTB's training update from its set register into its write buffer), and the estimate with layout wires meets it by 74.8 ps; the same RTL without the fill unit's prefix adder missed by 16.7 ps at 132 endpoints (the ITT's training update into its write buffer), so these training updates, which no lookup waits for, are the paths to pipeline next.
@@ -263,19 +265,19 @@ the same kernel with `TC_DISABLE` set.
 
 | Run | Cycles | 8 micro-ops | Back-end | Miss | Decode | Mismatch | Override | Refusal | Partial | FTQ | Short trace | Short window | Switch | Window gap | Wait |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| bits | 233,573 | 32.8 | 38.6 | 0.0 | 0.9 | 0.0 | 1.9 | 0.0 | 0.1 | 6.2 | 19.5 |
-| bits_tcoff | 325,770 | 9.3 | 35.6 | 0.0 | 0.4 | 0.0 | 2.4 | 0.0 | 0.0 | 4.6 | 47.7 |
-| hash | 513,200 | 13.3 | 46.8 | 0.0 | 0.3 | 0.0 | 4.0 | 0.0 | 0.8 | 7.7 | 27.1 |
-| hash_tcoff | 547,790 | 5.8 | 56.3 | 0.0 | 0.2 | 0.0 | 4.0 | 0.0 | 0.0 | 3.2 | 30.5 |
-| interp | 288,776 | 27.6 | 24.8 | 0.1 | 0.1 | 0.0 | 11.8 | 0.0 | 0.2 | 30.1 | 5.5 |
-| interp_tcoff | 346,026 | 1.7 | 24.9 | 0.1 | 0.1 | 0.0 | 16.3 | 0.0 | 0.0 | 18.9 | 38.1 |
-| lexer | 448,855 | 11.7 | 62.4 | 0.0 | 1.0 | 0.0 | 2.2 | 0.0 | 0.5 | 4.5 | 17.6 |
-| lexer_tcoff | 515,033 | 5.1 | 68.9 | 0.0 | 0.1 | 0.0 | 2.2 | 0.0 | 0.0 | 1.4 | 22.2 |
-| list | 208,341 | 16.0 | 28.3 | 0.0 | 0.0 | 0.0 | 0.2 | 0.0 | 0.1 | 55.4 | 0.1 |
-| list_tcoff | 302,181 | 1.1 | 24.0 | 0.0 | 0.0 | 0.0 | 0.2 | 0.0 | 0.0 | 17.8 | 56.8 |
-| sort | 550,618 | 9.0 | 85.1 | 0.0 | 0.1 | 0.0 | 1.0 | 0.0 | 0.3 | 4.0 | 0.5 |
-| sort_tcoff | 683,894 | 2.9 | 83.2 | 0.0 | 0.0 | 0.0 | 1.4 | 0.0 | 0.0 | 1.5 | 10.9 |
-| strings | 407,418 | 15.6 | 65.5 | 0.0 | 0.2 | 0.0 | 1.7 | 0.0 | 0.2 | 8.6 | 8.3 |
-| strings_tcoff | 550,604 | 2.9 | 63.0 | 0.0 | 0.0 | 0.0 | 2.2 | 0.0 | 0.0 | 2.4 | 29.4 |
-| tree | 739,465 | 5.6 | 78.1 | 0.0 | 0.3 | 0.0 | 2.4 | 0.0 | 0.4 | 9.6 | 3.6 |
-| tree_tcoff | 933,558 | 1.7 | 75.4 | 0.0 | 0.4 | 0.0 | 2.9 | 0.0 | 0.0 | 3.4 | 16.1 |
+| bits | 233,573 | 32.8 | 38.6 | 0.0 | 0.9 | 0.0 | 1.9 | 0.0 | 0.1 | 6.2 | 9.1 | 2.4 | 7.8 | 0.0 | 0.2 |
+| bits_tcoff | 325,770 | 9.3 | 35.6 | 0.0 | 0.4 | 0.0 | 2.4 | 0.0 | 0.0 | 4.6 | 0.0 | 46.8 | 0.0 | 0.9 | 0.0 |
+| hash | 490,391 | 13.5 | 44.2 | 0.0 | 0.3 | 0.0 | 5.1 | 0.0 | 0.7 | 7.7 | 8.5 | 4.0 | 15.9 | 0.0 | 0.0 |
+| hash_tcoff | 512,228 | 6.2 | 52.8 | 0.0 | 0.2 | 0.0 | 4.9 | 0.0 | 0.0 | 3.3 | 0.0 | 31.3 | 0.0 | 1.3 | 0.0 |
+| interp | 260,928 | 30.6 | 15.2 | 0.1 | 0.1 | 0.0 | 13.6 | 0.0 | 0.1 | 34.4 | 2.2 | 0.8 | 2.6 | 0.0 | 0.4 |
+| interp_tcoff | 309,136 | 1.9 | 14.1 | 0.1 | 0.1 | 0.0 | 19.3 | 0.0 | 0.0 | 23.0 | 0.0 | 32.2 | 0.0 | 9.5 | 0.0 |
+| lexer | 449,813 | 11.6 | 62.4 | 0.0 | 1.0 | 0.0 | 2.2 | 0.0 | 0.5 | 4.5 | 3.9 | 2.8 | 10.8 | 0.0 | 0.1 |
+| lexer_tcoff | 515,905 | 5.1 | 69.0 | 0.0 | 0.1 | 0.0 | 2.4 | 0.0 | 0.0 | 1.4 | 0.0 | 20.7 | 0.0 | 1.4 | 0.0 |
+| list | 247,103 | 13.6 | 23.7 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 0.1 | 62.3 | 0.1 | 0.0 | 0.0 | 0.0 | 0.0 |
+| list_tcoff | 296,305 | 1.2 | 22.3 | 0.0 | 0.0 | 0.0 | 0.2 | 0.0 | 0.0 | 18.4 | 0.0 | 56.4 | 0.0 | 1.6 | 0.0 |
+| sort | 550,493 | 9.0 | 84.8 | 0.0 | 0.3 | 0.0 | 1.0 | 0.0 | 0.5 | 4.0 | 0.1 | 0.1 | 0.3 | 0.0 | 0.1 |
+| sort_tcoff | 682,182 | 2.9 | 83.0 | 0.0 | 0.0 | 0.0 | 1.4 | 0.0 | 0.0 | 1.6 | 0.0 | 9.8 | 0.0 | 1.2 | 0.0 |
+| strings | 395,244 | 15.3 | 65.3 | 0.0 | 0.2 | 0.0 | 2.0 | 0.0 | 0.4 | 8.2 | 1.6 | 1.5 | 5.3 | 0.1 | 0.1 |
+| strings_tcoff | 540,802 | 3.0 | 62.2 | 0.0 | 0.0 | 0.0 | 2.3 | 0.0 | 0.0 | 2.4 | 0.0 | 28.0 | 0.0 | 2.2 | 0.0 |
+| tree | 739,364 | 5.8 | 78.2 | 0.0 | 0.2 | 0.0 | 2.4 | 0.0 | 0.5 | 9.5 | 0.9 | 0.4 | 1.9 | 0.0 | 0.1 |
+| tree_tcoff | 919,418 | 1.7 | 75.2 | 0.0 | 0.3 | 0.0 | 3.0 | 0.0 | 0.0 | 3.3 | 0.0 | 14.8 | 0.0 | 1.7 | 0.0 |
