@@ -51,10 +51,10 @@ These work and are tested:
 - Decoupled prediction and fetch through a 48-entry fetch target queue, with Branch, After and
   At redirects, decode redirects, trace name-mismatch repairs, ordered commit and training.
 - A two-stage predictor: next-PC select with a 64-entry micro-BTB (a taken branch costs no
-  bubble, and back-to-back trace blocks none either), then a 4,096-entry 4-way main BTB with a
-  512-entry four-way indirect target table, a TAGE predictor (bimodal base and six tagged tables,
-  three predictions per block) and a 32-entry return stack with a 64-entry speculative buffer and a
-  checkpoint in every FTQ entry. P1 overrides the micro-BTB with one bubble. A block applies
+  bubble, and back-to-back trace blocks none either), then a 4,096-entry 4-way main BTB, in which
+  a window keeps up to eight transfers in two ways, with a 512-entry four-way indirect target
+  table, a TAGE predictor (bimodal base and six tagged tables, three predictions per block) and a
+  32-entry return stack with a 64-entry speculative buffer and a checkpoint in every FTQ entry. P1 overrides the micro-BTB with one bubble. A block applies
   up to three pushes of embedded calls and its exit's action, the micro-BTB carries each block's
   return-stack summary, and history folds and the return stack are repaired exactly at every
   slot on every redirect.
