@@ -839,8 +839,8 @@ planned      ``cov_cold_trace_after_site``        *model*, as ``cov_cold_window_
 The runs named are those of ``test-top`` whose coverage data held the point, from one pass of
 every ``test-top`` run on a build with ``--coverage-user``. Rows 5 and 6 come from a second
 pass of nine runs, after their covers had been corrected (a fill-unit group that meets its
-kill is already unfit, and a line is never offered in the cycle that clears it). The
-``cov_cold_*`` rows come from the cover counts that ``ras_cold_site``, ``ras_after_site`` and
+kill is already unfit, and a line is never offered in the cycle that clears it). The rows of
+the cold-site covers come from the cover counts that ``ras_cold_site``, ``ras_after_site`` and
 their ``_tctoggle`` variants print on the plain build, not from a coverage build. A model point counts what the
 testbench can tell from the ports. ``cov_nt_end_before_trace`` cannot see whether the fill
 unit's line was open, and ``cov_redirect_fill_complete`` takes a group holding a ``jalr`` kind
