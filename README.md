@@ -99,8 +99,8 @@ again in the second simulator), `elab` (the whole design read by synthesis, refu
 loops, undriven and multiply driven nets), `mutants` (the planted-fault table, deliberate test
 bugs each run on a copy of the RTL), `formal` (the SymbiYosys proofs of FTQ ordering, trace-line
 invalidation in the fill unit and the trace cache, the first group after a flush in predecode
-and the micro-op queue, return-stack repair, and the redirect bound's steps in next-PC select
-and fetch, listed in the test plan's "Proofs") and `coverage`. The last builds the Verilator
+and the micro-op queue, return-stack repair, the bound on the return stack's live buffer
+entries, and the redirect bound's steps in next-PC select and fetch, listed in the test plan's "Proofs") and `coverage`. The last builds the Verilator
 testbenches of `test-top` and the unit tests again with line and cover-point coverage, runs the
 same runs and prints the line and branch coverage of the RTL per unit, with every `cover
 property` and its count (the test plan's "Coverage"). It fails below 90 % of the lines or of the
