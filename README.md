@@ -187,8 +187,8 @@ stored conditional at a window's end and the registered written bit), and the ot
 of release 1.0. Since release 1.0, `lfe_ras`, `lfe_ftq`, `lfe_tfill`, `lfe_icache`, the trace
 cache's writer and the next-PC glue have changed and were not laid out again. Every layout is routed with no DRC or antenna violation and meets 2.5 ns at the
 slow corner and hold at the fast corner. `make eqcheck` proved the synthesized and the routed
-netlist of every row equal to its RTL, and also the FTQ at full depth and the top with its units
-as black boxes.
+netlist of every row equal to the RTL it was laid out from, and on release 1.0 also the FTQ at
+full depth and the top with its units as black boxes.
 
 | Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -213,9 +213,9 @@ as black boxes.
 | lfe_uopq | 53,316 | 1005.9 | 17.6 | 16,538 | 54.4 % | 0 |
 | lfe_regs | 6,281 | 986.8 | 36.4 | 1,923 | 47.3 % | 0 |
 
-`make gate-sim` passed both its runs on the present RTL: the `loops` program on the synthesized
-netlist from a random two-state start, and reset from X with every control output known 64
-cycles after its release.
+`make gate-sim` passed both its runs on the RTL of release 1.0 (the `loops` program on the
+synthesized netlist from a random two-state start, and reset from X with every control output
+known 64 cycles after its release). It was not run again on the present RTL.
 
 | Target (specification) | Figure | Result | Measured by |
 | --- | --- | --- | --- |
