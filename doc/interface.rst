@@ -98,6 +98,10 @@ Ports
      - in
      - 6
      - its index
+   * - ``s_commit_second``
+     - in
+     - 1
+     - the entry after it retires in the same cycle (only with ``s_commit_valid``)
    * - ``s_ctx_priv``
      - in
      - 2
@@ -549,8 +553,10 @@ latency already counts as the latency of the first block's own miss.
 Commit port
 -----------
 
-``s_commit_valid`` retires the oldest uncommitted FTQ entry, at most one per cycle, and
-``s_commit_ftq_idx`` must name it. The back end commits an entry once every surviving micro-op
+``s_commit_valid`` retires the oldest uncommitted FTQ entry, and ``s_commit_ftq_idx`` must
+name it. With ``s_commit_second`` also high, the next entry in FTQ order retires in the same
+cycle, so up to two entries retire per cycle in order. ``s_commit_second`` is ignored while
+``s_commit_valid`` is low, and both entries must be committable in that cycle by the rule below. The back end commits an entry once every surviving micro-op
 of it has retired and no more can come (a micro-op of a later entry has been transferred, or a
 redirect has truncated it). A commit and a redirect in the same cycle are applied commit first,
 so the redirect may name the entry that commits in that cycle. The FTQ holds 48 entries, and
@@ -683,7 +689,8 @@ the same map.
    * - 0x00
      - ``CTRL``
      - RW
-     - bit 0 ``TC_DISABLE``, the trace-cache chicken bit (reset 0); other bits read 0
+     - bit 0 ``TC_DISABLE``, the trace-cache chicken bit (reset 0); bit 1 ``PAIR_DISABLE``,
+       which turns pairs off (reset 0); other bits read 0
    * - 0x08
      - ``HART_ID``
      - RO
@@ -768,6 +775,25 @@ the same map.
      - ``RENAME_STALLS``
      - RO
      - cycles with ``m_uop_valid[0]`` high and ``m_uop_ready`` low
+   * - 0xD8
+     - ``PAIRS``
+     - RO
+     - pairs issued by next-PC select (two blocks in one cycle), counted when the second
+       block is written into the FTQ
+   * - 0xE0
+     - ``P1B_OVERRIDES``
+     - RO
+     - P1B checks of a pair's second block that overrode the micro-BTB's pair
+   * - 0xE8
+     - ``LK_CONFLICTS``
+     - RO
+     - cycles in which next-PC select held a lookup because a training or trace-fill write
+       took an array that it reads
+   * - 0xF0
+     - ``TC_RD_CONFLICTS``
+     - RO
+     - cycles in which a trace block ready for delivery waited because a trace-fill write took
+       the data-array copy that it reads
 
 Writes to read-only registers and reads of undefined offsets are ignored and return zero. A
 write to a counter leaves its count unchanged. Counters are 64 bits, count from reset and wrap,

@@ -316,6 +316,11 @@
 `define LFE_REG_TC_KILLS    8'hc0
 `define LFE_REG_UOPQ_EMPTY  8'hc8
 `define LFE_REG_RENAME_STALLS 8'hd0
+`define LFE_REG_PAIRS       8'hd8
+`define LFE_REG_P1B_OVERRIDES 8'he0
+`define LFE_REG_LK_CONFLICTS 8'he8
+`define LFE_REG_TC_RD_CONFLICTS 8'hf0
 `define LFE_CTRL_TC_DISABLE 0
+`define LFE_CTRL_PAIR_DISABLE 1
 
 `endif

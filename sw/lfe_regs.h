@@ -23,10 +23,16 @@
 #define LFE_REG_TC_KILLS        0xc0u
 #define LFE_REG_UOPQ_EMPTY      0xc8u
 #define LFE_REG_RENAME_STALLS   0xd0u
+#define LFE_REG_PAIRS           0xd8u
+#define LFE_REG_P1B_OVERRIDES   0xe0u
+#define LFE_REG_LK_CONFLICTS    0xe8u
+#define LFE_REG_TC_RD_CONFLICTS 0xf0u
 
 /* CTRL fields */
 #define LFE_CTRL_TC_DISABLE_BIT 0u
 #define LFE_CTRL_TC_DISABLE     (1ull << LFE_CTRL_TC_DISABLE_BIT)
+#define LFE_CTRL_PAIR_DISABLE_BIT 1u
+#define LFE_CTRL_PAIR_DISABLE   (1ull << LFE_CTRL_PAIR_DISABLE_BIT)
 
 /* HART_ID fields */
 #define LFE_HART_ID_MASK 0xffffull

@@ -12,12 +12,13 @@ REGS_SPEC := doc/interface.rst
 .PHONY: test-regs
 
 # Every offset becomes an assertion on the header's macro of the same name, and so do the
-# TC_DISABLE bit and the hart ID width.
+# CTRL bits and the hart ID width.
 $(REGS_OUT)/lfe_regs_map.c: $(RTL_DIR)/lfe_defs.vh $(REGS_SPEC)
 	@mkdir -p $(@D)
 	sed -n \
 	  -e "s/^\`define \(LFE_REG_[A-Z0-9_]*\) *[0-9]*'h\([0-9a-fA-F]*\).*/_Static_assert(\1 == 0x\2u, \"\1 in the RTL\");/p" \
 	  -e "s/^\`define LFE_CTRL_TC_DISABLE *\([0-9]*\).*/_Static_assert(LFE_CTRL_TC_DISABLE_BIT == \1u, \"LFE_CTRL_TC_DISABLE_BIT\");/p" \
+	  -e "s/^\`define LFE_CTRL_PAIR_DISABLE *\([0-9]*\).*/_Static_assert(LFE_CTRL_PAIR_DISABLE_BIT == \1u, \"LFE_CTRL_PAIR_DISABLE_BIT\");/p" \
 	  -e "s/^\`define LFE_HART_ID_W *\([0-9]*\).*/_Static_assert(LFE_HART_ID_MASK == (1ull << \1) - 1u, \"LFE_HART_ID_MASK\");/p" \
 	  $(RTL_DIR)/lfe_defs.vh > $@.tmp
 	awk '/^   \* - 0x[0-9A-Fa-f]+$$/ { offset = $$3; getline; \
@@ -37,4 +38,4 @@ test-regs: $(REGS_OUT)/lfe_regs_map.c $(REGS_HEADER)
 	  echo "regs: $$header offsets in $(REGS_HEADER), $$rtl in the RTL, $$spec in the specification"; \
 	  exit 1; \
 	fi; \
-	echo "regs: $$header offsets, the TC_DISABLE bit and the hart ID width match"
+	echo "regs: $$header offsets, the CTRL bits and the hart ID width match"
