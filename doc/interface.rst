@@ -884,6 +884,13 @@ testbench the following signals without opening unit bodies.
    * - ``u_obs.decode_ftq_idx``
      - 6
      - the FTQ index of the decoded micro-ops of ``decode_wr``
+   * - ``u_obs.trace_wr2``
+     - 1
+     - a second trace block's micro-ops enter the micro-op queue at the end of this cycle,
+       behind those of ``trace_wr`` (only with ``trace_wr``)
+   * - ``u_obs.trace_ftq_idx2``
+     - 6
+     - the FTQ index of the trace micro-ops of ``trace_wr2``
 
 The cycle accounting of the measurements also reads the following event signals. Each is high
 in the cycle whose edge the event belongs to, as the counter it feeds would count it.
@@ -896,8 +903,9 @@ in the cycle whose edge the event belongs to, as the counter it feeds would coun
      - Width
      - Meaning
    * - ``u_obs.trace_uops``
-     - 4
-     - micro-ops that the trace path writes into the micro-op queue at the end of this cycle
+     - 5
+     - micro-ops that the trace path writes into the micro-op queue at the end of this cycle,
+       both blocks together
    * - ``u_obs.decode_uops``
      - 4
      - micro-ops that the decode path writes into the micro-op queue at the end of this cycle, 0
@@ -911,6 +919,28 @@ in the cycle whose edge the event belongs to, as the counter it feeds would coun
    * - ``u_obs.trace_partial``
      - 1
      - that trace block is a partial hit (``TC_PARTIAL``)
+   * - ``u_obs.trace_hit2``, ``u_obs.trace_partial2``
+     - 1
+     - the same for the second trace block of ``trace_wr2``
+   * - ``u_obs.block_taken2``
+     - 1
+     - a second FTQ entry is taken by the fetch pipeline in the same cycle (``BLOCKS``)
+   * - ``u_obs.pair``
+     - 1
+     - the second block of a pair is written into the FTQ (``PAIRS``)
+   * - ``u_obs.p1b_override``
+     - 1
+     - P1B overrides the second block of a pair (``P1B_OVERRIDES``)
+   * - ``u_obs.lk_conflict``
+     - 1
+     - P0 holds a lookup because a trace-fill tag write took an array that it reads
+   * - ``u_obs.train_yield``
+     - 1
+     - P0 holds a lookup because a training write took an array that it reads
+       (``LK_CONFLICTS`` counts the cycles with either)
+   * - ``u_obs.rd_conflict``
+     - 1
+     - a trace block ready for delivery waits for a trace-fill write (``TC_RD_CONFLICTS``)
    * - ``u_obs.override``
      - 1
      - P1 overrides the micro-BTB (``P1_OVERRIDES``)
