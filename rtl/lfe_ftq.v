@@ -26,6 +26,7 @@ module lfe_ftq #(
     // the commit pointer is kept here, and the bound checker compares the index with it
     input wire [IDX_W-1:0] s_commit_ftq_idx,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire             s_commit_second,
 
     // P1 write
     input  wire                  bpu_wr_valid,
@@ -37,11 +38,25 @@ module lfe_ftq #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                  bpu_wr_take,
 
+    // P1B write, younger than the P1 write of the same cycle
+    input  wire                  bpu_wr2_valid,
+    output wire                  bpu_wr2_ready,
+    input  wire [`LFE_BLK_W-1:0] bpu_wr2_blk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `LFE_VA_W-1:0] bpu_wr2_fall,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // fetch read
     output wire                  fetch_valid,
     input  wire                  fetch_ready,
     output wire [     IDX_W-1:0] fetch_idx,
     output wire [`LFE_BLK_W-1:0] fetch_blk,
+
+    // second fetch read, the entry after the fetch head
+    output wire                  fetch2_valid,
+    input  wire                  fetch2_ready,
+    output wire [     IDX_W-1:0] fetch2_idx,
+    output wire [`LFE_BLK_W-1:0] fetch2_blk,
 
     // prefetch read
     output wire                  pf_valid,
@@ -87,7 +102,10 @@ module lfe_ftq #(
     // training read-out
     output wire                  trn_valid,
     output wire [`LFE_BLK_W-1:0] trn_blk,
-    output wire [ `LFE_VA_W-1:0] trn_fall
+    output wire [ `LFE_VA_W-1:0] trn_fall,
+    output wire                  trn2_valid,
+    output wire [`LFE_BLK_W-1:0] trn2_blk,
+    output wire [ `LFE_VA_W-1:0] trn2_fall
 );
 
   // WIDTHS
@@ -193,22 +211,42 @@ module lfe_ftq #(
   // TRAINING READ-OUT
   reg trn_valid_reg;
   reg [IDX_W-1:0] trn_idx_reg;
+  reg trn2_valid_reg;
+  reg [IDX_W-1:0] trn2_idx_reg;
 
   // QUEUE STATE
   wire full = (bpu_ptr_reg[IDX_W-1:0] == commit_ptr_reg[IDX_W-1:0]) &&
               (bpu_ptr_reg[IDX_W] != commit_ptr_reg[IDX_W]);
 
+  // second pointers, one entry on
+  wire [PTR_W-1:0] bpu2_ptr = ptr_inc(bpu_ptr_reg);
+  wire [PTR_W-1:0] fetch2_ptr = ptr_inc(fetch_ptr_reg);
+  wire [PTR_W-1:0] commit2_ptr = ptr_inc(commit_ptr_reg);
+
+  wire one_left = (bpu2_ptr[IDX_W-1:0] == commit_ptr_reg[IDX_W-1:0]) &&
+                  (bpu2_ptr[IDX_W] != commit_ptr_reg[IDX_W]);
+
   assign bpu_wr_ready = !full && !rep_valid;
+  assign bpu_wr2_ready = !full && !one_left && !rep_valid;
   assign fetch_valid = (fetch_ptr_reg != bpu_ptr_reg) && !rep_valid;
+  assign fetch2_valid = fetch_valid && (fetch2_ptr != bpu_ptr_reg);
   assign pf_valid = (pf_ptr_reg != bpu_ptr_reg) && !rep_valid;
 
   wire bpu_fire = bpu_wr_valid && bpu_wr_ready;
+  wire bpu2_fire = bpu_fire && bpu_wr2_valid && bpu_wr2_ready;
   wire take_fire = bpu_fire && bpu_wr_take;
   wire fetch_fire = fetch_valid && fetch_ready;
+  wire fetch2_fire = fetch_fire && fetch2_valid && fetch2_ready;
   wire pf_fire = pf_valid && pf_ready;
   wire commit_fire = s_commit_valid && (commit_ptr_reg != fetch_ptr_reg);
+  wire commit2_fire = commit_fire && s_commit_second && (commit2_ptr != fetch_ptr_reg);
 
-  wire [PTR_W-1:0] commit_ptr_next = commit_fire ? ptr_inc(commit_ptr_reg) : commit_ptr_reg;
+  reg [PTR_W-1:0] commit_ptr_next;
+  always @* begin
+    if (commit2_fire) commit_ptr_next = ptr_inc(commit2_ptr);
+    else if (commit_fire) commit_ptr_next = commit2_ptr;
+    else commit_ptr_next = commit_ptr_reg;
+  end
 
   // READ VIEW
   // Index values past the last entry read zero, so that every read of the entries stays in
@@ -233,18 +271,24 @@ module lfe_ftq #(
   // The fetch port reads through a one-hot copy of the fetch index, because F0 runs on from
   // this read through the ITLB to the I-cache macro address.
   reg [DEPTH-1:0] fetch_sel_reg;
+  wire [DEPTH-1:0] fetch2_sel = {fetch_sel_reg[DEPTH-2:0], fetch_sel_reg[DEPTH-1]};
   reg [BLK_W-1:0] fetch_read;
+  reg [BLK_W-1:0] fetch2_read;
   integer read_index;
 
   always @* begin
-    fetch_read = {BLK_W{1'b0}};
+    fetch_read  = {BLK_W{1'b0}};
+    fetch2_read = {BLK_W{1'b0}};
     for (read_index = 0; read_index < DEPTH; read_index = read_index + 1) begin
-      fetch_read = fetch_read | ({BLK_W{fetch_sel_reg[read_index]}} & entry_reg[read_index]);
+      fetch_read  = fetch_read | ({BLK_W{fetch_sel_reg[read_index]}} & entry_reg[read_index]);
+      fetch2_read = fetch2_read | ({BLK_W{fetch2_sel[read_index]}} & entry_reg[read_index]);
     end
   end
 
   assign fetch_idx = fetch_ptr_reg[IDX_W-1:0];
   assign fetch_blk = fetch_read;
+  assign fetch2_idx = fetch2_ptr[IDX_W-1:0];
+  assign fetch2_blk = fetch2_read;
   assign pf_idx = pf_ptr_reg[IDX_W-1:0];
   assign pf_blk = entry_view[pf_idx];
 
@@ -261,7 +305,8 @@ module lfe_ftq #(
       rdr_valid_reg <= s_redirect_valid;
       if (s_redirect_valid) begin
         rdr_named_reg <= s_redirect_ftq_valid;
-        rdr_committed_reg <= commit_fire && (s_redirect_ftq_idx == commit_ptr_reg[IDX_W-1:0]);
+        rdr_committed_reg <= (commit_fire && (s_redirect_ftq_idx == commit_ptr_reg[IDX_W-1:0])) ||
+                             (commit2_fire && (s_redirect_ftq_idx == commit2_ptr[IDX_W-1:0]));
         rdr_kind_reg <= s_redirect_kind;
         rdr_ptr_reg <= idx_ptr(s_redirect_ftq_idx, commit_ptr_reg);
         rdr_slot_reg <= s_redirect_slot;
@@ -462,7 +507,8 @@ module lfe_ftq #(
   // TRUNCATION
   // An At at slot 0 removes the entry, unless that entry commits in the cycle of the
   // redirect, where commit goes first and the entry can only be left empty.
-  wire rep_commits = (be_rep && rdr_committed_reg) || (commit_fire && (commit_ptr_reg == rep_ptr));
+  wire rep_commits = (be_rep && rdr_committed_reg) || (commit_fire && (commit_ptr_reg == rep_ptr)) ||
+                     (commit2_fire && (commit2_ptr == rep_ptr));
   wire rep_remove = rep_at && rep_first && !rep_commits;
   wire rep_rewrite = rep_named && !rep_remove;
   wire [PTR_W-1:0] rep_bpu_ptr = rep_remove ? rep_ptr : ptr_inc(rep_ptr);
@@ -474,6 +520,7 @@ module lfe_ftq #(
 
   // POINTER UPDATE
   wire pf_at_fetch = (pf_ptr_reg == fetch_ptr_reg);
+  wire pf_at_fetch2 = (pf_ptr_reg == fetch2_ptr);
   reg [PTR_W-1:0] pf_ptr_adv;
   always @* begin
     pf_ptr_adv = pf_fire ? ptr_inc(pf_ptr_reg) : pf_ptr_reg;
@@ -486,11 +533,17 @@ module lfe_ftq #(
       fetch_ptr_next = (fetch_key < rep_bpu_key) ? fetch_ptr_reg : rep_bpu_ptr;
       pf_ptr_next    = (pf_key < rep_bpu_key) ? pf_ptr_reg : rep_bpu_ptr;
     end else begin
-      bpu_ptr_next   = bpu_fire ? ptr_inc(bpu_ptr_reg) : bpu_ptr_reg;
-      fetch_ptr_next = (fetch_fire || take_fire) ? ptr_inc(fetch_ptr_reg) : fetch_ptr_reg;
+      bpu_ptr_next = bpu2_fire ? ptr_inc(bpu2_ptr) : (bpu_fire ? bpu2_ptr : bpu_ptr_reg);
       // Prefetch never trails fetch. It is at or ahead of fetch, so only a fetch move from
-      // its own entry drags it, and no pointer compare waits for fetch_ready.
-      pf_ptr_next = (pf_at_fetch && (fetch_fire || take_fire)) ? ptr_inc(pf_ptr_reg) : pf_ptr_adv;
+      // its own entry, or a double move from the next one, drags it, and no pointer compare
+      // waits for fetch_ready.
+      if (fetch2_fire) begin
+        fetch_ptr_next = ptr_inc(fetch2_ptr);
+        pf_ptr_next    = (pf_at_fetch || pf_at_fetch2) ? ptr_inc(fetch2_ptr) : pf_ptr_adv;
+      end else begin
+        fetch_ptr_next = (fetch_fire || take_fire) ? fetch2_ptr : fetch_ptr_reg;
+        pf_ptr_next = (pf_at_fetch && (fetch_fire || take_fire)) ? fetch2_ptr : pf_ptr_adv;
+      end
     end
   end
 
@@ -504,6 +557,8 @@ module lfe_ftq #(
     end else if (rep_named) begin
       fetch_sel_next = (fetch_key < rep_bpu_key) ? fetch_sel_reg :
           SEL_FIRST << rep_bpu_ptr[IDX_W-1:0];
+    end else if (fetch2_fire) begin
+      fetch_sel_next = {fetch_sel_reg[DEPTH-3:0], fetch_sel_reg[DEPTH-1:DEPTH-2]};
     end else if (fetch_fire || take_fire) begin
       fetch_sel_next = {fetch_sel_reg[DEPTH-2:0], fetch_sel_reg[DEPTH-1]};
     end else begin
@@ -565,6 +620,7 @@ module lfe_ftq #(
   end
 
   reg [BLK_W-1:0] wr_blk;
+  reg [BLK_W-1:0] wr2_blk;
   always @* begin
     wr_blk = bpu_wr_blk;
     if (chg_hit(
@@ -574,6 +630,15 @@ module lfe_ftq #(
             tc_chg_vec
         )) begin
       wr_blk[`LFE_BLK_TMARK_BIT] = 1'b1;
+    end
+    wr2_blk = bpu_wr2_blk;
+    if (chg_hit(
+            bpu_wr2_blk[`LFE_BLK_TRACE_BIT],
+            bpu_wr2_blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W],
+            bpu_wr2_blk[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W],
+            tc_chg_vec
+        )) begin
+      wr2_blk[`LFE_BLK_TMARK_BIT] = 1'b1;
     end
   end
 
@@ -588,6 +653,10 @@ module lfe_ftq #(
     if (bpu_fire) begin
       entry_reg[bpu_ptr_reg[IDX_W-1:0]] <= wr_blk;
       fall_reg[bpu_ptr_reg[IDX_W-1:0]]  <= bpu_wr_fall[VA_W-1:1];
+    end
+    if (bpu2_fire) begin
+      entry_reg[bpu2_ptr[IDX_W-1:0]] <= wr2_blk;
+      fall_reg[bpu2_ptr[IDX_W-1:0]]  <= bpu_wr2_fall[VA_W-1:1];
     end
     if (rep_rewrite) begin
       entry_reg[rep_idx][`LFE_BLK_NEXT_LSB+:VA_W] <= fix_next;
@@ -607,18 +676,26 @@ module lfe_ftq #(
   // the repair cycle, so it is shown with the corrected exit.
   always @(posedge clk) begin
     if (!rst_n) begin
-      trn_valid_reg <= 1'b0;
-      trn_idx_reg   <= {IDX_W{1'b0}};
+      trn_valid_reg  <= 1'b0;
+      trn_idx_reg    <= {IDX_W{1'b0}};
+      trn2_valid_reg <= 1'b0;
+      trn2_idx_reg   <= {IDX_W{1'b0}};
     end else begin
-      trn_valid_reg <= commit_fire;
+      trn_valid_reg  <= commit_fire;
+      trn2_valid_reg <= commit2_fire;
       if (commit_fire) trn_idx_reg <= commit_ptr_reg[IDX_W-1:0];
+      if (commit2_fire) trn2_idx_reg <= commit2_ptr[IDX_W-1:0];
     end
   end
 
   wire trn_fixed = rep_rewrite && (rep_idx == trn_idx_reg);
+  wire trn2_fixed = rep_rewrite && (rep_idx == trn2_idx_reg);
 
   assign trn_valid = trn_valid_reg;
   assign trn_blk   = trn_fixed ? fix_blk : entry_view[trn_idx_reg];
   assign trn_fall  = trn_fixed ? {rep_ras_addr[VA_W-1:1], 1'b0} : {fall_view[trn_idx_reg], 1'b0};
+  assign trn2_valid = trn2_valid_reg;
+  assign trn2_blk = trn2_fixed ? fix_blk : entry_view[trn2_idx_reg];
+  assign trn2_fall = trn2_fixed ? {rep_ras_addr[VA_W-1:1], 1'b0} : {fall_view[trn2_idx_reg], 1'b0};
 
 endmodule

@@ -12,12 +12,18 @@ module lfe_ftq_chk #(
     input wire [IDX_W-1:0] s_redirect_ftq_idx,
     input wire             s_commit_valid,
     input wire [IDX_W-1:0] s_commit_ftq_idx,
+    input wire             s_commit_second,
     input wire             bpu_wr_valid,
     input wire             bpu_wr_ready,
     input wire             bpu_wr_take,
+    input wire             bpu_wr2_valid,
+    input wire             bpu_wr2_ready,
     input wire             fetch_valid,
     input wire             fetch_ready,
     input wire [IDX_W-1:0] fetch_idx,
+    input wire             fetch2_valid,
+    input wire             fetch2_ready,
+    input wire [IDX_W-1:0] fetch2_idx,
     input wire             pf_valid,
     input wire             dec_rdr_valid,
     input wire [IDX_W-1:0] dec_rdr_idx,
@@ -33,8 +39,11 @@ module lfe_ftq_chk #(
     input wire [  DEPTH-1:0] fetch_sel_reg,
     input wire [  IDX_W:0] commit_ptr_reg,
     input wire             commit_fire,
+    input wire             commit2_fire,
     input wire             trn_valid,
     input wire [IDX_W-1:0] trn_idx_reg,
+    input wire             trn2_valid,
+    input wire [IDX_W-1:0] trn2_idx_reg,
     input wire [IDX_W-1:0] rep_idx,
     input wire             rep_remove,
     input wire             rdr_valid_reg,
@@ -42,6 +51,10 @@ module lfe_ftq_chk #(
 );
 
   localparam logic [IDX_W-1:0] LAST_IDX = IDX_W'(DEPTH - 1);
+
+  function automatic logic [IDX_W-1:0] idx_next(input logic [IDX_W-1:0] idx);
+    return idx == LAST_IDX ? '0 : idx + 1'b1;
+  endfunction
 
   // Entries from the commit pointer up to a pointer.
   function automatic int ptr_dist(input logic [IDX_W:0] ptr);
@@ -87,7 +100,13 @@ module lfe_ftq_chk #(
         fetched_reg <= '0;
       end else begin
         if (fetch_valid && fetch_ready) fetched_reg[fetch_idx] <= 1'b1;
+        if (fetch_valid && fetch_ready && fetch2_valid && fetch2_ready) begin
+          fetched_reg[fetch2_idx] <= 1'b1;
+        end
         if (bpu_wr_valid && bpu_wr_ready) fetched_reg[bpu_ptr_reg[IDX_W-1:0]] <= bpu_wr_take;
+        if (bpu_wr_valid && bpu_wr_ready && bpu_wr2_valid && bpu_wr2_ready) begin
+          fetched_reg[idx_next(bpu_ptr_reg[IDX_W-1:0])] <= 1'b0;
+        end
       end
     end
   end
@@ -129,6 +148,20 @@ module lfe_ftq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> !bpu_wr_ready)
   else $error("ftq: BPU write accepted during repair");
 
+  // SECOND BPU WRITE
+  a_wr2_with_wr :
+  assert property (@(posedge clk) disable iff (!rst_n) bpu_wr2_valid |-> bpu_wr_valid)
+  else $error("ftq: second BPU write without the first");
+
+  a_wr2_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bpu_wr2_ready == (bpu_dist <= DEPTH - 2 && !rep_valid))
+  else $error("ftq: bpu_wr2_ready %b with %0d entries held", bpu_wr2_ready, bpu_dist);
+
+  a_wr2_ready_one :
+  assert property (@(posedge clk) disable iff (!rst_n) bpu_wr2_ready |-> bpu_wr_ready)
+  else $error("ftq: room for two writes but not for one");
+
   // TRACE BYPASS
   a_take_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,6 +173,32 @@ module lfe_ftq_chk #(
   else $error("ftq: bypass take without a write");
 
   // FETCH
+  a_fetch2_with_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch2_ready |-> fetch_ready)
+  else $error("ftq: fetch2_ready without fetch_ready");
+
+  a_fetch2_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch2_valid == (fetch_valid && fetch_dist + 2 <= bpu_dist))
+  else $error("ftq: fetch2_valid %b with fetch at %0d of %0d", fetch2_valid, fetch_dist, bpu_dist);
+
+  a_fetch2_idx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch2_valid |-> fetch2_idx == idx_next(fetch_idx))
+  else $error("ftq: fetch2_idx %0d does not follow fetch_idx %0d", fetch2_idx, fetch_idx);
+
+  a_fetch2_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid && fetch_ready && fetch2_valid && fetch2_ready |-> !fetched_reg[fetch2_idx])
+  else $error("ftq: entry %0d given to fetch twice", fetch2_idx);
+
+  a_fetch2_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch2_valid && !fetch_ready ##1 !rep_valid |-> fetch2_valid && $stable(
+      fetch2_idx
+  ))
+  else $error("ftq: second fetch entry withdrawn without a repair");
+
   a_fetch_idle_repair :
   assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> !fetch_valid && !pf_valid)
   else $error("ftq: fetch or prefetch valid in the repair cycle");
@@ -160,6 +219,19 @@ module lfe_ftq_chk #(
   a_commit_fetched :
   assert property (@(posedge clk) disable iff (!rst_n) s_commit_valid |-> fetch_dist > 0)
   else $error("ftq: commit of an entry not taken by fetch");
+
+  a_commit2_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_commit_valid && s_commit_second |-> fetch_dist > 1)
+  else $error("ftq: second commit of an entry not taken by fetch");
+
+  // The younger of two committing entries may be named, but not the older one, because the
+  // redirect would squash the younger.
+  a_redirect_commit2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_redirect_valid && s_redirect_ftq_valid && s_commit_valid && s_commit_second |->
+      s_redirect_ftq_idx != commit_ptr_reg[IDX_W-1:0])
+  else $error("ftq: redirect names the older of two committing entries");
 
   a_commit_idx :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,7 +272,9 @@ module lfe_ftq_chk #(
 
   always_comb begin
     if (rdr_valid_reg && rdr_committed_reg) rep_keep = 0;
-    else rep_keep = idx_dist(rep_idx) + (rep_remove ? 0 : 1) - (commit_fire ? 1 : 0);
+    else
+      rep_keep = idx_dist(rep_idx) + (rep_remove ? 0 : 1) - (commit_fire ? 1 : 0) -
+          (commit2_fire ? 1 : 0);
   end
 
   a_commit_unfetched_ignored :
@@ -213,6 +287,23 @@ module lfe_ftq_chk #(
       commit_ptr_reg[IDX_W-1:0]
   ))
   else $error("ftq: commit did not retire the oldest fetched entry");
+
+  a_commit2_unfetched_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_commit_valid && s_commit_second && fetch_dist <= 1 |=> !trn2_valid)
+  else $error("ftq: second commit of an unfetched entry taken");
+
+  a_commit2_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_commit_valid && s_commit_second && fetch_dist > 1 |=> trn_valid && trn2_valid &&
+      trn2_idx_reg == idx_next(
+      $past(commit_ptr_reg[IDX_W-1:0])
+  ))
+  else $error("ftq: second commit did not retire the entry after the oldest");
+
+  a_trn2_with_trn :
+  assert property (@(posedge clk) disable iff (!rst_n) trn2_valid |-> trn_valid)
+  else $error("ftq: second training read-out without the first");
 
   a_truncate_named :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -238,6 +329,20 @@ module lfe_ftq_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) rep_valid && dec_rdr_valid);
   c_trc_redirect :
   cover property (@(posedge clk) disable iff (!rst_n) rep_valid && rep_tc_suppress);
+  c_write2 :
+  cover property (@(posedge clk) disable iff (!rst_n) bpu_wr2_valid && bpu_wr2_ready);
+  c_write2_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bpu_wr2_valid && bpu_wr_ready && !bpu_wr2_ready);
+  c_fetch2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid && fetch_ready && fetch2_valid && fetch2_ready);
+  c_commit2 :
+  cover property (@(posedge clk) disable iff (!rst_n) commit2_fire);
+  c_redirect_on_commit2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_redirect_valid && s_redirect_ftq_valid && s_commit_valid && s_commit_second &&
+      s_redirect_ftq_idx == idx_next(commit_ptr_reg[IDX_W-1:0]));
   c_take :
   cover property (@(posedge clk) disable iff (!rst_n) bpu_wr_take && bpu_wr_valid && bpu_wr_ready);
 
