@@ -22,9 +22,14 @@ package lfe_ftq_model_pkg;
     va_t redirect_target;
     logic commit_valid;
     logic [`LFE_FTQ_IDX_W-1:0] commit_ftq_idx;
+    logic commit_second;
     logic bpu_wr_valid;
     blk_t bpu_wr_blk;
+    logic bpu_wr2_valid;
+    blk_t bpu_wr2_blk;
+    va_t bpu_wr2_fall;
     logic fetch_ready;
+    logic fetch2_ready;
     logic pf_ready;
     logic dec_valid;
     logic [`LFE_FTQ_IDX_W-1:0] dec_idx;
@@ -46,10 +51,14 @@ package lfe_ftq_model_pkg;
   // only where the matching check bit is set.
   typedef struct {
     logic bpu_wr_ready;
+    logic bpu_wr2_ready;
     logic fetch_check;
     logic fetch_valid;
     logic [`LFE_FTQ_IDX_W-1:0] fetch_idx;
     blk_t fetch_blk;
+    logic fetch2_valid;
+    logic [`LFE_FTQ_IDX_W-1:0] fetch2_idx;
+    blk_t fetch2_blk;
     logic rep_valid;
     logic rep_none;
     va_t rep_target;
@@ -315,6 +324,10 @@ package lfe_ftq_model_pkg;
       return count() == Depth;
     endfunction
 
+    function bit room_for_two();
+      return count() + 2 <= Depth;
+    endfunction
+
     static function logic [`LFE_FTQ_IDX_W-1:0] index_of(longint unsigned seq);
       return `LFE_FTQ_IDX_W'(pos(seq));
     endfunction
@@ -418,8 +431,9 @@ package lfe_ftq_model_pkg;
       e = '{default: '0};
       if (!in.rst_n) return e;
 
-      e.rep_valid    = back_end_repair() || decode_repair(in) || trace_repair(in);
-      e.bpu_wr_ready = !full() && !e.rep_valid;
+      e.rep_valid     = back_end_repair() || decode_repair(in) || trace_repair(in);
+      e.bpu_wr_ready  = !full() && !e.rep_valid;
+      e.bpu_wr2_ready = room_for_two() && !e.rep_valid;
 
       // In a repair cycle the fetch pointer is pulled back to the BPU pointer whatever F0 does,
       // so the fetch port is not compared there.
@@ -427,6 +441,9 @@ package lfe_ftq_model_pkg;
       e.fetch_valid  = fetch_seq != bpu_seq;
       e.fetch_idx    = index_of(fetch_seq);
       e.fetch_blk    = entry_at(fetch_seq);
+      e.fetch2_valid = fetch_seq + 1 < bpu_seq;
+      e.fetch2_idx   = index_of(fetch_seq + 1);
+      e.fetch2_blk   = entry_at(fetch_seq + 1);
 
       if (back_end_repair()) begin
         e.rep_none   = !rdr_named;
@@ -509,7 +526,10 @@ package lfe_ftq_model_pkg;
       logic repair;
       logic remove;
       logic write_open;
+      logic write2_open;
       logic take;
+      logic take2;
+      int commits;
       string redirected;
 
       if (!in.rst_n) begin
@@ -520,7 +540,9 @@ package lfe_ftq_model_pkg;
 
       repair     = back_end_repair() || decode_repair(in) || trace_repair(in);
       write_open = !full() && !repair;
+      write2_open = room_for_two() && !repair;
       take       = !repair && in.fetch_ready && fetch_seq != bpu_seq;
+      take2      = take && in.fetch2_ready && fetch_seq + 1 < bpu_seq;
       if (back_end_repair()) named_seq = rdr_seq;
       else if (decode_repair(in)) named_seq = seq_of(in.dec_idx);
       else if (trace_repair(in)) named_seq = seq_of(in.trc_idx);
@@ -530,12 +552,13 @@ package lfe_ftq_model_pkg;
         if (names_changed(entry_at(seq), in.tc_chg)) entry[pos(seq)][`LFE_BLK_TMARK_BIT] = 1'b1;
       end
 
-      // commit first
-      if (in.commit_valid) begin
+      // commit first, the second entry only with the first
+      commits = !in.commit_valid ? 0 : (in.commit_second ? 2 : 1);
+      for (int c = 0; c < commits; c++) begin
         redirected = "";
         if (repair && named_seq == commit_seq) redirected = "in repair";
-        else if (in.redirect_valid && in.redirect_ftq_valid && seq_of(
-                in.redirect_ftq_idx
+        else if (in.redirect_valid && in.redirect_ftq_valid && forward(
+                commit_seq - longint'(c), in.redirect_ftq_idx
             ) == commit_seq) begin
           redirected = "at the port";
         end
@@ -577,14 +600,24 @@ package lfe_ftq_model_pkg;
         // a bypass take fetches the entry as it is written
         if (in.bpu_wr_take && fetch_seq == bpu_seq) fetch_seq++;
         bpu_seq++;
+        if (write2_open && in.bpu_wr2_valid) begin
+          entry[pos(bpu_seq)] = in.bpu_wr2_blk;
+          if (names_changed(in.bpu_wr2_blk, in.tc_chg)) begin
+            entry[pos(bpu_seq)][`LFE_BLK_TMARK_BIT] = 1'b1;
+          end
+          fall[pos(bpu_seq)]         = {in.bpu_wr2_fall[`LFE_VA_W-1:1], 1'b0};
+          corrected_by[pos(bpu_seq)] = "";
+          bpu_seq++;
+        end
       end
       if (take) fetch_seq++;
+      if (take2) fetch_seq++;
 
       // register the back-end redirect, naming by the pointers at the start of this cycle
       rdr_valid = in.redirect_valid;
       if (in.redirect_valid) begin
         rdr_named  = in.redirect_ftq_valid;
-        rdr_seq    = seq_of_before_commit(in.redirect_ftq_idx, in.commit_valid);
+        rdr_seq    = forward(commit_seq - longint'(commits), in.redirect_ftq_idx);
         rdr_kind   = in.redirect_kind;
         rdr_slot   = in.redirect_slot;
         rdr_pc     = in.redirect_pc;
@@ -606,11 +639,6 @@ package lfe_ftq_model_pkg;
           training[i].corrected_by = corrected_by[pos(seq)];
         end
       end
-    endfunction
-
-    function longint unsigned seq_of_before_commit(logic [`LFE_FTQ_IDX_W-1:0] idx, logic committed);
-      longint unsigned oldest = committed ? commit_seq - 1 : commit_seq;
-      return forward(oldest, idx);
     endfunction
 
     static function logic names_changed(blk_t blk, logic [`LFE_TC_LINES-1:0] chg);

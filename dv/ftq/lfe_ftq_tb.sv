@@ -31,15 +31,24 @@ module lfe_ftq_tb;
   logic [       `LFE_VA_W-1:0] s_redirect_target;
   logic                        s_commit_valid;
   logic [  `LFE_FTQ_IDX_W-1:0] s_commit_ftq_idx;
+  logic                        s_commit_second;
   logic                        bpu_wr_valid;
   logic                        bpu_wr_ready;
   logic [      `LFE_BLK_W-1:0] bpu_wr_blk;
   logic [       `LFE_VA_W-1:0] bpu_wr_fall;
   logic                        bpu_wr_take;
+  logic                        bpu_wr2_valid;
+  logic                        bpu_wr2_ready;
+  logic [      `LFE_BLK_W-1:0] bpu_wr2_blk;
+  logic [       `LFE_VA_W-1:0] bpu_wr2_fall;
   logic                        fetch_valid;
   logic                        fetch_ready;
   logic [  `LFE_FTQ_IDX_W-1:0] fetch_idx;
   logic [      `LFE_BLK_W-1:0] fetch_blk;
+  logic                        fetch2_valid;
+  logic                        fetch2_ready;
+  logic [  `LFE_FTQ_IDX_W-1:0] fetch2_idx;
+  logic [      `LFE_BLK_W-1:0] fetch2_blk;
   logic                        pf_valid;
   logic                        pf_ready;
   logic [  `LFE_FTQ_IDX_W-1:0] pf_idx;
@@ -75,6 +84,10 @@ module lfe_ftq_tb;
   logic [  `LFE_FTQ_IDX_W-1:0] trn_idx;
   logic [      `LFE_BLK_W-1:0] trn_blk;
   logic [       `LFE_VA_W-1:0] trn_fall;
+  logic                        trn2_valid;
+  logic [  `LFE_FTQ_IDX_W-1:0] trn2_idx;
+  logic [      `LFE_BLK_W-1:0] trn2_blk;
+  logic [       `LFE_VA_W-1:0] trn2_fall;
 
   always #5 clk = ~clk;
 
@@ -93,15 +106,24 @@ module lfe_ftq_tb;
       .s_redirect_target   (s_redirect_target),
       .s_commit_valid      (s_commit_valid),
       .s_commit_ftq_idx    (s_commit_ftq_idx),
+      .s_commit_second     (s_commit_second),
       .bpu_wr_valid        (bpu_wr_valid),
       .bpu_wr_ready        (bpu_wr_ready),
       .bpu_wr_blk          (bpu_wr_blk),
       .bpu_wr_fall         (bpu_wr_fall),
       .bpu_wr_take         (bpu_wr_take),
+      .bpu_wr2_valid       (bpu_wr2_valid),
+      .bpu_wr2_ready       (bpu_wr2_ready),
+      .bpu_wr2_blk         (bpu_wr2_blk),
+      .bpu_wr2_fall        (bpu_wr2_fall),
       .fetch_valid         (fetch_valid),
       .fetch_ready         (fetch_ready),
       .fetch_idx           (fetch_idx),
       .fetch_blk           (fetch_blk),
+      .fetch2_valid        (fetch2_valid),
+      .fetch2_ready        (fetch2_ready),
+      .fetch2_idx          (fetch2_idx),
+      .fetch2_blk          (fetch2_blk),
       .pf_valid            (pf_valid),
       .pf_ready            (pf_ready),
       .pf_idx              (pf_idx),
@@ -135,11 +157,15 @@ module lfe_ftq_tb;
       .rep_at              (rep_at),
       .trn_valid           (trn_valid),
       .trn_blk             (trn_blk),
-      .trn_fall            (trn_fall)
+      .trn_fall            (trn_fall),
+      .trn2_valid          (trn2_valid),
+      .trn2_blk            (trn2_blk),
+      .trn2_fall           (trn2_fall)
   );
 
-  // training index, read inside the FTQ because no unit takes it
-  assign trn_idx = u_dut.trn_idx_reg;
+  // training indexes, read inside the FTQ because no unit takes them
+  assign trn_idx  = u_dut.trn_idx_reg;
+  assign trn2_idx = u_dut.trn2_idx_reg;
 
   // MODEL AND BOOKKEEPING
   lfe_ftq_model model;
@@ -152,6 +178,7 @@ module lfe_ftq_tb;
   longint unsigned decode_floor;
   int max_slot[Depth];  // youngest slot still alive in the entry
   int live_end[Depth];  // end_hoff after the latest correction
+  int pair_part[Depth];  // 1 or 2 for the older or younger of two writes in one cycle, else 0
 
   mode_e mode;
   int mode_cycles;
@@ -195,7 +222,22 @@ module lfe_ftq_tb;
       "no-entry repair with a snapshot",
       "commit in a repair cycle",
       "access after reset",
-      "reset in traffic"
+      "reset in traffic",
+      "two writes",
+      "second write refused for room",
+      "second write while full",
+      "two fetches",
+      "second fetch not ready",
+      "two commits",
+      "second commit ignored without the first",
+      "redirect on the younger committing entry",
+      "redirect naming the older of a pair",
+      "redirect naming the younger of a pair",
+      "redirect naming a pair entry in a two-commit cycle",
+      "decode redirect naming a pair entry",
+      "trace redirect naming a pair entry",
+      "bypass take with a second write",
+      "second read-out corrected in its commit cycle"
   };
 
   // KNOBS FROM PLUSARGS
@@ -350,6 +392,11 @@ module lfe_ftq_tb;
     dec_rdr_kind         = '0;
     bpu_wr_fall          = '0;
     bpu_wr_take          = 1'b0;
+    s_commit_second      = 1'b0;
+    bpu_wr2_valid        = 1'b0;
+    bpu_wr2_blk          = '0;
+    bpu_wr2_fall         = '0;
+    fetch2_ready         = 1'b0;
     trc_rdr_valid        = 1'b0;
     trc_rdr_idx          = '0;
     tc_chg_vec           = '0;
@@ -385,6 +432,11 @@ module lfe_ftq_tb;
     dec_rdr_kind         = `LFE_XFER_W'($urandom);
     bpu_wr_fall          = random_far_pc();
     bpu_wr_take          = bpu_wr_valid && chance(50);
+    s_commit_second      = chance(50);
+    bpu_wr2_valid        = chance(50);
+    bpu_wr2_blk          = random_bits();
+    bpu_wr2_fall         = random_far_pc();
+    fetch2_ready         = chance(50);
     trc_rdr_valid        = chance(50);
     trc_rdr_idx          = `LFE_FTQ_IDX_W'($urandom);
     for (int k = 0; k < `LFE_TC_LINES; k += 32) tc_chg_vec[k+:32] = $urandom;
@@ -471,7 +523,21 @@ module lfe_ftq_tb;
     end
   endfunction
 
-  function automatic void drive_back_end_redirect(logic committing);
+  // A delivered, uncommitted entry from low up that one two-write cycle wrote, if any.
+  function automatic bit pick_pair_entry(longint unsigned low, output longint unsigned seq);
+    longint unsigned found[$];
+    for (longint unsigned m = low; m < deliver_seq; m++) begin
+      if (pair_part[pos(m)] != 0) found.push_back(m);
+    end
+    if (found.size() == 0) return 1'b0;
+    seq = found[pick(0, found.size() - 1)];
+    return 1'b1;
+  endfunction
+
+  // With two commits in the cycle only the younger committing entry or a later one may be
+  // named, because a redirect at the older one would squash the younger.
+  function automatic void drive_back_end_redirect(int commits);
+    longint unsigned low = model.commit_seq + (commits == 2 ? 1 : 0);
     longint unsigned seq;
     int slot;
     int choice;
@@ -489,8 +555,9 @@ module lfe_ftq_tb;
       return;
     end
 
-    if (committing && chance(40)) seq = model.commit_seq;
-    else seq = model.commit_seq + longint'(pick(0, int'(deliver_seq - model.commit_seq) - 1));
+    if (commits != 0 && chance(40)) seq = model.commit_seq + longint'(commits) - 1;
+    else if (!(chance(40) && pick_pair_entry(low, seq)))
+      seq = low + longint'(pick(0, int'(deliver_seq - low) - 1));
     slot = pick(0, max_slot[pos(seq)]);
     named_pc(seq, slot, pc, rvc);
 
@@ -527,7 +594,7 @@ module lfe_ftq_tb;
       s_redirect_kind  = `LFE_RDR_AT;
       s_redirect_xfer  = `LFE_XFER_NONE;
       s_redirect_taken = 1'b0;
-      if (committing && seq == model.commit_seq && slot == 0) begin
+      if (commits != 0 && seq == model.commit_seq + longint'(commits) - 1 && slot == 0) begin
         // an entry that commits keeps its first micro-op
         s_redirect_kind  = `LFE_RDR_BRANCH;
         s_redirect_xfer  = `LFE_XFER_JAL;
@@ -545,7 +612,10 @@ module lfe_ftq_tb;
     int   deliver_pct;
     int   redirect_pmil;
     int   decode_pmil;
-    logic committing;
+    int   pair_pct;
+    int   fetch2_pct;
+    int   commit2_pct;
+    int   commits;
 
     idle_inputs();
     choose_mode();
@@ -557,6 +627,9 @@ module lfe_ftq_tb;
         deliver_pct = 30;
         redirect_pmil = 5;
         decode_pmil = 5;
+        pair_pct = 60;
+        fetch2_pct = 30;
+        commit2_pct = 30;
       end
       ModeDrain: begin
         write_pct = 10;
@@ -565,6 +638,9 @@ module lfe_ftq_tb;
         deliver_pct = 90;
         redirect_pmil = 5;
         decode_pmil = 5;
+        pair_pct = 20;
+        fetch2_pct = 70;
+        commit2_pct = 70;
       end
       ModeRedirects: begin
         write_pct = 70;
@@ -573,6 +649,9 @@ module lfe_ftq_tb;
         deliver_pct = 70;
         redirect_pmil = 150;
         decode_pmil = 120;
+        pair_pct = 50;
+        fetch2_pct = 50;
+        commit2_pct = 50;
       end
       default: begin
         write_pct = 60;
@@ -581,6 +660,9 @@ module lfe_ftq_tb;
         deliver_pct = 60;
         redirect_pmil = 30;
         decode_pmil = 30;
+        pair_pct = 40;
+        fetch2_pct = 50;
+        commit2_pct = 40;
       end
     endcase
 
@@ -589,14 +671,22 @@ module lfe_ftq_tb;
     bpu_wr_fall  = random_far_pc();
     fetch_ready  = chance(fetch_pct);
     pf_ready     = chance(50);
+    // the younger of two writes is mostly the second trace block of a pair
+    bpu_wr2_valid = bpu_wr_valid && chance(pair_pct);
+    bpu_wr2_blk   = chance(70) ? random_trace_block(random_bits()) : random_block();
+    bpu_wr2_fall  = random_far_pc();
+    fetch2_ready  = fetch_ready && chance(fetch2_pct);
     bpu_wr_take  = bpu_wr_valid && model.fetch_seq == model.bpu_seq && chance(40);
     if (chance(5)) drive_changes();
 
     // first cycle after reset: every input that may carry an access does
     if (first_after_reset) begin
       bpu_wr_valid         = 1'b1;
+      bpu_wr2_valid        = 1'b1;
       fetch_ready          = 1'b1;
+      fetch2_ready         = 1'b1;
       pf_ready             = 1'b1;
+      s_commit_second      = 1'b1;
       s_redirect_valid     = 1'b1;
       s_redirect_ftq_valid = 1'b0;
       s_redirect_kind      = `LFE_RDR_AT;
@@ -605,16 +695,20 @@ module lfe_ftq_tb;
       return;
     end
 
-    committing = model.commit_seq < deliver_seq && chance(commit_pct);
-    if (committing) begin
+    commits = 0;
+    if (model.commit_seq < deliver_seq && chance(commit_pct)) begin
+      commits          = model.commit_seq + 1 < deliver_seq && chance(commit2_pct) ? 2 : 1;
       s_commit_valid   = 1'b1;
       s_commit_ftq_idx = lfe_ftq_model::index_of(model.commit_seq);
+      s_commit_second  = commits == 2;
+    end else if (chance(3)) begin
+      s_commit_second = 1'b1;
     end
 
     if ($urandom_range(999, 0) < decode_pmil) drive_decode_redirect();
     if ($urandom_range(999, 0) < decode_pmil) drive_trace_redirect();
-    if ($urandom_range(999, 0) < redirect_pmil || (committing && chance(3))) begin
-      drive_back_end_redirect(committing);
+    if ($urandom_range(999, 0) < redirect_pmil || (commits != 0 && chance(3))) begin
+      drive_back_end_redirect(commits);
     end
 
     // deliver fetched entries in order, outside redirect cycles
@@ -632,9 +726,11 @@ module lfe_ftq_tb;
     longint unsigned point;
     int slot;
     int end_hoff;
+    int commits = !s_commit_valid ? 0 : (s_commit_second ? 2 : 1);
 
     if (e.rep_from_decode) begin
       seq  = model.seq_of(dec_rdr_idx);
+      if (pair_part[pos(seq)] != 0) count_event("decode redirect naming a pair entry");
       slot = int'(dec_rdr_slot);
       if (dec_rdr_at) begin
         max_slot[pos(seq)] = slot - 1;
@@ -653,6 +749,7 @@ module lfe_ftq_tb;
 
     if (e.rep_from_trace) begin
       seq = model.seq_of(trc_rdr_idx);
+      if (pair_part[pos(seq)] != 0) count_event("trace redirect naming a pair entry");
       decode_floor = seq;
       if (deliver_seq > seq) deliver_seq = seq;
       count_event("trace redirect");
@@ -662,6 +759,14 @@ module lfe_ftq_tb;
     if (e.rep_entry && e.rep_ras_op != RasNone) count_event("call or return in repair");
     if (e.rep_valid && e.rep_none && e.rep_snap_valid) count_event("no-entry repair with a snapshot");
     if (bpu_wr_take && e.bpu_wr_ready) count_event("bypass take");
+    if (bpu_wr_take && bpu_wr2_valid && e.bpu_wr2_ready) count_event("bypass take with a second write");
+    if (bpu_wr2_valid && e.bpu_wr2_ready) count_event("two writes");
+    if (bpu_wr2_valid && e.bpu_wr_ready && !e.bpu_wr2_ready) count_event("second write refused for room");
+    if (bpu_wr2_valid && model.full()) count_event("second write while full");
+    if (fetch2_ready && e.fetch_check && e.fetch2_valid) count_event("two fetches");
+    if (fetch_ready && !fetch2_ready && e.fetch_check && e.fetch2_valid) count_event("second fetch not ready");
+    if (commits == 2) count_event("two commits");
+    if (s_commit_second && !s_commit_valid) count_event("second commit ignored without the first");
     for (longint unsigned m = model.fetch_seq; m < model.bpu_seq; m++) begin
       if (lfe_ftq_model::names_changed(model.entry_at(m), tc_chg_vec)) count_event("trace mark");
     end
@@ -669,13 +774,19 @@ module lfe_ftq_tb;
     if (s_redirect_valid) begin
       if (model.rdr_valid) count_event("back-to-back redirects");
       if (!s_redirect_ftq_valid) begin
-        point = s_commit_valid ? model.commit_seq + 1 : model.commit_seq;
+        point = model.commit_seq + longint'(commits);
         count_event("redirect naming no entry");
       end else begin
         seq  = model.seq_of(s_redirect_ftq_idx);
         slot = int'(s_redirect_slot);
-        if (s_commit_valid && seq == model.commit_seq)
+        if (commits != 0 && seq == model.commit_seq + longint'(commits) - 1)
           count_event("redirect on the committing entry");
+        if (commits == 2 && seq == model.commit_seq + 1)
+          count_event("redirect on the younger committing entry");
+        if (pair_part[pos(seq)] == 1) count_event("redirect naming the older of a pair");
+        if (pair_part[pos(seq)] == 2) count_event("redirect naming the younger of a pair");
+        if (pair_part[pos(seq)] != 0 && commits == 2)
+          count_event("redirect naming a pair entry in a two-commit cycle");
         if (blk_trace(model.entry_at(seq))) begin
           count_event(s_redirect_kind == `LFE_RDR_AT ? "trace entry cut at" : "trace entry corrected");
         end
@@ -713,10 +824,14 @@ module lfe_ftq_tb;
 
   function automatic void note_accepted_write(longint unsigned bpu_before);
     blk_t blk;
-    if (model.bpu_seq == bpu_before + 1) begin
-      blk = model.entry_at(bpu_before);
-      max_slot[pos(bpu_before)] = slots_of(blk) - 1;
-      live_end[pos(bpu_before)] = int'(blk_end(blk));
+    int written;
+    if (model.bpu_seq <= bpu_before) return;
+    written = int'(model.bpu_seq - bpu_before);
+    for (int w = 0; w < written; w++) begin
+      blk = model.entry_at(bpu_before + longint'(w));
+      max_slot[pos(bpu_before+longint'(w))] = slots_of(blk) - 1;
+      live_end[pos(bpu_before+longint'(w))] = int'(blk_end(blk));
+      pair_part[pos(bpu_before+longint'(w))] = written == 2 ? w + 1 : 0;
     end
   endfunction
 
@@ -730,6 +845,9 @@ module lfe_ftq_tb;
       if (reset_cycles > 1) begin
         if (bpu_wr_ready) count_event("reset: bpu_wr_ready high");
         if (fetch_valid) count_event("reset: fetch_valid high");
+        if (fetch2_valid) count_event("reset: fetch2_valid high");
+        if (bpu_wr2_ready) count_event("reset: bpu_wr2_ready high");
+        if (trn2_valid) count_event("reset: trn2_valid high");
         if (pf_valid) count_event("reset: pf_valid high");
         if (rep_valid) count_event("reset: rep_valid high");
         if (trn_valid) count_event("reset: trn_valid high");
@@ -745,6 +863,30 @@ module lfe_ftq_tb;
            model.count(),
            e.rep_valid
            ));
+    end
+
+    if (bpu_wr2_ready !== e.bpu_wr2_ready) begin
+      fail("bpu_wr2_ready", $sformatf(
+           "bpu_wr2_ready %b, expected %b (count %0d, repair %b)",
+           bpu_wr2_ready,
+           e.bpu_wr2_ready,
+           model.count(),
+           e.rep_valid
+           ));
+    end
+
+    if (e.fetch_check) begin
+      if (fetch2_valid !== e.fetch2_valid) begin
+        fail("fetch2_valid", $sformatf("fetch2_valid %b, expected %b", fetch2_valid, e.fetch2_valid));
+      end else if (e.fetch2_valid && (fetch2_idx !== e.fetch2_idx || fetch2_blk !== e.fetch2_blk)) begin
+        fail("fetch2_idx/fetch2_blk", $sformatf(
+             "fetch2 idx %0d blk %h, expected idx %0d blk %h",
+             fetch2_idx,
+             fetch2_blk,
+             e.fetch2_idx,
+             e.fetch2_blk
+             ));
+      end
     end
 
     if (e.fetch_check) begin
@@ -896,74 +1038,61 @@ module lfe_ftq_tb;
     end
   endfunction
 
-  function automatic void check_training();
+  // One read-out against the oldest commit still waiting for it.
+  function automatic void check_readout(string port, logic [`LFE_FTQ_IDX_W-1:0] idx, blk_t blk,
+                                        va_t fall_addr);
     training_t t;
-    blk_t mask;
+    if (model.training.size() == 0) begin
+      fail({port, " extra"}, $sformatf("%s for index %0d with no commit outstanding", port, idx));
+      return;
+    end
+    t = model.training.pop_front();
+    training_latency[int'(cycle-t.cycle)]++;
+    if (port == "trn2" && t.redirected != "") count_event("second read-out corrected in its commit cycle");
+    if (fall_addr !== t.fall) begin
+      fail({port, " fall"}, $sformatf("%s fall %h, expected %h", port, fall_addr, t.fall));
+    end
+    if (idx !== t.idx || blk !== t.blk) begin
+      fail(
+          t.redirected != "" ? {port, " blk of an entry named in its commit cycle by a redirect ", t.redirected} :
+           t.corrected_by != "" ? {port, " blk of an entry corrected by ", t.corrected_by} :
+           {port, " idx/blk"},
+          $sformatf(
+          "%s idx %0d blk start %h end %0d taken %b kind %0d next %h, expected idx %0d start %h end %0d taken %b kind %0d next %h%s",
+          port,
+          idx,
+          blk_start(blk),
+          blk_end(blk),
+          blk_taken(blk),
+          blk_kind(blk),
+          blk_next(blk),
+          t.idx,
+          blk_start(t.blk),
+          blk_end(t.blk),
+          blk_taken(t.blk),
+          blk_kind(t.blk),
+          blk_next(t.blk),
+          t.corrected_by != "" ? {" (corrected by ", t.corrected_by, ")"} : ""
+          ));
+    end
+  endfunction
 
+  // The older committed entry is read out on trn_*, and the younger of two on trn2_*.
+  function automatic void check_training();
     if (!rst_n) return;
     while (model.training.size() != 0 && model.training[0].cycle + longint'(TrainingLatencyMax) < cycle) begin
       fail("trn_valid missing", $sformatf(
-           "no trn_valid for the commit of index %0d in cycle %0d",
+           "no read-out for the commit of index %0d in cycle %0d",
            model.training[0].idx,
            model.training[0].cycle
            ));
       void'(model.training.pop_front());
     end
-    if (!trn_valid) return;
-
-    if (model.training.size() == 0) begin
-      fail("trn_valid extra", $sformatf(
-           "trn_valid for index %0d with no commit outstanding", trn_idx));
-      return;
+    if (trn2_valid && !trn_valid) begin
+      fail("trn2_valid alone", $sformatf("trn2_valid for index %0d without trn_valid", trn2_idx));
     end
-    t    = model.training.pop_front();
-    mask = '1;
-    training_latency[int'(cycle-t.cycle)]++;
-    if (trn_fall !== t.fall) begin
-      fail("trn_fall", $sformatf("trn_fall %h, expected %h", trn_fall, t.fall));
-    end
-    if (trn_idx !== t.idx || (trn_blk & mask) !== (t.blk & mask)) begin
-      fail(
-          t.redirected != "" ? {"trn_blk of an entry named in its commit cycle by a redirect ", t.redirected} :
-           t.corrected_by != "" ? {"trn_blk of an entry corrected by ", t.corrected_by} :
-           "trn_idx/trn_blk",
-          $sformatf(
-          "trn idx %0d blk start %h end %0d taken %b kind %0d next %h, expected idx %0d start %h end %0d taken %b kind %0d next %h%s",
-          trn_idx,
-          blk_start(
-              trn_blk
-          ),
-          blk_end(
-              trn_blk
-          ),
-          blk_taken(
-              trn_blk
-          ),
-          blk_kind(
-              trn_blk
-          ),
-          blk_next(
-              trn_blk
-          ),
-          t.idx,
-          blk_start(
-              t.blk
-          ),
-          blk_end(
-              t.blk
-          ),
-          blk_taken(
-              t.blk
-          ),
-          blk_kind(
-              t.blk
-          ),
-          blk_next(
-              t.blk
-          ),
-          t.corrected_by != "" ? {" (corrected by ", t.corrected_by, ")"} : ""
-          ));
-    end
+    if (trn_valid) check_readout("trn", trn_idx, trn_blk, trn_fall);
+    if (trn2_valid) check_readout("trn2", trn2_idx, trn2_blk, trn2_fall);
   endfunction
 
   function automatic void record_history();
@@ -986,7 +1115,7 @@ module lfe_ftq_tb;
         )
       };
     end
-    if (s_commit_valid) line = {line, $sformatf(" | commit %0d", s_commit_ftq_idx)};
+    if (s_commit_valid) line = {line, $sformatf(" | commit %0d second %b", s_commit_ftq_idx, s_commit_second)};
     if (dec_rdr_valid) begin
       line = {
         line,
@@ -1003,8 +1132,13 @@ module lfe_ftq_tb;
         )
       };
     end
-    if (bpu_wr_valid) line = {line, $sformatf(" | write ready %b", bpu_wr_ready)};
-    if (fetch_ready) line = {line, $sformatf(" | fetch valid %b idx %0d", fetch_valid, fetch_idx)};
+    if (bpu_wr_valid) begin
+      line = {line, $sformatf(" | write ready %b second %b ready %b", bpu_wr_ready, bpu_wr2_valid, bpu_wr2_ready)};
+    end
+    if (fetch_ready) begin
+      line = {line, $sformatf(" | fetch valid %b idx %0d second ready %b valid %b",
+                              fetch_valid, fetch_idx, fetch2_ready, fetch2_valid)};
+    end
     line = {
       line,
       $sformatf(
@@ -1031,6 +1165,11 @@ module lfe_ftq_tb;
     sample.redirect_target    = s_redirect_target;
     sample.commit_valid       = s_commit_valid;
     sample.commit_ftq_idx     = s_commit_ftq_idx;
+    sample.commit_second      = s_commit_second;
+    sample.bpu_wr2_valid      = bpu_wr2_valid;
+    sample.bpu_wr2_blk        = bpu_wr2_blk;
+    sample.bpu_wr2_fall       = bpu_wr2_fall;
+    sample.fetch2_ready       = fetch2_ready;
     sample.bpu_wr_valid       = bpu_wr_valid;
     sample.bpu_wr_blk         = bpu_wr_blk;
     sample.fetch_ready        = fetch_ready;
