@@ -20,11 +20,16 @@ module ftq_order #(
     input wire [      `LFE_VA_W-1:0] s_redirect_target,
     input wire                       s_commit_valid,
     input wire [          IDX_W-1:0] s_commit_ftq_idx,
+    input wire                       s_commit_second,
     input wire                       bpu_wr_valid,
     input wire [     `LFE_BLK_W-1:0] bpu_wr_blk,
     input wire [      `LFE_VA_W-1:0] bpu_wr_fall,
     input wire                       bpu_wr_take,
+    input wire                       bpu_wr2_valid,
+    input wire [     `LFE_BLK_W-1:0] bpu_wr2_blk,
+    input wire [      `LFE_VA_W-1:0] bpu_wr2_fall,
     input wire                       fetch_ready,
+    input wire                       fetch2_ready,
     input wire                       pf_ready,
     input wire                       dec_rdr_valid,
     input wire [          IDX_W-1:0] dec_rdr_idx,
@@ -43,12 +48,16 @@ module ftq_order #(
   localparam integer CNT_W = IDX_W + 1;
   localparam [CNT_W-1:0] FULL = DEPTH[CNT_W-1:0];
   localparam [CNT_W-1:0] CNT_ONE = {{IDX_W{1'b0}}, 1'b1};
+  localparam [CNT_W-1:0] CNT_TWO = {{(IDX_W - 1) {1'b0}}, 2'd2};
   localparam [IDX_W-1:0] LAST_IDX = DEPTH[IDX_W-1:0] - 1'b1;
 
   // DESIGN
   wire                  bpu_wr_ready;
+  wire                  bpu_wr2_ready;
   wire                  fetch_valid;
   wire [     IDX_W-1:0] fetch_idx;
+  wire                  fetch2_valid;
+  wire [     IDX_W-1:0] fetch2_idx;
   wire                  pf_valid;
   wire [     IDX_W-1:0] pf_idx;
   wire                  rep_valid;
@@ -56,6 +65,8 @@ module ftq_order #(
   wire [     IDX_W-1:0] rep_idx;
   wire                  trn_valid;
   wire [`LFE_BLK_W-1:0] trn_blk;
+  wire                  trn2_valid;
+  wire [`LFE_BLK_W-1:0] trn2_blk;
 
   lfe_ftq #(
       .DEPTH(DEPTH),
@@ -75,15 +86,24 @@ module ftq_order #(
       .s_redirect_target   (s_redirect_target),
       .s_commit_valid      (s_commit_valid),
       .s_commit_ftq_idx    (s_commit_ftq_idx),
+      .s_commit_second     (s_commit_second),
       .bpu_wr_valid        (bpu_wr_valid),
       .bpu_wr_ready        (bpu_wr_ready),
       .bpu_wr_blk          (bpu_wr_blk),
       .bpu_wr_fall         (bpu_wr_fall),
       .bpu_wr_take         (bpu_wr_take),
+      .bpu_wr2_valid       (bpu_wr2_valid),
+      .bpu_wr2_ready       (bpu_wr2_ready),
+      .bpu_wr2_blk         (bpu_wr2_blk),
+      .bpu_wr2_fall        (bpu_wr2_fall),
       .fetch_valid         (fetch_valid),
       .fetch_ready         (fetch_ready),
       .fetch_idx           (fetch_idx),
       .fetch_blk           (),
+      .fetch2_valid        (fetch2_valid),
+      .fetch2_ready        (fetch2_ready),
+      .fetch2_idx          (fetch2_idx),
+      .fetch2_blk          (),
       .pf_valid            (pf_valid),
       .pf_ready            (pf_ready),
       .pf_idx              (pf_idx),
@@ -117,7 +137,10 @@ module ftq_order #(
       .rep_at              (),
       .trn_valid           (trn_valid),
       .trn_blk             (trn_blk),
-      .trn_fall            ()
+      .trn_fall            (),
+      .trn2_valid          (trn2_valid),
+      .trn2_blk            (trn2_blk),
+      .trn2_fall           ()
   );
 
   // SHADOW QUEUE
@@ -137,6 +160,8 @@ module ftq_order #(
 
   reg exp_trn_valid_reg;
   reg [IDX_W-1:0] exp_trn_idx_reg;
+  reg exp_trn2_valid_reg;
+  reg [IDX_W-1:0] exp_trn2_idx_reg;
 
   reg started_reg;
   initial started_reg = 1'b0;
@@ -180,12 +205,22 @@ module ftq_order #(
   wire g_at0 = g_be ? (pend_at_reg && pend_slot_reg == 0) :
                       (g_dec ? (dec_rdr_at && dec_rdr_slot == 0) : 1'b1);
 
+  // up to two commits, two writes and two fetches
   wire g_commit = s_commit_valid && count_reg != 0 && fetched_reg != 0;
-  wire g_commits_named = (g_be && pend_committed_reg) || (g_commit && head_reg == g_idx);
+  wire g_commit2 = g_commit && s_commit_second && fetched_reg >= CNT_TWO;
+  wire [IDX_W-1:0] head2 = idx_at(head_reg, CNT_ONE);
+  wire g_commits_named = (g_be && pend_committed_reg) || (g_commit && head_reg == g_idx) ||
+                         (g_commit2 && head2 == g_idx);
   wire g_remove = g_at0 && !g_commits_named;
 
   wire g_write = bpu_wr_valid && bpu_wr_ready;
+  wire g_write2 = g_write && bpu_wr2_valid && bpu_wr2_ready;
   wire g_fetch = (fetch_valid && fetch_ready) || (g_write && bpu_wr_take);
+  wire g_fetch2 = fetch_valid && fetch_ready && fetch2_valid && fetch2_ready;
+
+  wire [CNT_W-1:0] commits = g_commit2 ? CNT_TWO : (g_commit ? CNT_ONE : 0);
+  wire [CNT_W-1:0] writes = g_write2 ? CNT_TWO : (g_write ? CNT_ONE : 0);
+  wire [CNT_W-1:0] fetches = g_fetch2 ? CNT_TWO : (g_fetch ? CNT_ONE : 0);
 
   wire [CNT_W-1:0] keep = g_remove ? age(g_idx, head_reg) : age(g_idx, head_reg) + CNT_ONE;
 
@@ -197,11 +232,11 @@ module ftq_order #(
       count_next   = 0;
       fetched_next = 0;
     end else if (g_rep) begin
-      count_next   = keep - (g_commit ? CNT_ONE : 0);
-      fetched_next = ((fetched_reg < keep) ? fetched_reg : keep) - (g_commit ? CNT_ONE : 0);
+      count_next   = keep - commits;
+      fetched_next = ((fetched_reg < keep) ? fetched_reg : keep) - commits;
     end else begin
-      count_next   = count_reg + (g_write ? CNT_ONE : 0) - (g_commit ? CNT_ONE : 0);
-      fetched_next = fetched_reg + (g_fetch ? CNT_ONE : 0) - (g_commit ? CNT_ONE : 0);
+      count_next   = count_reg + writes - commits;
+      fetched_next = fetched_reg + fetches - commits;
     end
   end
 
@@ -218,9 +253,11 @@ module ftq_order #(
       pend_committed_reg <= 1'b0;
       exp_trn_valid_reg  <= 1'b0;
       exp_trn_idx_reg    <= 0;
+      exp_trn2_valid_reg <= 1'b0;
+      exp_trn2_idx_reg   <= 0;
       started_reg        <= 1'b1;
     end else begin
-      head_reg          <= g_commit ? idx_at(head_reg, CNT_ONE) : head_reg;
+      head_reg          <= idx_at(head_reg, commits);
       count_reg         <= count_next;
       fetched_reg       <= fetched_next;
       pend_valid_reg    <= s_redirect_valid;
@@ -228,9 +265,12 @@ module ftq_order #(
       pend_idx_reg      <= s_redirect_ftq_idx;
       pend_slot_reg     <= s_redirect_slot;
       pend_at_reg       <= s_redirect_kind == `LFE_RDR_AT;
-      pend_committed_reg <= g_commit && head_reg == s_redirect_ftq_idx;
+      pend_committed_reg <= (g_commit && head_reg == s_redirect_ftq_idx) ||
+                            (g_commit2 && head2 == s_redirect_ftq_idx);
       exp_trn_valid_reg <= g_commit;
       exp_trn_idx_reg   <= head_reg;
+      exp_trn2_valid_reg <= g_commit2;
+      exp_trn2_idx_reg  <= head2;
     end
   end
 
@@ -244,6 +284,14 @@ module ftq_order #(
       if (s_commit_valid) begin
         assume (count_reg != 0 && s_commit_ftq_idx == head_reg);
         if (pend_valid_reg) assume (pend_named_reg && !pend_committed_reg);
+      end
+
+      // A second commit is never younger than the point that a repair of this cycle keeps,
+      // and a redirect sampled with two commits does not name the older one, because it would
+      // squash the younger.
+      if (g_commit2 && g_rep && !g_none) assume (age(g_idx, head_reg) != 0);
+      if (s_commit_valid && s_commit_second && s_redirect_valid && s_redirect_ftq_valid) begin
+        assume (s_redirect_ftq_idx != head_reg);
       end
 
       // a named entry has been fetched and is not committed before this cycle
@@ -276,6 +324,9 @@ module ftq_order #(
       // Each block carries the index of its entry in the low bits of its start, so that the
       // training read-out shows which entry it retires.
       if (bpu_wr_valid) assume (bpu_wr_blk[`LFE_BLK_START_LSB+:IDX_W] == idx_at(head_reg, count_reg));
+      if (bpu_wr2_valid && count_reg < FULL) begin
+        assume (bpu_wr2_blk[`LFE_BLK_START_LSB+:IDX_W] == idx_at(head_reg, count_reg + CNT_ONE));
+      end
     end
   end
 
@@ -285,6 +336,8 @@ module ftq_order #(
       // fetch takes the oldest unfetched entry, and only a live one
       assert (fetch_valid == (fetched_reg < count_reg && !g_rep));
       if (fetch_valid) assert (fetch_idx == idx_at(head_reg, fetched_reg));
+      assert (fetch2_valid == (fetched_reg + CNT_ONE < count_reg && !g_rep));
+      if (fetch2_valid) assert (fetch2_idx == idx_at(head_reg, fetched_reg + CNT_ONE));
 
       // prefetch stays between fetch and the youngest entry
       if (pf_valid) begin
@@ -294,6 +347,7 @@ module ftq_order #(
 
       // a new block is taken exactly when there is room and no repair
       assert (bpu_wr_ready == (count_reg != FULL && !g_rep));
+      assert (bpu_wr2_ready == (count_reg + CNT_ONE < FULL && !g_rep));
 
       // repair source and named point
       assert (rep_valid == g_rep);
@@ -303,6 +357,8 @@ module ftq_order #(
       // commit retires the oldest entry, and only once it has been fetched
       assert (trn_valid == exp_trn_valid_reg);
       if (trn_valid) assert (trn_blk[`LFE_BLK_START_LSB+:IDX_W] == exp_trn_idx_reg);
+      assert (trn2_valid == exp_trn2_valid_reg);
+      if (trn2_valid) assert (trn2_blk[`LFE_BLK_START_LSB+:IDX_W] == exp_trn2_idx_reg);
 
       // shadow queue stays in range
       assert (count_reg <= FULL && fetched_reg <= count_reg && head_reg <= LAST_IDX);
