@@ -556,11 +556,14 @@ Commit port
 ``s_commit_valid`` retires the oldest uncommitted FTQ entry, and ``s_commit_ftq_idx`` must
 name it. With ``s_commit_second`` also high, the next entry in FTQ order retires in the same
 cycle, so up to two entries retire per cycle in order. ``s_commit_second`` is ignored while
-``s_commit_valid`` is low, and both entries must be committable in that cycle by the rule below. The back end commits an entry once every surviving micro-op
-of it has retired and no more can come (a micro-op of a later entry has been transferred, or a
-redirect has truncated it). A commit and a redirect in the same cycle are applied commit first,
-so the redirect may name the entry that commits in that cycle. The FTQ holds 48 entries, and
-prediction stalls while it is full.
+``s_commit_valid`` is low, and both entries must be committable in that cycle by the rule below.
+The back end commits an entry once every surviving micro-op of it has retired and no more can
+come (a micro-op of a later entry has been transferred, or a redirect has truncated it).
+
+A commit and a redirect in the same cycle are applied commit first, so the redirect may name
+the entry that commits in that cycle. When two entries commit, the redirect may name the
+second of them or a later entry, but never the first, because it would squash the second.
+The FTQ holds 48 entries, and prediction stalls while it is full.
 
 fence.i and sfence.vma
 ----------------------
@@ -968,6 +971,10 @@ in the cycle whose edge the event belongs to, as the counter it feeds would coun
    * - ``u_obs.train``
      - 1
      - a committed entry is sent to the predictors for training (``trn_valid``)
+   * - ``u_obs.train2``
+     - 1
+     - a second committed entry is sent in the same cycle (``trn2_valid``, only with
+       ``train``)
    * - ``u_obs.btb_train_drop``
      - 1
      - the main BTB drops a training update (its ``trn_drop_event``)
@@ -999,7 +1006,8 @@ Requests that meet
    * - Requests in one cycle
      - Outcome
    * - redirect and commit of the entry it names
-     - commit first, then the redirect truncates the entry
+     - commit first, then the redirect truncates the entry (with two commits, only the second
+       may be named)
    * - redirect and fence.i, sfence.vma, invalidation or register access
      - independent, each as if alone
    * - invalidation of a line whose fill is in flight
