@@ -28,7 +28,7 @@ module lfe_ftq #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire             s_commit_second,
 
-    // P1 write
+    // older BPU write
     input  wire                  bpu_wr_valid,
     output wire                  bpu_wr_ready,
     input  wire [`LFE_BLK_W-1:0] bpu_wr_blk,
@@ -38,11 +38,12 @@ module lfe_ftq #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                  bpu_wr_take,
 
-    // P1B write, younger than the P1 write of the same cycle
+    // younger BPU write, only with the older one
     input  wire                  bpu_wr2_valid,
     output wire                  bpu_wr2_ready,
     input  wire [`LFE_BLK_W-1:0] bpu_wr2_blk,
     /* verilator lint_off UNUSEDSIGNAL */
+    // fall-through addresses are even
     input  wire [ `LFE_VA_W-1:0] bpu_wr2_fall,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -507,7 +508,8 @@ module lfe_ftq #(
   // TRUNCATION
   // An At at slot 0 removes the entry, unless that entry commits in the cycle of the
   // redirect, where commit goes first and the entry can only be left empty.
-  wire rep_commits = (be_rep && rdr_committed_reg) || (commit_fire && (commit_ptr_reg == rep_ptr)) ||
+  wire rep_commits = (be_rep && rdr_committed_reg) ||
+                     (commit_fire && (commit_ptr_reg == rep_ptr)) ||
                      (commit2_fire && (commit2_ptr == rep_ptr));
   wire rep_remove = rep_at && rep_first && !rep_commits;
   wire rep_rewrite = rep_named && !rep_remove;
@@ -694,8 +696,9 @@ module lfe_ftq #(
   assign trn_valid = trn_valid_reg;
   assign trn_blk   = trn_fixed ? fix_blk : entry_view[trn_idx_reg];
   assign trn_fall  = trn_fixed ? {rep_ras_addr[VA_W-1:1], 1'b0} : {fall_view[trn_idx_reg], 1'b0};
+
   assign trn2_valid = trn2_valid_reg;
-  assign trn2_blk = trn2_fixed ? fix_blk : entry_view[trn2_idx_reg];
-  assign trn2_fall = trn2_fixed ? {rep_ras_addr[VA_W-1:1], 1'b0} : {fall_view[trn2_idx_reg], 1'b0};
+  assign trn2_blk   = trn2_fixed ? fix_blk : entry_view[trn2_idx_reg];
+  assign trn2_fall  = trn2_fixed ? {rep_ras_addr[VA_W-1:1], 1'b0} : {fall_view[trn2_idx_reg], 1'b0};
 
 endmodule
