@@ -32,6 +32,25 @@ module lfe_tcache (
     output wire [             `LFE_VA_W-1:0] p1_exit_fall,
     output wire [                       3:0] p1_exit_end,
 
+    // second lookup, for the second block of a pair
+    input  wire                              lkb_valid,
+    input  wire                              advb,
+    input  wire [             `LFE_VA_W-1:0] lkb_pc,
+    input  wire [       `LFE_TAGE_SLOTS-1:0] p1b_pred,
+    output wire                              p1b_hit,
+    output wire                              p1b_partial,
+    output wire [         `LFE_TC_WAY_W-1:0] p1b_way,
+    output wire [         `LFE_TC_SET_W-1:0] p1b_set,
+    output wire [         `LFE_TC_LEN_W-1:0] p1b_len,
+    output wire [        `LFE_TC_PATH_W-1:0] p1b_path,
+    output wire [`LFE_XRECS*`LFE_XREC_W-1:0] p1b_xrec,
+    output wire [ `LFE_XRECS*`LFE_VA_W-1:0] p1b_xret,
+    output wire [           `LFE_XFER_W-1:0] p1b_exit_kind,
+    output wire                              p1b_exit_taken,
+    output wire [             `LFE_VA_W-1:0] p1b_exit_next,
+    output wire [             `LFE_VA_W-1:0] p1b_exit_fall,
+    output wire [                       3:0] p1b_exit_end,
+
     // data read from fetch, result in the next cycle
     input  wire                               rd_valid,
     input  wire [          `LFE_TC_SET_W-1:0] rd_set,
@@ -40,6 +59,15 @@ module lfe_tcache (
     input  wire                               rd_mark,
     output wire                               rd_ok,
     output wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] rd_uops,
+
+    // second data read, for the younger block of a delivered pair
+    input  wire                               rdb_valid,
+    input  wire [          `LFE_TC_SET_W-1:0] rdb_set,
+    input  wire [          `LFE_TC_WAY_W-1:0] rdb_way,
+    input  wire [         `LFE_TC_NAME_W-1:0] rdb_name,
+    input  wire                               rdb_mark,
+    output wire                               rdb_ok,
+    output wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] rdb_uops,
 
     // fill lines
     input  wire                  wr_valid,
@@ -55,7 +83,8 @@ module lfe_tcache (
 
     // events
     output wire fill_event,
-    output wire kill_event
+    output wire kill_event,
+    output wire rd_conflict_event
 );
 
   // WIDTHS
@@ -105,6 +134,9 @@ module lfe_tcache (
   // TAG/DESCRIPTOR ARRAY
   wire [       SET_W-1:0] lk_set;
   wire [       SET_W-1:0] p0_set;
+  wire [       SET_W-1:0] lkb_set;
+  wire [       SET_W-1:0] p0b_set;
+  wire [       ROW_W-1:0] tagb_rdata;
   wire [       SET_W-1:0] tag_set;
   wire [       WAY_W-1:0] tag_way;
   wire [        WAYS-1:0] tag_partner;
@@ -117,8 +149,8 @@ module lfe_tcache (
 
   assign lk_ready = rst_n;
 
-  // One RAM per way. A tag write takes the RAM of its way only, and a lookup in the same cycle
-  // reads the other seven.
+  // One RAM per way and copy. A tag write takes the RAMs of its way in both copies, and the
+  // lookups in the same cycle read the other seven ways of their own copy.
   genvar way;
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_tag
@@ -126,6 +158,7 @@ module lfe_tcache (
       /* verilator lint_off UNUSEDSIGNAL */
       // the word is padded above the descriptor
       wire [WORD_W-1:0] way_rdata;
+      wire [WORD_W-1:0] wayb_rdata;
       /* verilator lint_on UNUSEDSIGNAL */
 
       lfe_ram_1rw #(
@@ -142,6 +175,21 @@ module lfe_tcache (
       );
 
       assign tag_rdata[way*DESC_W+:DESC_W] = way_rdata[DESC_W-1:0];
+
+      lfe_ram_1rw #(
+          .DEPTH(SETS),
+          .WIDTH(WORD_W),
+          .MACRO("fakeram7_64x256")
+      ) u_tag_b (
+          .clk  (clk),
+          .ce   (lkb_valid || way_we),
+          .we   (way_we),
+          .addr (way_we ? tag_set : lkb_set),
+          .wdata({{(WORD_W - DESC_W) {1'b0}}, tag_wdata}),
+          .rdata(wayb_rdata)
+      );
+
+      assign tagb_rdata[way*DESC_W+:DESC_W] = wayb_rdata[DESC_W-1:0];
     end
   endgenerate
 
@@ -162,6 +210,19 @@ module lfe_tcache (
   wire [WAYS-1:0] p0_blind = blind_valid_reg ? ({{(WAYS - 1) {1'b0}}, 1'b1} << blind_way_reg) :
       {WAYS{1'b0}};
 
+  reg blindb_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blindb_valid_reg <= 1'b0;
+    end else begin
+      blindb_valid_reg <= lkb_valid && tag_we;
+    end
+  end
+
+  wire [WAYS-1:0] p0b_blind = blindb_valid_reg ? ({{(WAYS - 1) {1'b0}}, 1'b1} << blind_way_reg) :
+      {WAYS{1'b0}};
+
   // DATA ARRAY
   wire              data_we;
   wire              data_commit;
@@ -170,6 +231,7 @@ module lfe_tcache (
   /* verilator lint_off UNUSEDSIGNAL */
   // the data word is padded above the name copy
   wire [DATA_W-1:0] data_rdata;
+  wire [DATA_W-1:0] datab_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SRCS_W-1:0] data_src;
 
@@ -184,6 +246,20 @@ module lfe_tcache (
       .addr (rd_valid ? {rd_set, rd_way} : data_line),
       .wdata(data_wdata),
       .rdata(data_rdata)
+  );
+
+  // Both copies are written in one cycle without a read on either, so a read is never delayed.
+  lfe_ram_1rw #(
+      .DEPTH(LINES),
+      .WIDTH(DATA_W),
+      .MACRO("fakeram7_256x256")
+  ) u_data_b (
+      .clk  (clk),
+      .ce   (rdb_valid || data_we),
+      .we   (data_we),
+      .addr (rdb_valid ? {rdb_set, rdb_way} : data_line),
+      .wdata(data_wdata),
+      .rdata(datab_rdata)
   );
 
   // LOOKUP
@@ -239,6 +315,82 @@ module lfe_tcache (
       .p0_dropped(p0_dropped)
   );
 
+  // SECOND LOOKUP
+  // The second block's lookup misses on a line whose count is full but starts no run and
+  // clears no count, because the pair is then cut and the block is looked up again as a first
+  // block, where the run starts.
+  wire [`LFE_TCC_W-1:0] p1b_cand_0;
+  wire [`LFE_TCC_W-1:0] p1b_cand_1;
+  wire [           3:0] p1b_better;
+  wire                  p1b_first;
+  wire [           1:0] p1b_stale;
+  reg  [      WAYS-1:0] p0b_skip;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the first lookup clears the counts of a start that misses
+  wire                  p0b_fresh;
+  wire [      WAYS-1:0] p0b_dropped;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    for (skip_index = 0; skip_index < WAYS; skip_index = skip_index + 1) begin
+      p0b_skip[skip_index] =
+          disagree_reg[(p0b_set*WAYS+skip_index)*DISAGREE_W+:DISAGREE_W] == DISAGREE_MAX;
+    end
+  end
+
+  lfe_tcache_lookup #(
+      .RUN_CARRY(0)
+  ) u_lookup_b (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctx       (ctx),
+      .tc_disable(tc_disable),
+      .lk_valid  (lkb_valid),
+      .lk_prio   (1'b0),
+      .lk_pc     (lkb_pc),
+      .adv       (advb),
+      .lk_set    (lkb_set),
+      .p0_set    (p0b_set),
+      .tag_rdata (tagb_rdata),
+      .p0_valid  (valid_reg[p0b_set*WAYS+:WAYS]),
+      .p0_skip   (p0b_skip),
+      .p0_blind  (p0b_blind),
+      .p0_src    (src_reg[p0b_set*WAYS*SRCS_W+:WAYS*SRCS_W]),
+      .clear_now (clear_now),
+      .kill_valid(kill_valid),
+      .kill_set  (kill_set),
+      .kill_way  (kill_way),
+      .tag_write (tag_we),
+      .tag_line  (tag_line),
+      .p1_cand_0 (p1b_cand_0),
+      .p1_cand_1 (p1b_cand_1),
+      .p1_better (p1b_better),
+      .p1_set    (p1b_set),
+      .p1_first  (p1b_first),
+      .p1_stale  (p1b_stale),
+      .p0_fresh  (p0b_fresh),
+      .p0_dropped(p0b_dropped)
+  );
+
+  lfe_tcache_select u_select_b (
+      .cand_0    (p1b_cand_0),
+      .cand_1    (p1b_cand_1),
+      .better    (p1b_better),
+      .pred      (p1b_pred),
+      .hit       (p1b_hit),
+      .partial   (p1b_partial),
+      .way       (p1b_way),
+      .len       (p1b_len),
+      .path      (p1b_path),
+      .xrec      (p1b_xrec),
+      .xret      (p1b_xret),
+      .exit_kind (p1b_exit_kind),
+      .exit_taken(p1b_exit_taken),
+      .exit_next (p1b_exit_next),
+      .exit_fall (p1b_exit_fall),
+      .exit_end  (p1b_exit_end)
+  );
+
   lfe_tcache_select u_select (
       .cand_0    (p1_cand_0),
       .cand_1    (p1_cand_1),
@@ -277,8 +429,10 @@ module lfe_tcache (
 
   wire                    hold_start = lk_valid && lk_prio;
   wire                    tag_hold = (hold_state_reg != HOLD_OFF);
-  wire                    hold_read_p1 = rd_valid && ({rd_set, rd_way} == {p1_set, p1_way});
-  wire                    hold_read_line = rd_valid && ({rd_set, rd_way} == hold_line_reg);
+  wire                    hold_read_p1 = (rd_valid && ({rd_set, rd_way} == {p1_set, p1_way})) ||
+      (rdb_valid && ({rdb_set, rdb_way} == {p1_set, p1_way}));
+  wire                    hold_read_line = (rd_valid && ({rd_set, rd_way} == hold_line_reg)) ||
+      (rdb_valid && ({rdb_set, rdb_way} == hold_line_reg));
 
   always @* begin
     case (hold_state_reg)
@@ -343,7 +497,7 @@ module lfe_tcache (
       .set_plru   (plru_reg[tag_set*PLRU_W+:PLRU_W]),
       .set_hash   (hash_reg[tag_set*WAYS*HASH_W+:WAYS*HASH_W]),
       .set_path   (path_reg[tag_set*WAYS*PATH_W+:WAYS*PATH_W]),
-      .rd_valid   (rd_valid),
+      .rd_valid   (rd_valid || rdb_valid),
       .data_we    (data_we),
       .data_commit(data_commit),
       .data_line  (data_line),
@@ -377,11 +531,16 @@ module lfe_tcache (
   wire [ LINES-1:0] stale_0 = p1_stale[0] ? (LINE_ONE << stale_line_0) : {LINES{1'b0}};
   wire [ LINES-1:0] stale_1 = p1_stale[1] ? (LINE_ONE << stale_line_1) : {LINES{1'b0}};
 
-  assign chg_vec = killed | cleared | tag_onehot | stale_0 | stale_1;
+  wire [LINE_W-1:0] staleb_line_0 = {p1b_set, p1b_cand_0[`LFE_TCC_WAY_LSB+:WAY_W]};
+  wire [LINE_W-1:0] staleb_line_1 = {p1b_set, p1b_cand_1[`LFE_TCC_WAY_LSB+:WAY_W]};
+  wire [ LINES-1:0] staleb_0 = p1b_stale[0] ? (LINE_ONE << staleb_line_0) : {LINES{1'b0}};
+  wire [ LINES-1:0] staleb_1 = p1b_stale[1] ? (LINE_ONE << staleb_line_1) : {LINES{1'b0}};
+
+  assign chg_vec = killed | cleared | tag_onehot | stale_0 | stale_1 | staleb_0 | staleb_1;
 
   // The fetch read tests the tag write's line apart from the rest of the vector, because the
   // writer's way choice settles late and would otherwise wait for the 512-line select.
-  wire [ LINES-1:0] chg_early = killed | cleared | stale_0 | stale_1;
+  wire [ LINES-1:0] chg_early = killed | cleared | stale_0 | stale_1 | staleb_0 | staleb_1;
 
   // VALID BITS
   // A tag write invalidates its way until the data write sets it again. A clear wins over
@@ -448,11 +607,44 @@ module lfe_tcache (
     touch_way_1_reg   <= p1_cand_1[`LFE_TCC_WAY_LSB+:WAY_W];
   end
 
+  // The second lookup touches in the same way. Its block is the older of the two in P1, so
+  // its touch is applied first.
+  reg             touchb_valid_reg;
+  reg             touchb_partial_reg;
+  reg             touchb_cand_0_reg;
+  reg             touchb_cand_1_reg;
+  reg [SET_W-1:0] touchb_set_reg;
+  reg [WAY_W-1:0] touchb_way_reg;
+  reg [WAY_W-1:0] touchb_way_0_reg;
+  reg [WAY_W-1:0] touchb_way_1_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      touchb_valid_reg <= 1'b0;
+    end else begin
+      touchb_valid_reg <= p1b_first && p1b_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    touchb_partial_reg <= p1b_partial;
+    touchb_set_reg     <= p1b_set;
+    touchb_way_reg     <= p1b_way;
+    touchb_cand_0_reg  <= p1b_cand_0[`LFE_TCC_VALID_BIT];
+    touchb_cand_1_reg  <= p1b_cand_1[`LFE_TCC_VALID_BIT];
+    touchb_way_0_reg   <= p1b_cand_0[`LFE_TCC_WAY_LSB+:WAY_W];
+    touchb_way_1_reg   <= p1b_cand_1[`LFE_TCC_WAY_LSB+:WAY_W];
+  end
+
   always @* begin
     plru_next = plru_reg;
+    if (touchb_valid_reg) begin
+      plru_next[touchb_set_reg*PLRU_W+:PLRU_W] =
+          plru_touch(plru_next[touchb_set_reg*PLRU_W+:PLRU_W], touchb_way_reg);
+    end
     if (touch_valid_reg) begin
       plru_next[touch_set_reg*PLRU_W+:PLRU_W] =
-          plru_touch(plru_reg[touch_set_reg*PLRU_W+:PLRU_W], touch_way_reg);
+          plru_touch(plru_next[touch_set_reg*PLRU_W+:PLRU_W], touch_way_reg);
     end
     if (tag_we) begin
       plru_next[tag_set*PLRU_W+:PLRU_W] = plru_touch(plru_next[tag_set*PLRU_W+:PLRU_W], tag_way);
@@ -467,11 +659,26 @@ module lfe_tcache (
   wire [ LINE_W-1:0] touch_line = {touch_set_reg, touch_way_reg};
   wire [ LINE_W-1:0] touch_line_0 = {touch_set_reg, touch_way_0_reg};
   wire [ LINE_W-1:0] touch_line_1 = {touch_set_reg, touch_way_1_reg};
-  wire [DISAGREE_W-1:0] touch_count = disagree_reg[touch_line*DISAGREE_W+:DISAGREE_W];
+  wire [ LINE_W-1:0] touchb_line = {touchb_set_reg, touchb_way_reg};
+  wire [ LINE_W-1:0] touchb_line_0 = {touchb_set_reg, touchb_way_0_reg};
+  wire [ LINE_W-1:0] touchb_line_1 = {touchb_set_reg, touchb_way_1_reg};
+  wire [DISAGREE_W-1:0] touchb_count = disagree_reg[touchb_line*DISAGREE_W+:DISAGREE_W];
+  reg  [DISAGREE_W-1:0] touch_count;
   integer drop_index;
 
   always @* begin
     disagree_next = disagree_reg;
+    if (touchb_valid_reg && touchb_partial_reg) begin
+      disagree_next[touchb_line*DISAGREE_W+:DISAGREE_W] =
+          (touchb_count == DISAGREE_MAX) ? DISAGREE_MAX : touchb_count + DISAGREE_ONE;
+    end
+    if (touchb_valid_reg && !touchb_partial_reg && touchb_cand_0_reg) begin
+      disagree_next[touchb_line_0*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
+    end
+    if (touchb_valid_reg && !touchb_partial_reg && touchb_cand_1_reg) begin
+      disagree_next[touchb_line_1*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
+    end
+    touch_count = disagree_next[touch_line*DISAGREE_W+:DISAGREE_W];
     if (touch_valid_reg && touch_partial_reg) begin
       disagree_next[touch_line*DISAGREE_W+:DISAGREE_W] =
           (touch_count == DISAGREE_MAX) ? DISAGREE_MAX : touch_count + DISAGREE_ONE;
@@ -515,6 +722,10 @@ module lfe_tcache (
         end
       end
       // A full hit makes its line the younger of the two, so the writer replaces the other.
+      if (touchb_valid_reg && !touchb_partial_reg && touchb_cand_0_reg && touchb_cand_1_reg) begin
+        young_reg[touchb_line_0] <= (touchb_way_0_reg == touchb_way_reg);
+        young_reg[touchb_line_1] <= (touchb_way_1_reg == touchb_way_reg);
+      end
       if (touch_valid_reg && !touch_partial_reg && touch_cand_0_reg && touch_cand_1_reg) begin
         young_reg[touch_line_0] <= (touch_way_0_reg == touch_way_reg);
         young_reg[touch_line_1] <= (touch_way_1_reg == touch_way_reg);
@@ -573,8 +784,42 @@ module lfe_tcache (
       (data_rdata[`LFE_TCW_NAME_LSB+:NAME_W] == rd_name_reg);
   assign rd_uops = data_rdata[`LFE_TCW_UOP_LSB+:UOPS_W];
 
+  // SECOND FETCH READ
+  reg              rdb_pending_reg;
+  reg              rdb_stop_reg;
+  reg [LINE_W-1:0] rdb_line_reg;
+  reg [NAME_W-1:0] rdb_name_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdb_pending_reg <= 1'b0;
+      rdb_stop_reg    <= 1'b0;
+      rdb_line_reg    <= LINE_NONE;
+    end else begin
+      rdb_pending_reg <= rdb_valid;
+      if (rdb_valid) begin
+        rdb_stop_reg <= rdb_mark || chg_early[{rdb_set, rdb_way}] ||
+            (tag_we && (tag_line == {rdb_set, rdb_way}));
+        rdb_line_reg <= {rdb_set, rdb_way};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rdb_valid) begin
+      rdb_name_reg <= rdb_name;
+    end
+  end
+
+  assign rdb_ok = rdb_pending_reg && valid_reg[rdb_line_reg] && !rdb_stop_reg &&
+      (datab_rdata[`LFE_TCW_NAME_LSB+:NAME_W] == rdb_name_reg);
+  assign rdb_uops = datab_rdata[`LFE_TCW_UOP_LSB+:UOPS_W];
+
   // EVENTS
   assign fill_event = data_commit;
   assign kill_event = |killed;
+
+  // The fill writes both data copies in a cycle without reads, so no read waits for it.
+  assign rd_conflict_event = 1'b0;
 
 endmodule

@@ -2,7 +2,9 @@
 `include "lfe_defs.vh"
 `include "lfe_tcache_desc.vh"
 
-module lfe_tcache_lookup (
+module lfe_tcache_lookup #(
+    parameter RUN_CARRY = 1  // a full count starts a run of later misses
+) (
     input wire clk,
     input wire rst_n,
 
@@ -99,7 +101,8 @@ module lfe_tcache_lookup (
   // then goes through the I-cache for long enough that the fill unit builds the predicted
   // path across the back edge, and the line that starts after it. Only blocks that advance
   // to P1 are counted, because a lookup replaced in P0 delivers nothing to the fill unit. A
-  // lookup with lk_prio never misses for this and ends the run.
+  // lookup with lk_prio never misses for this and ends the run. Without RUN_CARRY only the
+  // matching start misses, and the run is left to the other lookup.
   localparam integer RUN_W = 2;
   localparam [RUN_W-1:0] MISS_RUN = 2'd3;
   localparam [RUN_W-1:0] RUN_ONE = 2'd1;
@@ -117,7 +120,7 @@ module lfe_tcache_lookup (
       run_left_reg <= {RUN_W{1'b0}};
       p0_run_reg   <= 1'b0;
     end else begin
-      if (p0_fresh_reg && p0_prio_reg) run_left_reg <= {RUN_W{1'b0}};
+      if ((RUN_CARRY == 0) || (p0_fresh_reg && p0_prio_reg)) run_left_reg <= {RUN_W{1'b0}};
       else if (run_adv && (run_base != {RUN_W{1'b0}})) run_left_reg <= run_base - RUN_ONE;
       else run_left_reg <= run_base;
       if (p0_fresh_reg) p0_run_reg <= run_miss;

@@ -1167,6 +1167,23 @@ package lfe_tcache_model_pkg;
     return -1;
   endfunction
 
+  // P1 outputs of one lookup
+  typedef struct {
+    bit hit;
+    bit partial;
+    int way;
+    int set;
+    int len;
+    logic [3:0] path;
+    logic [`LFE_XRECS*`LFE_XREC_W-1:0] xrec;
+    logic [`LFE_XRECS*`LFE_VA_W-1:0] xret;
+    logic [2:0] exit_kind;
+    bit exit_taken;
+    va_t exit_next;
+    va_t exit_fall;
+    logic [3:0] exit_end;
+  } p1_res_t;
+
   typedef struct {
     bit rst_n;
     ctx_t ctx;
@@ -1191,6 +1208,11 @@ package lfe_tcache_model_pkg;
     va_t p1_exit_next;
     va_t p1_exit_fall;
     logic [3:0] p1_exit_end;
+    bit lkb_valid;
+    bit advb;
+    va_t lkb_pc;
+    logic [2:0] p1b_pred;
+    p1_res_t p1b;
     bit rd_valid;
     int rd_set;
     int rd_way;
@@ -1198,6 +1220,14 @@ package lfe_tcache_model_pkg;
     bit rd_mark;
     bit rd_ok;
     logic [`LFE_TC_UOPS*`LFE_TCU_W-1:0] rd_uops;
+    bit rdb_valid;
+    int rdb_set;
+    int rdb_way;
+    name_t rdb_name;
+    bit rdb_mark;
+    bit rdb_ok;
+    logic [`LFE_TC_UOPS*`LFE_TCU_W-1:0] rdb_uops;
+    bit rd_conflict_event;
     bit wr_valid;
     bit wr_ready;
     tfl_t wr_line;
@@ -1401,6 +1431,14 @@ package lfe_tcache_model_pkg;
     cline_t p1_line[2];
     longint p1_first;
     bit p1_stale[2];
+    // second lookup pipeline
+    lookup_t p0b;
+    bit p1b_valid;
+    int p1b_set;
+    int p1b_cand[$];
+    cline_t p1b_line[2];
+    longint p1b_first;
+    bit p1b_stale[2];
     longint use_cycle[$];  // hit uses of the tree, applied at the end of their cycle
     int use_set[$];
     int use_way[$];
@@ -1419,6 +1457,15 @@ package lfe_tcache_model_pkg;
     bit rd_valid_before;
     bit rd_has;
     cline_t rd_word;
+    // previous second read
+    bit rdb_last;
+    int rdb_line;
+    name_t rdb_name;
+    bit rdb_mark;
+    bit rdb_chg;
+    bit rdb_valid_before;
+    bit rdb_has;
+    cline_t rdb_word;
     logic [Lines-1:0] chg_last;
     int written;
     bit in_reset;
@@ -1447,6 +1494,9 @@ package lfe_tcache_model_pkg;
       wstate   = 0;
       p0.valid = 0;
       p1_valid = 0;
+      p0b.valid = 0;
+      p1b_valid = 0;
+      rdb_last = 0;
       use_cycle.delete();
       use_set.delete();
       use_way.delete();
@@ -1539,13 +1589,17 @@ package lfe_tcache_model_pkg;
     endfunction
 
     function sel_t expected_sel(logic [2:0] pred);
+      return expected_sel_of(p1_cand, p1_line, pred);
+    endfunction
+
+    function sel_t expected_sel_of(int cand[$], cline_t cl[2], logic [2:0] pred);
       sel_t best;
       int   best_agree = -1;
       best.hit = 0;
       best.partial = 0;
-      foreach (p1_cand[i]) begin
+      foreach (cand[i]) begin
         int   agree;
-        sel_t s = select_line(p1_line[i], p1_cand[i] % Ways, pred, agree);
+        sel_t s = select_line(cl[i], cand[i] % Ways, pred, agree);
         if (agree > best_agree || (agree == best_agree && s.len > best.len)) begin
           best = s;
           best_agree = agree;
@@ -1556,10 +1610,10 @@ package lfe_tcache_model_pkg;
 
     // Where a partial hit's prefix ends against the embedded calls of its line: before the
     // call, at the branch the call leads to, or at a branch further on.
-    function void note_partial_call(sel_t e);
-      foreach (p1_cand[i]) begin
-        cline_t l = p1_line[i];
-        if (p1_cand[i] % Ways != e.way) continue;
+    function void note_partial_call(sel_t e, int cand[$], cline_t cl[2]);
+      foreach (cand[i]) begin
+        cline_t l = cl[i];
+        if (cand[i] % Ways != e.way) continue;
         for (int r = 0; r < Records; r++) begin
           int call_slot = l.txr[r].slot;
           if (!(l.txr[r].valid && l.txr[r].kind == `LFE_XFER_CALL && call_slot != l.len - 1))
@@ -1572,39 +1626,59 @@ package lfe_tcache_model_pkg;
     endfunction
 
     function void check_p1(cache_obs_t o);
-      sel_t e = expected_sel(o.p1_pred);
+      p1_res_t r;
+      r.hit = o.p1_hit;
+      r.partial = o.p1_partial;
+      r.way = o.p1_way;
+      r.set = o.p1_set;
+      r.len = o.p1_len;
+      r.path = o.p1_path;
+      r.xrec = o.p1_xrec;
+      r.xret = o.p1_xret;
+      r.exit_kind = o.p1_exit_kind;
+      r.exit_taken = o.p1_exit_taken;
+      r.exit_next = o.p1_exit_next;
+      r.exit_fall = o.p1_exit_fall;
+      r.exit_end = o.p1_exit_end;
+      check_sel(r, o.p1_pred, "P1", p1_set, p1_cand, p1_line, p1_first);
+    endfunction
+
+    function void check_sel(p1_res_t o, logic [2:0] pred, string stage, int set, int cand[$],
+                            cline_t cl[2], longint first);
+      sel_t e = expected_sel_of(cand, cl, pred);
       string where = $sformatf(
-          "P1 block 0x%016h (set %0d, candidates %0d, pred %b)",
-          p1_line[0].start,
-          p1_set,
-          p1_cand.size(),
-          o.p1_pred
+          "%s block 0x%016h (set %0d, candidates %0d, pred %b)",
+          stage,
+          cl[0].start,
+          set,
+          cand.size(),
+          pred
       );
-      board.check(o.p1_hit == e.hit, $sformatf(
-                  "tcache: p1_hit %0d, expected %0d for %s", o.p1_hit, e.hit, where));
-      if (!(o.p1_hit && e.hit)) begin
-        board.check(!o.p1_partial || o.p1_hit, "tcache: p1_partial without p1_hit");
+      board.check(o.hit == e.hit, $sformatf(
+                  "tcache: hit %0d, expected %0d for %s", o.hit, e.hit, where));
+      if (!(o.hit && e.hit)) begin
+        board.check(!o.partial || o.hit, {"tcache: partial without hit in ", stage});
         return;
       end
       board.check(
-          o.p1_partial == e.partial && o.p1_set == p1_set && o.p1_way == e.way &&
-                  o.p1_len == e.len && o.p1_path == e.path,
+          o.partial == e.partial && o.set == set && o.way == e.way &&
+                  o.len == e.len && o.path == e.path,
           $sformatf(
           "tcache: %s selected partial %0d set %0d way %0d len %0d path %b, expected partial %0d set %0d way %0d len %0d path %b",
           where,
-          o.p1_partial,
-          o.p1_set,
-          o.p1_way,
-          o.p1_len,
-          o.p1_path,
+          o.partial,
+          o.set,
+          o.way,
+          o.len,
+          o.path,
           e.partial,
-          p1_set,
+          set,
           e.way,
           e.len,
           e.path
           ));
       for (int r = 0; r < Records; r++) begin
-        xrec_bits_t x = o.p1_xrec[r*`LFE_XREC_W+:`LFE_XREC_W];
+        xrec_bits_t x = o.xrec[r*`LFE_XREC_W+:`LFE_XREC_W];
         if (e.xrec[r][`LFE_XREC_VALID_BIT])
           board.check(x === e.xrec[r], $sformatf(
                       "tcache: %s record %0d %h, expected %h", where, r, x, e.xrec[r]));
@@ -1613,25 +1687,25 @@ package lfe_tcache_model_pkg;
                       "tcache: %s record %0d valid, expected none", where, r));
       end
       for (int r = 0; r < Records; r++) begin
-        va_t ret = o.p1_xret[r*`LFE_VA_W+:`LFE_VA_W];
+        va_t ret = o.xret[r*`LFE_VA_W+:`LFE_VA_W];
         board.check(ret === e.xret[r], $sformatf(
                     "tcache: %s return address %0d %h, expected %h", where, r, ret, e.xret[r]));
         if (e.xret[r] != '0)
           board.bump(int'(e.xrec[r][`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W]) + 1 == e.len ?
                      "p1_exit_call_return" : "p1_embedded_call_return");
       end
-      board.check(o.p1_exit_kind == e.exit_kind && o.p1_exit_taken == e.exit_taken && (is_jalr_kind(
+      board.check(o.exit_kind == e.exit_kind && o.exit_taken == e.exit_taken && (is_jalr_kind(
                   e.exit_kind
-                  ) && e.exit_taken || o.p1_exit_next == e.exit_next) &&
-                      o.p1_exit_fall == e.exit_fall && o.p1_exit_end == e.exit_end,
+                  ) && e.exit_taken || o.exit_next == e.exit_next) &&
+                      o.exit_fall == e.exit_fall && o.exit_end == e.exit_end,
                   $sformatf(
                   "tcache: %s exit kind %0d taken %0d next %h fall %h end %h, expected kind %0d taken %0d next %h fall %h end %h",
                   where,
-                  o.p1_exit_kind,
-                  o.p1_exit_taken,
-                  o.p1_exit_next,
-                  o.p1_exit_fall,
-                  o.p1_exit_end,
+                  o.exit_kind,
+                  o.exit_taken,
+                  o.exit_next,
+                  o.exit_fall,
+                  o.exit_end,
                   e.exit_kind,
                   e.exit_taken,
                   e.exit_next,
@@ -1639,9 +1713,9 @@ package lfe_tcache_model_pkg;
                   e.exit_end
                   ));
       if (e.partial) begin
-        board.bump("p1_partial_hits");
-        if (board.cycle == p1_first) note_partial_call(e);
-      end else board.bump("p1_full_hits");
+        board.bump(stage == "P1" ? "p1_partial_hits" : "p1b_partial_hits");
+        if (board.cycle == first) note_partial_call(e, cand, cl);
+      end else board.bump(stage == "P1" ? "p1_full_hits" : "p1b_full_hits");
     endfunction
 
     // One sampled cycle, with the changes applied at its edge.
@@ -1715,6 +1789,48 @@ package lfe_tcache_model_pkg;
         end
       end
 
+      // The second lookup misses on a line whose count is full, without a run and without
+      // clearing the count.
+      if (p0b.valid && !p0b.computed) begin
+        int n = 0;
+        bit full = 0;
+        if (!o.tc_disable) n = find_line(p0b.pc, p0b.ctx, p0b.cand);
+        else p0b.cand.delete();
+        p0b.computed = 1;
+        for (int i = 0; i < p0b.cand.size(); i++) begin
+          if (p0b.cand[i] % Ways == p0b.blind_way) begin
+            p0b.cand.delete(i);
+            i--;
+            board.bump("lookupsb_blind_way");
+          end
+        end
+        foreach (p0b.cand[i]) if (disagree[p0b.cand[i]] == DisagreeMax) full = 1;
+        if (full) begin
+          p0b.cand.delete();
+          board.bump("lookupsb_full_count_missed");
+        end
+      end
+
+      // P1B outputs, whose touches go before those of P1 because its block is older
+      board.check(!o.rd_conflict_event, "tcache: rd_conflict_event, but no read waits");
+      if (p1b_valid) begin
+        p1_res_t r = o.p1b;
+        check_sel(r, o.p1b_pred, "P1B", p1b_set, p1b_cand, p1b_line, p1b_first);
+        if (board.cycle == p1b_first) begin
+          sel_t sb = expected_sel_of(p1b_cand, p1b_line, o.p1b_pred);
+          if (sb.hit) begin
+            use_cycle.push_back(board.cycle + 1);
+            use_set.push_back(p1b_set);
+            use_way.push_back(sb.way);
+            use_partial.push_back(sb.partial);
+            use_cand_0.push_back(p1b_cand.size() > 0 ? p1b_cand[0] : -1);
+            use_cand_1.push_back(p1b_cand.size() > 1 ? p1b_cand[1] : -1);
+          end
+        end
+      end else begin
+        board.check(!o.p1b.hit, "tcache: p1b_hit with no block in P1B");
+      end
+
       // P1 outputs and events
       if (p1_valid) begin
         check_p1(o);
@@ -1738,12 +1854,15 @@ package lfe_tcache_model_pkg;
       end
 
       if (holding && (board.cycle >= hold_limit ||
-                      (hold_line >= 0 && o.rd_valid && o.rd_set * Ways + o.rd_way == hold_line)))
+                      (hold_line >= 0 && o.rd_valid && o.rd_set * Ways + o.rd_way == hold_line) ||
+                      (hold_line >= 0 && o.rdb_valid && o.rdb_set * Ways + o.rdb_way == hold_line)))
         hold_ends = 1;
 
       // stale candidates of the block in P1
       if (p1_valid)
         for (int i = 0; i < p1_cand.size(); i++) if (p1_stale[i]) chg[p1_cand[i]] = 1'b1;
+      if (p1b_valid)
+        for (int i = 0; i < p1b_cand.size(); i++) if (p1b_stale[i]) chg[p1b_cand[i]] = 1'b1;
 
       // writer
       cancel = o.fence_clear || rise;
@@ -1766,6 +1885,7 @@ package lfe_tcache_model_pkg;
               wway = choose_way(wline);
               tag_line = tc_set_of(wline.start) * Ways + wway;
               if (o.lk_valid) board.bump("tag_write_beside_lookup");
+              if (o.lk_valid && o.lkb_valid) board.bump("tag_write_beside_two_lookups");
               // the tag write makes its line the younger of the lines with its start
               for (int w = 0; w < Ways; w++) begin
                 int other = tc_set_of(wline.start) * Ways + w;
@@ -1803,7 +1923,7 @@ package lfe_tcache_model_pkg;
           end
           default: begin
             if (cancel || src_kill) abort_now = 1;
-            else if (!o.rd_valid) begin
+            else if (!o.rd_valid && !o.rdb_valid) begin
               int line = tc_set_of(wline.start) * Ways + wway;
               data[line] = wline;
               has_data[line] = 1;
@@ -1900,6 +2020,31 @@ package lfe_tcache_model_pkg;
       end
       rd_last = 0;
 
+      // second read of the previous cycle, on the second data copy
+      if (rdb_last) begin
+        bit want = valid[rdb_line] && rdb_has && rdb_word.name == rdb_name && !rdb_mark &&
+            !rdb_chg;
+        bit contract = rdb_valid_before && rdb_has && rdb_word.name == rdb_name && !rdb_mark;
+        board.check(o.rdb_ok == want || (!strict_read && o.rdb_ok == contract), $sformatf(
+                    "tcache: rdb_ok %0d for line %0d/%0d, expected %0d",
+                    o.rdb_ok,
+                    rdb_line / Ways,
+                    rdb_line % Ways,
+                    want
+                    ));
+        if (o.rdb_ok && rdb_has) begin
+          logic [`LFE_TC_UOPS*`LFE_TCU_W-1:0] w = rdb_word.bits[`LFE_TFL_UOP_LSB+:
+              `LFE_TC_UOPS*`LFE_TCU_W];
+          board.check(o.rdb_uops === w, $sformatf(
+                      "tcache: rdb_uops of line %0d/%0d differ from the line written there",
+                      rdb_line / Ways,
+                      rdb_line % Ways
+                      ));
+          board.bump("readsb_ok");
+        end else board.bump("readsb_refused");
+      end
+      rdb_last = 0;
+
       // state at the edge
       if (fill_now) begin
         int line = tc_set_of(wline.start) * Ways + wway;
@@ -1955,6 +2100,16 @@ package lfe_tcache_model_pkg;
         rd_word = data[rd_line];
         rd_valid_before = valid[rd_line] || cleared[rd_line] || tag_line == rd_line;
       end
+      if (o.rdb_valid) begin
+        rdb_last = 1;
+        rdb_line = o.rdb_set * Ways + o.rdb_way;
+        rdb_name = o.rdb_name;
+        rdb_mark = o.rdb_mark;
+        rdb_chg = chg[rdb_line];
+        rdb_has = has_data[rdb_line];
+        rdb_word = data[rdb_line];
+        rdb_valid_before = valid[rdb_line] || cleared[rdb_line] || tag_line == rdb_line;
+      end
 
       // candidates changed from P0 to the adv cycle are dropped; in P1 they turn stale
       if (p0.valid && p0.computed) begin
@@ -1968,6 +2123,41 @@ package lfe_tcache_model_pkg;
       if (p1_valid) begin
         for (int i = 0; i < p1_cand.size(); i++)
         if (cleared[p1_cand[i]] || tag_line == p1_cand[i]) p1_stale[i] = 1;
+      end
+      if (p0b.valid && p0b.computed) begin
+        for (int i = 0; i < p0b.cand.size(); i++) begin
+          if (chg[p0b.cand[i]] && (cleared[p0b.cand[i]] || tag_line == p0b.cand[i])) begin
+            p0b.cand.delete(i);
+            i--;
+          end
+        end
+      end
+      if (p1b_valid) begin
+        for (int i = 0; i < p1b_cand.size(); i++)
+        if (cleared[p1b_cand[i]] || tag_line == p1b_cand[i]) p1b_stale[i] = 1;
+      end
+      if (o.advb && p0b.valid) begin
+        p1b_valid = 1;
+        p1b_set   = tc_set_of(p0b.pc);
+        p1b_cand  = p0b.cand;
+        foreach (p1b_cand[i]) begin
+          p1b_line[i]  = lines[p1b_cand[i]];
+          p1b_stale[i] = 0;
+        end
+        if (p1b_cand.size() == 0) p1b_line[0].start = p0b.pc;
+        p1b_first = board.cycle + 1;
+        p0b.valid = 0;
+        board.bump(p1b_cand.size() > 0 ? "lookupsb_with_candidates" : "lookupsb_missed");
+      end
+      if (o.lkb_valid && o.lk_ready) begin
+        p0b.valid = 1;
+        p0b.pc = o.lkb_pc;
+        p0b.ctx = o.ctx;
+        p0b.cycle = board.cycle;
+        p0b.computed = 0;
+        p0b.blind_way = tag_line >= 0 ? tag_line % Ways : -1;
+        p0b.prio = 0;
+        board.bump("lookupsb");
       end
       if (o.adv && p0.valid) begin
         if (p0.in_run && run_left > 0) run_left--;

@@ -33,6 +33,23 @@ module lfe_tcache_tb;
   wire  [                `LFE_VA_W-1:0] p1_exit_next;
   wire  [                `LFE_VA_W-1:0] p1_exit_fall;
   wire  [                          3:0] p1_exit_end;
+  logic                                 lkb_valid = 1'b0;
+  logic                                 advb = 1'b0;
+  logic [                `LFE_VA_W-1:0] lkb_pc = '0;
+  logic [          `LFE_TAGE_SLOTS-1:0] p1b_pred = '0;
+  wire                                  p1b_hit;
+  wire                                  p1b_partial;
+  wire  [            `LFE_TC_WAY_W-1:0] p1b_way;
+  wire  [            `LFE_TC_SET_W-1:0] p1b_set;
+  wire  [            `LFE_TC_LEN_W-1:0] p1b_len;
+  wire  [           `LFE_TC_PATH_W-1:0] p1b_path;
+  wire  [   `LFE_XRECS*`LFE_XREC_W-1:0] p1b_xrec;
+  wire  [    `LFE_XRECS*`LFE_VA_W-1:0] p1b_xret;
+  wire  [              `LFE_XFER_W-1:0] p1b_exit_kind;
+  wire                                  p1b_exit_taken;
+  wire  [                `LFE_VA_W-1:0] p1b_exit_next;
+  wire  [                `LFE_VA_W-1:0] p1b_exit_fall;
+  wire  [                          3:0] p1b_exit_end;
   logic                                 rd_valid = 1'b0;
   logic [            `LFE_TC_SET_W-1:0] rd_set = '0;
   logic [            `LFE_TC_WAY_W-1:0] rd_way = '0;
@@ -40,6 +57,14 @@ module lfe_tcache_tb;
   logic                                 rd_mark = 1'b0;
   wire                                  rd_ok;
   wire  [  `LFE_TC_UOPS*`LFE_TCU_W-1:0] rd_uops;
+  logic                                 rdb_valid = 1'b0;
+  logic [            `LFE_TC_SET_W-1:0] rdb_set = '0;
+  logic [            `LFE_TC_WAY_W-1:0] rdb_way = '0;
+  logic [           `LFE_TC_NAME_W-1:0] rdb_name = '0;
+  logic                                 rdb_mark = 1'b0;
+  wire                                  rdb_ok;
+  wire  [  `LFE_TC_UOPS*`LFE_TCU_W-1:0] rdb_uops;
+  wire                                  rd_conflict_event;
   wire                                  wr_valid;
   wire                                  wr_ready;
   wire  [               `LFE_TFL_W-1:0] wr_line;
@@ -96,6 +121,23 @@ module lfe_tcache_tb;
       .p1_exit_next (p1_exit_next),
       .p1_exit_fall (p1_exit_fall),
       .p1_exit_end  (p1_exit_end),
+      .lkb_valid     (lkb_valid),
+      .advb          (advb),
+      .lkb_pc        (lkb_pc),
+      .p1b_pred      (p1b_pred),
+      .p1b_hit       (p1b_hit),
+      .p1b_partial   (p1b_partial),
+      .p1b_way       (p1b_way),
+      .p1b_set       (p1b_set),
+      .p1b_len       (p1b_len),
+      .p1b_path      (p1b_path),
+      .p1b_xrec      (p1b_xrec),
+      .p1b_xret      (p1b_xret),
+      .p1b_exit_kind (p1b_exit_kind),
+      .p1b_exit_taken(p1b_exit_taken),
+      .p1b_exit_next (p1b_exit_next),
+      .p1b_exit_fall (p1b_exit_fall),
+      .p1b_exit_end  (p1b_exit_end),
       .rd_valid     (rd_valid),
       .rd_set       (rd_set),
       .rd_way       (rd_way),
@@ -103,6 +145,13 @@ module lfe_tcache_tb;
       .rd_mark      (rd_mark),
       .rd_ok        (rd_ok),
       .rd_uops      (rd_uops),
+      .rdb_valid    (rdb_valid),
+      .rdb_set      (rdb_set),
+      .rdb_way      (rdb_way),
+      .rdb_name     (rdb_name),
+      .rdb_mark     (rdb_mark),
+      .rdb_ok       (rdb_ok),
+      .rdb_uops     (rdb_uops),
       .wr_valid     (wr_valid),
       .wr_ready     (wr_ready),
       .wr_line      (wr_line),
@@ -112,7 +161,8 @@ module lfe_tcache_tb;
       .chg_vec      (chg_vec),
       .wr_abort     (wr_abort),
       .fill_event   (fill_event),
-      .kill_event   (kill_event)
+      .kill_event   (kill_event),
+      .rd_conflict_event(rd_conflict_event)
   );
 
   lfe_tfill #(
@@ -185,6 +235,33 @@ module lfe_tcache_tb;
   int           reset_gap_max;
   int           ctx_change_pm;
   int           repeat_pm;  // lookup of the last start again
+
+  // SECOND LOOKUP AND READ
+  // These ports draw from their own random stream, so that tests with the ports idle see the
+  // traffic they saw before the ports existed.
+  rng_c         rngb;
+  int           pair_pm;  // second lookup per cycle
+  int           stallb_pm;  // P0B stall per second lookup
+  int           squashb_pm;  // P0B replaced without advb
+  int           self_pm;  // second lookup of the start looked up beside it
+  int           readb_pm;  // second data read per cycle
+  int           burst_pm;  // start of a self-pairing burst per 1000 cycles
+  int           event_read_pm;  // read of an entry whose line met a kill or clear
+  int           aim_install_pm;  // I-cache replacement of a pending entry's source per 1000
+  bit           kill_from_invalidation;
+  bit           fence_is_i;
+
+  function automatic void pick_pair_knobs();
+    bit on = test_name == "" || test_name == "pair_self" || test_name == "pair_inval";
+    pair_pm = (on && !rngb.chance(300)) ? rngb.between(300, 950) : 0;
+    stallb_pm = rngb.between(50, 300);
+    squashb_pm = rngb.between(20, 150);
+    self_pm = rngb.between(100, 600);
+    readb_pm = on ? rngb.between(200, 800) : 0;
+    burst_pm = 0;
+    event_read_pm = 0;
+    aim_install_pm = 0;
+  endfunction
 
   function automatic void pick_knobs(bit busy);
     group_gap_pm = busy ? rng.between(0, 200) : rng.between(200, 600);
@@ -722,14 +799,26 @@ module lfe_tcache_tb;
     int set = -1;
     int way = -1;
     bit invalidation = 0;
+    kill_from_invalidation = 0;
+    if (aim_install_pm > 0 && traffic_on && rngb.chance(aim_install_pm)) aim_install();
     if (kill_queue.size() > 0) begin
       int k = kill_queue.pop_front();
       set = k / `LFE_IC_WAYS;
       way = k % `LFE_IC_WAYS;
       board.bump("kills_install");
     end else if (first || (traffic_on && rng.below(1000) < kill_pm)) begin
-      if (rng.below(1000) < kill_target_pm) kill_target(set, way);
-      else begin
+      if (rng.below(1000) < kill_target_pm) begin
+        kill_target(set, way);
+        if (event_read_pm > 0 && entries.size() > 0 && rngb.chance(500)) begin
+          int pick = rngb.below(entries.size());
+          int line = entries[pick].set * Ways + entries[pick].way;
+          if (cache.valid[line] && cache.lines[line].nsrc > 0) begin
+            int k = rngb.below(cache.lines[line].nsrc);
+            set = cache.lines[line].src_set[k];
+            way = cache.lines[line].src_way[k];
+          end
+        end
+      end else begin
         set = rng.below(`LFE_IC_SETS);
         way = rng.below(`LFE_IC_WAYS);
       end
@@ -738,6 +827,7 @@ module lfe_tcache_tb;
       board.bump("kills_invalidation");
     end
     if (set < 0) return;
+    kill_from_invalidation = invalidation;
     kill_valid = 1'b1;
     kill_set   = `LFE_IC_SET_W'(set);
     kill_way   = `LFE_IC_WAY_W'(way);
@@ -765,10 +855,12 @@ module lfe_tcache_tb;
   endfunction
 
   function automatic void drive_fences(longint now, bit first);
+    fence_is_i = 0;
     if (first ? resets % 2 == 1 : (traffic_on && rng.below(10000) < fence_pm)) begin
       fence_clear = 1'b1;
       if (rng.chance(500)) begin
         ic_clear();
+        fence_is_i = 1;
         board.bump("fence_i");
       end else board.bump("sfence_vma");
       mark_in_flight_unfit();
@@ -818,11 +910,84 @@ module lfe_tcache_tb;
     name_t  name;
     bit     mark;
     longint made;
+    bit     second;  // written from P1B
+    int     events;  // kills and clears of its line since it was made
   } entry_t;
   entry_t entries[$];
 
+  localparam int EventKill = 1;  // I-cache fill replacing a source
+  localparam int EventInval = 2;  // L2 invalidation of a source
+  localparam int EventFence = 4;  // fence.i
+
+  // the entry each read names, -1 for none, seen when its result arrives
+  int rd_entry_events;
+  bit rd_entry_second;
+  int rdb_entry_events;
+  bit rdb_entry_second;
+  int rd_entry_events_last = 0;
+  bit rd_entry_second_last;
+  int rdb_entry_events_last = 0;
+  bit rdb_entry_second_last;
+
+  function automatic int pick_entry(rng_c r, bit want_event);
+    if (entries.size() == 0) return -1;
+    if (want_event) begin
+      int hit[$];
+      foreach (entries[i]) if (entries[i].events != 0) hit.push_back(i);
+      if (hit.size() > 0) return hit[r.below(hit.size())];
+    end
+    return r.below(entries.size());
+  endfunction
+
+  // SELF-PAIRING BURSTS
+  // Both lookups name one start every cycle, as a loop line that pairs with itself does, and
+  // both reads fetch its line whenever an entry names it.
+  longint burst_until = Never;
+  va_t    burst_pc;
+  int     burst_line;
+  logic [2:0] burst_pred;
+  int     self_run;
+
+  function automatic void start_burst(longint now);
+    for (int tries = 0; tries < 8; tries++) begin
+      int line = cache.any_valid_line(rngb);
+      if (line >= 0 && cache.lines[line].ctx == ctx) begin
+        burst_line = line;
+        burst_pc = cache.lines[line].start;
+        burst_pred = {1'(rngb.below(2)), cache.lines[line].path[1:0]};
+        burst_until = now + longint'(rngb.between(100, 300));
+        board.bump("self_pair_bursts");
+        return;
+      end
+    end
+  endfunction
+
+  function automatic int burst_entry();
+    for (int i = entries.size() - 1; i >= 0; i--)
+    if (entries[i].set * Ways + entries[i].way == burst_line) return i;
+    return -1;
+  endfunction
+
   function automatic void pick_read();
-    if (entries.size() > 0 && !rng.chance(read_random_pm)) begin
+    rd_entry_events = 0;
+    if (burst_until != Never && burst_entry() >= 0) begin
+      int i = burst_entry();
+      rd_set  = `LFE_TC_SET_W'(entries[i].set);
+      rd_way  = `LFE_TC_WAY_W'(entries[i].way);
+      rd_name = entries[i].name;
+      rd_mark = entries[i].mark;
+    end else if (event_read_pm > 0 && rngb.chance(event_read_pm) &&
+                 pick_entry(rngb, 1) >= 0 && entries[pick_entry(rngb, 1)].events != 0) begin
+      // the FTQ's mark is left off, so that the unit's own checks refuse the read
+      int i = pick_entry(rngb, 1);
+      rd_set  = `LFE_TC_SET_W'(entries[i].set);
+      rd_way  = `LFE_TC_WAY_W'(entries[i].way);
+      rd_name = entries[i].name;
+      rd_mark = 1'b0;
+      rd_entry_events = entries[i].events;
+      rd_entry_second = entries[i].second;
+      entries.delete(i);
+    end else if (entries.size() > 0 && !rng.chance(read_random_pm)) begin
       int i = rng.below(entries.size());
       rd_set  = `LFE_TC_SET_W'(entries[i].set);
       rd_way  = `LFE_TC_WAY_W'(entries[i].way);
@@ -841,14 +1006,84 @@ module lfe_tcache_tb;
     rd_valid = 1'b1;
   endfunction
 
+  function automatic void pick_readb();
+    int i;
+    rdb_entry_events = 0;
+    if (burst_until != Never && burst_entry() >= 0) i = burst_entry();
+    else i = pick_entry(rngb, event_read_pm > 0 && rngb.chance(event_read_pm));
+    if (i >= 0 && !rngb.chance(100)) begin
+      rdb_set  = `LFE_TC_SET_W'(entries[i].set);
+      rdb_way  = `LFE_TC_WAY_W'(entries[i].way);
+      rdb_name = entries[i].name;
+      rdb_mark = entries[i].mark;
+      if (entries[i].events != 0 && event_read_pm > 0) begin
+        rdb_mark = 1'b0;
+        rdb_entry_events = entries[i].events;
+        rdb_entry_second = entries[i].second;
+        entries.delete(i);
+      end else if (burst_until == Never && rngb.chance(300)) entries.delete(i);
+    end else begin
+      int line = rngb.chance(700) ? cache.any_valid_line(rngb) : rngb.below(Lines);
+      if (line < 0) line = rngb.below(Lines);
+      rdb_set = `LFE_TC_SET_W'(line / Ways);
+      rdb_way = `LFE_TC_WAY_W'(line % Ways);
+      rdb_name = cache.has_data[line] && rngb.chance(800) ? cache.data[line].name :
+          name_t'({rngb.next(), rngb.next()});
+      rdb_mark = rngb.chance(100);
+    end
+    rdb_valid = 1'b1;
+  endfunction
+
+  // A start beside the last one has its tag but another set, so the last lookup's ways must
+  // never match it.
+  va_t last_lookupb_pc = '0;
+
+  function automatic va_t pick_lookupb_pc();
+    int pick = rngb.below(100);
+    if (pick < 25 && last_lookupb_pc != '0)
+      return {last_lookupb_pc[63:7], 6'(rngb.next()), 1'b0};
+    if (pick < 60) begin
+      int line = cache.any_valid_line(rngb);
+      if (line >= 0) return cache.lines[line].start;
+    end
+    if (pick < 75 && fill.queue.size() > 0)
+      return fill.queue[rngb.below(fill.queue.size())].line.start;
+    if (pick < 95) return prog.starts[rngb.below(prog.starts.size())];
+    return {rngb.next()} & ~64'd1;
+  endfunction
+
+  // An I-cache fill that replaces a source location of a pending trace entry's line.
+  function automatic void aim_install();
+    int i;
+    int line;
+    int set;
+    int way;
+    if (entries.size() == 0) return;
+    i = rngb.below(entries.size());
+    line = entries[i].set * Ways + entries[i].way;
+    if (!cache.valid[line] || cache.lines[line].nsrc == 0) return;
+    set = cache.lines[line].src_set[0];
+    way = cache.lines[line].src_way[0];
+    ic_tag[set][way] = {8'hee, 56'(rngb.next())} & ~64'd63;
+    kill_queue.push_back(set * `LFE_IC_WAYS + way);
+    board.bump("ic_installs_aimed");
+  endfunction
+
   // DRIVER
   bit drive_first;
   bit or_chg_mark;
+  bit orb_chg_mark;
+  bit tb_p0b_valid;
+  bit tb_p1b_valid;
+  bit drove_lookupb;
+  bit drove_advb;
 
   always @(negedge clk) begin
     longint now;
     bit want_lookup;
     bit want_adv;
+    bit want_lookupb;
+    bit want_advb;
     now = board.cycle + 1;
     drv_group = null;
     fl_valid = '0;
@@ -863,6 +1098,8 @@ module lfe_tcache_tb;
     fence_clear = 1'b0;
     rd_valid = 1'b0;
     rd_mark = 1'b0;
+    rdb_valid = 1'b0;
+    rdb_mark = 1'b0;
     drv_rep_back = 0;
     drv_rep_seq = Never;
     drv_rep_trace = 0;
@@ -878,6 +1115,15 @@ module lfe_tcache_tb;
     adv = 1'b0;
     lk_valid = 1'b0;
     lk_prio = 1'b0;
+    if (drove_advb) begin
+      tb_p1b_valid = tb_p0b_valid;
+      tb_p0b_valid = 0;
+    end
+    if (drove_lookupb) tb_p0b_valid = 1;
+    drove_advb = 0;
+    drove_lookupb = 0;
+    advb = 1'b0;
+    lkb_valid = 1'b0;
 
     if (done) begin
       rst_n = 1'b1;
@@ -906,6 +1152,16 @@ module lfe_tcache_tb;
       adv = 1'(rng.below(2));
       rd_valid = 1'(rng.below(2));
       rd_set = `LFE_TC_SET_W'(rng.next());
+      if (pair_pm > 0 || readb_pm > 0) begin
+        lkb_valid = 1'(rngb.below(2));
+        lkb_pc = rngb.next();
+        advb = 1'(rngb.below(2));
+        rdb_valid = 1'(rngb.below(2));
+        rdb_set = `LFE_TC_SET_W'(rngb.next());
+      end
+      tb_p0b_valid = 0;
+      tb_p1b_valid = 0;
+      burst_until = Never;
       tc_disable = 1'b0;
       disable_fall_at = Never;
       tb_p0_valid = 0;
@@ -936,15 +1192,48 @@ module lfe_tcache_tb;
       adv = want_adv;
       if (want_adv || rng.chance(150)) p1_pred = `LFE_TAGE_SLOTS'(rng.next());
 
-      // fetch read
-      if (drive_first || (traffic_on && rng.chance(read_pm))) pick_read();
+      // second lookup and the advance of P0B
+      want_advb = tb_p0b_valid && !rngb.chance(stallb_pm);
+      want_lookupb = traffic_on && rngb.chance(pair_pm);
+      if (tb_p0b_valid && !want_advb && want_lookupb && !rngb.chance(squashb_pm))
+        want_lookupb = 0;
+      lkb_pc = rngb.chance(self_pm) ? lk_pc : pick_lookupb_pc();
+      if (want_advb || rngb.chance(150)) p1b_pred = `LFE_TAGE_SLOTS'(rngb.next());
+
+      // self-pairing burst
+      if (burst_until != Never && (now >= burst_until || !traffic_on)) burst_until = Never;
+      else if (burst_until == Never && traffic_on && rngb.chance(burst_pm)) start_burst(now);
+      if (burst_until != Never) begin
+        want_lookup = 1;
+        want_adv = tb_p0_valid;
+        want_lookupb = 1;
+        want_advb = tb_p0b_valid;
+        lk_pc = burst_pc;
+        lkb_pc = burst_pc;
+        p1_pred = burst_pred;
+        p1b_pred = burst_pred;
+        lk_prio = rep_valid;
+        adv = want_adv;
+      end
+      advb = want_advb;
+
+      // fetch reads
+      if (drive_first || (traffic_on && (burst_until != Never || rng.chance(read_pm))))
+        pick_read();
       or_chg_mark = rng.chance(500);
+      if (traffic_on && (burst_until != Never || rngb.chance(readb_pm))) pick_readb();
+      orb_chg_mark = rngb.chance(500);
 
       #1;
       lk_valid = want_lookup && lk_ready;
       drove_lookup = lk_valid;
       drove_adv = want_adv;
+      lkb_valid = want_lookupb && lk_ready;
+      drove_lookupb = lkb_valid;
+      if (lkb_valid) last_lookupb_pc = lkb_pc;
+      drove_advb = want_advb;
       if (rd_valid && or_chg_mark && chg_vec[{rd_set, rd_way}]) rd_mark = 1'b1;
+      if (rdb_valid && orb_chg_mark && chg_vec[{rdb_set, rdb_way}]) rdb_mark = 1'b1;
     end
   end
 
@@ -998,6 +1287,31 @@ module lfe_tcache_tb;
       c.p1_exit_next = p1_exit_next;
       c.p1_exit_fall = p1_exit_fall;
       c.p1_exit_end = p1_exit_end;
+      c.lkb_valid = lkb_valid;
+      c.advb = advb;
+      c.lkb_pc = lkb_pc;
+      c.p1b_pred = p1b_pred;
+      c.p1b.hit = p1b_hit;
+      c.p1b.partial = p1b_partial;
+      c.p1b.way = int'(p1b_way);
+      c.p1b.set = int'(p1b_set);
+      c.p1b.len = int'(p1b_len);
+      c.p1b.path = p1b_path;
+      c.p1b.xrec = p1b_xrec;
+      c.p1b.xret = p1b_xret;
+      c.p1b.exit_kind = p1b_exit_kind;
+      c.p1b.exit_taken = p1b_exit_taken;
+      c.p1b.exit_next = p1b_exit_next;
+      c.p1b.exit_fall = p1b_exit_fall;
+      c.p1b.exit_end = p1b_exit_end;
+      c.rdb_valid = rdb_valid;
+      c.rdb_set = int'(rdb_set);
+      c.rdb_way = int'(rdb_way);
+      c.rdb_name = rdb_name;
+      c.rdb_mark = rdb_mark;
+      c.rdb_ok = rdb_ok;
+      c.rdb_uops = rdb_uops;
+      c.rd_conflict_event = rd_conflict_event;
       c.rd_valid = rd_valid;
       c.rd_set = int'(rd_set);
       c.rd_way = int'(rd_way);
@@ -1017,6 +1331,7 @@ module lfe_tcache_tb;
       c.kill_event = kill_event;
 
       fill.step(f, (rst_n && fl_valid != '0) ? drv_group : null);
+      note_events();
       cache.step(c);
       note_covers();
 
@@ -1031,6 +1346,20 @@ module lfe_tcache_tb;
           e.name = {p1_path, cache.p1_line[0].start[63:1]};
           e.mark = chg_vec[{p1_set, p1_way}];
           e.made = board.cycle;
+          e.second = 0;
+          e.events = 0;
+          entries.push_back(e);
+          if (entries.size() > 16) void'(entries.pop_front());
+        end
+        if (cache.p1b_valid && cache.p1b_first == board.cycle && p1b_hit) begin
+          entry_t e;
+          e.set  = int'(p1b_set);
+          e.way  = int'(p1b_way);
+          e.name = {p1b_path, cache.p1b_line[0].start[63:1]};
+          e.mark = chg_vec[{p1b_set, p1b_way}];
+          e.made = board.cycle;
+          e.second = 1;
+          e.events = 0;
           entries.push_back(e);
           if (entries.size() > 16) void'(entries.pop_front());
         end
@@ -1042,7 +1371,55 @@ module lfe_tcache_tb;
     end
   end
 
+  // Kills and fence.i that meet a pending entry's line, from the model's lines before the edge.
+  function automatic void note_events();
+    if (!rst_n) return;
+    foreach (entries[i]) begin
+      int line = entries[i].set * Ways + entries[i].way;
+      if (!cache.valid[line]) continue;
+      if (kill_valid && cline_src(cache.lines[line], int'(kill_set), int'(kill_way)))
+        entries[i].events |= kill_from_invalidation ? EventInval : EventKill;
+      if (fence_clear && fence_is_i) entries[i].events |= EventFence;
+    end
+  endfunction
+
+  // Reads of lines that met an event while their entry waited, by pair position and copy.
+  function automatic void note_event_read(int events, bit second, bit ok, string copy);
+    string which = second ? "second" : "first";
+    if (events == 0) return;
+    board.bump($sformatf("pair_%s_event_read_on_copy_%s", which, copy));
+    if (ok) return;
+    if ((events & EventKill) != 0) board.bump($sformatf("pair_%s_killed_refused", which));
+    if ((events & EventInval) != 0) board.bump($sformatf("pair_%s_invalidated_refused", which));
+    if ((events & EventFence) != 0) board.bump($sformatf("pair_%s_fenced_refused", which));
+  endfunction
+
+  int read_line_last = -1;
+  int readb_line_last = -2;
+
   function automatic void note_covers();
+    // results of the reads of the previous cycle
+    if (rst_n) begin
+      note_event_read(rd_entry_events_last, rd_entry_second_last, rd_ok, "a");
+      note_event_read(rdb_entry_events_last, rdb_entry_second_last, rdb_ok, "b");
+      if (rd_ok && rdb_ok && read_line_last == readb_line_last)
+        board.bump("cover_two_reads_ok_one_line");
+      if (p1_hit && p1b_hit && {p1_set, p1_way} == {p1b_set, p1b_way}) begin
+        self_run++;
+        board.bump("cover_self_pair_hits");
+        if (self_run == 16) board.bump("cover_self_pair_16_cycles");
+      end else self_run = 0;
+      if (lk_valid && lkb_valid && lk_pc == lkb_pc) board.bump("cover_two_lookups_one_start");
+    end
+    rd_entry_events_last = rd_valid ? rd_entry_events : 0;
+    rd_entry_second_last = rd_entry_second;
+    rdb_entry_events_last = rdb_valid ? rdb_entry_events : 0;
+    rdb_entry_second_last = rdb_entry_second;
+    rd_entry_events = 0;
+    rdb_entry_events = 0;
+    read_line_last = rd_valid ? int'({rd_set, rd_way}) : -1;
+    readb_line_last = rdb_valid ? int'({rdb_set, rdb_way}) : -2;
+
     if (rst_n && wr_valid && !wr_ready && lk_prio && lk_valid) board.bump("cover_prio_holds_write");
     if (rst_n && wr_abort) board.bump("cover_write_aborted");
     if (rst_n && kill_valid && kill_event) board.bump("cover_kill_of_valid_line");
@@ -1091,7 +1468,51 @@ module lfe_tcache_tb;
             "lookups_second_path",
             "tag_write_beside_lookup",
             "line_embeds_call",
-            "p1_embedded_call_return"
+            "p1_embedded_call_return",
+            "p1b_full_hits",
+            "p1b_partial_hits",
+            "readsb_ok",
+            "readsb_refused"
+        };
+      end
+      "pair_self": begin
+        // Bursts in which both lookups and both reads name one line in every cycle.
+        burst_pm = 8;
+        pair_pm = 900;
+        readb_pm = 700;
+        need_covers = '{
+            "self_pair_bursts",
+            "cover_self_pair_hits",
+            "cover_self_pair_16_cycles",
+            "cover_two_lookups_one_start",
+            "cover_two_reads_ok_one_line",
+            "tag_write_beside_two_lookups",
+            "lines_filled",
+            "readsb_ok"
+        };
+      end
+      "pair_inval": begin
+        // Kills, L2 invalidations and fence.i meet lines named by pending entries of both
+        // lookups, and the reads of those lines leave the FTQ's mark off.
+        pair_pm = 900;
+        readb_pm = 600;
+        event_read_pm = 700;
+        aim_install_pm = 20;
+        kill_pm = 60;
+        kill_target_pm = 900;
+        fence_pm = 60;
+        disable_pm = 2;
+        need_covers = '{
+            "pair_first_event_read_on_copy_a",
+            "pair_first_event_read_on_copy_b",
+            "pair_second_event_read_on_copy_a",
+            "pair_second_event_read_on_copy_b",
+            "pair_first_killed_refused",
+            "pair_second_killed_refused",
+            "pair_first_invalidated_refused",
+            "pair_second_invalidated_refused",
+            "pair_first_fenced_refused",
+            "pair_second_fenced_refused"
         };
       end
       "redirect_positions": begin
@@ -1212,7 +1633,9 @@ module lfe_tcache_tb;
     void'($value$plusargs("contract_read=%d", cache.strict_read));
     void'($value$plusargs("trace_from=%d", board.trace_from));
     void'($value$plusargs("trace_to=%d", board.trace_to));
+    rngb = new(longint'(seed) + 64'd1000003);
     pick_knobs(busy);
+    pick_pair_knobs();
     disable_fall_at = Never;
     disable_quiet_until = Never;
     reset_due = longint'(rng.between(2000, 6000));
@@ -1228,6 +1651,7 @@ module lfe_tcache_tb;
       if (board.cycle % PhaseCycles == 0) begin
         busy = !busy;
         pick_knobs(busy);
+        pick_pair_knobs();
         apply_test();
       end
     end

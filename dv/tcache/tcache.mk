@@ -9,7 +9,7 @@ TCACHE_BUILD := $(BUILD)/tcache
 TCACHE_SEEDS ?= 1 2 3 4 5 6
 TCACHE_CYCLES ?= 40000
 TCACHE_TESTS ?= redirect_positions prio_backpressure kill_fence_storm reset_traffic \
-  decode_repair_drop queue_strict embedded_calls miss_run
+  decode_repair_drop queue_strict embedded_calls miss_run pair_self pair_inval
 TCACHE_RTL := $(RTL_DIR)/lfe_ram_1rw.v $(wildcard $(RTL_DIR)/lfe_tcache_*.v) \
   $(RTL_DIR)/lfe_tcache.v $(wildcard $(RTL_DIR)/lfe_tfill_*.v) $(RTL_DIR)/lfe_tfill.v
 TCACHE_CHK := $(RTL_DIR)/chk/lfe_tcache_chk.sv $(RTL_DIR)/chk/lfe_tfill_chk.sv \

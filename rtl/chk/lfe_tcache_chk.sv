@@ -28,11 +28,34 @@ module lfe_tcache_chk (
     input logic                              p1_exit_taken,
     input logic [             `LFE_VA_W-1:0] p1_exit_next,
 
+    // second lookup
+    input logic                              lkb_valid,
+    input logic                              advb,
+    input logic [             `LFE_VA_W-1:0] lkb_pc,
+    input logic [       `LFE_TAGE_SLOTS-1:0] p1b_pred,
+    input logic                              p1b_hit,
+    input logic                              p1b_partial,
+    input logic [         `LFE_TC_WAY_W-1:0] p1b_way,
+    input logic [         `LFE_TC_SET_W-1:0] p1b_set,
+    input logic [         `LFE_TC_LEN_W-1:0] p1b_len,
+    input logic [        `LFE_TC_PATH_W-1:0] p1b_path,
+    input logic [`LFE_XRECS*`LFE_XREC_W-1:0] p1b_xrec,
+    input logic [           `LFE_XFER_W-1:0] p1b_exit_kind,
+    input logic                              p1b_exit_taken,
+    input logic [             `LFE_VA_W-1:0] p1b_exit_next,
+
     // fetch read
     input logic                     rd_valid,
     input logic [`LFE_TC_SET_W-1:0] rd_set,
     input logic [`LFE_TC_WAY_W-1:0] rd_way,
     input logic                     rd_ok,
+
+    // second fetch read
+    input logic                     rdb_valid,
+    input logic [`LFE_TC_SET_W-1:0] rdb_set,
+    input logic [`LFE_TC_WAY_W-1:0] rdb_way,
+    input logic                     rdb_ok,
+    input logic                     rd_conflict_event,
 
     // fill lines
     input logic                  wr_valid,
@@ -61,6 +84,8 @@ module lfe_tcache_chk (
     input logic [                                         1:0] hold_state_reg,
     input logic                                                p1_first,
     input logic                                                touch_valid_reg,
+    input logic                                                touchb_valid_reg,
+    input logic                                                p1b_first,
 
     // inside the writer and the lookup, connected by name in the bind
     input logic [             1:0] write_state,
@@ -119,6 +144,13 @@ module lfe_tcache_chk (
 
   a_fetch_wins_data :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && data_we));
+
+  a_second_read_wins_data :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rdb_valid && data_we));
+
+  // fills write both data copies without delaying a read
+  a_no_read_conflict :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_conflict_event);
 
   // WRITE HOLD
   // Eight held cycles without a new prioritised lookup end the hold.
@@ -257,6 +289,14 @@ module lfe_tcache_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       p1_partial |-> p1_hit && (p1_exit_kind == `LFE_XFER_COND));
 
+  a_hitb_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1b_hit |-> (p1b_len >= 1) && (p1b_len <= `LFE_TC_UOPS));
+
+  a_partialb_is_branch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1b_partial |-> p1b_hit && (p1b_exit_kind == `LFE_XFER_COND));
+
   // Results stay put while the block is in P1, once the first block has entered it.
   logic entered_reg;
 
@@ -294,6 +334,20 @@ module lfe_tcache_chk (
       p1_exit_next
   ))));
 
+  logic enteredb_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) enteredb_reg <= 1'b0;
+    else if (advb) enteredb_reg <= 1'b1;
+  end
+
+  a_p1b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enteredb_reg && $past(enteredb_reg) && !$past(advb) && $stable(p1b_pred) |->
+      $stable(p1b_hit) && (!p1b_hit || ($stable(p1b_partial) && $stable(p1b_way) &&
+      $stable(p1b_set) && $stable(p1b_len) && $stable(p1b_path) && $stable(p1b_xrec) &&
+      $stable(p1b_exit_kind) && $stable(p1b_exit_taken) && $stable(p1b_exit_next))));
+
   // SHADOW NAMES
   // Each line's name and context as last written, to check that a hit names the looked-up
   // start and that no two valid lines of a set share a name or three share a start.
@@ -305,6 +359,11 @@ module lfe_tcache_chk (
   logic [`LFE_CTX_W-1:0] p0_ctx_reg;
   logic [`LFE_CTX_W-1:0] p1_ctx_reg;
   logic p1_first_reg;
+  logic [PC_W-1:0] p0b_start_reg;
+  logic [PC_W-1:0] p1b_start_reg;
+  logic [`LFE_CTX_W-1:0] p0b_ctx_reg;
+  logic [`LFE_CTX_W-1:0] p1b_ctx_reg;
+  logic p1b_first_reg;
 
   always_ff @(posedge clk) begin
     if (data_commit) begin
@@ -321,6 +380,15 @@ module lfe_tcache_chk (
       p1_ctx_reg   <= p0_ctx_reg;
     end
     p1_first_reg <= rst_n && adv;
+    if (lkb_valid) begin
+      p0b_start_reg <= lkb_pc[`LFE_VA_W-1:1];
+      p0b_ctx_reg   <= ctx;
+    end
+    if (advb) begin
+      p1b_start_reg <= p0b_start_reg;
+      p1b_ctx_reg   <= p0b_ctx_reg;
+    end
+    p1b_first_reg <= rst_n && advb;
   end
 
   logic [`LFE_TC_LINE_W-1:0] p1_line;
@@ -331,6 +399,15 @@ module lfe_tcache_chk (
       p1_first_reg && p1_hit && valid_reg[p1_line] && !chg_vec[p1_line] |->
       (shadow_start[p1_line] == p1_start_reg) && (shadow_ctx[p1_line] == p1_ctx_reg) &&
       (shadow_path[p1_line] == p1_path));
+
+  logic [`LFE_TC_LINE_W-1:0] p1b_line;
+  assign p1b_line = {p1b_set, p1b_way};
+
+  a_hitb_names_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1b_first_reg && p1b_hit && valid_reg[p1b_line] && !chg_vec[p1b_line] |->
+      (shadow_start[p1b_line] == p1b_start_reg) && (shadow_ctx[p1b_line] == p1b_ctx_reg) &&
+      (shadow_path[p1b_line] == p1b_path));
 
   logic names_ok;
 
@@ -368,6 +445,16 @@ module lfe_tcache_chk (
       rd_valid
   ) && valid_reg[rd_line_reg]);
 
+  logic [`LFE_TC_LINE_W-1:0] rdb_line_reg;
+
+  always_ff @(posedge clk) begin
+    if (rdb_valid) rdb_line_reg <= {rdb_set, rdb_way};
+  end
+
+  a_readb_ok_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdb_ok |-> $past(rdb_valid) && valid_reg[rdb_line_reg]);
+
   // A line reads out only while no source that its data write recorded has been killed and no
   // clear has come since that write. A kill in the read's data cycle itself does not count.
   logic [ LINES-1:0] fresh_reg;
@@ -400,6 +487,10 @@ module lfe_tcache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rd_ok |-> fresh_reg[rd_line_reg])
   else $error("trace line read out after a kill of its source or a clear");
 
+  a_readb_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) rdb_ok |-> fresh_reg[rdb_line_reg])
+  else $error("trace line read out of the second copy after a kill of its source or a clear");
+
   // REPLACEMENT TOUCHES
   // The replacement tree is touched only in the cycle after a hit's first P1 cycle, so a reset
   // leaves no touch pending.
@@ -407,6 +498,11 @@ module lfe_tcache_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       touch_valid_reg |-> $past(rst_n) && $past(p1_first && p1_hit))
   else $error("replacement tree touched without a hit in the cycle before");
+
+  a_touchb_after_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      touchb_valid_reg |-> $past(rst_n) && $past(p1b_first && p1b_hit))
+  else $error("replacement tree touched without a second-lookup hit in the cycle before");
 
   // SOURCES VALID IN THE I-CACHE
   // Every location recorded by a valid line, or by the write in progress, holds a valid
@@ -445,6 +541,15 @@ module lfe_tcache_chk (
       p0_fresh && (p0_match != '0) && (p0_pick == '0));
   c_prio_restart :
   cover property (@(posedge clk) disable iff (!rst_n) lk_prio && lk_valid && write_state == 2'd1);
+
+  c_self_pair :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      p1_hit && p1b_hit && (p1_line == p1b_line));
+  c_two_reads_one_line :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && rdb_valid && ({rd_set, rd_way} == {rdb_set, rdb_way}));
+  c_write_beside_two_lookups :
+  cover property (@(posedge clk) disable iff (!rst_n) lk_valid && lkb_valid && tag_we);
 
   c_write_beside_lookup :
   cover property (@(posedge clk) disable iff (!rst_n) lk_valid && tag_we);
