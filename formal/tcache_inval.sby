@@ -10,6 +10,8 @@ read_slang --top tcache_inval lfe_ram_1rw.v lfe_tcache_lookup.v lfe_tcache_selec
 prep -top tcache_inval
 cutpoint w:dut.p1_cand_0 w:dut.p1_cand_1 w:dut.p1_better w:dut.p1_set w:dut.p1_first
 cutpoint w:dut.p1_stale w:dut.p0_fresh w:dut.p0_dropped
+cutpoint w:dut.p1b_cand_0 w:dut.p1b_cand_1 w:dut.p1b_better w:dut.p1b_set w:dut.p1b_first
+cutpoint w:dut.p1b_stale w:dut.p0b_fresh w:dut.p0b_dropped
 cutpoint w:dut.u_write.way_choice w:dut.u_write.name_any
 opt_clean
 

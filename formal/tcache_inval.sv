@@ -16,11 +16,22 @@ module tcache_inval (
     input wire [      `LFE_VA_W-1:0] lk_pc,
     input wire [`LFE_TAGE_SLOTS-1:0] p1_pred,
 
+    input wire                       lkb_valid,
+    input wire                       advb,
+    input wire [      `LFE_VA_W-1:0] lkb_pc,
+    input wire [`LFE_TAGE_SLOTS-1:0] p1b_pred,
+
     input wire                      rd_valid,
     input wire [ `LFE_TC_SET_W-1:0] rd_set,
     input wire [ `LFE_TC_WAY_W-1:0] rd_way,
     input wire [`LFE_TC_NAME_W-1:0] rd_name,
     input wire                      rd_mark,
+
+    input wire                      rdb_valid,
+    input wire [ `LFE_TC_SET_W-1:0] rdb_set,
+    input wire [ `LFE_TC_WAY_W-1:0] rdb_way,
+    input wire [`LFE_TC_NAME_W-1:0] rdb_name,
+    input wire                      rdb_mark,
 
     input wire                  wr_valid,
     input wire [`LFE_TFL_W-1:0] wr_line,
@@ -42,6 +53,8 @@ module tcache_inval (
 
   wire rd_ok;
   wire [UOPS*TCU_W-1:0] rd_uops;
+  wire rdb_ok;
+  wire [UOPS*TCU_W-1:0] rdb_uops;
   wire wr_ready;
 
   lfe_tcache dut (
@@ -69,6 +82,23 @@ module tcache_inval (
       .p1_exit_next (),
       .p1_exit_fall (),
       .p1_exit_end  (),
+      .lkb_valid     (lkb_valid),
+      .advb          (advb),
+      .lkb_pc        (lkb_pc),
+      .p1b_pred      (p1b_pred),
+      .p1b_hit       (),
+      .p1b_partial   (),
+      .p1b_way       (),
+      .p1b_set       (),
+      .p1b_len       (),
+      .p1b_path      (),
+      .p1b_xrec      (),
+      .p1b_xret      (),
+      .p1b_exit_kind (),
+      .p1b_exit_taken(),
+      .p1b_exit_next (),
+      .p1b_exit_fall (),
+      .p1b_exit_end  (),
       .rd_valid     (rd_valid),
       .rd_set       (rd_set),
       .rd_way       (rd_way),
@@ -76,6 +106,13 @@ module tcache_inval (
       .rd_mark      (rd_mark),
       .rd_ok        (rd_ok),
       .rd_uops      (rd_uops),
+      .rdb_valid    (rdb_valid),
+      .rdb_set      (rdb_set),
+      .rdb_way      (rdb_way),
+      .rdb_name     (rdb_name),
+      .rdb_mark     (rdb_mark),
+      .rdb_ok       (rdb_ok),
+      .rdb_uops     (rdb_uops),
       .wr_valid     (wr_valid),
       .wr_ready     (wr_ready),
       .wr_line      (wr_line),
@@ -85,7 +122,8 @@ module tcache_inval (
       .chg_vec      (),
       .wr_abort     (),
       .fill_event   (),
-      .kill_event   ()
+      .kill_event   (),
+      .rd_conflict_event()
   );
 
   // WATCHED BYTES
@@ -108,6 +146,7 @@ module tcache_inval (
 
   wire wr_marked = uops_marked(wr_line[`LFE_TFL_UOP_LSB+:UOPS*TCU_W]);
   wire rd_marked = uops_marked(rd_uops);
+  wire rdb_marked = uops_marked(rdb_uops);
   wire wr_records = srcs_record(wr_line[`LFE_TFL_SRC_LSB+:SRCS_W], watch_set, watch_way);
 
   wire wr_offer = wr_valid && wr_marked;
@@ -135,9 +174,10 @@ module tcache_inval (
 
   // PROPERTY
   // A read that returns data in the cycle of the fence, clear or kill itself was started
-  // before it, so the check starts in the next cycle.
+  // before it, so the check starts in the next cycle. Both data copies are checked.
   always @* begin
     if (rst_n && started_reg && stale_reg) assert (!(rd_ok && rd_marked));
+    if (rst_n && started_reg && stale_reg) assert (!(rdb_ok && rdb_marked));
   end
 
   // INVARIANTS
@@ -153,11 +193,13 @@ module tcache_inval (
   wire [`LFE_TC_LINE_W-1:0] write_target = {dut.tag_set, dut.u_write.way_reg};
 
   logic [LINES-1:0] line_marked;
+  logic [LINES-1:0] lineb_marked;
   logic [LINES-1:0] line_records;
 
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
       line_marked[l]  = uops_marked(dut.u_data.g_flop.mem[l][`LFE_TCW_UOP_LSB+:UOPS*TCU_W]);
+      lineb_marked[l] = uops_marked(dut.u_data_b.g_flop.mem[l][`LFE_TCW_UOP_LSB+:UOPS*TCU_W]);
       line_records[l] = srcs_record(dut.src_reg[l*SRCS_W+:SRCS_W], watch_set, watch_way);
     end
   end
@@ -176,11 +218,16 @@ module tcache_inval (
       for (int l = 0; l < LINES; l++) begin
         if (dut.valid_reg[l] && line_marked[l]) assert (line_records[l]);
         if (dut.valid_reg[l] && stale_reg) assert (!line_marked[l]);
+        if (dut.valid_reg[l] && lineb_marked[l]) assert (line_records[l]);
+        if (dut.valid_reg[l] && stale_reg) assert (!lineb_marked[l]);
       end
 
       // a read that can still succeed holds unmarked data
       if (stale_reg && dut.rd_pending_reg && dut.valid_reg[dut.rd_line_reg] && !dut.rd_stop_reg)
         assert (!rd_marked);
+      if (stale_reg && dut.rdb_pending_reg && dut.valid_reg[dut.rdb_line_reg] &&
+          !dut.rdb_stop_reg)
+        assert (!rdb_marked);
     end
   end
 
