@@ -41,6 +41,8 @@ module lfe_npc (
     // the return stack takes committed addresses from its own buffer
     input wire [ `LFE_VA_W-1:0] trn_fall,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire trn2_valid,
+    input wire [`LFE_BLK_W-1:0] trn2_blk,
 
     // trace-cache lookup and P1 selection
     output wire                              tc_lk_valid,
@@ -562,6 +564,29 @@ module lfe_npc (
   wire trn_pushes = (trn_acts_pcnt != {`LFE_RAS_PCNT_W{1'b0}}) || (trn_acts_op == RAS_PUSH) ||
                     (trn_acts_op == RAS_POP_PUSH);
 
+  wire [`LFE_RAS_PCNT_W-1:0] trn2_acts_pcnt;
+  wire [1:0] trn2_acts_op;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [XRECS-1:0] trn2_acts_rec;
+  wire trn2_acts_own;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lfe_ras_acts u_trn2_acts (
+      .trace        (trn2_blk[`LFE_BLK_TRACE_BIT]),
+      .len          (trn2_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]),
+      .end_hoff     (trn2_blk[`LFE_BLK_END_LSB+:HOFF_W]),
+      .kind         (trn2_blk[`LFE_BLK_KIND_LSB+:XFER_W]),
+      .taken        (trn2_blk[`LFE_BLK_TAKEN_BIT]),
+      .xrec         (trn2_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W]),
+      .push_rec     (trn2_acts_rec),
+      .pcnt         (trn2_acts_pcnt),
+      .exit_op      (trn2_acts_op),
+      .exit_from_rec(trn2_acts_own)
+  );
+
+  wire trn2_pushes = (trn2_acts_pcnt != {`LFE_RAS_PCNT_W{1'b0}}) || (trn2_acts_op == RAS_PUSH) ||
+                     (trn2_acts_op == RAS_POP_PUSH);
+
   /* verilator lint_off UNUSEDSIGNAL */
   // the observation checker reads the depth
   wire [`LFE_RAS_DEPTH_W-1:0] ras_depth;
@@ -591,7 +616,8 @@ module lfe_npc (
       .rep_op      (rep_none ? RAS_NONE : (rep_acts_own ? rep_acts_op : rep_ras_op)),
       .rep_addr_own(rep_acts_own),
       .rep_addr    (rep_ras_addr),
-      .commit_valid(trn_valid && trn_pushes)
+      .commit_valid(trn_valid && trn_pushes),
+      .commit2_valid(trn2_valid && trn2_pushes)
   );
 
   // MICRO-BTB
