@@ -437,7 +437,10 @@ module lfe_ras (
 
   // The P1 block's own placeholders reach the top only when an embedded push met depth 63,
   // which P1 overrides, so the output takes only the P1B bypass and keeps P1 off its path.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the tag leaves the unit only as the zero address of a placeholder
   wire [VAL_W-1:0] top_out = resolve(top_reg, p1b_resolves, p1b_idx, p1b_addrs);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ADVANCE
   // P0 knows only the address that its summary leaves on top, and none when the exit pushes.
