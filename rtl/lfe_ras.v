@@ -425,15 +425,33 @@ module lfe_ras (
   wire [IDX_W-1:0] p1_idx = p1_ptr_reg[IDX_W-1:0];
   wire [IDX_W-1:0] p1b_idx = p1b_ptr_reg[IDX_W-1:0];
 
-  function [VAL_W-1:0] resolve_now;
+  // Both checks of the cycle, the P1 block's first. Every operand is an argument, so that
+  // simulation evaluates the call again when a check's addresses change.
+  function [VAL_W-1:0] resolve_both;
     input [VAL_W-1:0] value;
-    resolve_now = resolve(resolve(value, p1_resolves, p1_idx, p1_addrs), p1b_resolves, p1b_idx,
-                          p1b_addrs);
+    input p1_enable;
+    input [IDX_W-1:0] p1_index;
+    input [PUSHES*ADDR_W-1:0] p1_values;
+    input p1b_enable;
+    input [IDX_W-1:0] p1b_index;
+    input [PUSHES*ADDR_W-1:0] p1b_values;
+    resolve_both = resolve(resolve(value, p1_enable, p1_index, p1_values), p1b_enable, p1b_index,
+                           p1b_values);
   endfunction
 
-  wire [VAL_W-1:0] top_now = resolve_now(top_reg);
   wire [VAL_W-1:0] below_raw = below_hold_reg ? hold_reg : below_reg;
-  wire [VAL_W-1:0] below_cur = resolve_now(below_raw);
+  wire [VAL_W-1:0] top_now = resolve_both(top_reg, p1_resolves, p1_idx, p1_addrs, p1b_resolves,
+                                          p1b_idx, p1b_addrs);
+  wire [VAL_W-1:0] below_cur = resolve_both(below_raw, p1_resolves, p1_idx, p1_addrs,
+                                            p1b_resolves, p1b_idx, p1b_addrs);
+  wire [VAL_W-1:0] hold_now = resolve_both(hold_value, p1_resolves, p1_idx, p1_addrs,
+                                           p1b_resolves, p1b_idx, p1b_addrs);
+  wire [VAL_W-1:0] p1_top_now = resolve_both(p1_top_reg, p1_resolves, p1_idx, p1_addrs,
+                                             p1b_resolves, p1b_idx, p1b_addrs);
+  wire [VAL_W-1:0] p1_below_now = resolve_both(p1_below_reg, p1_resolves, p1_idx, p1_addrs,
+                                               p1b_resolves, p1b_idx, p1b_addrs);
+  wire [VAL_W-1:0] p1_deep_now = resolve_both(hold_reg, p1_resolves, p1_idx, p1_addrs,
+                                              p1b_resolves, p1b_idx, p1b_addrs);
 
   // The P1 block's own placeholders reach the top only when an embedded push met depth 63,
   // which P1 overrides, so the output takes only the P1B bypass and keeps P1 off its path.
@@ -627,7 +645,7 @@ module lfe_ras (
   // below the top in the repair cycle.
   always @(posedge clk) begin
     if (rep_valid) hold_reg <= rst_deep_value;
-    else hold_reg <= resolve_now(hold_value);
+    else hold_reg <= hold_now;
   end
 
   // The start states of the blocks in P1 and P1B load in every cycle and are read only while
@@ -646,9 +664,9 @@ module lfe_ras (
     p1b_owns_reg     <= p1_owns_reg;
     p1b_depth_reg    <= p1_depth_reg;
     p1b_ptr_reg      <= p1_ptr_reg;
-    p1b_top_reg      <= resolve_now(p1_top_reg);
-    p1b_below_reg    <= resolve_now(p1_below_reg);
-    p1b_deep_reg     <= resolve_now(hold_reg);
+    p1b_top_reg      <= p1_top_now;
+    p1b_below_reg    <= p1_below_now;
+    p1b_deep_reg     <= p1_deep_now;
     p1b_sum_pcnt_reg <= p1_sum_pcnt_reg;
     p1b_sum_ptop_reg <= p1_sum_ptop_reg;
     p1b_sum_op_reg   <= p1_sum_op_reg;
