@@ -36,7 +36,14 @@ module lfe_btb #(
     // the start, exit fields, records, trace bit and this table's metadata
     input  wire [`LFE_BLK_W-1:0] trn_blk,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                  trn_drop_event
+    output wire                  trn_drop_event,
+
+    // younger committed block of the same cycle, only with trn_valid
+    input  wire                  trn2_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`LFE_BLK_W-1:0] trn2_blk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                  trn2_drop_event
 );
 
   // GEOMETRY
@@ -106,37 +113,6 @@ module lfe_btb #(
   wire [       ROW_W-1:0] lk_row = lk_pc[`LFE_WIN_OFF_W+1+:ROW_W];
   wire [       TAG_W-1:0] lk_tag = tag_hash(lk_pc[44:15]);
 
-  // TRAINING REQUEST
-  // The committed block is registered on entry, because trn_blk arrives late from the FTQ's
-  // read-out. Training sees it one cycle later.
-  reg                     req_valid_reg;
-  reg  [        VA_W-1:1] req_start_reg;
-  reg  [        VA_W-1:1] req_next_reg;
-  reg  [      HOFF_W-1:0] req_end_reg;
-  reg  [      KIND_W-1:0] req_kind_reg;
-  reg                     req_taken_reg;
-  reg                     req_trace_reg;
-  reg                     req_used_reg;  // P1 used this table's transfers
-  reg  [XRECS*XREC_W-1:0] req_xrec_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) req_valid_reg <= 1'b0;
-    else req_valid_reg <= trn_valid;
-  end
-
-  always @(posedge clk) begin
-    if (trn_valid) begin
-      req_start_reg <= trn_blk[`LFE_BLK_START_LSB+1+:VA_W-1];
-      req_next_reg  <= trn_blk[`LFE_BLK_NEXT_LSB+1+:VA_W-1];
-      req_end_reg   <= trn_blk[`LFE_BLK_END_LSB+:HOFF_W];
-      req_kind_reg  <= trn_blk[`LFE_BLK_KIND_LSB+:KIND_W];
-      req_taken_reg <= trn_blk[`LFE_BLK_TAKEN_BIT];
-      req_trace_reg <= trn_blk[`LFE_BLK_TRACE_BIT];
-      req_used_reg  <= trn_blk[`LFE_META_BTB_LSB+`LFE_BLK_META_LSB];
-      req_xrec_reg  <= trn_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W];
-    end
-  end
-
   // TARGET REGION
   // The region select compares instead of subtracting: b is a + 1 exactly when every bit
   // where they differ is one at or below the lowest zero of a.
@@ -156,53 +132,140 @@ module lfe_btb #(
     end
   endfunction
 
-  wire [REGION_W-1:0] req_region = req_start_reg[VA_W-1:REGION_LSB];
-  wire [REGION_W-1:0] req_region_next = req_next_reg[VA_W-1:REGION_LSB];
-  wire [REGION_W-1:0] req_region_diff = req_region ^ req_region_next;
-  wire req_same = req_region_diff == {REGION_W{1'b0}};
-  wire req_ahead = req_region_diff == ones_below(req_region[REGION_W-2:0]);
-  wire req_behind = req_region_diff == ones_below(req_region_next[REGION_W-2:0]);
+  // TRAINING REQUESTS
+  // The committed blocks are registered on entry, because trn_blk arrives late from the FTQ's
+  // read-out. Training sees them one cycle later. Request 2 is the younger block.
+  reg                     req_valid_reg;
+  reg  [        VA_W-1:1] req_start_reg;
+  reg  [        VA_W-1:1] req_next_reg;
+  reg  [      HOFF_W-1:0] req_end_reg;
+  reg  [      KIND_W-1:0] req_kind_reg;
+  reg                     req_taken_reg;
+  reg                     req_trace_reg;
+  reg                     req_used_reg;  // P1 used this table's transfers
+  reg  [XRECS*XREC_W-1:0] req_xrec_reg;
+  reg                     req2_valid_reg;
+  reg  [        VA_W-1:1] req2_start_reg;
+  reg  [        VA_W-1:1] req2_next_reg;
+  reg  [      HOFF_W-1:0] req2_end_reg;
+  reg  [      KIND_W-1:0] req2_kind_reg;
+  reg                     req2_taken_reg;
+  reg                     req2_trace_reg;
+  reg                     req2_used_reg;
+  reg  [XRECS*XREC_W-1:0] req2_xrec_reg;
 
-  reg [SEL_W-1:0] req_sel;
-  always @* begin
-    if (req_same) req_sel = SEL_SAME;
-    else if (req_ahead) req_sel = SEL_NEXT;
-    else if (req_behind) req_sel = SEL_PREV;
-    else req_sel = SEL_FAR;
-  end
-
-  // EXIT AS PREDICTED
-  // A block whose transfers P1 took from this table, and whose exit is still the record that
-  // P1 gave it, leaves the row as it is apart from the recent bit, so it is not queued. A
-  // changed target of a taken exit shows in the record's history pair, which P1 hashed from
-  // the predicted target.
-  reg exit_recorded;
-  reg exit_same;
-  integer r;
-
-  always @* begin
-    exit_recorded = 1'b0;
-    exit_same = 1'b0;
-    for (r = 0; r < XRECS; r = r + 1) begin
-      if (req_xrec_reg[r*XREC_W+`LFE_XREC_VALID_BIT] &&
-          (req_xrec_reg[r*XREC_W+`LFE_XREC_POS_LSB+:HOFF_W] == req_end_reg)) begin
-        exit_recorded = 1'b1;
-        exit_same = (req_xrec_reg[r*XREC_W+`LFE_XREC_KIND_LSB+:KIND_W] == req_kind_reg) &&
-            (req_xrec_reg[r*XREC_W+`LFE_XREC_TAKEN_BIT] == req_taken_reg) &&
-            (!req_taken_reg || req_xrec_reg[r*XREC_W+`LFE_XREC_HBITS_LSB+:`LFE_GHIST_BITS] ==
-             hist_hash(req_end_reg[3:0], req_next_reg[4:1]));
-      end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_reg  <= 1'b0;
+      req2_valid_reg <= 1'b0;
+    end else begin
+      req_valid_reg  <= trn_valid;
+      req2_valid_reg <= trn_valid && trn2_valid;
     end
   end
 
-  wire req_predicted = req_used_reg && (exit_recorded ? exit_same : req_kind_reg == KIND_NONE);
+  always @(posedge clk) begin
+    if (trn_valid) begin
+      req_start_reg <= trn_blk[`LFE_BLK_START_LSB+1+:VA_W-1];
+      req_next_reg  <= trn_blk[`LFE_BLK_NEXT_LSB+1+:VA_W-1];
+      req_end_reg   <= trn_blk[`LFE_BLK_END_LSB+:HOFF_W];
+      req_kind_reg  <= trn_blk[`LFE_BLK_KIND_LSB+:KIND_W];
+      req_taken_reg <= trn_blk[`LFE_BLK_TAKEN_BIT];
+      req_trace_reg <= trn_blk[`LFE_BLK_TRACE_BIT];
+      req_used_reg  <= trn_blk[`LFE_META_BTB_LSB+`LFE_BLK_META_LSB];
+      req_xrec_reg  <= trn_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W];
+    end
+    if (trn2_valid) begin
+      req2_start_reg <= trn2_blk[`LFE_BLK_START_LSB+1+:VA_W-1];
+      req2_next_reg  <= trn2_blk[`LFE_BLK_NEXT_LSB+1+:VA_W-1];
+      req2_end_reg   <= trn2_blk[`LFE_BLK_END_LSB+:HOFF_W];
+      req2_kind_reg  <= trn2_blk[`LFE_BLK_KIND_LSB+:KIND_W];
+      req2_taken_reg <= trn2_blk[`LFE_BLK_TAKEN_BIT];
+      req2_trace_reg <= trn2_blk[`LFE_BLK_TRACE_BIT];
+      req2_used_reg  <= trn2_blk[`LFE_META_BTB_LSB+`LFE_BLK_META_LSB];
+      req2_xrec_reg  <= trn2_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W];
+    end
+  end
+
+  wire [2*(VA_W-1)-1:0] both_start = {req2_start_reg, req_start_reg};
+  wire [2*(VA_W-1)-1:0] both_next = {req2_next_reg, req_next_reg};
+  wire [2*HOFF_W-1:0] both_end = {req2_end_reg, req_end_reg};
+  wire [2*KIND_W-1:0] both_kind = {req2_kind_reg, req_kind_reg};
+  wire [1:0] both_taken = {req2_taken_reg, req_taken_reg};
+  wire [1:0] both_used = {req2_used_reg, req_used_reg};
+  wire [2*XRECS*XREC_W-1:0] both_xrec = {req2_xrec_reg, req_xrec_reg};
+
+  wire [1:0] req_sane;
+  wire [1:0] req_predicted;
+  wire [SEL_W-1:0] req_sel[0:1];
+
+  genvar rq;
+  generate
+    for (rq = 0; rq < 2; rq = rq + 1) begin : g_req
+      /* verilator lint_off UNUSEDSIGNAL */
+      // the queue takes the set, tag and target bits from the request registers
+      wire [VA_W-1:1] start = both_start[rq*(VA_W-1)+:VA_W-1];
+      wire [VA_W-1:1] next = both_next[rq*(VA_W-1)+:VA_W-1];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [HOFF_W-1:0] xend = both_end[rq*HOFF_W+:HOFF_W];
+      wire [KIND_W-1:0] kind = both_kind[rq*KIND_W+:KIND_W];
+      wire taken = both_taken[rq];
+      wire [XRECS*XREC_W-1:0] xrec = both_xrec[rq*XRECS*XREC_W+:XRECS*XREC_W];
+
+      wire [REGION_W-1:0] region = start[VA_W-1:REGION_LSB];
+      wire [REGION_W-1:0] region_next = next[VA_W-1:REGION_LSB];
+      wire [REGION_W-1:0] region_diff = region ^ region_next;
+      wire same = region_diff == {REGION_W{1'b0}};
+      wire ahead = region_diff == ones_below(region[REGION_W-2:0]);
+      wire behind = region_diff == ones_below(region_next[REGION_W-2:0]);
+
+      reg [SEL_W-1:0] sel;
+      always @* begin
+        if (same) sel = SEL_SAME;
+        else if (ahead) sel = SEL_NEXT;
+        else if (behind) sel = SEL_PREV;
+        else sel = SEL_FAR;
+      end
+
+      // EXIT AS PREDICTED
+      // A block whose transfers P1 took from this table, and whose exit is still the record
+      // that P1 gave it, leaves the row as it is apart from the recent bit, so it is not
+      // queued. A changed target of a taken exit shows in the record's history pair, which P1
+      // hashed from the predicted target.
+      reg exit_recorded;
+      reg exit_same;
+      integer r;
+
+      always @* begin
+        exit_recorded = 1'b0;
+        exit_same = 1'b0;
+        for (r = 0; r < XRECS; r = r + 1) begin
+          if (xrec[r*XREC_W+`LFE_XREC_VALID_BIT] &&
+              (xrec[r*XREC_W+`LFE_XREC_POS_LSB+:HOFF_W] == xend)) begin
+            exit_recorded = 1'b1;
+            exit_same = (xrec[r*XREC_W+`LFE_XREC_KIND_LSB+:KIND_W] == kind) &&
+                (xrec[r*XREC_W+`LFE_XREC_TAKEN_BIT] == taken) &&
+                (!taken || xrec[r*XREC_W+`LFE_XREC_HBITS_LSB+:`LFE_GHIST_BITS] ==
+                 hist_hash(xend[3:0], next[4:1]));
+          end
+        end
+      end
+
+      wire [OFF_W-1:0] off = start[OFF_W:1];
+
+      assign req_predicted[rq] = both_used[rq] &&
+          (exit_recorded ? exit_same : kind == KIND_NONE);
+      assign req_sane[rq] = (xend > {1'b0, off}) && (xend <= `LFE_HOFF_STRADDLE);
+      assign req_sel[rq] = sel;
+    end
+  endgenerate
 
   // Trace blocks carry slots, not window positions, so they train nothing here. A window
   // block without an exit transfer that P1 did not take from this table has nothing to teach.
-  wire [OFF_W-1:0] req_off = req_start_reg[OFF_W:1];
-  wire req_sane = (req_end_reg > {1'b0, req_off}) && (req_end_reg <= `LFE_HOFF_STRADDLE);
-  wire req_useful = req_valid_reg && !req_trace_reg && req_sane && !req_predicted &&
+  wire req_useful = req_valid_reg && !req_trace_reg && req_sane[0] && !req_predicted[0] &&
       (req_kind_reg != KIND_NONE || req_used_reg);
+  wire req2_useful = req2_valid_reg && !req2_trace_reg && req_sane[1] && !req_predicted[1] &&
+      (req2_kind_reg != KIND_NONE || req2_used_reg);
 
   // TRAINING QUEUE
   reg [QCNT_W-1:0] q_count_reg;
@@ -217,11 +280,18 @@ module lfe_btb #(
   reg [SEL_W-1:0] q_sel_reg[0:QUEUE-1];
   reg [LOW_W-1:0] q_low_reg[0:QUEUE-1];
 
+  // The younger request takes the slot after the older one's.
   wire q_full = q_count_reg == QUEUE_FULL;
+  wire q_full_after_one = q_count_reg >= QUEUE_FULL - QCNT_ONE;
   wire q_push = req_useful && !q_full;
+  wire q_push2 = req2_useful && (q_push ? !q_full_after_one : !q_full);
+  wire [QPTR_W-1:0] q_tail2 = q_push ? q_tail_reg + QPTR_ONE : q_tail_reg;
+  wire [QCNT_W-1:0] q_push_count = {{(QCNT_W - 1) {1'b0}}, q_push} +
+      {{(QCNT_W - 1) {1'b0}}, q_push2};
   wire q_pop;
 
   assign trn_drop_event = req_useful && q_full;
+  assign trn2_drop_event = req2_useful && !q_push2;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -229,10 +299,9 @@ module lfe_btb #(
       q_head_reg  <= {QPTR_W{1'b0}};
       q_tail_reg  <= {QPTR_W{1'b0}};
     end else begin
-      if (q_push) q_tail_reg <= q_tail_reg + QPTR_ONE;
+      q_tail_reg  <= q_tail_reg + {{(QPTR_W - 1) {1'b0}}, q_push} + {{(QPTR_W - 1) {1'b0}}, q_push2};
       if (q_pop) q_head_reg <= q_head_reg + QPTR_ONE;
-      if (q_push && !q_pop) q_count_reg <= q_count_reg + QCNT_ONE;
-      else if (q_pop && !q_push) q_count_reg <= q_count_reg - QCNT_ONE;
+      q_count_reg <= q_count_reg + q_push_count - {{(QCNT_W - 1) {1'b0}}, q_pop};
     end
   end
 
@@ -240,12 +309,22 @@ module lfe_btb #(
     if (q_push) begin
       q_set_reg[q_tail_reg]   <= req_start_reg[`LFE_WIN_OFF_W+:SET_W];
       q_tag_reg[q_tail_reg]   <= tag_hash(req_start_reg[44:15]);
-      q_off_reg[q_tail_reg]   <= req_off;
+      q_off_reg[q_tail_reg]   <= req_start_reg[OFF_W:1];
       q_end_reg[q_tail_reg]   <= req_end_reg;
       q_kind_reg[q_tail_reg]  <= req_kind_reg;
       q_taken_reg[q_tail_reg] <= req_taken_reg;
-      q_sel_reg[q_tail_reg]   <= req_sel;
+      q_sel_reg[q_tail_reg]   <= req_sel[0];
       q_low_reg[q_tail_reg]   <= req_next_reg[LOW_W:1];
+    end
+    if (q_push2) begin
+      q_set_reg[q_tail2]   <= req2_start_reg[`LFE_WIN_OFF_W+:SET_W];
+      q_tag_reg[q_tail2]   <= tag_hash(req2_start_reg[44:15]);
+      q_off_reg[q_tail2]   <= req2_start_reg[OFF_W:1];
+      q_end_reg[q_tail2]   <= req2_end_reg;
+      q_kind_reg[q_tail2]  <= req2_kind_reg;
+      q_taken_reg[q_tail2] <= req2_taken_reg;
+      q_sel_reg[q_tail2]   <= req_sel[1];
+      q_low_reg[q_tail2]   <= req2_next_reg[LOW_W:1];
     end
   end
 

@@ -30,7 +30,16 @@ module lfe_itt (
     input wire [    `LFE_FOLD_W-1:0] trn_fold,    // snapshot at block start
     input wire [      `LFE_VA_W-1:0] trn_target,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [`LFE_ITT_META_W-1:0] trn_meta
+    input wire [`LFE_ITT_META_W-1:0] trn_meta,
+
+    // younger committed block of the same cycle, which may train alone
+    input wire                       trn2_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [      `LFE_VA_W-1:0] trn2_pc,
+    input wire [    `LFE_FOLD_W-1:0] trn2_fold,
+    input wire [      `LFE_VA_W-1:0] trn2_target,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`LFE_ITT_META_W-1:0] trn2_meta
 );
 
   // GEOMETRY
@@ -104,42 +113,64 @@ module lfe_itt (
       {lk_fold[FOLD_TAGA_LSB+:`LFE_FOLD_TAGA_W], lk_fold[FOLD_TAGB_LSB+:`LFE_FOLD_TAGB_W], 1'b0}
   );
 
-  // TRAINING REQUEST
-  // The committed block is registered on entry, because trn_* arrive late from the FTQ's
-  // read-out. Training sees it one cycle later.
+  // TRAINING REQUESTS
+  // The committed blocks are registered on entry, because trn_* arrive late from the FTQ's
+  // read-out. Training sees them one cycle later. Request 1 is the younger block.
   reg req_valid_reg;
-  reg [39:1] req_pc_reg;
-  reg [`LFE_FOLD_TABLE_W-1:0] req_fold_reg;
-  reg [TARGET_W-1:0] req_target_reg;
-  reg req_hit_reg;
+  reg req2_valid_reg;
+  reg [39:1] req_pc_reg[0:1];
+  reg [`LFE_FOLD_TABLE_W-1:0] req_fold_reg[0:1];
+  reg [TARGET_W-1:0] req_target_reg[0:1];
+  reg [1:0] req_hit_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) req_valid_reg <= 1'b0;
-    else req_valid_reg <= trn_valid;
+    if (!rst_n) begin
+      req_valid_reg  <= 1'b0;
+      req2_valid_reg <= 1'b0;
+    end else begin
+      req_valid_reg  <= trn_valid;
+      req2_valid_reg <= trn2_valid;
+    end
   end
 
   always @(posedge clk) begin
     if (trn_valid) begin
-      req_pc_reg     <= trn_pc[39:1];
-      req_fold_reg   <= trn_fold[FOLD_IDX_LSB+:`LFE_FOLD_TABLE_W];
-      req_target_reg <= trn_target[TARGET_W:1];
-      req_hit_reg    <= trn_meta[0];
+      req_pc_reg[0]     <= trn_pc[39:1];
+      req_fold_reg[0]   <= trn_fold[FOLD_IDX_LSB+:`LFE_FOLD_TABLE_W];
+      req_target_reg[0] <= trn_target[TARGET_W:1];
+      req_hit_reg[0]    <= trn_meta[0];
+    end
+    if (trn2_valid) begin
+      req_pc_reg[1]     <= trn2_pc[39:1];
+      req_fold_reg[1]   <= trn2_fold[FOLD_IDX_LSB+:`LFE_FOLD_TABLE_W];
+      req_target_reg[1] <= trn2_target[TARGET_W:1];
+      req_hit_reg[1]    <= trn2_meta[0];
     end
   end
 
-  wire req_bank = req_pc_reg[BANK_BIT];
-  wire [SET_W-1:0] req_set = set_hash(
-      {req_pc_reg[21:6], req_pc_reg[4:1]}, req_fold_reg[0+:`LFE_FOLD_IDX_W]
-  );
-  wire [TAG_W-1:0] req_tag = tag_hash(
-      req_pc_reg[39:22],
-      {req_pc_reg[12:6], req_pc_reg[4:1]},
-      {
-        req_fold_reg[`LFE_FOLD_IDX_W+:`LFE_FOLD_TAGA_W],
-        req_fold_reg[`LFE_FOLD_IDX_W+`LFE_FOLD_TAGA_W+:`LFE_FOLD_TAGB_W],
-        1'b0
-      }
-  );
+  wire [1:0] req_bank;
+  wire [SET_W-1:0] req_set[0:1];
+  wire [TAG_W-1:0] req_tag[0:1];
+
+  genvar rq;
+  generate
+    for (rq = 0; rq < 2; rq = rq + 1) begin : g_req
+      wire [39:1] pc = req_pc_reg[rq];
+      wire [`LFE_FOLD_TABLE_W-1:0] fold = req_fold_reg[rq];
+
+      assign req_bank[rq] = pc[BANK_BIT];
+      assign req_set[rq] = set_hash({pc[21:6], pc[4:1]}, fold[0+:`LFE_FOLD_IDX_W]);
+      assign req_tag[rq] = tag_hash(
+          pc[39:22],
+          {pc[12:6], pc[4:1]},
+          {
+            fold[`LFE_FOLD_IDX_W+:`LFE_FOLD_TAGA_W],
+            fold[`LFE_FOLD_IDX_W+`LFE_FOLD_TAGA_W+:`LFE_FOLD_TAGB_W],
+            1'b0
+          }
+      );
+    end
+  endgenerate
 
   // TRAINING QUEUE
   reg [QCNT_W-1:0] q_count_reg;
@@ -152,15 +183,22 @@ module lfe_itt (
   reg q_hit_reg[0:QUEUE-1];  // the P1 lookup hit
 
   // A committed block that finds the queue full is not trained. Only the bound checker reads
-  // the drop pulse.
+  // the drop pulses. The younger request takes the slot after the older one's.
   /* verilator lint_off UNUSEDSIGNAL */
   wire trn_drop_event;
+  wire trn2_drop_event;
   /* verilator lint_on UNUSEDSIGNAL */
   wire q_full = q_count_reg == QUEUE_FULL;
+  wire q_full_after_one = q_count_reg >= QUEUE_FULL - QCNT_ONE;
   wire q_push = req_valid_reg && !q_full;
+  wire q_push2 = req2_valid_reg && (q_push ? !q_full_after_one : !q_full);
+  wire [QPTR_W-1:0] q_tail2 = q_push ? q_tail_reg + QPTR_ONE : q_tail_reg;
+  wire [QCNT_W-1:0] q_push_count = {{(QCNT_W - 1) {1'b0}}, q_push} +
+      {{(QCNT_W - 1) {1'b0}}, q_push2};
   wire q_pop;
 
   assign trn_drop_event = req_valid_reg && q_full;
+  assign trn2_drop_event = req2_valid_reg && !q_push2;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -168,20 +206,26 @@ module lfe_itt (
       q_head_reg  <= {QPTR_W{1'b0}};
       q_tail_reg  <= {QPTR_W{1'b0}};
     end else begin
-      if (q_push) q_tail_reg <= q_tail_reg + QPTR_ONE;
+      q_tail_reg  <= q_tail_reg + {{(QPTR_W - 1) {1'b0}}, q_push} + {{(QPTR_W - 1) {1'b0}}, q_push2};
       if (q_pop) q_head_reg <= q_head_reg + QPTR_ONE;
-      if (q_push && !q_pop) q_count_reg <= q_count_reg + QCNT_ONE;
-      else if (q_pop && !q_push) q_count_reg <= q_count_reg - QCNT_ONE;
+      q_count_reg <= q_count_reg + q_push_count - {{(QCNT_W - 1) {1'b0}}, q_pop};
     end
   end
 
   always @(posedge clk) begin
     if (q_push) begin
-      q_bank_reg[q_tail_reg]   <= req_bank;
-      q_set_reg[q_tail_reg]    <= req_set;
-      q_tag_reg[q_tail_reg]    <= req_tag;
-      q_target_reg[q_tail_reg] <= req_target_reg;
-      q_hit_reg[q_tail_reg]    <= req_hit_reg;
+      q_bank_reg[q_tail_reg]   <= req_bank[0];
+      q_set_reg[q_tail_reg]    <= req_set[0];
+      q_tag_reg[q_tail_reg]    <= req_tag[0];
+      q_target_reg[q_tail_reg] <= req_target_reg[0];
+      q_hit_reg[q_tail_reg]    <= req_hit_reg[0];
+    end
+    if (q_push2) begin
+      q_bank_reg[q_tail2]   <= req_bank[1];
+      q_set_reg[q_tail2]    <= req_set[1];
+      q_tag_reg[q_tail2]    <= req_tag[1];
+      q_target_reg[q_tail2] <= req_target_reg[1];
+      q_hit_reg[q_tail2]    <= req_hit_reg[1];
     end
   end
 

@@ -41,6 +41,11 @@ module lfe_npc (
     // the return stack takes committed addresses from its own buffer
     input wire [ `LFE_VA_W-1:0] trn_fall,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire                  trn2_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`LFE_BLK_W-1:0] trn2_blk,
+    input wire [ `LFE_VA_W-1:0] trn2_fall,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // trace-cache lookup and P1 selection
     output wire                              tc_lk_valid,
@@ -652,10 +657,25 @@ module lfe_npc (
       .itt_valid      (itt_trn_valid)
   );
 
+  wire [SLOTS-1:0] tage_cond2_valid;
+  wire [SLOTS-1:0] tage_cond2_taken;
+  wire [SLOTS-1:0] tage_cond2_pred;
+  wire itt_trn2_valid;
+
+  lfe_npc_trn u_trn2 (
+      .trn_valid      (trn2_valid),
+      .trn_blk        (trn2_blk),
+      .tage_cond_valid(tage_cond2_valid),
+      .tage_cond_taken(tage_cond2_taken),
+      .tage_cond_pred (tage_cond2_pred),
+      .itt_valid      (itt_trn2_valid)
+  );
+
   // TAGE
   /* verilator lint_off UNUSEDSIGNAL */
   // a dropped update is counted by the TAGE checker
   wire tage_drop_event;
+  wire tage_drop2_event;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lfe_tage u_tage (
@@ -676,7 +696,15 @@ module lfe_npc (
       .trn_cond_taken(tage_cond_taken),
       .trn_cond_pred (tage_cond_pred),
       .trn_meta      (trn_blk[`LFE_BLK_META_LSB+`LFE_META_TAGE_LSB+:`LFE_TAGE_META_W]),
-      .trn_drop_event(tage_drop_event)
+      .trn_drop_event(tage_drop_event),
+      .trn2_valid     (trn2_valid),
+      .trn2_pc        (trn2_blk[`LFE_BLK_START_LSB+:VA_W]),
+      .trn2_fold      (trn2_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
+      .trn2_cond_valid(tage_cond2_valid),
+      .trn2_cond_taken(tage_cond2_taken),
+      .trn2_cond_pred (tage_cond2_pred),
+      .trn2_meta      (trn2_blk[`LFE_BLK_META_LSB+`LFE_META_TAGE_LSB+:`LFE_TAGE_META_W]),
+      .trn2_drop_event(tage_drop2_event)
   );
 
   // ITT
@@ -698,7 +726,12 @@ module lfe_npc (
       .trn_pc    (trn_blk[`LFE_BLK_START_LSB+:VA_W]),
       .trn_fold  (trn_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
       .trn_target(trn_blk[`LFE_BLK_NEXT_LSB+:VA_W]),
-      .trn_meta  (trn_blk[`LFE_BLK_META_LSB+`LFE_META_ITT_LSB+:`LFE_ITT_META_W])
+      .trn_meta  (trn_blk[`LFE_BLK_META_LSB+`LFE_META_ITT_LSB+:`LFE_ITT_META_W]),
+      .trn2_valid (itt_trn2_valid),
+      .trn2_pc    (trn2_blk[`LFE_BLK_START_LSB+:VA_W]),
+      .trn2_fold  (trn2_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
+      .trn2_target(trn2_blk[`LFE_BLK_NEXT_LSB+:VA_W]),
+      .trn2_meta  (trn2_blk[`LFE_BLK_META_LSB+`LFE_META_ITT_LSB+:`LFE_ITT_META_W])
   );
 
   // BTB
@@ -707,6 +740,7 @@ module lfe_npc (
   wire [XFERS*VA_W-1:0] btb_fall;
   wire [VA_W-1:0] btb_seq;
   wire btb_drop_event;
+  wire btb_drop2_event;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lfe_btb #(
@@ -732,7 +766,10 @@ module lfe_npc (
       .p1_meta          (btb_meta),
       .trn_valid        (trn_valid),
       .trn_blk          (trn_blk),
-      .trn_drop_event   (btb_drop_event)
+      .trn_drop_event   (btb_drop_event),
+      .trn2_valid       (trn2_valid),
+      .trn2_blk         (trn2_blk),
+      .trn2_drop_event  (btb_drop2_event)
   );
 
   // TRACE CACHE

@@ -27,7 +27,17 @@ module lfe_tage #(
     input  wire [ `LFE_TAGE_SLOTS-1:0] trn_cond_taken,
     input  wire [ `LFE_TAGE_SLOTS-1:0] trn_cond_pred,
     input  wire [`LFE_TAGE_META_W-1:0] trn_meta,
-    output wire                        trn_drop_event
+    output wire                        trn_drop_event,
+
+    // younger committed block of the same cycle, only with trn_valid
+    input  wire                        trn2_valid,
+    input  wire [       `LFE_VA_W-1:0] trn2_pc,
+    input  wire [     `LFE_FOLD_W-1:0] trn2_fold,
+    input  wire [ `LFE_TAGE_SLOTS-1:0] trn2_cond_valid,
+    input  wire [ `LFE_TAGE_SLOTS-1:0] trn2_cond_taken,
+    input  wire [ `LFE_TAGE_SLOTS-1:0] trn2_cond_pred,
+    input  wire [`LFE_TAGE_META_W-1:0] trn2_meta,
+    output wire                        trn2_drop_event
 );
 
   // WIDTHS
@@ -60,7 +70,6 @@ module lfe_tage #(
   localparam [CTR_W-1:0] CTR_WEAK_TAKEN = {1'b1, {(CTR_W - 1) {1'b0}}};
   localparam [CTR_W-1:0] CTR_WEAK_NOT_TAKEN = {1'b0, {(CTR_W - 1) {1'b1}}};
   localparam [PROV_W-1:0] PROV_BASE = {PROV_W{1'b0}};
-  localparam [AGE_PERIOD_W-1:0] AGE_ONE = {{(AGE_PERIOD_W - 1) {1'b0}}, 1'b1};
 
   generate
     if (META_W != `LFE_TAGE_META_W) begin : g_meta_w_check
@@ -97,10 +106,22 @@ module lfe_tage #(
   reg [      SLOTS-1:0] req_cond_taken_reg;
   reg [      SLOTS-1:0] req_cond_pred_reg;
   reg [     META_W-1:0] req_meta_reg;
+  reg                   req2_valid_reg;
+  reg [  `LFE_VA_W-1:0] req2_pc_reg;
+  reg [`LFE_FOLD_W-1:0] req2_fold_reg;
+  reg [      SLOTS-1:0] req2_cond_valid_reg;
+  reg [      SLOTS-1:0] req2_cond_taken_reg;
+  reg [      SLOTS-1:0] req2_cond_pred_reg;
+  reg [     META_W-1:0] req2_meta_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) req_valid_reg <= 1'b0;
-    else req_valid_reg <= trn_valid;
+    if (!rst_n) begin
+      req_valid_reg  <= 1'b0;
+      req2_valid_reg <= 1'b0;
+    end else begin
+      req_valid_reg  <= trn_valid;
+      req2_valid_reg <= trn_valid && trn2_valid;
+    end
   end
 
   always @(posedge clk) begin
@@ -111,6 +132,14 @@ module lfe_tage #(
       req_cond_taken_reg <= trn_cond_taken;
       req_cond_pred_reg  <= trn_cond_pred;
       req_meta_reg       <= trn_meta;
+    end
+    if (trn2_valid) begin
+      req2_pc_reg         <= trn2_pc;
+      req2_fold_reg       <= trn2_fold;
+      req2_cond_valid_reg <= trn2_cond_valid;
+      req2_cond_taken_reg <= trn2_cond_taken;
+      req2_cond_pred_reg  <= trn2_cond_pred;
+      req2_meta_reg       <= trn2_meta;
     end
   end
 
@@ -131,6 +160,24 @@ module lfe_tage #(
       .base_row(trn_base_row),
       .row     (trn_row),
       .tag     (trn_tag)
+  );
+
+  wire                    trn2_bank;
+  wire [  BASE_ROW_W-1:0] trn2_base_row;
+  wire [TABLES*ROW_W-1:0] trn2_row;
+  wire [TABLES*TAG_W-1:0] trn2_tag;
+
+  lfe_tage_hash #(
+      .ROW_W     (ROW_W),
+      .BASE_ROW_W(BASE_ROW_W),
+      .TAG_W     (TAG_W)
+  ) u_trn2_hash (
+      .pc      (req2_pc_reg),
+      .fold    (req2_fold_reg),
+      .bank    (trn2_bank),
+      .base_row(trn2_base_row),
+      .row     (trn2_row),
+      .tag     (trn2_tag)
   );
 
   wire                      head_valid;
@@ -170,6 +217,20 @@ module lfe_tage #(
       .trn_alt_taken      (req_meta_reg[META_ALT_LSB+:SLOTS]),
       .trn_table_useful   (req_meta_reg[META_TABLE_USEFUL_LSB+:TABLES]),
       .drop_event         (trn_drop_event),
+      .trn2_valid          (req2_valid_reg),
+      .trn2_cond_valid     (req2_cond_valid_reg),
+      .trn2_cond_taken     (req2_cond_taken_reg),
+      .trn2_cond_pred      (req2_cond_pred_reg),
+      .trn2_bank           (trn2_bank),
+      .trn2_row            (trn2_row),
+      .trn2_base_row       (trn2_base_row),
+      .trn2_tag            (trn2_tag),
+      .trn2_provider       (req2_meta_reg[META_PROV_LSB+:PROV_W]),
+      .trn2_provider_ctr   (req2_meta_reg[META_CTR_LSB+:CTRS_W]),
+      .trn2_provider_useful(req2_meta_reg[META_USEFUL_BIT]),
+      .trn2_alt_taken      (req2_meta_reg[META_ALT_LSB+:SLOTS]),
+      .trn2_table_useful   (req2_meta_reg[META_TABLE_USEFUL_LSB+:TABLES]),
+      .drop2_event         (trn2_drop_event),
       .head_valid         (head_valid),
       .head_pop           (head_pop),
       .head_bank          (head_bank),
@@ -207,14 +268,17 @@ module lfe_tage #(
   reg  [AGE_PERIOD_W-1:0] age_count_reg;
   reg                     age_clear_reg;
   wire                    age_tick = req_valid_reg && |req_cond_valid_reg;
-  wire                    age_start = age_tick && &age_count_reg;
+  wire                    age_tick2 = req2_valid_reg && |req2_cond_valid_reg;
+  wire [  AGE_PERIOD_W:0] age_sum = {1'b0, age_count_reg} + {{AGE_PERIOD_W{1'b0}}, age_tick} +
+      {{AGE_PERIOD_W{1'b0}}, age_tick2};
+  wire                    age_start = age_sum[AGE_PERIOD_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       age_count_reg <= {AGE_PERIOD_W{1'b0}};
       age_clear_reg <= 1'b0;
     end else begin
-      if (age_tick) age_count_reg <= age_count_reg + AGE_ONE;
+      age_count_reg <= age_sum[AGE_PERIOD_W-1:0];
       age_clear_reg <= age_start;
     end
   end
