@@ -367,6 +367,11 @@ module lfe_btb #(
 
   // BANK ARBITRATION
   wire p0_bank;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the BTB has no second lookup
+  wire lkb_idle_go;
+  wire lkb_idle_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire wr_grant;
   wire rd_grant;
 
@@ -381,6 +386,12 @@ module lfe_btb #(
       .flush   (flush),
       .p1_kill (p1_kill),
       .p0_bank (p0_bank),
+      .lkb_valid(1'b0),
+      .lkb_bank(1'b0),
+      .lkb_go  (lkb_idle_go),
+      .advb    (1'b0),
+      .p1b_kill(1'b0),
+      .p0b_bank(lkb_idle_bank),
       .wr_want (wr_want),
       .wr_bank (wr_bank),
       .wr_grant(wr_grant),

@@ -23,6 +23,18 @@ module lfe_itt (
     output wire [      `LFE_VA_W-1:0] p1_target,
     output wire [`LFE_ITT_META_W-1:0] p1_meta,
 
+    // second lookup on the second read copy, and its P1B result
+    input  wire                       lkb_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [      `LFE_VA_W-1:0] lkb_pc,
+    input  wire [    `LFE_FOLD_W-1:0] lkb_fold,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                       advb,
+    input  wire                       p1b_kill,
+    output wire                       p1b_hit,
+    output wire [      `LFE_VA_W-1:0] p1b_target,
+    output wire [`LFE_ITT_META_W-1:0] p1b_meta,
+
     // training from a committed JALR or ICALL exit
     input wire                       trn_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -111,6 +123,16 @@ module lfe_itt (
       lk_pc[39:22],
       {lk_pc[12:6], lk_pc[4:1]},
       {lk_fold[FOLD_TAGA_LSB+:`LFE_FOLD_TAGA_W], lk_fold[FOLD_TAGB_LSB+:`LFE_FOLD_TAGB_W], 1'b0}
+  );
+
+  wire lkb_bank = lkb_pc[BANK_BIT];
+  wire [SET_W-1:0] lkb_set = set_hash(
+      {lkb_pc[21:6], lkb_pc[4:1]}, lkb_fold[FOLD_IDX_LSB+:`LFE_FOLD_IDX_W]
+  );
+  wire [TAG_W-1:0] lkb_tag = tag_hash(
+      lkb_pc[39:22],
+      {lkb_pc[12:6], lkb_pc[4:1]},
+      {lkb_fold[FOLD_TAGA_LSB+:`LFE_FOLD_TAGA_W], lkb_fold[FOLD_TAGB_LSB+:`LFE_FOLD_TAGB_W], 1'b0}
   );
 
   // TRAINING REQUESTS
@@ -267,6 +289,8 @@ module lfe_itt (
 
   // BANK ARBITRATION
   wire p0_bank;
+  wire p0b_bank;
+  wire lkb_go;
   wire wr_grant;
   wire rd_grant;
 
@@ -281,6 +305,12 @@ module lfe_itt (
       .flush   (flush),
       .p1_kill (p1_kill),
       .p0_bank (p0_bank),
+      .lkb_valid(lkb_valid),
+      .lkb_bank(lkb_bank),
+      .lkb_go  (lkb_go),
+      .advb    (advb),
+      .p1b_kill(p1b_kill),
+      .p0b_bank(p0b_bank),
       .wr_want (wr_want),
       .wr_bank (wr_bank),
       .wr_grant(wr_grant),
@@ -290,13 +320,17 @@ module lfe_itt (
   );
 
   // ARRAYS
+  // Copy A serves the main lookup and the training reads, copy B the second lookup. A
+  // training write goes to both copies of its bank.
   wire [ROW_W-1:0] bank_rdata[0:1];
+  wire [ROW_W-1:0] bankb_rdata[0:1];
 
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       localparam [0:0] BANK_ID = bank;
       wire lk_access = lk_valid && (lk_bank == BANK_ID);
+      wire lkb_access = lkb_go && (lkb_bank == BANK_ID);
       wire wr_access = wr_grant && (wr_bank == BANK_ID);
       wire rd_access = rd_grant && (rd_bank == BANK_ID);
 
@@ -311,6 +345,19 @@ module lfe_itt (
           .addr (lk_access ? lk_set : wr_access ? wr_set : head_set),
           .wdata(wr_data),
           .rdata(bank_rdata[bank])
+      );
+
+      lfe_ram_1rw #(
+          .DEPTH(SETS),
+          .WIDTH(ROW_W),
+          .MACRO("fakeram7_64x256")
+      ) u_ramb (
+          .clk  (clk),
+          .ce   (lkb_access || wr_access),
+          .we   (wr_access),
+          .addr (lkb_access ? lkb_set : wr_set),
+          .wdata(wr_data),
+          .rdata(bankb_rdata[bank])
       );
     end
   endgenerate
@@ -372,6 +419,36 @@ module lfe_itt (
 
   wire p0_hit = |p0_way_hit;
 
+  // P0B COMPARE
+  reg [SET_W-1:0] p0b_set_reg;
+  reg [TAG_W-1:0] p0b_tag_reg;
+
+  always @(posedge clk) begin
+    if (lkb_go) begin
+      p0b_set_reg <= lkb_set;
+      p0b_tag_reg <= lkb_tag;
+    end
+  end
+
+  wire [ROW_W-1:0] p0b_row = bankb_rdata[p0b_bank];
+  wire [WAYS-1:0] p0b_valid = valid_reg[{p0b_bank, p0b_set_reg, {WAY_W{1'b0}}}+:WAYS];
+  reg [WAYS-1:0] p0b_way_hit;
+  reg [TARGET_W-1:0] p0b_target;
+  integer bw;
+
+  always @* begin
+    p0b_target = {TARGET_W{1'b0}};
+    for (bw = 0; bw < WAYS; bw = bw + 1) begin
+      p0b_way_hit[bw] = p0b_valid[bw] &&
+          (p0b_row[bw*ENTRY_W+E_TAG_LSB+:TAG_W] == p0b_tag_reg) &&
+          (p0b_row[bw*ENTRY_W+E_CONF_LSB+:CONF_W] != CONF_ZERO);
+      p0b_target = p0b_target |
+          ({TARGET_W{p0b_way_hit[bw]}} & p0b_row[bw*ENTRY_W+E_TARGET_LSB+:TARGET_W]);
+    end
+  end
+
+  wire p0b_hit = |p0b_way_hit;
+
   // P1 REGISTERS
   reg p1_hit_reg;
   reg [TARGET_W-1:0] p1_target_reg;
@@ -391,6 +468,26 @@ module lfe_itt (
   assign p1_hit = p1_hit_reg;
   assign p1_target = {{(VA_W - TARGET_W - 1) {p1_target_reg[TARGET_W-1]}}, p1_target_reg, 1'b0};
   assign p1_meta = p1_hit_reg;
+
+  // P1B REGISTERS
+  reg p1b_hit_reg;
+  reg [TARGET_W-1:0] p1b_target_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p1b_hit_reg <= 1'b0;
+    end else if (advb) begin
+      p1b_hit_reg <= p0b_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advb) p1b_target_reg <= p0b_target;
+  end
+
+  assign p1b_hit = p1b_hit_reg;
+  assign p1b_target = {{(VA_W - TARGET_W - 1) {p1b_target_reg[TARGET_W-1]}}, p1b_target_reg, 1'b0};
+  assign p1b_meta = p1b_hit_reg;
 
   // WAY CHOICE
   // A matching way is updated. Otherwise the victim is the lowest empty way, else the lowest

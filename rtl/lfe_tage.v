@@ -19,6 +19,14 @@ module lfe_tage #(
     output wire [ `LFE_TAGE_SLOTS-1:0] p1_pred,
     output wire [`LFE_TAGE_META_W-1:0] p1_meta,
 
+    // second lookup on the second read copy, and its P1B result
+    input  wire                        lkb_valid,
+    input  wire [       `LFE_VA_W-1:0] lkb_pc,
+    input  wire [     `LFE_FOLD_W-1:0] lkb_fold,
+    input  wire                        advb,
+    output wire [ `LFE_TAGE_SLOTS-1:0] p1b_pred,
+    output wire [`LFE_TAGE_META_W-1:0] p1b_meta,
+
     // committed block
     input  wire                        trn_valid,
     input  wire [       `LFE_VA_W-1:0] trn_pc,
@@ -94,6 +102,24 @@ module lfe_tage #(
       .base_row(lk_base_row),
       .row     (lk_row),
       .tag     (lk_tag)
+  );
+
+  wire                    lkb_bank;
+  wire [  BASE_ROW_W-1:0] lkb_base_row;
+  wire [TABLES*ROW_W-1:0] lkb_row;
+  wire [TABLES*TAG_W-1:0] lkb_tag;
+
+  lfe_tage_hash #(
+      .ROW_W     (ROW_W),
+      .BASE_ROW_W(BASE_ROW_W),
+      .TAG_W     (TAG_W)
+  ) u_lkb_hash (
+      .pc      (lkb_pc),
+      .fold    (lkb_fold),
+      .bank    (lkb_bank),
+      .base_row(lkb_base_row),
+      .row     (lkb_row),
+      .tag     (lkb_tag)
   );
 
   // TRAINING REQUEST
@@ -245,21 +271,33 @@ module lfe_tage #(
   );
 
   // BANK ARBITRATION
-  // A queued write takes its bank whenever the lookup leaves it free. After one cycle of
-  // waiting it takes the bank from the lookup and lowers lk_ready, unless lk_prio is high.
-  // That write always completes, so the next one has not waited yet, and lk_ready is never low
-  // in two cycles running.
+  // A queued write takes its bank in both copies whenever neither lookup uses it. After one
+  // cycle of waiting it takes the bank from the lookups and lowers lk_ready, unless lk_prio is
+  // high. That write always completes, so the next one has not waited yet, and lk_ready is
+  // never low in two cycles running. lk_ready does not depend on lkb_valid, because the
+  // second lookup is issued only with lk_ready. It takes the second lookup's bank into
+  // account only after that lookup held a write, so an idle second lookup changes nothing.
   reg  blocked_reg;  // the head waited for a lookup in the last cycle
+  reg  blocked_b_reg;  // the second lookup was among the causes
 
-  wire steal = head_valid && blocked_reg && (head_bank == lk_bank) && !lk_prio;
-  wire write_go = head_valid && !(lk_valid && (lk_bank == head_bank));
+  wire lkb_go = lkb_valid && lk_ready;
+  wire steal = head_valid && blocked_reg && !lk_prio &&
+      ((head_bank == lk_bank) || (blocked_b_reg && head_bank == lkb_bank));
+  wire conflict_a = lk_valid && (lk_bank == head_bank);
+  wire conflict_b = lkb_go && (lkb_bank == head_bank);
+  wire write_go = head_valid && !conflict_a && !conflict_b;
 
   assign lk_ready = !steal;
   assign head_pop = write_go;
 
   always @(posedge clk) begin
-    if (!rst_n) blocked_reg <= 1'b0;
-    else blocked_reg <= head_valid && !write_go;
+    if (!rst_n) begin
+      blocked_reg   <= 1'b0;
+      blocked_b_reg <= 1'b0;
+    end else begin
+      blocked_reg   <= head_valid && !write_go;
+      blocked_b_reg <= head_valid && conflict_b;
+    end
   end
 
   // AGING
@@ -300,11 +338,15 @@ module lfe_tage #(
   end
 
   // ARRAYS
-  wire [   BANKS-1:0] look;
-  wire [   BANKS-1:0] write_bank;
-  wire [BANKS*TABLES*ENTRY_W-1:0] entry_rdata;
-  wire [BANKS*BASE_W-1:0] base_rdata;
+  // Copy A serves the main lookup and copy B the second one, and a training write goes to
+  // both copies of its bank.
+  wire [BANKS-1:0] look;
+  wire [BANKS-1:0] lookb;
+  wire [BANKS-1:0] write_bank;
+  wire [2*BANKS*TABLES*ENTRY_W-1:0] entry_rdata;  // copy, then bank, then table
+  wire [2*BANKS*BASE_W-1:0] base_rdata;
 
+  genvar c;
   genvar b;
   genvar t;
   generate
@@ -312,145 +354,175 @@ module lfe_tage #(
       localparam [0:0] BANK_ID = b;
 
       assign look[b] = lk_valid && (lk_bank == BANK_ID);
+      assign lookb[b] = lkb_go && (lkb_bank == BANK_ID);
       assign write_bank[b] = write_go && (head_bank == BANK_ID);
+    end
 
-      for (t = 0; t < TABLES; t = t + 1) begin : g_table
-        wire [ROW_W-1:0] lk_table_row = lk_row[t*ROW_W+:ROW_W];
-        wire [ROW_W-1:0] head_table_row = head_row[t*ROW_W+:ROW_W];
+    for (c = 0; c < 2; c = c + 1) begin : g_copy
+      for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+        wire copy_look = (c == 0) ? look[b] : lookb[b];
+        wire [TABLES*ROW_W-1:0] copy_row = (c == 0) ? lk_row : lkb_row;
+        wire [BASE_ROW_W-1:0] copy_base_row = (c == 0) ? lk_base_row : lkb_base_row;
+
+        for (t = 0; t < TABLES; t = t + 1) begin : g_table
+          lfe_ram_1rw #(
+              .DEPTH(ROWS),
+              .WIDTH(ENTRY_W),
+              .MACRO(MACRO)
+          ) u_entry (
+              .clk  (clk),
+              .ce   (copy_look || (write_bank[b] && head_entry_we[t])),
+              .we   (!copy_look),
+              .addr (copy_look ? copy_row[t*ROW_W+:ROW_W] : head_row[t*ROW_W+:ROW_W]),
+              .wdata(head_entry_data[t*ENTRY_W+:ENTRY_W]),
+              .rdata(entry_rdata[((c*BANKS+b)*TABLES+t)*ENTRY_W+:ENTRY_W])
+          );
+        end
 
         lfe_ram_1rw #(
-            .DEPTH(ROWS),
-            .WIDTH(ENTRY_W),
+            .DEPTH(BASE_ROWS),
+            .WIDTH(BASE_W),
             .MACRO(MACRO)
-        ) u_entry (
+        ) u_base (
             .clk  (clk),
-            .ce   (look[b] || (write_bank[b] && head_entry_we[t])),
-            .we   (!look[b]),
-            .addr (look[b] ? lk_table_row : head_table_row),
-            .wdata(head_entry_data[t*ENTRY_W+:ENTRY_W]),
-            .rdata(entry_rdata[(b*TABLES+t)*ENTRY_W+:ENTRY_W])
+            .ce   (copy_look || (write_bank[b] && head_base_we)),
+            .we   (!copy_look),
+            .addr (copy_look ? copy_base_row : head_base_row),
+            .wdata({{(BASE_W - BASE_USED_W) {1'b0}}, head_base_data}),
+            .rdata(base_rdata[(c*BANKS+b)*BASE_W+:BASE_W])
         );
       end
-
-      lfe_ram_1rw #(
-          .DEPTH(BASE_ROWS),
-          .WIDTH(BASE_W),
-          .MACRO(MACRO)
-      ) u_base (
-          .clk  (clk),
-          .ce   (look[b] || (write_bank[b] && head_base_we)),
-          .we   (!look[b]),
-          .addr (look[b] ? lk_base_row : head_base_row),
-          .wdata({{(BASE_W - BASE_USED_W) {1'b0}}, head_base_data}),
-          .rdata(base_rdata[b*BASE_W+:BASE_W])
-      );
     end
   endgenerate
 
-  // P0 STATE
-  reg                    p0_fresh_reg;  // the arrays hold this block's rows
-  reg                    p0_bank_reg;
-  reg [TABLES*ROW_W-1:0] p0_row_reg;
-  reg [TABLES*TAG_W-1:0] p0_tag_reg;
+  // LOOKUP STAGES
+  // Each copy has its own P0 compare, hold and P1 registers. The compare result is kept at
+  // the end of the first P0 cycle, because a training write may reuse the bank while P0
+  // stalls.
+  wire [1:0] stage_look = {lkb_go, lk_valid};
+  wire [1:0] stage_adv = {advb, adv};
+  wire [1:0] stage_bank = {lkb_bank, lk_bank};
+  wire [2*TABLES*ROW_W-1:0] stage_row = {lkb_row, lk_row};
+  wire [2*TABLES*TAG_W-1:0] stage_tag = {lkb_tag, lk_tag};
+  wire [2*SLOTS-1:0] stage_pred;
+  wire [2*META_W-1:0] stage_meta;
 
-  always @(posedge clk) begin
-    if (!rst_n) p0_fresh_reg <= 1'b0;
-    else p0_fresh_reg <= lk_valid;
-  end
+  generate
+    for (c = 0; c < 2; c = c + 1) begin : g_stage
 
-  always @(posedge clk) begin
-    if (lk_valid) begin
-      p0_bank_reg <= lk_bank;
-      p0_row_reg  <= lk_row;
-      p0_tag_reg  <= lk_tag;
-    end
-  end
+      // P0 STATE
+      reg                    p0_fresh_reg;  // the arrays hold this block's rows
+      reg                    p0_bank_reg;
+      reg [TABLES*ROW_W-1:0] p0_row_reg;
+      reg [TABLES*TAG_W-1:0] p0_tag_reg;
 
-  // P0 COMPARE
-  wire [TABLES*ENTRY_W-1:0] read_entry = p0_bank_reg ?
-      entry_rdata[TABLES*ENTRY_W+:TABLES*ENTRY_W] : entry_rdata[0+:TABLES*ENTRY_W];
-  wire [BASE_W-1:0] read_base = p0_bank_reg ? base_rdata[BASE_W+:BASE_W] : base_rdata[0+:BASE_W];
-  reg [TABLES-1:0] read_useful;
-  integer ur;
-
-  always @* begin
-    for (ur = 0; ur < TABLES; ur = ur + 1)
-    read_useful[ur] = useful_reg[ur][{p0_bank_reg, p0_row_reg[ur*ROW_W+:ROW_W]}];
-  end
-
-  reg [TABLES-1:0] hit;
-  reg [PROV_W-1:0] provider;
-  reg [CTRS_W-1:0] provider_ctr;
-  reg provider_useful;
-  reg [SLOTS-1:0] provider_taken;
-  reg [SLOTS-1:0] alt_taken;
-  reg [SLOTS-1:0] use_alt;
-  reg [SLOTS-1:0] live_pred;
-  reg [ENTRY_W-1:0] entry;
-  reg [CTR_W-1:0] ctr;
-  reg [BASE_CTR_W-1:0] base_ctr;
-  integer pt;
-  integer pk;
-
-  always @* begin
-    for (pk = 0; pk < SLOTS; pk = pk + 1) begin
-      base_ctr = read_base[pk*BASE_CTR_W+:BASE_CTR_W];
-      provider_ctr[pk*CTR_W+:CTR_W] = {{(CTR_W - BASE_CTR_W) {1'b0}}, base_ctr};
-      provider_taken[pk] = base_ctr[BASE_CTR_W-1];
-    end
-    provider        = PROV_BASE;
-    provider_useful = 1'b0;
-    alt_taken       = provider_taken;
-
-    // the longest table that hits provides, the next one below it is the alternate
-    for (pt = 0; pt < TABLES; pt = pt + 1) begin
-      entry   = read_entry[pt*ENTRY_W+:ENTRY_W];
-      hit[pt] = (entry[CTRS_W+:TAG_W] == p0_tag_reg[pt*TAG_W+:TAG_W]);
-      if (hit[pt]) begin
-        alt_taken       = provider_taken;
-        provider        = pt[PROV_W-1:0] + 1'b1;
-        provider_ctr    = entry[0+:CTRS_W];
-        provider_useful = read_useful[pt];
-        for (pk = 0; pk < SLOTS; pk = pk + 1) provider_taken[pk] = entry[pk*CTR_W+CTR_W-1];
+      always @(posedge clk) begin
+        if (!rst_n) p0_fresh_reg <= 1'b0;
+        else p0_fresh_reg <= stage_look[c];
       end
+
+      always @(posedge clk) begin
+        if (stage_look[c]) begin
+          p0_bank_reg <= stage_bank[c];
+          p0_row_reg  <= stage_row[c*TABLES*ROW_W+:TABLES*ROW_W];
+          p0_tag_reg  <= stage_tag[c*TABLES*TAG_W+:TABLES*TAG_W];
+        end
+      end
+
+      // P0 COMPARE
+      wire [2*TABLES*ENTRY_W-1:0] copy_entry = entry_rdata[c*BANKS*TABLES*ENTRY_W+:
+          BANKS*TABLES*ENTRY_W];
+      wire [2*BASE_W-1:0] copy_base = base_rdata[c*BANKS*BASE_W+:BANKS*BASE_W];
+      wire [TABLES*ENTRY_W-1:0] read_entry = p0_bank_reg ?
+          copy_entry[TABLES*ENTRY_W+:TABLES*ENTRY_W] : copy_entry[0+:TABLES*ENTRY_W];
+      wire [BASE_W-1:0] read_base = p0_bank_reg ? copy_base[BASE_W+:BASE_W] :
+          copy_base[0+:BASE_W];
+      reg [TABLES-1:0] read_useful;
+      integer ur;
+
+      always @* begin
+        for (ur = 0; ur < TABLES; ur = ur + 1)
+        read_useful[ur] = useful_reg[ur][{p0_bank_reg, p0_row_reg[ur*ROW_W+:ROW_W]}];
+      end
+
+      reg [TABLES-1:0] hit;
+      reg [PROV_W-1:0] provider;
+      reg [CTRS_W-1:0] provider_ctr;
+      reg provider_useful;
+      reg [SLOTS-1:0] provider_taken;
+      reg [SLOTS-1:0] alt_taken;
+      reg [SLOTS-1:0] use_alt;
+      reg [SLOTS-1:0] live_pred;
+      reg [ENTRY_W-1:0] entry;
+      reg [CTR_W-1:0] ctr;
+      reg [BASE_CTR_W-1:0] base_ctr;
+      integer pt;
+      integer pk;
+
+      always @* begin
+        for (pk = 0; pk < SLOTS; pk = pk + 1) begin
+          base_ctr = read_base[pk*BASE_CTR_W+:BASE_CTR_W];
+          provider_ctr[pk*CTR_W+:CTR_W] = {{(CTR_W - BASE_CTR_W) {1'b0}}, base_ctr};
+          provider_taken[pk] = base_ctr[BASE_CTR_W-1];
+        end
+        provider        = PROV_BASE;
+        provider_useful = 1'b0;
+        alt_taken       = provider_taken;
+
+        // the longest table that hits provides, the next one below it is the alternate
+        for (pt = 0; pt < TABLES; pt = pt + 1) begin
+          entry   = read_entry[pt*ENTRY_W+:ENTRY_W];
+          hit[pt] = (entry[CTRS_W+:TAG_W] == p0_tag_reg[pt*TAG_W+:TAG_W]);
+          if (hit[pt]) begin
+            alt_taken       = provider_taken;
+            provider        = pt[PROV_W-1:0] + 1'b1;
+            provider_ctr    = entry[0+:CTRS_W];
+            provider_useful = read_useful[pt];
+            for (pk = 0; pk < SLOTS; pk = pk + 1) provider_taken[pk] = entry[pk*CTR_W+CTR_W-1];
+          end
+        end
+
+        // a fresh entry that has not yet proved useful defers to the alternate while weak
+        for (pk = 0; pk < SLOTS; pk = pk + 1) begin
+          ctr = provider_ctr[pk*CTR_W+:CTR_W];
+          use_alt[pk] = (provider != PROV_BASE) && !provider_useful &&
+              ((ctr == CTR_WEAK_TAKEN) || (ctr == CTR_WEAK_NOT_TAKEN));
+          live_pred[pk] = use_alt[pk] ? alt_taken[pk] : provider_taken[pk];
+        end
+      end
+
+      wire [META_W-1:0] live_meta;
+      assign live_meta[META_PROV_LSB+:PROV_W]         = provider;
+      assign live_meta[META_CTR_LSB+:CTRS_W]          = provider_ctr;
+      assign live_meta[META_USEFUL_BIT]               = provider_useful;
+      assign live_meta[META_ALT_LSB+:SLOTS]           = alt_taken;
+      assign live_meta[META_TABLE_USEFUL_LSB+:TABLES] = read_useful;
+
+      // HOLD AND P1
+      reg [ SLOTS-1:0] hold_pred_reg;
+      reg [META_W-1:0] hold_meta_reg;
+      reg [ SLOTS-1:0] p1_pred_reg;
+      reg [META_W-1:0] p1_meta_reg;
+
+      always @(posedge clk) begin
+        if (p0_fresh_reg) begin
+          hold_pred_reg <= live_pred;
+          hold_meta_reg <= live_meta;
+        end
+        if (stage_adv[c]) begin
+          p1_pred_reg <= p0_fresh_reg ? live_pred : hold_pred_reg;
+          p1_meta_reg <= p0_fresh_reg ? live_meta : hold_meta_reg;
+        end
+      end
+
+      assign stage_pred[c*SLOTS+:SLOTS] = p1_pred_reg;
+      assign stage_meta[c*META_W+:META_W] = p1_meta_reg;
     end
+  endgenerate
 
-    // a fresh entry that has not yet proved useful defers to the alternate while weak
-    for (pk = 0; pk < SLOTS; pk = pk + 1) begin
-      ctr = provider_ctr[pk*CTR_W+:CTR_W];
-      use_alt[pk] = (provider != PROV_BASE) && !provider_useful &&
-          ((ctr == CTR_WEAK_TAKEN) || (ctr == CTR_WEAK_NOT_TAKEN));
-      live_pred[pk] = use_alt[pk] ? alt_taken[pk] : provider_taken[pk];
-    end
-  end
-
-  wire [META_W-1:0] live_meta;
-  assign live_meta[META_PROV_LSB+:PROV_W]         = provider;
-  assign live_meta[META_CTR_LSB+:CTRS_W]          = provider_ctr;
-  assign live_meta[META_USEFUL_BIT]               = provider_useful;
-  assign live_meta[META_ALT_LSB+:SLOTS]           = alt_taken;
-  assign live_meta[META_TABLE_USEFUL_LSB+:TABLES] = read_useful;
-
-  // HOLD AND P1
-  // The compare result is kept at the end of the first P0 cycle, because a training write
-  // may reuse the bank while P0 stalls.
-  reg [ SLOTS-1:0] hold_pred_reg;
-  reg [META_W-1:0] hold_meta_reg;
-  reg [ SLOTS-1:0] p1_pred_reg;
-  reg [META_W-1:0] p1_meta_reg;
-
-  always @(posedge clk) begin
-    if (p0_fresh_reg) begin
-      hold_pred_reg <= live_pred;
-      hold_meta_reg <= live_meta;
-    end
-    if (adv) begin
-      p1_pred_reg <= p0_fresh_reg ? live_pred : hold_pred_reg;
-      p1_meta_reg <= p0_fresh_reg ? live_meta : hold_meta_reg;
-    end
-  end
-
-  assign p1_pred = p1_pred_reg;
-  assign p1_meta = p1_meta_reg;
+  assign p1_pred  = stage_pred[0+:SLOTS];
+  assign p1_meta  = stage_meta[0+:META_W];
+  assign p1b_pred = stage_pred[SLOTS+:SLOTS];
+  assign p1b_meta = stage_meta[META_W+:META_W];
 
 endmodule
