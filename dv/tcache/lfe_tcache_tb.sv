@@ -809,15 +809,7 @@ module lfe_tcache_tb;
     end else if (first || (traffic_on && rng.below(1000) < kill_pm)) begin
       if (rng.below(1000) < kill_target_pm) begin
         kill_target(set, way);
-        if (event_read_pm > 0 && entries.size() > 0 && rngb.chance(500)) begin
-          int pick = rngb.below(entries.size());
-          int line = entries[pick].set * Ways + entries[pick].way;
-          if (cache.valid[line] && cache.lines[line].nsrc > 0) begin
-            int k = rngb.below(cache.lines[line].nsrc);
-            set = cache.lines[line].src_set[k];
-            way = cache.lines[line].src_way[k];
-          end
-        end
+        if (event_read_pm > 0 && rngb.chance(500)) entry_source(set, way);
       end else begin
         set = rng.below(`LFE_IC_SETS);
         way = rng.below(`LFE_IC_WAYS);
@@ -1050,6 +1042,20 @@ module lfe_tcache_tb;
       return fill.queue[rngb.below(fill.queue.size())].line.start;
     if (pick < 95) return prog.starts[rngb.below(prog.starts.size())];
     return {rngb.next()} & ~64'd1;
+  endfunction
+
+  // A source location of a pending trace entry's line, if it names a valid one.
+  function automatic void entry_source(inout int set, inout int way);
+    int pick;
+    int line;
+    int k;
+    if (entries.size() == 0) return;
+    pick = rngb.below(entries.size());
+    line = entries[pick].set * Ways + entries[pick].way;
+    if (!cache.valid[line] || cache.lines[line].nsrc == 0) return;
+    k = rngb.below(cache.lines[line].nsrc);
+    set = cache.lines[line].src_set[k];
+    way = cache.lines[line].src_way[k];
   endfunction
 
   // An I-cache fill that replaces a source location of a pending trace entry's line.
