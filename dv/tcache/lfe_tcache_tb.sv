@@ -911,7 +911,7 @@ module lfe_tcache_tb;
   localparam int EventInval = 2;  // L2 invalidation of a source
   localparam int EventFence = 4;  // fence.i
 
-  // the entry each read names, -1 for none, seen when its result arrives
+  // events of the entry each read names, looked at when its result arrives
   int rd_entry_events;
   bit rd_entry_second;
   int rdb_entry_events;
@@ -961,17 +961,21 @@ module lfe_tcache_tb;
   endfunction
 
   function automatic void pick_read();
+    int event_pick = -1;
     rd_entry_events = 0;
+    if (burst_until == Never && event_read_pm > 0 && rngb.chance(event_read_pm)) begin
+      event_pick = pick_entry(rngb, 1);
+      if (event_pick >= 0 && entries[event_pick].events == 0) event_pick = -1;
+    end
     if (burst_until != Never && burst_entry() >= 0) begin
       int i = burst_entry();
       rd_set  = `LFE_TC_SET_W'(entries[i].set);
       rd_way  = `LFE_TC_WAY_W'(entries[i].way);
       rd_name = entries[i].name;
       rd_mark = entries[i].mark;
-    end else if (event_read_pm > 0 && rngb.chance(event_read_pm) &&
-                 pick_entry(rngb, 1) >= 0 && entries[pick_entry(rngb, 1)].events != 0) begin
+    end else if (event_pick >= 0) begin
       // the FTQ's mark is left off, so that the unit's own checks refuse the read
-      int i = pick_entry(rngb, 1);
+      int i = event_pick;
       rd_set  = `LFE_TC_SET_W'(entries[i].set);
       rd_way  = `LFE_TC_WAY_W'(entries[i].way);
       rd_name = entries[i].name;
