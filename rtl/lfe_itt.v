@@ -23,6 +23,18 @@ module lfe_itt (
     output wire [      `LFE_VA_W-1:0] p1_target,
     output wire [`LFE_ITT_META_W-1:0] p1_meta,
 
+    // second lookup on the second read copy, and its P1B result
+    input  wire                       lkb_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [      `LFE_VA_W-1:0] lkb_pc,
+    input  wire [    `LFE_FOLD_W-1:0] lkb_fold,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                       advb,
+    input  wire                       p1b_kill,
+    output wire                       p1b_hit,
+    output wire [      `LFE_VA_W-1:0] p1b_target,
+    output wire [`LFE_ITT_META_W-1:0] p1b_meta,
+
     // training from a committed JALR or ICALL exit
     input wire                       trn_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -30,7 +42,16 @@ module lfe_itt (
     input wire [    `LFE_FOLD_W-1:0] trn_fold,    // snapshot at block start
     input wire [      `LFE_VA_W-1:0] trn_target,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [`LFE_ITT_META_W-1:0] trn_meta
+    input wire [`LFE_ITT_META_W-1:0] trn_meta,
+
+    // younger committed block of the same cycle, which may train alone
+    input wire                       trn2_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [      `LFE_VA_W-1:0] trn2_pc,
+    input wire [    `LFE_FOLD_W-1:0] trn2_fold,
+    input wire [      `LFE_VA_W-1:0] trn2_target,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`LFE_ITT_META_W-1:0] trn2_meta
 );
 
   // GEOMETRY
@@ -104,42 +125,74 @@ module lfe_itt (
       {lk_fold[FOLD_TAGA_LSB+:`LFE_FOLD_TAGA_W], lk_fold[FOLD_TAGB_LSB+:`LFE_FOLD_TAGB_W], 1'b0}
   );
 
-  // TRAINING REQUEST
-  // The committed block is registered on entry, because trn_* arrive late from the FTQ's
-  // read-out. Training sees it one cycle later.
+  wire lkb_bank = lkb_pc[BANK_BIT];
+  wire [SET_W-1:0] lkb_set = set_hash(
+      {lkb_pc[21:6], lkb_pc[4:1]}, lkb_fold[FOLD_IDX_LSB+:`LFE_FOLD_IDX_W]
+  );
+  wire [TAG_W-1:0] lkb_tag = tag_hash(
+      lkb_pc[39:22],
+      {lkb_pc[12:6], lkb_pc[4:1]},
+      {lkb_fold[FOLD_TAGA_LSB+:`LFE_FOLD_TAGA_W], lkb_fold[FOLD_TAGB_LSB+:`LFE_FOLD_TAGB_W], 1'b0}
+  );
+
+  // TRAINING REQUESTS
+  // The committed blocks are registered on entry, because trn_* arrive late from the FTQ's
+  // read-out. Training sees them one cycle later. Request 1 is the younger block.
   reg req_valid_reg;
-  reg [39:1] req_pc_reg;
-  reg [`LFE_FOLD_TABLE_W-1:0] req_fold_reg;
-  reg [TARGET_W-1:0] req_target_reg;
-  reg req_hit_reg;
+  reg req2_valid_reg;
+  reg [39:1] req_pc_reg[0:1];
+  reg [`LFE_FOLD_TABLE_W-1:0] req_fold_reg[0:1];
+  reg [TARGET_W-1:0] req_target_reg[0:1];
+  reg [1:0] req_hit_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) req_valid_reg <= 1'b0;
-    else req_valid_reg <= trn_valid;
+    if (!rst_n) begin
+      req_valid_reg  <= 1'b0;
+      req2_valid_reg <= 1'b0;
+    end else begin
+      req_valid_reg  <= trn_valid;
+      req2_valid_reg <= trn2_valid;
+    end
   end
 
   always @(posedge clk) begin
     if (trn_valid) begin
-      req_pc_reg     <= trn_pc[39:1];
-      req_fold_reg   <= trn_fold[FOLD_IDX_LSB+:`LFE_FOLD_TABLE_W];
-      req_target_reg <= trn_target[TARGET_W:1];
-      req_hit_reg    <= trn_meta[0];
+      req_pc_reg[0]     <= trn_pc[39:1];
+      req_fold_reg[0]   <= trn_fold[FOLD_IDX_LSB+:`LFE_FOLD_TABLE_W];
+      req_target_reg[0] <= trn_target[TARGET_W:1];
+      req_hit_reg[0]    <= trn_meta[0];
+    end
+    if (trn2_valid) begin
+      req_pc_reg[1]     <= trn2_pc[39:1];
+      req_fold_reg[1]   <= trn2_fold[FOLD_IDX_LSB+:`LFE_FOLD_TABLE_W];
+      req_target_reg[1] <= trn2_target[TARGET_W:1];
+      req_hit_reg[1]    <= trn2_meta[0];
     end
   end
 
-  wire req_bank = req_pc_reg[BANK_BIT];
-  wire [SET_W-1:0] req_set = set_hash(
-      {req_pc_reg[21:6], req_pc_reg[4:1]}, req_fold_reg[0+:`LFE_FOLD_IDX_W]
-  );
-  wire [TAG_W-1:0] req_tag = tag_hash(
-      req_pc_reg[39:22],
-      {req_pc_reg[12:6], req_pc_reg[4:1]},
-      {
-        req_fold_reg[`LFE_FOLD_IDX_W+:`LFE_FOLD_TAGA_W],
-        req_fold_reg[`LFE_FOLD_IDX_W+`LFE_FOLD_TAGA_W+:`LFE_FOLD_TAGB_W],
-        1'b0
-      }
-  );
+  wire [1:0] req_bank;
+  wire [SET_W-1:0] req_set[0:1];
+  wire [TAG_W-1:0] req_tag[0:1];
+
+  genvar rq;
+  generate
+    for (rq = 0; rq < 2; rq = rq + 1) begin : g_req
+      wire [39:1] pc = req_pc_reg[rq];
+      wire [`LFE_FOLD_TABLE_W-1:0] fold = req_fold_reg[rq];
+
+      assign req_bank[rq] = pc[BANK_BIT];
+      assign req_set[rq] = set_hash({pc[21:6], pc[4:1]}, fold[0+:`LFE_FOLD_IDX_W]);
+      assign req_tag[rq] = tag_hash(
+          pc[39:22],
+          {pc[12:6], pc[4:1]},
+          {
+            fold[`LFE_FOLD_IDX_W+:`LFE_FOLD_TAGA_W],
+            fold[`LFE_FOLD_IDX_W+`LFE_FOLD_TAGA_W+:`LFE_FOLD_TAGB_W],
+            1'b0
+          }
+      );
+    end
+  endgenerate
 
   // TRAINING QUEUE
   reg [QCNT_W-1:0] q_count_reg;
@@ -152,15 +205,22 @@ module lfe_itt (
   reg q_hit_reg[0:QUEUE-1];  // the P1 lookup hit
 
   // A committed block that finds the queue full is not trained. Only the bound checker reads
-  // the drop pulse.
+  // the drop pulses. The younger request takes the slot after the older one's.
   /* verilator lint_off UNUSEDSIGNAL */
   wire trn_drop_event;
+  wire trn2_drop_event;
   /* verilator lint_on UNUSEDSIGNAL */
   wire q_full = q_count_reg == QUEUE_FULL;
+  wire q_full_after_one = q_count_reg >= QUEUE_FULL - QCNT_ONE;
   wire q_push = req_valid_reg && !q_full;
+  wire q_push2 = req2_valid_reg && (q_push ? !q_full_after_one : !q_full);
+  wire [QPTR_W-1:0] q_tail2 = q_push ? q_tail_reg + QPTR_ONE : q_tail_reg;
+  wire [QCNT_W-1:0] q_push_count = {{(QCNT_W - 1) {1'b0}}, q_push} +
+      {{(QCNT_W - 1) {1'b0}}, q_push2};
   wire q_pop;
 
   assign trn_drop_event = req_valid_reg && q_full;
+  assign trn2_drop_event = req2_valid_reg && !q_push2;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -168,20 +228,26 @@ module lfe_itt (
       q_head_reg  <= {QPTR_W{1'b0}};
       q_tail_reg  <= {QPTR_W{1'b0}};
     end else begin
-      if (q_push) q_tail_reg <= q_tail_reg + QPTR_ONE;
+      q_tail_reg  <= q_tail_reg + {{(QPTR_W - 1) {1'b0}}, q_push} + {{(QPTR_W - 1) {1'b0}}, q_push2};
       if (q_pop) q_head_reg <= q_head_reg + QPTR_ONE;
-      if (q_push && !q_pop) q_count_reg <= q_count_reg + QCNT_ONE;
-      else if (q_pop && !q_push) q_count_reg <= q_count_reg - QCNT_ONE;
+      q_count_reg <= q_count_reg + q_push_count - {{(QCNT_W - 1) {1'b0}}, q_pop};
     end
   end
 
   always @(posedge clk) begin
     if (q_push) begin
-      q_bank_reg[q_tail_reg]   <= req_bank;
-      q_set_reg[q_tail_reg]    <= req_set;
-      q_tag_reg[q_tail_reg]    <= req_tag;
-      q_target_reg[q_tail_reg] <= req_target_reg;
-      q_hit_reg[q_tail_reg]    <= req_hit_reg;
+      q_bank_reg[q_tail_reg]   <= req_bank[0];
+      q_set_reg[q_tail_reg]    <= req_set[0];
+      q_tag_reg[q_tail_reg]    <= req_tag[0];
+      q_target_reg[q_tail_reg] <= req_target_reg[0];
+      q_hit_reg[q_tail_reg]    <= req_hit_reg[0];
+    end
+    if (q_push2) begin
+      q_bank_reg[q_tail2]   <= req_bank[1];
+      q_set_reg[q_tail2]    <= req_set[1];
+      q_tag_reg[q_tail2]    <= req_tag[1];
+      q_target_reg[q_tail2] <= req_target_reg[1];
+      q_hit_reg[q_tail2]    <= req_hit_reg[1];
     end
   end
 
@@ -223,6 +289,8 @@ module lfe_itt (
 
   // BANK ARBITRATION
   wire p0_bank;
+  wire p0b_bank;
+  wire lkb_go;
   wire wr_grant;
   wire rd_grant;
 
@@ -237,6 +305,12 @@ module lfe_itt (
       .flush   (flush),
       .p1_kill (p1_kill),
       .p0_bank (p0_bank),
+      .lkb_valid(lkb_valid),
+      .lkb_bank(lkb_bank),
+      .lkb_go  (lkb_go),
+      .advb    (advb),
+      .p1b_kill(p1b_kill),
+      .p0b_bank(p0b_bank),
       .wr_want (wr_want),
       .wr_bank (wr_bank),
       .wr_grant(wr_grant),
@@ -246,13 +320,17 @@ module lfe_itt (
   );
 
   // ARRAYS
+  // Copy A serves the main lookup and the training reads, copy B the second lookup. A
+  // training write goes to both copies of its bank.
   wire [ROW_W-1:0] bank_rdata[0:1];
+  wire [ROW_W-1:0] bankb_rdata[0:1];
 
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       localparam [0:0] BANK_ID = bank;
       wire lk_access = lk_valid && (lk_bank == BANK_ID);
+      wire lkb_access = lkb_go && (lkb_bank == BANK_ID);
       wire wr_access = wr_grant && (wr_bank == BANK_ID);
       wire rd_access = rd_grant && (rd_bank == BANK_ID);
 
@@ -267,6 +345,19 @@ module lfe_itt (
           .addr (lk_access ? lk_set : wr_access ? wr_set : head_set),
           .wdata(wr_data),
           .rdata(bank_rdata[bank])
+      );
+
+      lfe_ram_1rw #(
+          .DEPTH(SETS),
+          .WIDTH(ROW_W),
+          .MACRO("fakeram7_64x256")
+      ) u_ramb (
+          .clk  (clk),
+          .ce   (lkb_access || wr_access),
+          .we   (wr_access),
+          .addr (lkb_access ? lkb_set : wr_set),
+          .wdata(wr_data),
+          .rdata(bankb_rdata[bank])
       );
     end
   endgenerate
@@ -328,6 +419,36 @@ module lfe_itt (
 
   wire p0_hit = |p0_way_hit;
 
+  // P0B COMPARE
+  reg [SET_W-1:0] p0b_set_reg;
+  reg [TAG_W-1:0] p0b_tag_reg;
+
+  always @(posedge clk) begin
+    if (lkb_go) begin
+      p0b_set_reg <= lkb_set;
+      p0b_tag_reg <= lkb_tag;
+    end
+  end
+
+  wire [ROW_W-1:0] p0b_row = bankb_rdata[p0b_bank];
+  wire [WAYS-1:0] p0b_valid = valid_reg[{p0b_bank, p0b_set_reg, {WAY_W{1'b0}}}+:WAYS];
+  reg [WAYS-1:0] p0b_way_hit;
+  reg [TARGET_W-1:0] p0b_target;
+  integer bw;
+
+  always @* begin
+    p0b_target = {TARGET_W{1'b0}};
+    for (bw = 0; bw < WAYS; bw = bw + 1) begin
+      p0b_way_hit[bw] = p0b_valid[bw] &&
+          (p0b_row[bw*ENTRY_W+E_TAG_LSB+:TAG_W] == p0b_tag_reg) &&
+          (p0b_row[bw*ENTRY_W+E_CONF_LSB+:CONF_W] != CONF_ZERO);
+      p0b_target = p0b_target |
+          ({TARGET_W{p0b_way_hit[bw]}} & p0b_row[bw*ENTRY_W+E_TARGET_LSB+:TARGET_W]);
+    end
+  end
+
+  wire p0b_hit = |p0b_way_hit;
+
   // P1 REGISTERS
   reg p1_hit_reg;
   reg [TARGET_W-1:0] p1_target_reg;
@@ -347,6 +468,26 @@ module lfe_itt (
   assign p1_hit = p1_hit_reg;
   assign p1_target = {{(VA_W - TARGET_W - 1) {p1_target_reg[TARGET_W-1]}}, p1_target_reg, 1'b0};
   assign p1_meta = p1_hit_reg;
+
+  // P1B REGISTERS
+  reg p1b_hit_reg;
+  reg [TARGET_W-1:0] p1b_target_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p1b_hit_reg <= 1'b0;
+    end else if (advb) begin
+      p1b_hit_reg <= p0b_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advb) p1b_target_reg <= p0b_target;
+  end
+
+  assign p1b_hit = p1b_hit_reg;
+  assign p1b_target = {{(VA_W - TARGET_W - 1) {p1b_target_reg[TARGET_W-1]}}, p1b_target_reg, 1'b0};
+  assign p1b_meta = p1b_hit_reg;
 
   // WAY CHOICE
   // A matching way is updated. Otherwise the victim is the lowest empty way, else the lowest

@@ -809,15 +809,7 @@ module lfe_tcache_tb;
     end else if (first || (traffic_on && rng.below(1000) < kill_pm)) begin
       if (rng.below(1000) < kill_target_pm) begin
         kill_target(set, way);
-        if (event_read_pm > 0 && entries.size() > 0 && rngb.chance(500)) begin
-          int pick = rngb.below(entries.size());
-          int line = entries[pick].set * Ways + entries[pick].way;
-          if (cache.valid[line] && cache.lines[line].nsrc > 0) begin
-            int k = rngb.below(cache.lines[line].nsrc);
-            set = cache.lines[line].src_set[k];
-            way = cache.lines[line].src_way[k];
-          end
-        end
+        if (event_read_pm > 0 && rngb.chance(500)) entry_source(set, way);
       end else begin
         set = rng.below(`LFE_IC_SETS);
         way = rng.below(`LFE_IC_WAYS);
@@ -919,7 +911,7 @@ module lfe_tcache_tb;
   localparam int EventInval = 2;  // L2 invalidation of a source
   localparam int EventFence = 4;  // fence.i
 
-  // the entry each read names, -1 for none, seen when its result arrives
+  // events of the entry each read names, looked at when its result arrives
   int rd_entry_events;
   bit rd_entry_second;
   int rdb_entry_events;
@@ -969,17 +961,21 @@ module lfe_tcache_tb;
   endfunction
 
   function automatic void pick_read();
+    int event_pick = -1;
     rd_entry_events = 0;
+    if (burst_until == Never && event_read_pm > 0 && rngb.chance(event_read_pm)) begin
+      event_pick = pick_entry(rngb, 1);
+      if (event_pick >= 0 && entries[event_pick].events == 0) event_pick = -1;
+    end
     if (burst_until != Never && burst_entry() >= 0) begin
       int i = burst_entry();
       rd_set  = `LFE_TC_SET_W'(entries[i].set);
       rd_way  = `LFE_TC_WAY_W'(entries[i].way);
       rd_name = entries[i].name;
       rd_mark = entries[i].mark;
-    end else if (event_read_pm > 0 && rngb.chance(event_read_pm) &&
-                 pick_entry(rngb, 1) >= 0 && entries[pick_entry(rngb, 1)].events != 0) begin
+    end else if (event_pick >= 0) begin
       // the FTQ's mark is left off, so that the unit's own checks refuse the read
-      int i = pick_entry(rngb, 1);
+      int i = event_pick;
       rd_set  = `LFE_TC_SET_W'(entries[i].set);
       rd_way  = `LFE_TC_WAY_W'(entries[i].way);
       rd_name = entries[i].name;
@@ -1050,6 +1046,20 @@ module lfe_tcache_tb;
       return fill.queue[rngb.below(fill.queue.size())].line.start;
     if (pick < 95) return prog.starts[rngb.below(prog.starts.size())];
     return {rngb.next()} & ~64'd1;
+  endfunction
+
+  // A source location of a pending trace entry's line, if it names a valid one.
+  function automatic void entry_source(inout int set, inout int way);
+    int pick;
+    int line;
+    int k;
+    if (entries.size() == 0) return;
+    pick = rngb.below(entries.size());
+    line = entries[pick].set * Ways + entries[pick].way;
+    if (!cache.valid[line] || cache.lines[line].nsrc == 0) return;
+    k = rngb.below(cache.lines[line].nsrc);
+    set = cache.lines[line].src_set[k];
+    way = cache.lines[line].src_way[k];
   endfunction
 
   // An I-cache fill that replaces a source location of a pending trace entry's line.
