@@ -15,6 +15,12 @@ module lfe_hist (
     input wire [ `LFE_BLK_HCNT_W-1:0] upd_count,
     input wire [`LFE_BLK_HBITS_W-1:0] upd_bits,
 
+    // pair: both blocks' pairs applied to the same base, picked over the update late
+    input wire                        pair_look,   // the lookup folds take the pair
+    input wire                        pair_valid,  // the state takes the pair
+    input wire [ `LFE_BLK_HCNT_W-1:0] pair_count,
+    input wire [`LFE_BLK_HBITS_W-1:0] pair_bits,
+
     // override: the P1 block's final pairs applied to its start, wins over upd_valid
     input wire                        ovr_load,   // a block enters P1 at this edge
     input wire [`LFE_GHIST_PTR_W-1:0] ovr_start,  // its history pointer
@@ -23,8 +29,17 @@ module lfe_hist (
     input wire [ `LFE_BLK_HCNT_W-1:0] ovr_count,
     input wire [`LFE_BLK_HBITS_W-1:0] ovr_bits,
 
-    output wire [`LFE_FOLD_W-1:0] fold,      // current
-    output wire [`LFE_FOLD_W-1:0] fold_next  // after this cycle's update
+    // P1B override: the second block's final pairs applied to its start, wins over both
+    input wire                        ovrb_load,   // a block enters P1B at this edge
+    input wire [`LFE_GHIST_PTR_W-1:0] ovrb_start,
+    input wire                        ovrb_valid,
+    input wire [     `LFE_FOLD_W-1:0] ovrb_fold,
+    input wire [ `LFE_BLK_HCNT_W-1:0] ovrb_count,
+    input wire [`LFE_BLK_HBITS_W-1:0] ovrb_bits,
+
+    output wire [`LFE_FOLD_W-1:0] fold,        // current
+    output wire [`LFE_FOLD_W-1:0] fold_first,  // after the update alone, for a pair's B
+    output wire [`LFE_FOLD_W-1:0] fold_next    // after this cycle's update
 );
 
   // WIDTHS
@@ -62,14 +77,15 @@ module lfe_hist (
   `include "lfe_fold.vh"
 
   // CANDIDATES
-  // The override's pairs settle late in the cycle, so both updates are formed in parallel
-  // and the override picks its result just before the lookup hashes.
-  localparam integer CANDS = 2;
+  // The overrides' pairs settle late in the cycle, so every update is formed in parallel and
+  // the overrides pick their results just before the lookup hashes. A pair is also picked
+  // late, because it waits for the units' lookup ready. The update and the pair share a base.
+  localparam integer CANDS = 4;
 
   reg [FOLD_W-1:0] fold_reg;
-  wire [CANDS*FOLD_W-1:0] cand_fold = {ovr_fold, base_fold};
-  wire [CANDS*`LFE_BLK_HCNT_W-1:0] cand_count = {ovr_count, upd_count};
-  wire [CANDS*BITS_W-1:0] cand_bits = {ovr_bits, upd_bits};
+  wire [CANDS*FOLD_W-1:0] cand_fold = {ovrb_fold, ovr_fold, base_fold, base_fold};
+  wire [CANDS*`LFE_BLK_HCNT_W-1:0] cand_count = {ovrb_count, ovr_count, pair_count, upd_count};
+  wire [CANDS*BITS_W-1:0] cand_bits = {ovrb_bits, ovr_bits, pair_bits, upd_bits};
   wire [CANDS*FOLD_W-1:0] advanced;
 
   // LEAVING BITS
@@ -81,8 +97,11 @@ module lfe_hist (
   genvar c;
   genvar t;
   wire [CANDS*TABLES*BITS_W-1:0] cand_leaving;
+  wire [TABLES*BITS_W-1:0] base_leaving;
   reg [TABLES*BITS_W-1:0] ovr_leaving_reg;
+  reg [TABLES*BITS_W-1:0] ovrb_leaving_reg;
   wire [TABLES*BITS_W-1:0] load_leaving;
+  wire [TABLES*BITS_W-1:0] loadb_leaving;
 
   generate
     for (t = 0; t < TABLES; t = t + 1) begin : g_leave
@@ -91,26 +110,31 @@ module lfe_hist (
 
       wire [HPTR_W-1:0] base_oldest = base_ptr - LENGTH_PTR;
       wire [HPTR_W-1:0] load_oldest = ovr_start - LENGTH_PTR;
+      wire [HPTR_W-1:0] loadb_oldest = ovrb_start - LENGTH_PTR;
       genvar b;
 
       for (b = 0; b < BITS_W; b = b + 1) begin : g_bit
         localparam [HPTR_W-1:0] STEP = b;
         wire [HPTR_W-1:0] base_index = base_oldest + STEP;
         wire [HPTR_W-1:0] load_index = load_oldest + STEP;
+        wire [HPTR_W-1:0] loadb_index = loadb_oldest + STEP;
 
-        assign cand_leaving[t*BITS_W+b] = ring[base_index];
-        assign load_leaving[t*BITS_W+b] = ring[load_index];
+        assign base_leaving[t*BITS_W+b]  = ring[base_index];
+        assign load_leaving[t*BITS_W+b]  = ring[load_index];
+        assign loadb_leaving[t*BITS_W+b] = ring[loadb_index];
       end
     end
   endgenerate
 
-  // The held bits are read only with ovr_valid, which needs a block in P1, so they are not
-  // reset.
+  // The held bits are read only with an override, which needs a block in its stage, so they
+  // are not reset. The second block's bits are read when it enters P1B, at least a cycle after
+  // the pair's advance has written the first block's pairs into the ring.
   always @(posedge clk) begin
     if (ovr_load) ovr_leaving_reg <= load_leaving;
+    if (ovrb_load) ovrb_leaving_reg <= loadb_leaving;
   end
 
-  assign cand_leaving[TABLES*BITS_W+:TABLES*BITS_W] = ovr_leaving_reg;
+  assign cand_leaving = {ovrb_leaving_reg, ovr_leaving_reg, base_leaving, base_leaving};
 
   // PER TABLE
   generate
@@ -154,15 +178,22 @@ module lfe_hist (
     end
   endgenerate
 
-  wire [FOLD_W-1:0] held = upd_valid ? advanced[0+:FOLD_W] : fold_reg;
+  // The lookup folds pick the pair before the units' lookup ready is known, because a lookup
+  // that a unit refuses is not issued anyway. The state waits for the ready.
+  wire [FOLD_W-1:0] looked = pair_look ? advanced[FOLD_W+:FOLD_W] : advanced[0+:FOLD_W];
+  wire [FOLD_W-1:0] updated = pair_valid ? advanced[FOLD_W+:FOLD_W] : advanced[0+:FOLD_W];
+  wire [FOLD_W-1:0] overridden = ovrb_valid ? advanced[3*FOLD_W+:FOLD_W] : advanced[2*FOLD_W+:FOLD_W];
+  wire any_override = ovrb_valid || ovr_valid;
 
-  assign fold_next = ovr_valid ? advanced[FOLD_W+:FOLD_W] : held;
+  assign fold_next = any_override ? overridden : (upd_valid ? looked : fold_reg);
+  assign fold_first = advanced[0+:FOLD_W];
   assign fold = fold_reg;
 
   // An empty history folds to zero.
   always @(posedge clk) begin
     if (!rst_n) fold_reg <= {FOLD_W{1'b0}};
-    else fold_reg <= fold_next;
+    else if (any_override) fold_reg <= overridden;
+    else if (upd_valid) fold_reg <= updated;
   end
 
 endmodule

@@ -5,6 +5,9 @@ module lfe_npc (
     input wire clk,
     input wire rst_n,
 
+    // control
+    input wire pair_disable,
+
     // repair from the FTQ
     input wire                        rep_valid,
     input wire                        rep_none,
@@ -30,6 +33,12 @@ module lfe_npc (
     input  wire                  ftq_wr_ready,
     output wire [`LFE_BLK_W-1:0] ftq_wr_blk,
     output wire [ `LFE_VA_W-1:0] ftq_wr_fall,
+
+    // younger of two blocks to the FTQ in one cycle
+    output wire                  ftq_wr2_valid,
+    input  wire                  ftq_wr2_ready,
+    output wire [`LFE_BLK_W-1:0] ftq_wr2_blk,
+    output wire [ `LFE_VA_W-1:0] ftq_wr2_fall,
 
     // committed block
     input wire                  trn_valid,
@@ -63,8 +72,30 @@ module lfe_npc (
     input  wire [             `LFE_VA_W-1:0] tc_exit_fall,
     input  wire [                       3:0] tc_exit_end,
 
+    // second trace-cache lookup and P1B selection
+    output wire                              tc_lkb_valid,
+    output wire [             `LFE_VA_W-1:0] tc_lkb_pc,
+    output wire                              tc_advb,
+    output wire [       `LFE_TAGE_SLOTS-1:0] tc_p1b_pred,
+    input  wire                              tc_p1b_hit,
+    input  wire                              tc_p1b_partial,
+    input  wire [         `LFE_TC_WAY_W-1:0] tc_p1b_way,
+    input  wire [         `LFE_TC_SET_W-1:0] tc_p1b_set,
+    input  wire [         `LFE_TC_LEN_W-1:0] tc_p1b_len,
+    input  wire [        `LFE_TC_PATH_W-1:0] tc_p1b_path,
+    input  wire [`LFE_XRECS*`LFE_XREC_W-1:0] tc_p1b_xrec,
+    input  wire [  `LFE_XRECS*`LFE_VA_W-1:0] tc_p1b_xret,
+    input  wire [           `LFE_XFER_W-1:0] tc_p1b_exit_kind,
+    input  wire                              tc_p1b_exit_taken,
+    input  wire [             `LFE_VA_W-1:0] tc_p1b_exit_next,
+    input  wire [             `LFE_VA_W-1:0] tc_p1b_exit_fall,
+    input  wire [                       3:0] tc_p1b_exit_end,
+
     // events
-    output wire override_event
+    output wire override_event,
+    output wire pair_event,
+    output wire p1b_override_event,
+    output wire lk_conflict_event
 );
 
   // WIDTHS
@@ -90,6 +121,7 @@ module lfe_npc (
 
   localparam [WIN_W-1:0] WIN_ONE = {{(WIN_W - 1) {1'b0}}, 1'b1};
   localparam [PCNT_W-1:0] PAIRS_MAX = 2'd3;
+  localparam [PCNT_W:0] PAIR_BITS_MAX = 3'd3;
 
   localparam [1:0] RAS_NONE = 2'd0;
   localparam [1:0] RAS_PUSH = 2'd1;
@@ -107,6 +139,13 @@ module lfe_npc (
         `LFE_XFER_CORET: ras_action = RAS_POP_PUSH;
         default: ras_action = RAS_NONE;
       endcase
+    end
+  endfunction
+
+  function is_return;
+    input [XFER_W-1:0] kind;
+    begin
+      is_return = (kind == `LFE_XFER_RET) || (kind == `LFE_XFER_CORET);
     end
   endfunction
 
@@ -149,6 +188,45 @@ module lfe_npc (
   reg [VA_W-1:0] p1_p0_fall_reg;
   reg [PCNT_W-1:0] p1_p0_count_reg;
   reg [PAIRS_W-1:0] p1_p0_bits_reg;
+  reg p1_pair_reg;  // the block in P1 started a pair
+
+  // SECOND BLOCK STATE
+  // B spends one cycle in its read stage and enters P1B when A is written in that cycle.
+  reg br_valid_reg;
+  reg br_late_reg;  // A was not written in B's read cycle
+  reg [VA_W-1:0] br_start_reg;
+  reg [VA_W-1:0] br_astart_reg;  // A's start, to find A's micro-BTB entry again
+  reg [UIDX_W-1:0] br_aidx_reg;
+  reg [PCNT_W-1:0] br_acount_reg;
+  reg [HPTR_W-1:0] br_hptr_reg;
+  reg [FOLD_W-1:0] br_fold_reg;
+  reg [CKPT_W-1:0] br_ras_ckpt_reg;
+  reg [VA_W-1:0] br_ras_top_reg;
+  reg [HOFF_W-1:0] br_p0_end_reg;
+  reg br_p0_taken_reg;
+  reg [XFER_W-1:0] br_p0_kind_reg;
+  reg [VA_W-1:0] br_p0_next_reg;
+  reg [VA_W-1:0] br_p0_fall_reg;
+  reg [PCNT_W-1:0] br_p0_count_reg;
+  reg [PAIRS_W-1:0] br_p0_bits_reg;
+
+  reg p1b_valid_reg;
+  reg p1b_done_reg;  // the override of the block in P1B has been applied
+  reg [VA_W-1:0] p1b_start_reg;
+  reg [VA_W-1:0] p1b_astart_reg;
+  reg [UIDX_W-1:0] p1b_aidx_reg;
+  reg [PCNT_W-1:0] p1b_acount_reg;
+  reg [HPTR_W-1:0] p1b_hptr_reg;
+  reg [FOLD_W-1:0] p1b_fold_reg;
+  reg [CKPT_W-1:0] p1b_ras_ckpt_reg;
+  reg [VA_W-1:0] p1b_ras_top_reg;
+  reg [HOFF_W-1:0] p1b_p0_end_reg;
+  reg p1b_p0_taken_reg;
+  reg [XFER_W-1:0] p1b_p0_kind_reg;
+  reg [VA_W-1:0] p1b_p0_next_reg;
+  reg [VA_W-1:0] p1b_p0_fall_reg;
+  reg [PCNT_W-1:0] p1b_p0_count_reg;
+  reg [PAIRS_W-1:0] p1b_p0_bits_reg;
 
   // HISTORY
   reg [HIST_LEN-1:0] ghist_ring_reg;
@@ -173,8 +251,15 @@ module lfe_npc (
   wire [VA_W-1:0] ras_top;
   wire [CKPT_W-1:0] ras_ckpt;
   wire [FOLD_W-1:0] fold_now;
+  wire [FOLD_W-1:0] fold_first;
   wire [FOLD_W-1:0] fold_next;
   wire ras_p1_differs;
+  wire ras_p1b_differs;
+  wire [SLOTS-1:0] tage_p1b_pred;
+  wire [`LFE_TAGE_META_W-1:0] tage_p1b_meta;
+  wire itt_p1b_hit;
+  wire [VA_W-1:0] itt_p1b_target;
+  wire [`LFE_ITT_META_W-1:0] itt_p1b_meta;
 
   // MICRO-BTB
   wire [ENTRIES-1:0] ubtb_hit;
@@ -192,6 +277,16 @@ module lfe_npc (
   wire [`LFE_RAS_PCNT_W-1:0] hit_pcnt;
   wire [VA_W-1:0] hit_ptop;
   wire [UIDX_W-1:0] hit_idx;
+  wire hit_pair;
+  wire [HOFF_W-1:0] hit_b_end;
+  wire [XFER_W-1:0] hit_b_kind;
+  wire hit_b_taken;
+  wire [VA_W-1:0] hit_b_next;
+  wire [TAG_W-1:0] hit_b_fall;
+  wire [PCNT_W-1:0] hit_b_count;
+  wire [PAIRS_W-1:0] hit_b_bits;
+  wire [`LFE_RAS_PCNT_W-1:0] hit_b_pcnt;
+  wire [VA_W-1:0] hit_b_ptop;
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker
   wire [ENTRIES-1:0] train_hit;
@@ -233,6 +328,29 @@ module lfe_npc (
   end
 
   wire [1:0] p0_ras_op = p0_taken ? ras_action(p0_kind) : RAS_NONE;
+
+  // P0 PAIR
+  // Only a trace block without any return-stack action starts a pair, and the two blocks
+  // together take at most three history pairs, so that P0 applies B's return-stack summary and
+  // one history update of today's width. The micro-BTB learns only such pairs, and the checks
+  // here keep a stale entry from breaking the rule.
+  wire [PCNT_W:0] pair_total = {1'b0, p0_count} + {1'b0, hit_b_count};
+  wire pair_want = p0_hit && hit_pair && hit_trace && !pair_disable && !p0_suppress_reg &&
+                   (ras_action(
+      hit_kind
+  ) == RAS_NONE) && (hit_pcnt == {`LFE_RAS_PCNT_W{1'b0}}) && (pair_total <= PAIR_BITS_MAX);
+  wire [PCNT_W-1:0] pair_count = pair_total[PCNT_W-1:0];
+  reg [PAIRS_W-1:0] pair_bits;
+  always @* begin
+    case (p0_count)
+      2'd0: pair_bits = hit_b_bits;
+      2'd1: pair_bits = {hit_b_bits[3:0], p0_bits[1:0]};
+      2'd2: pair_bits = {hit_b_bits[1:0], p0_bits[3:0]};
+      default: pair_bits = p0_bits;
+    endcase
+  end
+  wire [VA_W-1:0] b_fall = {hit_b_fall, 1'b0};
+  wire [1:0] b_ras_op = hit_b_taken ? ras_action(hit_b_kind) : RAS_NONE;
 
   // P1 FORMATION
   wire blk_trace;
@@ -313,27 +431,149 @@ module lfe_npc (
       .differs      (blk_differs)
   );
 
+  // P1B FORMATION
+  // B is a trace block, so its transfers come from the descriptor and the BTB is not read.
+  // The window fields of the formation are unused, because a trace miss cuts the pair.
+  wire blkb_trace;
+  wire [VA_W-1:0] blkb_next;
+  wire [HOFF_W-1:0] blkb_end;
+  wire blkb_taken;
+  wire [XFER_W-1:0] blkb_kind;
+  wire [PCNT_W-1:0] blkb_count;
+  wire [PAIRS_W-1:0] blkb_bits;
+  wire [XRECS*XREC_W-1:0] blkb_xrec;
+  wire [`LFE_META_W-1:0] blkb_meta;
+  wire [VA_W-1:0] blkb_fall;
+  wire [1:0] blkb_ras_op;
+  wire [`LFE_RAS_PCNT_W-1:0] blkb_pcnt;
+  wire [`LFE_RAS_PUSHES*VA_W-1:0] blkb_push;
+  wire [VA_W-1:0] blkb_ptop;
+  wire blkb_differs;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the micro-BTB keeps B's whole pairs
+  wire [3:0] blkb_exit_end;
+  wire [HBITS_W-1:0] blkb_exit_bits;
+  wire [PCNT_W-1:0] blkb_pre_count;
+  wire [PAIRS_W-1:0] blkb_pre_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lfe_npc_p1 #(
+      .XFERS(XFERS)
+  ) u_p1b (
+      .start        (p1b_start_reg),
+      .win_next     ({WIN_W{1'b0}}),
+      .suppress     (1'b0),
+      .ras_top      (p1b_ras_top_reg),
+      .p0_hit       (1'b1),
+      .p0_trace     (1'b1),
+      .p0_end       (p1b_p0_end_reg),
+      .p0_taken     (p1b_p0_taken_reg),
+      .p0_kind      (p1b_p0_kind_reg),
+      .p0_next      (p1b_p0_next_reg),
+      .p0_fall      (p1b_p0_fall_reg),
+      .p0_count     (p1b_p0_count_reg),
+      .p0_bits      (p1b_p0_bits_reg),
+      .btb_hit      (1'b0),
+      .btb_valid    ({XFERS{1'b0}}),
+      .btb_end      ({XFERS * HOFF_W{1'b0}}),
+      .btb_kind     ({XFERS * XFER_W{1'b0}}),
+      .btb_target_ok({XFERS{1'b0}}),
+      .btb_target   ({XFERS * VA_W{1'b0}}),
+      .btb_meta     ({`LFE_BTB_META_W{1'b0}}),
+      .tage_pred    (tage_p1b_pred),
+      .tage_meta    (tage_p1b_meta),
+      .itt_hit      (itt_p1b_hit),
+      .itt_target   (itt_p1b_target),
+      .itt_meta     (itt_p1b_meta),
+      .tc_hit       (tc_p1b_hit),
+      .tc_len       (tc_p1b_len),
+      .tc_xrec      (tc_p1b_xrec),
+      .tc_xret      (tc_p1b_xret),
+      .tc_exit_kind (tc_p1b_exit_kind),
+      .tc_exit_taken(tc_p1b_exit_taken),
+      .tc_exit_next (tc_p1b_exit_next),
+      .tc_exit_fall (tc_p1b_exit_fall),
+      .tc_exit_end  (tc_p1b_exit_end),
+      .blk_trace    (blkb_trace),
+      .blk_next     (blkb_next),
+      .blk_end      (blkb_end),
+      .blk_taken    (blkb_taken),
+      .blk_kind     (blkb_kind),
+      .blk_count    (blkb_count),
+      .blk_bits     (blkb_bits),
+      .blk_xrec     (blkb_xrec),
+      .blk_meta     (blkb_meta),
+      .blk_fall     (blkb_fall),
+      .blk_ras_op   (blkb_ras_op),
+      .blk_pcnt     (blkb_pcnt),
+      .blk_push     (blkb_push),
+      .blk_ptop     (blkb_ptop),
+      .exit_end     (blkb_exit_end),
+      .exit_bits    (blkb_exit_bits),
+      .pre_count    (blkb_pre_count),
+      .pre_bits     (blkb_pre_bits),
+      .differs      (blkb_differs)
+  );
+
   // PIPELINE CONTROL
   // A block moves from P0 to P1 whether or not the units can take the next lookup, so that
   // a training write never delays the block in P0. A lookup that a unit refuses is issued
   // again from pc_reg, and the block behind it waits in P0 until its arrays are read. An
   // override squashes the block in P0, and the FTQ write of the overriding block can go in
   // the same cycle, so the override costs one bubble.
+  //
+  // A pair moves A into P1 and B into its read stage, and goes out only when the units take
+  // both lookups. Otherwise A advances alone and B waits in P0 as a first block. B enters P1B
+  // when A is written, so B is written after A and before the block behind it. P1B is older
+  // than P1, so its override or cut wins and squashes P1, the read stage and P0.
+  //
+  // The return stack checks B exactly two cycles after the pair's advance. When A could not
+  // be written in B's read cycle, B is cut in that check cycle instead, behind A in P1, and P0
+  // starts again at B. This costs cycles only while the FTQ is full.
   wire lk_ready_all = btb_lk_ready && tage_lk_ready && itt_lk_ready && tc_lk_ready;
-  wire p1_pending = p1_valid_reg && !p1_done_reg && (blk_differs || ras_p1_differs);
-  wire override = !rep_valid && p1_pending;
 
-  assign ftq_wr_valid = p1_valid_reg;
-  wire ftq_fire = ftq_wr_valid && ftq_wr_ready;
-  wire adv_ready = p0_valid_reg && p0_read_reg && (!p1_valid_reg || ftq_fire);
-  wire adv = !rep_valid && !p1_pending && adv_ready;
-  wire reissue = !rep_valid && !p1_pending && p0_valid_reg && !p0_read_reg;
+  wire p1b_miss = !tc_p1b_hit;
+  wire p1b_pending = p1b_valid_reg && !p1b_done_reg && (p1b_miss || blkb_differs || ras_p1b_differs);
+  wire p1b_ovr = !rep_valid && p1b_pending;
+  wire p1b_cut = p1b_ovr && p1b_miss;
+  wire p1b_fix = p1b_ovr && !p1b_miss;
+  wire late_cut = !rep_valid && br_valid_reg && br_late_reg;
+  wire b_ovr = p1b_ovr || late_cut;
 
-  wire lk_want = override || adv || reissue;
+  // A pair's A that turns out not to be a trace block, or to touch the return stack, is
+  // overridden even when its next PC holds, so that its entry is written back without B.
+  wire p1_unpaired = p1_pair_reg && !(blk_trace && (blk_pcnt == {`LFE_RAS_PCNT_W{1'b0}}) &&
+                                      (ras_action(
+      blk_kind
+  ) == RAS_NONE));
+  wire p1_pending = p1_valid_reg && !p1_done_reg && (blk_differs || ras_p1_differs || p1_unpaired);
+  wire override = !rep_valid && !p1b_pending && !late_cut && p1_pending;
+
+  // FTQ writes: B on the first port and the P1 block behind it on the second.
+  wire p1b_write = p1b_valid_reg && !p1b_miss;
+  wire p1_write = p1_valid_reg && !p1b_pending;
+  assign ftq_wr_valid  = p1b_write || p1_write;
+  assign ftq_wr2_valid = p1b_write && p1_write;
+  wire p1b_fire = p1b_write && ftq_wr_ready;
+  wire p1_fire = p1_write && (p1b_write ? ftq_wr2_ready : ftq_wr_ready);
+
+  wire adv_ready = p0_valid_reg && p0_read_reg && (!p1_valid_reg || p1_fire);
+  wire adv = !rep_valid && !p1_pending && !b_ovr && adv_ready;
+  wire reissue = !rep_valid && !p1_pending && !b_ovr && p0_valid_reg && !p0_read_reg;
+  wire advb = !rep_valid && br_valid_reg && !br_late_reg && p1_fire && !p1_pending;
+
+  wire lk_want = b_ovr || override || adv || reissue;
   wire lk_valid = rep_valid || (lk_want && lk_ready_all);
   wire lk_prio = rep_valid;
+  wire pair_go = adv && pair_want && lk_ready_all;
+  wire lkb_valid = pair_go;
+  wire [VA_W-1:0] lkb_pc = hit_next;
+  wire [VA_W-1:0] p1b_restart = late_cut ? br_start_reg : (p1b_miss ? p1b_start_reg : blkb_next);
+  wire [VA_W-1:0] p0_issue = pair_want ? hit_b_next : p0_next;
+  wire [VA_W-1:0] p0_landing = pair_go ? hit_b_next : p0_next;
   wire [VA_W-1:0] lk_pc = rep_valid ? rep_target :
-                          (p1_pending ? blk_next : (p0_read_reg ? p0_next : pc_reg));
+                          (b_ovr ? p1b_restart :
+                          (p1_pending ? blk_next : (p0_read_reg ? p0_issue : pc_reg)));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -343,25 +583,52 @@ module lfe_npc (
       p0_suppress_reg <= 1'b0;
       p1_valid_reg    <= 1'b0;
       p1_done_reg     <= 1'b0;
+      br_valid_reg    <= 1'b0;
+      br_late_reg     <= 1'b0;
+      p1b_valid_reg   <= 1'b0;
+      p1b_done_reg    <= 1'b0;
     end else if (rep_valid) begin
       p0_valid_reg    <= 1'b1;
       p0_read_reg     <= 1'b1;
       pc_reg          <= rep_target;
       p0_suppress_reg <= rep_tc_suppress;
       p1_valid_reg    <= 1'b0;
+      br_valid_reg    <= 1'b0;
+      p1b_valid_reg   <= 1'b0;
     end else begin
       if (lk_want) p0_read_reg <= lk_ready_all;
-      if (override || adv) begin
-        pc_reg          <= lk_pc;
+      if (b_ovr) begin
+        pc_reg          <= p1b_restart;
         p0_suppress_reg <= 1'b0;
       end
-      if (adv) begin
+      if (override || adv) begin
+        pc_reg          <= override ? blk_next : p0_landing;
+        p0_suppress_reg <= 1'b0;
+      end
+
+      if (p1b_ovr) begin
+        p1_valid_reg <= 1'b0;
+      end else if (adv) begin
         p1_valid_reg <= 1'b1;
         p1_done_reg  <= 1'b0;
-      end else if (ftq_fire) begin
+      end else if (p1_fire) begin
         p1_valid_reg <= 1'b0;
       end else if (override) begin
         p1_done_reg <= 1'b1;
+      end
+
+      if (b_ovr || override) br_valid_reg <= 1'b0;
+      else if (pair_go) br_valid_reg <= 1'b1;
+      else if (advb) br_valid_reg <= 1'b0;
+      br_late_reg <= br_valid_reg && !advb && !pair_go;
+
+      if (advb) begin
+        p1b_valid_reg <= 1'b1;
+        p1b_done_reg  <= 1'b0;
+      end else if (p1b_cut || p1b_fire) begin
+        p1b_valid_reg <= 1'b0;
+      end else if (p1b_fix) begin
+        p1b_done_reg <= 1'b1;
       end
     end
   end
@@ -387,52 +654,132 @@ module lfe_npc (
       p1_p0_fall_reg  <= p0_fall;
       p1_p0_count_reg <= p0_count;
       p1_p0_bits_reg  <= p0_bits;
+      p1_pair_reg     <= pair_go;
     end
   end
 
-  // FTQ ENTRY
-  assign ftq_wr_blk[`LFE_BLK_START_LSB+:VA_W] = p1_start_reg;
-  assign ftq_wr_blk[`LFE_BLK_NEXT_LSB+:VA_W] = blk_next;
-  assign ftq_wr_blk[`LFE_BLK_END_LSB+:HOFF_W] = blk_end;
-  assign ftq_wr_blk[`LFE_BLK_TAKEN_BIT] = blk_taken;
-  assign ftq_wr_blk[`LFE_BLK_KIND_LSB+:XFER_W] = blk_kind;
-  assign ftq_wr_blk[`LFE_BLK_HPTR_LSB+:HPTR_W] = p1_hptr_reg;
-  assign ftq_wr_blk[`LFE_BLK_HBITS_LSB+:PAIRS_W] = blk_bits;
-  assign ftq_wr_blk[`LFE_BLK_HCNT_LSB+:PCNT_W] = blk_count;
-  assign ftq_wr_blk[`LFE_BLK_FOLD_LSB+:FOLD_W] = p1_fold_reg;
-  assign ftq_wr_blk[`LFE_BLK_RAS_LSB+:CKPT_W] = p1_ras_ckpt_reg;
-  assign ftq_wr_blk[`LFE_BLK_UHIT_BIT] = p1_uhit_reg;
-  assign ftq_wr_blk[`LFE_BLK_UIDX_LSB+:UIDX_W] = p1_uidx_reg;
-  assign ftq_wr_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W] = blk_xrec;
-  assign ftq_wr_blk[`LFE_BLK_META_LSB+:`LFE_META_W] = blk_meta;
-  assign ftq_wr_blk[`LFE_BLK_TRACE_BIT] = blk_trace;
-  assign ftq_wr_blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W] = blk_trace ? tc_set : {`LFE_TC_SET_W{1'b0}};
-  assign ftq_wr_blk[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W] = blk_trace ? tc_way : {`LFE_TC_WAY_W{1'b0}};
-  assign ftq_wr_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W] = blk_trace ? tc_len : {`LFE_TC_LEN_W{1'b0}};
-  assign ftq_wr_blk[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W] =
+  // SECOND BLOCK REGISTERS
+  // B's snapshot is the state after A, and its return-stack state is A's, because A has no
+  // action.
+  always @(posedge clk) begin
+    if (pair_go) begin
+      br_start_reg    <= p0_next;
+      br_astart_reg   <= pc_reg;
+      br_aidx_reg     <= hit_idx;
+      br_acount_reg   <= p0_count;
+      br_hptr_reg     <= ghist_ptr_reg + {{(HPTR_W - PCNT_W - 1) {1'b0}}, p0_count, 1'b0};
+      br_fold_reg     <= fold_first;
+      br_ras_ckpt_reg <= ras_ckpt;
+      br_ras_top_reg  <= ras_top;
+      br_p0_end_reg   <= hit_b_end;
+      br_p0_taken_reg <= hit_b_taken;
+      br_p0_kind_reg  <= hit_b_kind;
+      br_p0_next_reg  <= hit_b_next;
+      br_p0_fall_reg  <= b_fall;
+      br_p0_count_reg <= hit_b_count;
+      br_p0_bits_reg  <= hit_b_bits;
+    end
+    if (advb) begin
+      p1b_start_reg    <= br_start_reg;
+      p1b_astart_reg   <= br_astart_reg;
+      p1b_aidx_reg     <= br_aidx_reg;
+      p1b_acount_reg   <= br_acount_reg;
+      p1b_hptr_reg     <= br_hptr_reg;
+      p1b_fold_reg     <= br_fold_reg;
+      p1b_ras_ckpt_reg <= br_ras_ckpt_reg;
+      p1b_ras_top_reg  <= br_ras_top_reg;
+      p1b_p0_end_reg   <= br_p0_end_reg;
+      p1b_p0_taken_reg <= br_p0_taken_reg;
+      p1b_p0_kind_reg  <= br_p0_kind_reg;
+      p1b_p0_next_reg  <= br_p0_next_reg;
+      p1b_p0_fall_reg  <= br_p0_fall_reg;
+      p1b_p0_count_reg <= br_p0_count_reg;
+      p1b_p0_bits_reg  <= br_p0_bits_reg;
+    end
+  end
+
+  // FTQ ENTRIES
+  wire [`LFE_BLK_W-1:0] p1_entry;
+  wire [`LFE_BLK_W-1:0] p1b_entry;
+
+  assign p1_entry[`LFE_BLK_START_LSB+:VA_W] = p1_start_reg;
+  assign p1_entry[`LFE_BLK_NEXT_LSB+:VA_W] = blk_next;
+  assign p1_entry[`LFE_BLK_END_LSB+:HOFF_W] = blk_end;
+  assign p1_entry[`LFE_BLK_TAKEN_BIT] = blk_taken;
+  assign p1_entry[`LFE_BLK_KIND_LSB+:XFER_W] = blk_kind;
+  assign p1_entry[`LFE_BLK_HPTR_LSB+:HPTR_W] = p1_hptr_reg;
+  assign p1_entry[`LFE_BLK_HBITS_LSB+:PAIRS_W] = blk_bits;
+  assign p1_entry[`LFE_BLK_HCNT_LSB+:PCNT_W] = blk_count;
+  assign p1_entry[`LFE_BLK_FOLD_LSB+:FOLD_W] = p1_fold_reg;
+  assign p1_entry[`LFE_BLK_RAS_LSB+:CKPT_W] = p1_ras_ckpt_reg;
+  assign p1_entry[`LFE_BLK_UHIT_BIT] = p1_uhit_reg;
+  assign p1_entry[`LFE_BLK_UIDX_LSB+:UIDX_W] = p1_uidx_reg;
+  assign p1_entry[`LFE_BLK_XREC_LSB+:XRECS*XREC_W] = blk_xrec;
+  assign p1_entry[`LFE_BLK_META_LSB+:`LFE_META_W] = blk_meta;
+  assign p1_entry[`LFE_BLK_TRACE_BIT] = blk_trace;
+  assign p1_entry[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W] = blk_trace ? tc_set : {`LFE_TC_SET_W{1'b0}};
+  assign p1_entry[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W] = blk_trace ? tc_way : {`LFE_TC_WAY_W{1'b0}};
+  assign p1_entry[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W] = blk_trace ? tc_len : {`LFE_TC_LEN_W{1'b0}};
+  assign p1_entry[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W] =
       blk_trace ? tc_path : {`LFE_TC_PATH_W{1'b0}};
-  assign ftq_wr_blk[`LFE_BLK_TPARTIAL_BIT] = blk_trace && tc_partial;
-  assign ftq_wr_blk[`LFE_BLK_TMARK_BIT] = 1'b0;
-  assign ftq_wr_fall = blk_fall;
+  assign p1_entry[`LFE_BLK_TPARTIAL_BIT] = blk_trace && tc_partial;
+  assign p1_entry[`LFE_BLK_TMARK_BIT] = 1'b0;
+
+  // B is written only on a trace hit, and has no micro-BTB entry of its own.
+  assign p1b_entry[`LFE_BLK_START_LSB+:VA_W] = p1b_start_reg;
+  assign p1b_entry[`LFE_BLK_NEXT_LSB+:VA_W] = blkb_next;
+  assign p1b_entry[`LFE_BLK_END_LSB+:HOFF_W] = blkb_end;
+  assign p1b_entry[`LFE_BLK_TAKEN_BIT] = blkb_taken;
+  assign p1b_entry[`LFE_BLK_KIND_LSB+:XFER_W] = blkb_kind;
+  assign p1b_entry[`LFE_BLK_HPTR_LSB+:HPTR_W] = p1b_hptr_reg;
+  assign p1b_entry[`LFE_BLK_HBITS_LSB+:PAIRS_W] = blkb_bits;
+  assign p1b_entry[`LFE_BLK_HCNT_LSB+:PCNT_W] = blkb_count;
+  assign p1b_entry[`LFE_BLK_FOLD_LSB+:FOLD_W] = p1b_fold_reg;
+  assign p1b_entry[`LFE_BLK_RAS_LSB+:CKPT_W] = p1b_ras_ckpt_reg;
+  assign p1b_entry[`LFE_BLK_UHIT_BIT] = 1'b0;
+  assign p1b_entry[`LFE_BLK_UIDX_LSB+:UIDX_W] = {UIDX_W{1'b0}};
+  assign p1b_entry[`LFE_BLK_XREC_LSB+:XRECS*XREC_W] = blkb_xrec;
+  assign p1b_entry[`LFE_BLK_META_LSB+:`LFE_META_W] = blkb_meta;
+  assign p1b_entry[`LFE_BLK_TRACE_BIT] = blkb_trace;
+  assign p1b_entry[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W] = tc_p1b_set;
+  assign p1b_entry[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W] = tc_p1b_way;
+  assign p1b_entry[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W] = tc_p1b_len;
+  assign p1b_entry[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W] = tc_p1b_path;
+  assign p1b_entry[`LFE_BLK_TPARTIAL_BIT] = tc_p1b_partial;
+  assign p1b_entry[`LFE_BLK_TMARK_BIT] = 1'b0;
+
+  assign ftq_wr_blk = p1b_write ? p1b_entry : p1_entry;
+  assign ftq_wr_fall = p1b_write ? blkb_fall : blk_fall;
+  assign ftq_wr2_blk = p1_entry;
+  assign ftq_wr2_fall = blk_fall;
 
   // HISTORY UPDATE
   // One update per cycle: a repair restores a snapshot and reapplies the pairs up to the
-  // redirect point, an override restores the P1 block's start and applies its final pairs,
-  // and an advance applies the P0 prediction to the current state. A repair that names no
-  // entry takes the oldest uncommitted block's snapshot, from the FTQ or from P1, or keeps
-  // the current state when no block is in flight. The override's folds are formed apart
-  // from the other two and picked last, because its pairs come out of P1 late.
+  // redirect point, an override restores the P1 or P1B block's start and applies its final
+  // pairs, and an advance applies the P0 prediction, both blocks' pairs for a pair, to the
+  // current state. A repair that names no entry takes the oldest uncommitted block's
+  // snapshot, from the FTQ, P1B or P1, or keeps the current state when no block is in flight.
+  // The overrides' folds are formed apart from the other two and picked last, because their
+  // pairs come out of P1 and P1B late. A cut restores B's start with no pairs.
   reg [HPTR_W-1:0] early_ptr;
   reg [FOLD_W-1:0] early_fold;
   reg [PCNT_W-1:0] early_count;
   reg [PAIRS_W-1:0] early_bits;
   wire early_valid = rep_valid || adv_ready;
+  wire b_empty = late_cut || p1b_miss;
+  wire [PCNT_W-1:0] ovrb_count = b_empty ? {PCNT_W{1'b0}} : blkb_count;
+  wire [PAIRS_W-1:0] ovrb_bits = b_empty ? {PAIRS_W{1'b0}} : blkb_bits;
+  wire [HPTR_W-1:0] ovrb_hptr = late_cut ? br_hptr_reg : p1b_hptr_reg;
+  wire [FOLD_W-1:0] ovrb_fold = late_cut ? br_fold_reg : p1b_fold_reg;
 
   always @* begin
     if (rep_valid) begin
       if (rep_snap_valid) begin
         early_ptr  = rep_hist_ptr;
         early_fold = rep_blk[`LFE_BLK_FOLD_LSB+:FOLD_W];
+      end else if (p1b_valid_reg) begin
+        early_ptr  = p1b_hptr_reg;
+        early_fold = p1b_fold_reg;
       end else if (p1_valid_reg) begin
         early_ptr  = p1_hptr_reg;
         early_fold = p1_fold_reg;
@@ -451,22 +798,33 @@ module lfe_npc (
   end
 
   lfe_hist u_hist (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .ring     (ghist_ring_reg),
-      .upd_valid(early_valid),
-      .base_ptr (early_ptr),
-      .base_fold(early_fold),
-      .upd_count(early_count),
-      .upd_bits (early_bits),
-      .ovr_load (adv),
-      .ovr_start(ghist_ptr_reg),
-      .ovr_valid(override),
-      .ovr_fold (p1_fold_reg),
-      .ovr_count(blk_count),
-      .ovr_bits (blk_bits),
-      .fold     (fold_now),
-      .fold_next(fold_next)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ring      (ghist_ring_reg),
+      .upd_valid (early_valid),
+      .base_ptr  (early_ptr),
+      .base_fold (early_fold),
+      .upd_count (early_count),
+      .upd_bits  (early_bits),
+      .pair_look (pair_want && !rep_valid),
+      .pair_valid(pair_go),
+      .pair_count(pair_count),
+      .pair_bits (pair_bits),
+      .ovr_load  (adv),
+      .ovr_start (ghist_ptr_reg),
+      .ovr_valid (override),
+      .ovr_fold  (p1_fold_reg),
+      .ovr_count (blk_count),
+      .ovr_bits  (blk_bits),
+      .ovrb_load (advb),
+      .ovrb_start(br_hptr_reg),
+      .ovrb_valid(b_ovr),
+      .ovrb_fold (ovrb_fold),
+      .ovrb_count(ovrb_count),
+      .ovrb_bits (ovrb_bits),
+      .fold      (fold_now),
+      .fold_first(fold_first),
+      .fold_next (fold_next)
   );
 
   // The ring length is a power of two, so the pointer wraps by itself. Every position matches
@@ -485,9 +843,13 @@ module lfe_npc (
   endfunction
 
   wire early_write = rep_valid || adv;
+  wire [PCNT_W-1:0] write_count = pair_go ? pair_count : early_count;
+  wire [PAIRS_W-1:0] write_bits = pair_go ? pair_bits : early_bits;
+  wire [HPTR_W-1:0] ovrb_span = {{(HPTR_W - PCNT_W - 1) {1'b0}}, ovrb_count, 1'b0};
   wire [HPTR_W-1:0] ovr_span = {{(HPTR_W - PCNT_W - 1) {1'b0}}, blk_count, 1'b0};
-  wire [HPTR_W-1:0] early_span = {{(HPTR_W - PCNT_W - 1) {1'b0}}, early_count, 1'b0};
+  wire [HPTR_W-1:0] early_span = {{(HPTR_W - PCNT_W - 1) {1'b0}}, write_count, 1'b0};
   integer position;
+  reg [HPTR_W-1:0] ovrb_offset;
   reg [HPTR_W-1:0] ovr_offset;
   reg [HPTR_W-1:0] early_offset;
   reg [HIST_LEN-1:0] ring_next;
@@ -495,12 +857,15 @@ module lfe_npc (
   always @* begin
     ring_next = ghist_ring_reg;
     for (position = 0; position < HIST_LEN; position = position + 1) begin
+      ovrb_offset  = position[HPTR_W-1:0] - ovrb_hptr;
       ovr_offset   = position[HPTR_W-1:0] - p1_hptr_reg;
       early_offset = position[HPTR_W-1:0] - early_ptr;
-      if (override) begin
+      if (b_ovr) begin
+        if (ovrb_offset < ovrb_span) ring_next[position] = pair_bit(ovrb_bits, ovrb_offset);
+      end else if (override) begin
         if (ovr_offset < ovr_span) ring_next[position] = pair_bit(blk_bits, ovr_offset);
       end else if (early_write) begin
-        if (early_offset < early_span) ring_next[position] = pair_bit(early_bits, early_offset);
+        if (early_offset < early_span) ring_next[position] = pair_bit(write_bits, early_offset);
       end
     end
   end
@@ -511,7 +876,8 @@ module lfe_npc (
       ghist_ptr_reg  <= {HPTR_W{1'b0}};
     end else begin
       ghist_ring_reg <= ring_next;
-      if (override) ghist_ptr_reg <= p1_hptr_reg + ovr_span;
+      if (b_ovr) ghist_ptr_reg <= ovrb_hptr + ovrb_span;
+      else if (override) ghist_ptr_reg <= p1_hptr_reg + ovr_span;
       else if (early_write) ghist_ptr_reg <= early_ptr + early_span;
     end
   end
@@ -519,7 +885,8 @@ module lfe_npc (
   // RETURN STACK
   // A repair that names no entry only restores the oldest uncommitted state, like the history.
   wire [CKPT_W-1:0] rep_ckpt = rep_snap_valid ? rep_blk[`LFE_BLK_RAS_LSB+:CKPT_W] :
-                               (p1_valid_reg ? p1_ras_ckpt_reg : ras_ckpt);
+                               (p1b_valid_reg ? p1b_ras_ckpt_reg :
+                               (p1_valid_reg ? p1_ras_ckpt_reg : ras_ckpt));
 
   wire [`LFE_RAS_PCNT_W-1:0] rep_acts_pcnt;
   wire [1:0] rep_acts_op;
@@ -574,10 +941,11 @@ module lfe_npc (
       .top_depth   (ras_depth),
       .ckpt        (ras_ckpt),
       .adv_valid   (adv),
-      .adv_pcnt    (p0_pcnt),
-      .adv_ptop    (hit_ptop),
-      .adv_op      (p0_ras_op),
-      .adv_addr    (p0_fall),
+      .adv_pair    (pair_go),
+      .adv_pcnt    (pair_go ? hit_b_pcnt : p0_pcnt),
+      .adv_ptop    (pair_go ? hit_b_ptop : hit_ptop),
+      .adv_op      (pair_go ? b_ras_op : p0_ras_op),
+      .adv_addr    (pair_go ? b_fall : p0_fall),
       .p1_pcnt     (blk_pcnt),
       .p1_push     (blk_push),
       .p1_op       (blk_ras_op),
@@ -585,6 +953,13 @@ module lfe_npc (
       .p1_ptop     (blk_ptop),
       .p1_differs  (ras_p1_differs),
       .ovr_valid   (override),
+      .p1b_pcnt    (b_empty ? {`LFE_RAS_PCNT_W{1'b0}} : blkb_pcnt),
+      .p1b_push    (blkb_push),
+      .p1b_op      (b_empty ? RAS_NONE : blkb_ras_op),
+      .p1b_addr    (blkb_fall),
+      .p1b_ptop    (blkb_ptop),
+      .p1b_differs (ras_p1b_differs),
+      .p1b_ovr_valid(b_ovr),
       .rep_valid   (rep_valid),
       .rep_ckpt    (rep_ckpt),
       .rep_pcnt    (rep_none ? {`LFE_RAS_PCNT_W{1'b0}} : rep_acts_pcnt),
@@ -593,6 +968,49 @@ module lfe_npc (
       .rep_addr    (rep_ras_addr),
       .commit_valid(trn_valid && trn_pushes)
   );
+
+  // PAIR LEARNING
+  // The last block written from P1 is remembered while it can start a pair: a trace block
+  // issued alone, with a micro-BTB entry and no return-stack action. The next block written
+  // from P1 then becomes its B when it is a trace block that does not exit by a return and
+  // the two fit one history update. A write of B from P1B ends the chance.
+  reg last_ok_reg;
+  reg [UIDX_W-1:0] last_idx_reg;
+  reg [VA_W-1:0] last_start_reg;
+  reg [PCNT_W-1:0] last_count_reg;
+
+  wire p1_no_ras = (blk_pcnt == {`LFE_RAS_PCNT_W{1'b0}}) && (ras_action(blk_kind) == RAS_NONE);
+  wire p1_can_start = !p1_pair_reg && p1_uhit_reg && blk_trace && p1_no_ras;
+  wire [PCNT_W:0] learn_total = {1'b0, last_count_reg} + {1'b0, blk_count};
+  wire learn = p1_fire && !p1b_write && last_ok_reg && blk_trace && !is_return(
+      blk_kind
+  ) && (learn_total <= PAIR_BITS_MAX);
+
+  always @(posedge clk) begin
+    if (!rst_n || rep_valid) begin
+      last_ok_reg <= 1'b0;
+    end else if (p1_fire) begin
+      last_ok_reg <= p1_can_start;
+    end else if (p1b_fire) begin
+      last_ok_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p1_fire) begin
+      last_idx_reg   <= p1_uidx_reg;
+      last_start_reg <= p1_start_reg;
+      last_count_reg <= blk_count;
+    end
+  end
+
+  // A P1B override writes the corrected B into A's entry when it still fits a pair, and cuts
+  // the pair otherwise.
+  wire [PCNT_W:0] fix_total = {1'b0, p1b_acount_reg} + {1'b0, blkb_count};
+  wire fix_fits = !is_return(blkb_kind) && (fix_total <= PAIR_BITS_MAX);
+  wire fix_write = p1b_fix && fix_fits;
+  wire pair_write = fix_write || learn;
+  wire pair_cut = p1b_cut || (p1b_fix && !fix_fits);
 
   // MICRO-BTB
   // P1 writes the block it overrides with, and a repair trains the corrected window block.
@@ -615,6 +1033,16 @@ module lfe_npc (
       .hit_pcnt     (hit_pcnt),
       .hit_ptop     (hit_ptop),
       .hit_idx      (hit_idx),
+      .hit_pair     (hit_pair),
+      .hit_b_end    (hit_b_end),
+      .hit_b_kind   (hit_b_kind),
+      .hit_b_taken  (hit_b_taken),
+      .hit_b_next   (hit_b_next),
+      .hit_b_fall   (hit_b_fall),
+      .hit_b_count  (hit_b_count),
+      .hit_b_bits   (hit_b_bits),
+      .hit_b_pcnt   (hit_b_pcnt),
+      .hit_b_ptop   (hit_b_ptop),
       .train_valid  (rep_valid && rep_train),
       .train_blk    (rep_blk),
       .train_en     (train_en),
@@ -634,7 +1062,21 @@ module lfe_npc (
       .pre_count    (blk_pre_count),
       .pre_bits     (blk_pre_bits),
       .blk_pcnt     (blk_pcnt),
-      .blk_ptop     (blk_ptop)
+      .blk_ptop     (blk_ptop),
+      .pair_write   (pair_write),
+      .pair_idx     (fix_write ? p1b_aidx_reg : last_idx_reg),
+      .pair_start   (fix_write ? p1b_astart_reg : last_start_reg),
+      .pair_end     (fix_write ? blkb_end : blk_end),
+      .pair_kind    (fix_write ? blkb_kind : blk_kind),
+      .pair_taken   (fix_write ? blkb_taken : blk_taken),
+      .pair_next    (fix_write ? blkb_next : blk_next),
+      .pair_fall    (fix_write ? blkb_fall : blk_fall),
+      .pair_count   (fix_write ? blkb_count : blk_count),
+      .pair_bits    (fix_write ? blkb_bits : blk_bits),
+      .pair_pcnt    (fix_write ? blkb_pcnt : blk_pcnt),
+      .pair_ptop    (fix_write ? blkb_ptop : blk_ptop),
+      .cut_valid    (pair_cut),
+      .cut_idx      (p1b_aidx_reg)
   );
 
   // TRAINING FAN-OUT
@@ -669,6 +1111,12 @@ module lfe_npc (
       .adv           (adv),
       .p1_pred       (tage_pred),
       .p1_meta       (tage_meta),
+      .lkb_valid     (lkb_valid),
+      .lkb_pc        (lkb_pc),
+      .lkb_fold      (fold_first),
+      .advb          (advb),
+      .p1b_pred      (tage_p1b_pred),
+      .p1b_meta      (tage_p1b_meta),
       .trn_valid     (trn_valid),
       .trn_pc        (trn_blk[`LFE_BLK_START_LSB+:VA_W]),
       .trn_fold      (trn_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
@@ -690,10 +1138,18 @@ module lfe_npc (
       .lk_ready  (itt_lk_ready),
       .adv       (adv),
       .flush     (rep_valid),
-      .p1_kill   (override),
+      .p1_kill   (override || b_ovr),
       .p1_hit    (itt_hit),
       .p1_target (itt_target),
       .p1_meta   (itt_meta),
+      .lkb_valid (lkb_valid),
+      .lkb_pc    (lkb_pc),
+      .lkb_fold  (fold_first),
+      .advb      (advb),
+      .p1b_kill  (override || b_ovr),
+      .p1b_hit   (itt_p1b_hit),
+      .p1b_target(itt_p1b_target),
+      .p1b_meta  (itt_p1b_meta),
       .trn_valid (itt_trn_valid),
       .trn_pc    (trn_blk[`LFE_BLK_START_LSB+:VA_W]),
       .trn_fold  (trn_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
@@ -720,7 +1176,7 @@ module lfe_npc (
       .lk_ready         (btb_lk_ready),
       .adv              (adv),
       .flush            (rep_valid),
-      .p1_kill          (override),
+      .p1_kill          (override || b_ovr),
       .p1_hit           (btb_hit),
       .p1_xfer_valid    (btb_valid),
       .p1_xfer_end      (btb_end),
@@ -741,7 +1197,15 @@ module lfe_npc (
   assign tc_lk_pc = lk_pc;
   assign tc_adv = adv;
   assign tc_pred = tage_pred;
+  assign tc_lkb_valid = lkb_valid;
+  assign tc_lkb_pc = lkb_pc;
+  assign tc_advb = advb;
+  assign tc_p1b_pred = tage_p1b_pred;
 
+  // EVENTS
   assign override_event = override;
+  assign pair_event = p1b_fire;
+  assign p1b_override_event = p1b_ovr;
+  assign lk_conflict_event = lk_want && !lk_ready_all;
 
 endmodule

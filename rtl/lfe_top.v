@@ -278,6 +278,7 @@ module lfe_top (
   lfe_npc u_npc (
       .clk            (clk),
       .rst_n          (rst_n),
+      .pair_disable   (pair_disable),
       .rep_valid      (rep_valid),
       .rep_none       (rep_none),
       .rep_snap_valid (rep_snap_valid),
@@ -294,6 +295,10 @@ module lfe_top (
       .ftq_wr_ready   (ftq_wr_ready),
       .ftq_wr_blk     (ftq_wr_blk),
       .ftq_wr_fall    (ftq_wr_fall),
+      .ftq_wr2_valid  (ftq_wr2_valid),
+      .ftq_wr2_ready  (ftq_wr2_ready),
+      .ftq_wr2_blk    (ftq_wr2_blk),
+      .ftq_wr2_fall   (ftq_wr2_fall),
       .trn_valid      (trn_valid),
       .trn_blk        (trn_blk),
       .trn_fall       (trn_fall),
@@ -316,7 +321,27 @@ module lfe_top (
       .tc_exit_next   (tc_exit_next),
       .tc_exit_fall   (tc_exit_fall),
       .tc_exit_end    (tc_exit_end),
-      .override_event (override_event)
+      .tc_lkb_valid   (tc_lkb_valid),
+      .tc_lkb_pc      (tc_lkb_pc),
+      .tc_advb        (tc_advb),
+      .tc_p1b_pred    (tc_p1b_pred),
+      .tc_p1b_hit     (tc_p1b_hit),
+      .tc_p1b_partial (tc_p1b_partial),
+      .tc_p1b_way     (tc_p1b_way),
+      .tc_p1b_set     (tc_p1b_set),
+      .tc_p1b_len     (tc_p1b_len),
+      .tc_p1b_path    (tc_p1b_path),
+      .tc_p1b_xrec    (tc_p1b_xrec),
+      .tc_p1b_xret    (tc_p1b_xret),
+      .tc_p1b_exit_kind (tc_p1b_exit_kind),
+      .tc_p1b_exit_taken(tc_p1b_exit_taken),
+      .tc_p1b_exit_next (tc_p1b_exit_next),
+      .tc_p1b_exit_fall (tc_p1b_exit_fall),
+      .tc_p1b_exit_end  (tc_p1b_exit_end),
+      .override_event (override_event),
+      .pair_event     (pair_event),
+      .p1b_override_event(p1b_override_event),
+      .lk_conflict_event(lk_conflict_event)
   );
 
   lfe_ftq u_ftq (

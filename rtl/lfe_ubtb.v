@@ -23,6 +23,18 @@ module lfe_ubtb (
     output reg  [        `LFE_VA_W-1:0] hit_ptop,
     output reg  [  `LFE_UBTB_IDX_W-1:0] hit_idx,
 
+    // second block of a pair hit
+    output reg                        hit_pair,
+    output reg [     `LFE_HOFF_W-1:0] hit_b_end,
+    output reg [     `LFE_XFER_W-1:0] hit_b_kind,
+    output reg                        hit_b_taken,
+    output reg [       `LFE_VA_W-1:0] hit_b_next,
+    output reg [       `LFE_VA_W-1:1] hit_b_fall,
+    output reg [ `LFE_BLK_HCNT_W-1:0] hit_b_count,
+    output reg [`LFE_BLK_HBITS_W-1:0] hit_b_bits,
+    output reg [ `LFE_RAS_PCNT_W-1:0] hit_b_pcnt,
+    output reg [       `LFE_VA_W-1:0] hit_b_ptop,
+
     // repair training
     input  wire                         train_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -53,8 +65,29 @@ module lfe_ubtb (
     input wire [ `LFE_RAS_PCNT_W-1:0] blk_pcnt,
     /* verilator lint_off UNUSEDSIGNAL */
     // return addresses are even
-    input wire [       `LFE_VA_W-1:0] blk_ptop
+    input wire [       `LFE_VA_W-1:0] blk_ptop,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // pair write: the entry of A, checked against its start, takes B
+    input wire                        pair_write,
+    input wire [ `LFE_UBTB_IDX_W-1:0] pair_idx,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // block starts and return addresses are even
+    input wire [       `LFE_VA_W-1:0] pair_start,
+    input wire [       `LFE_VA_W-1:0] pair_fall,
+    input wire [       `LFE_VA_W-1:0] pair_ptop,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [     `LFE_HOFF_W-1:0] pair_end,
+    input wire [     `LFE_XFER_W-1:0] pair_kind,
+    input wire                        pair_taken,
+    input wire [       `LFE_VA_W-1:0] pair_next,
+    input wire [ `LFE_BLK_HCNT_W-1:0] pair_count,
+    input wire [`LFE_BLK_HBITS_W-1:0] pair_bits,
+    input wire [ `LFE_RAS_PCNT_W-1:0] pair_pcnt,
+
+    // pair cut: the entry describes A alone again
+    input wire                       cut_valid,
+    input wire [`LFE_UBTB_IDX_W-1:0] cut_idx
 );
 
   // WIDTHS
@@ -99,11 +132,24 @@ module lfe_ubtb (
   reg [TAG_W-1:0] ubtb_ptop_reg[0:ENTRIES-1];  // VA[63:1] left on top by them
   reg [UIDX_W-1:0] ubtb_repl_reg;
 
+  // PAIR PART
+  reg [ENTRIES-1:0] pair_valid_reg;
+  reg [ENTRIES-1:0] pair_taken_reg;
+  reg [HOFF_W-1:0] pair_end_reg[0:ENTRIES-1];
+  reg [XFER_W-1:0] pair_kind_reg[0:ENTRIES-1];
+  reg [VA_W-1:0] pair_next_reg[0:ENTRIES-1];  // next PC C after B
+  reg [TAG_W-1:0] pair_fall_reg[0:ENTRIES-1];
+  reg [PCNT_W-1:0] pair_count_reg[0:ENTRIES-1];
+  reg [PAIRS_W-1:0] pair_bits_reg[0:ENTRIES-1];
+  reg [PCNT_RAS_W-1:0] pair_pcnt_reg[0:ENTRIES-1];
+  reg [TAG_W-1:0] pair_ptop_reg[0:ENTRIES-1];
+
   // LOOKUP
   reg [CTR_W-1:0] hit_ctr;
   integer i;
   integer j;
   integer k;
+  integer m;
 
   always @* begin
     hit          = {ENTRIES{1'b0}};
@@ -137,6 +183,32 @@ module lfe_ubtb (
       hit_pcnt = hit_pcnt | ({PCNT_RAS_W{hit[i]}} & ubtb_pcnt_reg[i]);
       hit_ptop = hit_ptop | ({VA_W{hit[i]}} & {ubtb_ptop_reg[i], 1'b0});
       hit_idx = hit_idx | ({UIDX_W{hit[i]}} & i[UIDX_W-1:0]);
+    end
+  end
+
+  // PAIR LOOKUP
+  always @* begin
+    hit_pair    = 1'b0;
+    hit_b_end   = {HOFF_W{1'b0}};
+    hit_b_kind  = {XFER_W{1'b0}};
+    hit_b_taken = 1'b0;
+    hit_b_next  = {VA_W{1'b0}};
+    hit_b_fall  = {TAG_W{1'b0}};
+    hit_b_count = {PCNT_W{1'b0}};
+    hit_b_bits  = {PAIRS_W{1'b0}};
+    hit_b_pcnt  = {PCNT_RAS_W{1'b0}};
+    hit_b_ptop  = {VA_W{1'b0}};
+    for (m = 0; m < ENTRIES; m = m + 1) begin
+      hit_pair    = hit_pair | (hit[m] & pair_valid_reg[m]);
+      hit_b_end   = hit_b_end | ({HOFF_W{hit[m]}} & pair_end_reg[m]);
+      hit_b_kind  = hit_b_kind | ({XFER_W{hit[m]}} & pair_kind_reg[m]);
+      hit_b_taken = hit_b_taken | (hit[m] & pair_taken_reg[m]);
+      hit_b_next  = hit_b_next | ({VA_W{hit[m]}} & pair_next_reg[m]);
+      hit_b_fall  = hit_b_fall | ({TAG_W{hit[m]}} & pair_fall_reg[m]);
+      hit_b_count = hit_b_count | ({PCNT_W{hit[m]}} & pair_count_reg[m]);
+      hit_b_bits  = hit_b_bits | ({PAIRS_W{hit[m]}} & pair_bits_reg[m]);
+      hit_b_pcnt  = hit_b_pcnt | ({PCNT_RAS_W{hit[m]}} & pair_pcnt_reg[m]);
+      hit_b_ptop  = hit_b_ptop | ({VA_W{hit[m]}} & {pair_ptop_reg[m], 1'b0});
     end
   end
 
@@ -283,6 +355,40 @@ module lfe_ubtb (
     if (trace_fix) begin
       ubtb_next_reg[train_hit_idx]  <= train_next;
       ubtb_xbits_reg[train_hit_idx] <= train_xbits;
+    end
+  end
+
+  // PAIR WRITE AND CUT
+  // A pair is written only into the entry that still holds A, because the entry may have
+  // been replaced since A was looked up. Every write of the entry's own block drops its pair,
+  // and so does a repair that moves a trace block's exit target, which is B's start. The
+  // clears come last, so they win over a pair write to the same entry.
+  wire pair_match = ubtb_valid_reg[pair_idx] && (ubtb_tag_reg[pair_idx] == pair_start[VA_W-1:1]);
+  wire pair_set = pair_write && pair_match;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pair_valid_reg <= {ENTRIES{1'b0}};
+    end else begin
+      if (pair_set) pair_valid_reg[pair_idx] <= 1'b1;
+      if (cut_valid) pair_valid_reg[cut_idx] <= 1'b0;
+      if (ubtb_write) pair_valid_reg[wr_idx] <= 1'b0;
+      if (trace_fix) pair_valid_reg[train_hit_idx] <= 1'b0;
+    end
+  end
+
+  // Pair payload is read only through a valid pair, so it is not reset.
+  always @(posedge clk) begin
+    if (pair_set) begin
+      pair_end_reg[pair_idx]   <= pair_end;
+      pair_kind_reg[pair_idx]  <= pair_kind;
+      pair_taken_reg[pair_idx] <= pair_taken;
+      pair_next_reg[pair_idx]  <= pair_next;
+      pair_fall_reg[pair_idx]  <= pair_fall[VA_W-1:1];
+      pair_count_reg[pair_idx] <= pair_count;
+      pair_bits_reg[pair_idx]  <= pair_bits;
+      pair_pcnt_reg[pair_idx]  <= pair_pcnt;
+      pair_ptop_reg[pair_idx]  <= pair_ptop[VA_W-1:1];
     end
   end
 

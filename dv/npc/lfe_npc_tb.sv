@@ -1793,12 +1793,23 @@ module lfe_npc_tb;
   logic       [         `LFE_TAGE_SLOTS-1:0] tc_pred;
   trace_t                                    tc;
   logic                                      override_event;
+  logic                                      ftq_wr2_valid;
+  logic       [              `LFE_BLK_W-1:0] ftq_wr2_blk;
+  logic       [               `LFE_VA_W-1:0] ftq_wr2_fall;
+  logic                                      tc_lkb_valid;
+  logic       [               `LFE_VA_W-1:0] tc_lkb_pc;
+  logic                                      tc_advb;
+  logic       [         `LFE_TAGE_SLOTS-1:0] tc_p1b_pred;
+  logic                                      pair_event;
+  logic                                      p1b_override_event;
+  logic                                      lk_conflict_event;
 
   always #5 clk = ~clk;
 
   lfe_npc u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .pair_disable   (1'b1),
       .rep_valid      (rep_valid),
       .rep_none       (rep_none),
       .rep_snap_valid (rep_snap_valid),
@@ -1815,6 +1826,10 @@ module lfe_npc_tb;
       .ftq_wr_ready   (ftq_wr_ready),
       .ftq_wr_blk     (ftq_wr_blk),
       .ftq_wr_fall    (ftq_wr_fall),
+      .ftq_wr2_valid  (ftq_wr2_valid),
+      .ftq_wr2_ready  (1'b0),
+      .ftq_wr2_blk    (ftq_wr2_blk),
+      .ftq_wr2_fall   (ftq_wr2_fall),
       .trn_valid      (trn_valid),
       .trn_blk        (trn_blk),
       .trn_fall       (trn_fall),
@@ -1837,8 +1852,34 @@ module lfe_npc_tb;
       .tc_exit_next   (tc.exit_next),
       .tc_exit_fall   (tc.exit_fall),
       .tc_exit_end    (tc.exit_end),
-      .override_event (override_event)
+      .tc_lkb_valid   (tc_lkb_valid),
+      .tc_lkb_pc      (tc_lkb_pc),
+      .tc_advb        (tc_advb),
+      .tc_p1b_pred    (tc_p1b_pred),
+      .tc_p1b_hit     (1'b0),
+      .tc_p1b_partial (1'b0),
+      .tc_p1b_way     ('0),
+      .tc_p1b_set     ('0),
+      .tc_p1b_len     ('0),
+      .tc_p1b_path    ('0),
+      .tc_p1b_xrec    ('0),
+      .tc_p1b_xret    ('0),
+      .tc_p1b_exit_kind('0),
+      .tc_p1b_exit_taken(1'b0),
+      .tc_p1b_exit_next('0),
+      .tc_p1b_exit_fall('0),
+      .tc_p1b_exit_end('0),
+      .override_event (override_event),
+      .pair_event     (pair_event),
+      .p1b_override_event(p1b_override_event),
+      .lk_conflict_event(lk_conflict_event)
   );
+
+  // The model predicts one block per cycle, so the unit runs with pairs off here. Pairs are
+  // checked by the predictor testbench and the top-level runs.
+  a_no_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) !tc_lkb_valid && !ftq_wr2_valid && !pair_event)
+  else $error("npc: a pair was issued with pairs off");
 
   // The trace cache's lookup port is always ready here, so lookups wait only for the
   // predictor units, whose readiness the model takes as it comes.

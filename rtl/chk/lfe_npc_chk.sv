@@ -8,6 +8,17 @@ module lfe_npc_chk (
     input wire                         ftq_wr_valid,
     input wire                         ftq_wr_ready,
     input wire [       `LFE_BLK_W-1:0] ftq_wr_blk,
+    input wire                         ftq_wr2_valid,
+    input wire                         ftq_wr2_ready,
+    input wire [       `LFE_BLK_W-1:0] ftq_wr2_blk,
+    input wire                         p1_fire,
+    input wire                         p1b_fire,
+    input wire                         p1b_valid_reg,
+    input wire                         br_valid_reg,
+    input wire                         p1b_ovr,
+    input wire                         p1b_cut,
+    input wire                         pair_go,
+    input wire                         advb,
     input wire                         p0_valid_reg,
     input wire                         p0_read_reg,
     input wire                         p1_valid_reg,
@@ -32,6 +43,12 @@ module lfe_npc_chk (
   logic [HPTR_W-1:0] chain_hptr_reg;
 
   wire ftq_fire = ftq_wr_valid && ftq_wr_ready;
+  wire ftq_fire2 = ftq_wr2_valid && ftq_wr2_ready;
+  wire [`LFE_VA_W-1:0] wr2_start = ftq_wr2_blk[`LFE_BLK_START_LSB+:`LFE_VA_W];
+  wire [`LFE_VA_W-1:0] wr2_next = ftq_wr2_blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
+  wire [HPTR_W-1:0] wr2_hptr = ftq_wr2_blk[`LFE_BLK_HPTR_LSB+:HPTR_W];
+  wire [`LFE_BLK_HCNT_W-1:0] wr2_count = ftq_wr2_blk[`LFE_BLK_HCNT_LSB+:`LFE_BLK_HCNT_W];
+  wire [HPTR_W-1:0] wr_hptr_after = wr_hptr + HPTR_W'({wr_count, 1'b0});
   wire wr_trace = ftq_wr_blk[`LFE_BLK_TRACE_BIT];
   wire [`LFE_HOFF_W-1:0] wr_end = ftq_wr_blk[`LFE_BLK_END_LSB+:`LFE_HOFF_W];
   wire [3:0] wr_start_half = ftq_wr_blk[`LFE_BLK_START_LSB+1+:4];
@@ -50,10 +67,14 @@ module lfe_npc_chk (
   always_ff @(posedge clk) begin
     if (!rst_n || rep_valid) begin
       chain_valid_reg <= 1'b0;
+    end else if (ftq_fire2) begin
+      chain_valid_reg <= 1'b1;
+      chain_next_reg  <= wr2_next;
+      chain_hptr_reg  <= wr2_hptr + HPTR_W'({wr2_count, 1'b0});
     end else if (ftq_fire) begin
       chain_valid_reg <= 1'b1;
       chain_next_reg  <= wr_next;
-      chain_hptr_reg  <= wr_hptr + HPTR_W'({wr_count, 1'b0});
+      chain_hptr_reg  <= wr_hptr_after;
     end
   end
 
@@ -114,6 +135,20 @@ module lfe_npc_chk (
       ftq_fire && chain_valid_reg && !rep_valid |-> wr_hptr == chain_hptr_reg)
   else $error("npc: block history pointer %0d, previous block leaves %0d", wr_hptr, chain_hptr_reg);
 
+  // The younger of two writes follows the older one in the same way.
+  a_chain_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ftq_fire2 && !rep_valid |-> wr2_start == wr_next && wr2_hptr == wr_hptr_after)
+  else $error("npc: second block at %h does not follow %h", wr2_start, wr_next);
+
+  a_second_with_first :
+  assert property (@(posedge clk) disable iff (!rst_n) ftq_fire2 |-> ftq_fire)
+  else $error("npc: second FTQ write without the first");
+
+  a_second_trace :
+  assert property (@(posedge clk) disable iff (!rst_n) ftq_wr2_valid |-> wr_trace)
+  else $error("npc: second FTQ write behind a block that is not a pair's trace block");
+
   // HISTORY POINTER
   a_hist_ptr_even :
   assert property (@(posedge clk) disable iff (!rst_n) !ghist_ptr_reg[0])
@@ -134,7 +169,7 @@ module lfe_npc_chk (
 
   a_override_one_bubble :
   assert property (@(posedge clk) disable iff (!rst_n)
-      override && ftq_fire |=> !ftq_wr_valid || rep_valid)
+      override && p1_fire |=> !ftq_wr_valid || rep_valid)
   else $error("npc: an override was not followed by a bubble");
 
   a_override_excludes_adv :
@@ -142,8 +177,25 @@ module lfe_npc_chk (
   else $error("npc: override and advance in one cycle");
 
   a_adv_p1_free :
-  assert property (@(posedge clk) disable iff (!rst_n) adv && p1_valid_reg |-> ftq_fire)
+  assert property (@(posedge clk) disable iff (!rst_n) adv && p1_valid_reg |-> p1_fire)
   else $error("npc: block advanced into an occupied P1");
+
+  // PAIRS
+  a_pair_b_behind_a :
+  assert property (@(posedge clk) disable iff (!rst_n) br_valid_reg |-> p1_valid_reg)
+  else $error("npc: pair's second block waits without its first block in P1");
+
+  a_advb_p1b_free :
+  assert property (@(posedge clk) disable iff (!rst_n) advb && p1b_valid_reg |-> p1b_fire)
+  else $error("npc: second block moved into an occupied P1B");
+
+  a_pair_b_older :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_fire && p1b_valid_reg && !p1b_cut |-> p1b_fire)
+  else $error("npc: P1 block written ahead of the older block in P1B");
+
+  a_pair_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_go |-> adv && lk_valid && !lk_prio)
+  else $error("npc: pair issued without the main lookup");
 
   // MICRO-BTB
   a_ubtb_single_hit :
@@ -171,5 +223,13 @@ module lfe_npc_chk (
   cover property (@(posedge clk) disable iff (!rst_n) ftq_fire && wr_trace);
   c_three_pairs :
   cover property (@(posedge clk) disable iff (!rst_n) ftq_fire && wr_count == 2'd3);
+  c_pair_written :
+  cover property (@(posedge clk) disable iff (!rst_n) ftq_fire2);
+  c_p1b_override :
+  cover property (@(posedge clk) disable iff (!rst_n) p1b_ovr && !p1b_cut);
+  c_p1b_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) p1b_cut);
+  c_pair_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) ftq_wr2_valid && !ftq_wr2_ready && !rep_valid);
 
 endmodule
