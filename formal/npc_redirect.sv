@@ -4,6 +4,7 @@
 module npc_redirect (
     input wire clk,
     input wire rst_n,
+    input wire pair_disable,
 
     input wire                        rep_valid,
     input wire                        rep_none,
@@ -19,6 +20,7 @@ module npc_redirect (
     input wire                        rep_tc_suppress,
 
     input wire ftq_wr_ready,
+    input wire ftq_wr2_ready,
 
     input wire                  trn_valid,
     input wire [`LFE_BLK_W-1:0] trn_blk,
@@ -37,7 +39,21 @@ module npc_redirect (
     input wire                              tc_exit_taken,
     input wire [             `LFE_VA_W-1:0] tc_exit_next,
     input wire [             `LFE_VA_W-1:0] tc_exit_fall,
-    input wire [                       3:0] tc_exit_end
+    input wire [                       3:0] tc_exit_end,
+
+    input wire                              tc_p1b_hit,
+    input wire                              tc_p1b_partial,
+    input wire [         `LFE_TC_WAY_W-1:0] tc_p1b_way,
+    input wire [         `LFE_TC_SET_W-1:0] tc_p1b_set,
+    input wire [         `LFE_TC_LEN_W-1:0] tc_p1b_len,
+    input wire [        `LFE_TC_PATH_W-1:0] tc_p1b_path,
+    input wire [`LFE_XRECS*`LFE_XREC_W-1:0] tc_p1b_xrec,
+    input wire [  `LFE_XRECS*`LFE_VA_W-1:0] tc_p1b_xret,
+    input wire [           `LFE_XFER_W-1:0] tc_p1b_exit_kind,
+    input wire                              tc_p1b_exit_taken,
+    input wire [             `LFE_VA_W-1:0] tc_p1b_exit_next,
+    input wire [             `LFE_VA_W-1:0] tc_p1b_exit_fall,
+    input wire [                       3:0] tc_p1b_exit_end
 );
 
   localparam integer VA_W = `LFE_VA_W;
@@ -51,6 +67,7 @@ module npc_redirect (
   lfe_npc dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .pair_disable   (pair_disable),
       .rep_valid      (rep_valid),
       .rep_none       (rep_none),
       .rep_snap_valid (rep_snap_valid),
@@ -67,6 +84,10 @@ module npc_redirect (
       .ftq_wr_ready   (ftq_wr_ready),
       .ftq_wr_blk     (ftq_wr_blk),
       .ftq_wr_fall    (),
+      .ftq_wr2_valid  (),
+      .ftq_wr2_ready  (ftq_wr2_ready),
+      .ftq_wr2_blk    (),
+      .ftq_wr2_fall   (),
       .trn_valid      (trn_valid),
       .trn_blk        (trn_blk),
       .trn_fall       (trn_fall),
@@ -89,7 +110,27 @@ module npc_redirect (
       .tc_exit_next   (tc_exit_next),
       .tc_exit_fall   (tc_exit_fall),
       .tc_exit_end    (tc_exit_end),
-      .override_event ()
+      .tc_lkb_valid   (),
+      .tc_lkb_pc      (),
+      .tc_advb        (),
+      .tc_p1b_pred    (),
+      .tc_p1b_hit     (tc_p1b_hit),
+      .tc_p1b_partial (tc_p1b_partial),
+      .tc_p1b_way     (tc_p1b_way),
+      .tc_p1b_set     (tc_p1b_set),
+      .tc_p1b_len     (tc_p1b_len),
+      .tc_p1b_path    (tc_p1b_path),
+      .tc_p1b_xrec    (tc_p1b_xrec),
+      .tc_p1b_xret    (tc_p1b_xret),
+      .tc_p1b_exit_kind(tc_p1b_exit_kind),
+      .tc_p1b_exit_taken(tc_p1b_exit_taken),
+      .tc_p1b_exit_next(tc_p1b_exit_next),
+      .tc_p1b_exit_fall(tc_p1b_exit_fall),
+      .tc_p1b_exit_end(tc_p1b_exit_end),
+      .override_event (),
+      .pair_event     (),
+      .p1b_override_event(),
+      .lk_conflict_event()
   );
 
   // INPUT RULES

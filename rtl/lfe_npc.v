@@ -971,16 +971,16 @@ module lfe_npc (
 
   // PAIR LEARNING
   // The last block written from P1 is remembered while it can start a pair: a trace block
-  // issued alone, with a micro-BTB entry and no return-stack action. The next block written
-  // from P1 then becomes its B when it is a trace block that does not exit by a return and
-  // the two fit one history update. A write of B from P1B ends the chance.
+  // issued alone from a trace entry of the micro-BTB, with no return-stack action. The next
+  // block written from P1 then becomes its B when it is a trace block that does not exit by a
+  // return and the two fit one history update. A write of B from P1B ends the chance.
   reg last_ok_reg;
   reg [UIDX_W-1:0] last_idx_reg;
   reg [VA_W-1:0] last_start_reg;
   reg [PCNT_W-1:0] last_count_reg;
 
   wire p1_no_ras = (blk_pcnt == {`LFE_RAS_PCNT_W{1'b0}}) && (ras_action(blk_kind) == RAS_NONE);
-  wire p1_can_start = !p1_pair_reg && p1_uhit_reg && blk_trace && p1_no_ras;
+  wire p1_can_start = !p1_pair_reg && p1_uhit_reg && p1_utrace_reg && blk_trace && p1_no_ras;
   wire [PCNT_W:0] learn_total = {1'b0, last_count_reg} + {1'b0, blk_count};
   wire learn = p1_fire && !p1b_write && last_ok_reg && blk_trace && !is_return(
       blk_kind
