@@ -1833,6 +1833,8 @@ module lfe_npc_tb;
       .trn_valid      (trn_valid),
       .trn_blk        (trn_blk),
       .trn_fall       (trn_fall),
+      .trn2_valid     (1'b0),
+      .trn2_blk       ('0),
       .tc_lk_valid    (tc_lk_valid),
       .tc_lk_prio     (tc_lk_prio),
       .tc_lk_pc       (tc_lk_pc),
