@@ -11,6 +11,10 @@ module fetch_redirect (
     input wire                      fetch_valid,
     input wire [`LFE_FTQ_IDX_W-1:0] fetch_idx,
     input wire [    `LFE_BLK_W-1:0] fetch_blk,
+    input wire                      fetch2_valid,
+    input wire [`LFE_FTQ_IDX_W-1:0] fetch2_idx,
+    input wire [    `LFE_BLK_W-1:0] fetch2_blk,
+    input wire                      pair_disable,
 
     input wire                  bpu_wr_valid,
     input wire                  bpu_wr_ready,
@@ -24,6 +28,8 @@ module fetch_redirect (
 
     input wire                               tc_rd_ok,
     input wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] tc_rd_uops,
+    input wire                               tc_rdb_ok,
+    input wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] tc_rdb_uops,
 
     input wire [  `LFE_PRIV_W-1:0] s_ctx_priv,
     input wire [    `LFE_XLEN-1:0] s_ctx_satp,
@@ -79,7 +85,7 @@ module fetch_redirect (
   wire [         `LFE_IC_SET_W-1:0] kill_set;
   wire [         `LFE_IC_WAY_W-1:0] kill_way;
   wire                              tc_rd_valid;
-  wire [                 LANES-1:0] trace_pd_valid;
+  wire [          `LFE_UOPQ_IN-1:0] trace_pd_valid;
   wire                              fb_valid;
   wire [                  VA_W-1:0] fb_start_pc;
   wire                              fb_cont;
@@ -98,6 +104,11 @@ module fetch_redirect (
       .fetch_ready     (fetch_ready),
       .fetch_idx       (fetch_idx),
       .fetch_blk       (fetch_blk),
+      .fetch2_valid    (fetch2_valid),
+      .fetch2_ready    (),
+      .fetch2_idx      (fetch2_idx),
+      .fetch2_blk      (fetch2_blk),
+      .pair_disable    (pair_disable),
       .bpu_wr_valid    (bpu_wr_valid),
       .bpu_wr_ready    (bpu_wr_ready),
       .bpu_wr_blk      (bpu_wr_blk),
@@ -135,8 +146,17 @@ module fetch_redirect (
       .tc_rd_mark      (),
       .tc_rd_ok        (tc_rd_ok),
       .tc_rd_uops      (tc_rd_uops),
+      .tc_rdb_valid    (),
+      .tc_rdb_set      (),
+      .tc_rdb_way      (),
+      .tc_rdb_name     (),
+      .tc_rdb_mark     (),
+      .tc_rdb_ok       (tc_rdb_ok),
+      .tc_rdb_uops     (tc_rdb_uops),
       .trace_pd_valid  (trace_pd_valid),
       .trace_pd_lane   (),
+      .trace2_valid    (),
+      .trace2_idx      (),
       .trc_rdr_valid   (),
       .trc_rdr_idx     (),
       .fl_gap          (),
@@ -158,8 +178,11 @@ module fetch_redirect (
       .fb_src_way      (),
       .fb_unfit        (),
       .block_event     (),
+      .block2_event    (),
       .tc_hit_event    (),
-      .tc_partial_event()
+      .tc_hit2_event   (),
+      .tc_partial_event(),
+      .tc_partial2_event()
   );
 
   // ITLB

@@ -21,6 +21,8 @@ module tfill_kill #(
 
     input wire                      tr_valid,
     input wire [`LFE_FTQ_IDX_W-1:0] tr_idx,
+    input wire                      tr2_valid,
+    input wire [`LFE_FTQ_IDX_W-1:0] tr2_idx,
 
     input wire                      rep_valid,
     input wire                      rep_none,
@@ -70,6 +72,8 @@ module tfill_kill #(
       .fl_gap      (fl_gap),
       .tr_valid    (tr_valid),
       .tr_idx      (tr_idx),
+      .tr2_valid   (tr2_valid),
+      .tr2_idx     (tr2_idx),
       .rep_valid   (rep_valid),
       .rep_none    (rep_none),
       .rep_idx     (rep_idx),

@@ -10,14 +10,15 @@ module uopq_first (
     input wire [           `LFE_LANES-1:0] in_valid,
     input wire [`LFE_LANES*`LFE_UOP_W-1:0] in_uop,
 
-    input wire [           `LFE_LANES-1:0] trace_valid,
-    input wire [`LFE_LANES*`LFE_UOP_W-1:0] trace_uop,
+    input wire [           `LFE_UOPQ_IN-1:0] trace_valid,
+    input wire [`LFE_UOPQ_IN*`LFE_UOP_W-1:0] trace_uop,
 
     input wire m_uop_ready
 );
 
   localparam integer LANES = `LFE_LANES;
   localparam integer UOP_W = `LFE_UOP_W;
+  localparam integer IN_LANES = `LFE_UOPQ_IN;
 
   wire [          LANES-1:0] m_uop_valid;
   wire [    LANES*UOP_W-1:0] m_uop_lane;
@@ -44,7 +45,7 @@ module uopq_first (
   reg started_reg;
   initial started_reg = 1'b0;
 
-  wire [LANES-1:0] group = in_valid | trace_valid;
+  wire [IN_LANES-1:0] group = {{(IN_LANES - LANES) {1'b0}}, in_valid} | trace_valid;
 
   always @* begin
     if (!started_reg) assume (!rst_n);
@@ -70,7 +71,7 @@ module uopq_first (
 
   always @(posedge clk) begin
     first_reg      <= rst_n && empty_reg && write;
-    first_mask_reg <= group;
+    first_mask_reg <= |group[IN_LANES-1:LANES] ? {LANES{1'b1}} : group[LANES-1:0];
     first_uop_reg  <= |in_valid ? in_uop[UOP_W-1:0] : trace_uop[UOP_W-1:0];
   end
 
@@ -87,7 +88,8 @@ module uopq_first (
   // INVARIANT
   always @* begin
     if (rst_n && started_reg && empty_reg) begin
-      assert (dut.wr_ptr_reg == dut.rd_ptr_reg && dut.out_count_reg == '0);
+      assert (dut.wr_pos_reg == dut.rd_pos_reg && dut.occupancy_reg == '0);
+      assert (dut.out_count_reg == '0);
       assert (dut.out_valid_reg == '0);
     end
   end

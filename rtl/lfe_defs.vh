@@ -46,8 +46,9 @@
 `define LFE_FTQ_PTR_W       7       // index plus wrap phase
 
 // micro-op queue
-`define LFE_UOPQ_DEPTH      32
+`define LFE_UOPQ_DEPTH      48
 `define LFE_UOPQ_CNT_W      6
+`define LFE_UOPQ_IN         16      // micro-ops written per cycle, two trace blocks
 
 // REDIRECT KINDS
 `define LFE_RDR_KIND_W      2

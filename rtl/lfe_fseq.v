@@ -14,6 +14,15 @@ module lfe_fseq (
     input  wire [    `LFE_BLK_W-1:0] fetch_blk,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // entry after the head
+    input  wire                      fetch2_valid,
+    output wire                      fetch2_ready,
+    input  wire [`LFE_FTQ_IDX_W-1:0] fetch2_idx,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    `LFE_BLK_W-1:0] fetch2_blk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                      pair_disable,
+
     // P1 write, for the trace bypass
     input  wire                  bpu_wr_valid,
     input  wire                  bpu_wr_ready,
@@ -70,9 +79,20 @@ module lfe_fseq (
     input  wire                               tc_rd_ok,
     input  wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] tc_rd_uops,
 
-    // trace group to its decoder
-    output wire [           `LFE_LANES-1:0] trace_pd_valid,
-    output wire [`LFE_LANES*`LFE_PDI_W-1:0] trace_pd_lane,
+    // second trace data read, on the second copy
+    output wire                               tc_rdb_valid,
+    output wire [          `LFE_TC_SET_W-1:0] tc_rdb_set,
+    output wire [          `LFE_TC_WAY_W-1:0] tc_rdb_way,
+    output wire [         `LFE_TC_NAME_W-1:0] tc_rdb_name,
+    output wire                               tc_rdb_mark,
+    input  wire                               tc_rdb_ok,
+    input  wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] tc_rdb_uops,
+
+    // trace group of up to two blocks to its decoders
+    output wire [           `LFE_UOPQ_IN-1:0] trace_pd_valid,
+    output wire [`LFE_UOPQ_IN*`LFE_PDI_W-1:0] trace_pd_lane,
+    output wire                               trace2_valid,
+    output wire [         `LFE_FTQ_IDX_W-1:0] trace2_idx,
 
     // trace name-mismatch redirect
     output wire                      trc_rdr_valid,
@@ -102,8 +122,11 @@ module lfe_fseq (
 
     // events
     output wire block_event,
+    output wire block2_event,
     output wire tc_hit_event,
-    output wire tc_partial_event
+    output wire tc_hit2_event,
+    output wire tc_partial_event,
+    output wire tc_partial2_event
 );
 
   localparam integer WIN_W = `LFE_VA_W - `LFE_WIN_OFF_W;  // window number
@@ -166,12 +189,7 @@ module lfe_fseq (
 
   reg tc_disable_last_reg;
   reg trc_pend_reg;  // trace data read last cycle
-  reg [`LFE_FTQ_IDX_W-1:0] trc_idx_reg;
-  reg [LANES-1:0] trc_valid_reg;
-  reg [LANES-2:0] trc_last_reg;  // the top lane is always an exit
-  reg [LANES-1:0] trc_taken_reg;
-  reg [`LFE_VA_W-1:0] trc_next_reg;
-  reg trc_partial_reg;
+  reg trc2_pend_reg;  // second read of a pair last cycle
   reg trc_rdr_valid_reg;
   reg [`LFE_FTQ_IDX_W-1:0] trc_rdr_idx_reg;
   reg gap_reg;
@@ -246,10 +264,13 @@ module lfe_fseq (
 
   // TRACE ISSUE
   // A trace block waits until F0 to F2 hold no older window block. F3 may still hold the last
-  // group, because the queue writes it one cycle before the trace micro-ops.
-  wire [CNT_W:0] trc_need = TRACE_CREDIT + (f3_valid ? TRACE_CREDIT : {(CNT_W + 1) {1'b0}}) +
-      (trc_pend_reg ? TRACE_CREDIT : {(CNT_W + 1) {1'b0}});
-  wire trc_room = {1'b0, uopq_free} >= trc_need;
+  // group, because the queue writes it one cycle before the trace micro-ops. Each block read
+  // claims a full line of queue room until its micro-ops are written.
+  localparam [CNT_W:0] CREDIT_NONE = {(CNT_W + 1) {1'b0}};
+  wire [CNT_W:0] trc_base = (f3_valid ? TRACE_CREDIT : CREDIT_NONE) +
+      (trc_pend_reg ? TRACE_CREDIT : CREDIT_NONE) + (trc2_pend_reg ? TRACE_CREDIT : CREDIT_NONE);
+  wire trc_room = {1'b0, uopq_free} >= trc_base + TRACE_CREDIT;
+  wire trc_room2 = {1'b0, uopq_free} >= trc_base + TRACE_CREDIT + TRACE_CREDIT;
   wire trc_ready = ~flush & ~stop_reg & ~f0_held & ~f1_valid_reg &
       (fb_count_reg == {FB_CNT_W{1'b0}}) & trc_room;
 
@@ -259,9 +280,16 @@ module lfe_fseq (
       trc_ready;
   wire trc_issue = trc_head | trc_bypass;
 
+  // The entry after the head goes with it when it is a trace block too. It reads the second
+  // copy of the data array, so the two reads never meet.
+  wire trc_pair = trc_head & fetch2_valid & fetch2_blk[`LFE_BLK_TRACE_BIT] & trc_room2 &
+      ~pair_disable;
+
   assign fetch_ready = ftq_take | trc_head;
+  assign fetch2_ready = trc_pair;
   assign bpu_wr_take = trc_bypass;
   assign block_event = ftq_take | trc_issue;
+  assign block2_event = trc_pair;
 
   // FETCH BUFFER WRITE
   wire [`LFE_EXC_W-1:0] push_exc = f1_fault_reg ? f1_exc_reg :
@@ -416,118 +444,219 @@ module lfe_fseq (
   assign fb_unfit     = fb_unfit_reg[fb_rd_ptr_reg] | fb_kill_hit[fb_rd_ptr_reg];
 
   // TRACE READ
+  // Read 0 is the head or the P1 write on copy A, read 1 the entry after the head on copy B.
+  localparam integer BLK_W = `LFE_BLK_W;
+  localparam integer PDI_W = `LFE_PDI_W;
+  localparam integer TCU_W = `LFE_TCU_W;
+  localparam integer READS = 2;
+
   wire [`LFE_BLK_W-1:0] trc_blk = fetch_valid ? fetch_blk : bpu_wr_blk;
-  wire [`LFE_TC_SET_W-1:0] trc_set = trc_blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W];
-  wire [`LFE_TC_WAY_W-1:0] trc_way = trc_blk[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W];
-  wire [`LFE_TC_LEN_W-1:0] trc_len = trc_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W];
+  wire [READS*BLK_W-1:0] read_blk = {fetch2_blk, trc_blk};
+  wire [READS-1:0] read_issue = {trc_pair, trc_issue};
+  wire [READS*`LFE_FTQ_IDX_W-1:0] read_idx = {fetch2_idx, fetch_idx};
+  wire [READS*`LFE_TC_UOPS*TCU_W-1:0] read_uops = {tc_rdb_uops, tc_rd_uops};
 
-  assign tc_rd_valid = trc_issue;
-  assign tc_rd_set = trc_set;
-  assign tc_rd_way = trc_way;
-  assign tc_rd_name = {
-    trc_blk[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W], trc_blk[`LFE_BLK_START_LSB+1+:`LFE_VA_W-1]
-  };
-  assign tc_rd_mark = trc_blk[`LFE_BLK_TMARK_BIT];
+  // per read: set, way, name, mark
+  wire [READS*`LFE_TC_SET_W-1:0] read_set;
+  wire [READS*`LFE_TC_WAY_W-1:0] read_way;
+  wire [READS*`LFE_TC_NAME_W-1:0] read_name;
+  wire [READS-1:0] read_mark;
 
-  // taken transfers inside the block, by slot
-  wire [LANES-1:0] rec_taken[0:`LFE_XRECS-1];
+  // per read after the data array: lanes, length, FTQ index, partial hit
+  wire [READS*LANES*PDI_W-1:0] read_lane;
+  wire [READS*LANES-1:0] read_valid;
+  wire [`LFE_TC_LEN_W-1:0] first_len;
+  wire [READS*`LFE_FTQ_IDX_W-1:0] read_idx_q;
+  wire [READS-1:0] read_partial;
 
+  genvar port;
   genvar rec;
-  generate
-    for (rec = 0; rec < `LFE_XRECS; rec = rec + 1) begin : gen_rec
-      localparam integer REC_LSB = `LFE_BLK_XREC_LSB + rec * `LFE_XREC_W;
-      wire rec_valid = trc_blk[REC_LSB+`LFE_XREC_VALID_BIT];
-      wire rec_taken_bit = trc_blk[REC_LSB+`LFE_XREC_TAKEN_BIT];
-      wire [`LFE_XREC_POS_W-1:0] rec_pos = trc_blk[REC_LSB+`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W];
-      genvar slot;
-      for (slot = 0; slot < LANES; slot = slot + 1) begin : gen_slot
-        localparam [`LFE_XREC_POS_W-1:0] SLOT_POS = slot;
-        assign rec_taken[rec][slot] = rec_valid & rec_taken_bit & (rec_pos == SLOT_POS);
-      end
-    end
-  endgenerate
-
-  // lanes of the block, its exit and the direction after each lane
-  reg [LANES-1:0] trc_lane_valid;
-  reg [LANES-1:0] trc_lane_last;
-  reg [LANES-1:0] trc_lane_taken;
-
-  always @* begin : lane_masks
-    integer lane;
-    integer index;
-    trc_lane_taken = {LANES{1'b0}};
-    for (index = 0; index < `LFE_XRECS; index = index + 1) begin
-      trc_lane_taken = trc_lane_taken | rec_taken[index];
-    end
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      trc_lane_valid[lane] = lane[`LFE_TC_LEN_W-1:0] < trc_len;
-      trc_lane_last[lane]  = lane[`LFE_TC_LEN_W-1:0] + 1'b1 == trc_len;
-      if (trc_lane_last[lane]) trc_lane_taken[lane] = trc_blk[`LFE_BLK_TAKEN_BIT];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) trc_pend_reg <= 1'b0;
-    else trc_pend_reg <= trc_issue;
-  end
-
-  always @(posedge clk) begin
-    if (trc_issue) begin
-      trc_idx_reg     <= fetch_idx;
-      trc_valid_reg   <= trc_lane_valid;
-      trc_last_reg    <= trc_lane_last[LANES-2:0];
-      trc_taken_reg   <= trc_lane_taken;
-      trc_next_reg    <= trc_blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
-      trc_partial_reg <= trc_blk[`LFE_BLK_TPARTIAL_BIT];
-    end
-  end
-
-  // TRACE MICRO-OPS
-  // Every lane but the exit is followed by the next lane, so its predicted target is that
-  // lane's PC whether the transfer is taken or not.
-  wire trc_deliver = trc_pend_reg & tc_rd_ok & ~flush;
-  wire trc_raise = trc_pend_reg & ~tc_rd_ok & ~flush;
-
-  assign trace_pd_valid = trc_valid_reg & {LANES{trc_deliver}};
-
   genvar lane;
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : gen_trace_lane
-      localparam [`LFE_SLOT_W-1:0] SLOT_ID = lane;
-      wire [`LFE_TCU_W-1:0] stored = tc_rd_uops[lane*`LFE_TCU_W+:`LFE_TCU_W];
-      wire [ `LFE_VA_W-1:0] lane_pc = {stored[`LFE_TCU_PC_LSB+:`LFE_VA_W-1], 1'b0};
-      wire [ `LFE_VA_W-1:0] lane_target;
+    for (port = 0; port < READS; port = port + 1) begin : gen_read
+      wire [BLK_W-1:0] blk = read_blk[port*BLK_W+:BLK_W];
+      wire [`LFE_TC_LEN_W-1:0] blk_len = blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W];
 
-      if (lane == LANES - 1) begin : gen_exit
-        assign lane_target = trc_next_reg;
-      end else begin : gen_inner
-        wire [`LFE_VA_W-2:0] follower_pc =
-            tc_rd_uops[(lane+1)*`LFE_TCU_W+`LFE_TCU_PC_LSB+:`LFE_VA_W-1];
-        assign lane_target = trc_last_reg[lane] ? trc_next_reg : {follower_pc, 1'b0};
+      assign read_set[port*`LFE_TC_SET_W+:`LFE_TC_SET_W] = blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W];
+      assign read_way[port*`LFE_TC_WAY_W+:`LFE_TC_WAY_W] = blk[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W];
+      assign read_name[port*`LFE_TC_NAME_W+:`LFE_TC_NAME_W] = {
+        blk[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W], blk[`LFE_BLK_START_LSB+1+:`LFE_VA_W-1]
+      };
+      assign read_mark[port] = blk[`LFE_BLK_TMARK_BIT];
+
+      // taken transfers inside the block, by slot
+      wire [LANES-1:0] rec_taken[0:`LFE_XRECS-1];
+
+      for (rec = 0; rec < `LFE_XRECS; rec = rec + 1) begin : gen_rec
+        localparam integer REC_LSB = `LFE_BLK_XREC_LSB + rec * `LFE_XREC_W;
+        wire rec_valid = blk[REC_LSB+`LFE_XREC_VALID_BIT];
+        wire rec_taken_bit = blk[REC_LSB+`LFE_XREC_TAKEN_BIT];
+        wire [`LFE_XREC_POS_W-1:0] rec_pos = blk[REC_LSB+`LFE_XREC_POS_LSB+:`LFE_XREC_POS_W];
+        genvar slot;
+        for (slot = 0; slot < LANES; slot = slot + 1) begin : gen_slot
+          localparam [`LFE_XREC_POS_W-1:0] SLOT_POS = slot;
+          assign rec_taken[rec][slot] = rec_valid & rec_taken_bit & (rec_pos == SLOT_POS);
+        end
       end
 
-      assign trace_pd_lane[lane*`LFE_PDI_W+:`LFE_PDI_W] = {
-        1'b0,
-        `LFE_EXC_NONE,
-        lane_target,
-        trc_taken_reg[lane],
-        stored[`LFE_TCU_RVC_BIT],
-        stored[`LFE_TCU_INSTR_LSB+:`LFE_INSTR_W],
-        SLOT_ID,
-        trc_idx_reg,
-        lane_pc
-      };
+      // lanes of the block, its exit and the direction after each lane
+      reg [LANES-1:0] lane_valid;
+      reg [LANES-1:0] lane_last;
+      reg [LANES-1:0] lane_taken;
+
+      always @* begin : lane_masks
+        integer index;
+        integer slot_index;
+        lane_taken = {LANES{1'b0}};
+        for (index = 0; index < `LFE_XRECS; index = index + 1) begin
+          lane_taken = lane_taken | rec_taken[index];
+        end
+        for (slot_index = 0; slot_index < LANES; slot_index = slot_index + 1) begin
+          lane_valid[slot_index] = slot_index[`LFE_TC_LEN_W-1:0] < blk_len;
+          lane_last[slot_index]  = slot_index[`LFE_TC_LEN_W-1:0] + 1'b1 == blk_len;
+          if (lane_last[slot_index]) lane_taken[slot_index] = blk[`LFE_BLK_TAKEN_BIT];
+        end
+      end
+
+      reg [`LFE_FTQ_IDX_W-1:0] idx_reg;
+      reg [LANES-1:0] valid_reg;
+      reg [LANES-2:0] last_reg;  // the top lane is always an exit
+      reg [LANES-1:0] taken_reg;
+      reg [`LFE_VA_W-1:0] next_reg;
+      reg partial_reg;
+
+      always @(posedge clk) begin
+        if (read_issue[port]) begin
+          idx_reg     <= read_idx[port*`LFE_FTQ_IDX_W+:`LFE_FTQ_IDX_W];
+          valid_reg   <= lane_valid;
+          last_reg    <= lane_last[LANES-2:0];
+          taken_reg   <= lane_taken;
+          next_reg    <= blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
+          partial_reg <= blk[`LFE_BLK_TPARTIAL_BIT];
+        end
+      end
+
+      assign read_valid[port*LANES+:LANES] = valid_reg;
+
+      // the first block's length places the second block's lanes
+      if (port == 0) begin : gen_first_len
+        reg [`LFE_TC_LEN_W-1:0] len_reg;
+        always @(posedge clk) begin
+          if (read_issue[0]) len_reg <= blk_len;
+        end
+        assign first_len = len_reg;
+      end
+      assign read_idx_q[port*`LFE_FTQ_IDX_W+:`LFE_FTQ_IDX_W] = idx_reg;
+      assign read_partial[port] = partial_reg;
+
+      // TRACE MICRO-OPS
+      // Every lane but the exit is followed by the next lane, so its predicted target is that
+      // lane's PC whether the transfer is taken or not.
+      wire [`LFE_TC_UOPS*TCU_W-1:0] uops = read_uops[port*`LFE_TC_UOPS*TCU_W+:`LFE_TC_UOPS*TCU_W];
+
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : gen_lane
+        localparam [`LFE_SLOT_W-1:0] SLOT_ID = lane;
+        wire [TCU_W-1:0] stored = uops[lane*TCU_W+:TCU_W];
+        wire [`LFE_VA_W-1:0] lane_pc = {stored[`LFE_TCU_PC_LSB+:`LFE_VA_W-1], 1'b0};
+        wire [`LFE_VA_W-1:0] lane_target;
+
+        if (lane == LANES - 1) begin : gen_exit
+          assign lane_target = next_reg;
+        end else begin : gen_inner
+          wire [`LFE_VA_W-2:0] follower_pc = uops[(lane+1)*TCU_W+`LFE_TCU_PC_LSB+:`LFE_VA_W-1];
+          assign lane_target = last_reg[lane] ? next_reg : {follower_pc, 1'b0};
+        end
+
+        assign read_lane[(port*LANES+lane)*PDI_W+:PDI_W] = {
+          1'b0,
+          `LFE_EXC_NONE,
+          lane_target,
+          taken_reg[lane],
+          stored[`LFE_TCU_RVC_BIT],
+          stored[`LFE_TCU_INSTR_LSB+:`LFE_INSTR_W],
+          SLOT_ID,
+          idx_reg,
+          lane_pc
+        };
+      end
     end
   endgenerate
+
+  assign tc_rd_valid  = trc_issue;
+  assign tc_rd_set    = read_set[0+:`LFE_TC_SET_W];
+  assign tc_rd_way    = read_way[0+:`LFE_TC_WAY_W];
+  assign tc_rd_name   = read_name[0+:`LFE_TC_NAME_W];
+  assign tc_rd_mark   = read_mark[0];
+
+  assign tc_rdb_valid = trc_pair;
+  assign tc_rdb_set   = read_set[`LFE_TC_SET_W+:`LFE_TC_SET_W];
+  assign tc_rdb_way   = read_way[`LFE_TC_WAY_W+:`LFE_TC_WAY_W];
+  assign tc_rdb_name  = read_name[`LFE_TC_NAME_W+:`LFE_TC_NAME_W];
+  assign tc_rdb_mark  = read_mark[1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trc_pend_reg  <= 1'b0;
+      trc2_pend_reg <= 1'b0;
+    end else begin
+      trc_pend_reg  <= trc_issue;
+      trc2_pend_reg <= trc_pair;
+    end
+  end
+
+  // DELIVERY
+  // The second block goes only behind the first, because a failed first read restarts
+  // prediction at the first block and so squashes the second.
+  wire trc_deliver = trc_pend_reg & tc_rd_ok & ~flush;
+  wire trc_raise = trc_pend_reg & ~tc_rd_ok & ~flush;
+  wire trc2_deliver = trc2_pend_reg & tc_rdb_ok & trc_deliver;
+  wire trc2_raise = trc2_pend_reg & ~tc_rdb_ok & trc_deliver;
+
+  // PACKED GROUP
+  // The second block's lanes follow the first block's last lane. The first block's length is
+  // a register, so only the late read results pass through the lane select.
+  localparam integer PACK_W = $clog2(`LFE_UOPQ_IN) + 1;
+  localparam integer LANE_W = $clog2(LANES);
+  wire [LANES-1:0] first_valid = read_valid[0+:LANES];
+  wire [LANES-1:0] second_valid = read_valid[LANES+:LANES];
+  wire [LANES*PDI_W-1:0] second_lanes = read_lane[LANES*PDI_W+:LANES*PDI_W];
+  reg [`LFE_UOPQ_IN-1:0] pack_valid;
+  reg [`LFE_UOPQ_IN*PDI_W-1:0] pack_lane;
+
+  always @* begin : pack_proc
+    integer out;
+    reg [PACK_W-1:0] out_pos;
+    reg [PACK_W-1:0] second;
+    for (out = 0; out < `LFE_UOPQ_IN; out = out + 1) begin
+      out_pos = out[PACK_W-1:0];
+      second  = out_pos - {{(PACK_W - `LFE_TC_LEN_W) {1'b0}}, first_len};
+      if (out_pos < {{(PACK_W - `LFE_TC_LEN_W) {1'b0}}, first_len}) begin
+        pack_valid[out] = trc_deliver & first_valid[out%LANES];
+        pack_lane[out*PDI_W+:PDI_W] = read_lane[(out%LANES)*PDI_W+:PDI_W];
+      end else if (second < LANES[PACK_W-1:0]) begin
+        pack_valid[out] = trc2_deliver & second_valid[second[LANE_W-1:0]];
+        pack_lane[out*PDI_W+:PDI_W] = second_lanes[second[LANE_W-1:0]*PDI_W+:PDI_W];
+      end else begin
+        pack_valid[out] = 1'b0;
+        pack_lane[out*PDI_W+:PDI_W] = {PDI_W{1'b0}};
+      end
+    end
+  end
+
+  assign trace_pd_valid = pack_valid;
+  assign trace_pd_lane  = pack_lane;
+  assign trace2_valid   = trc2_deliver;
+  assign trace2_idx     = read_idx_q[`LFE_FTQ_IDX_W+:`LFE_FTQ_IDX_W];
 
   // NAME-MISMATCH REDIRECT
   always @(posedge clk) begin
     if (!rst_n) trc_rdr_valid_reg <= 1'b0;
-    else trc_rdr_valid_reg <= trc_raise;
+    else trc_rdr_valid_reg <= trc_raise | trc2_raise;
   end
 
   always @(posedge clk) begin
-    if (trc_raise) trc_rdr_idx_reg <= trc_idx_reg;
+    if (trc_raise) trc_rdr_idx_reg <= read_idx_q[0+:`LFE_FTQ_IDX_W];
+    else if (trc2_raise) trc_rdr_idx_reg <= read_idx_q[`LFE_FTQ_IDX_W+:`LFE_FTQ_IDX_W];
   end
 
   assign trc_rdr_valid = trc_rdr_valid_reg;
@@ -544,6 +673,8 @@ module lfe_fseq (
 
   // EVENTS
   assign tc_hit_event = trc_deliver;
-  assign tc_partial_event = trc_deliver & trc_partial_reg;
+  assign tc_partial_event = trc_deliver & read_partial[0];
+  assign tc_hit2_event = trc2_deliver;
+  assign tc_partial2_event = trc2_deliver & read_partial[1];
 
 endmodule

@@ -15,7 +15,7 @@ module lfe_regs #(
     output wire                       s_reg_ready,
     input  wire                       s_reg_write,
     input  wire [`LFE_REG_ADDR_W-1:0] s_reg_addr,
-    // CTRL has one writable bit.
+    // CTRL has two writable bits.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [      `LFE_XLEN-1:0] s_reg_wdata,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,26 +23,34 @@ module lfe_regs #(
     output wire [      `LFE_XLEN-1:0] m_reg_rdata,
 
     output wire tc_disable,
+    output wire pair_disable,
 
     // EVENTS
     input wire [UOP_COUNT_W-1:0] uop_count,
     input wire                   block_event,
+    input wire                   block2_event,
     input wire                   redirect_event,
     input wire                   dredirect_event,
     input wire                   ic_miss_event,
     input wire                   itlb_miss_event,
     input wire                   tc_hit_event,
+    input wire                   tc_hit2_event,
     input wire                   override_event,
     input wire                   ic_access_event,
     input wire                   pf_issue_event,
     input wire                   pf_useful_event,
     input wire                   itlb_lk_miss_event,
     input wire                   tc_partial_event,
+    input wire                   tc_partial2_event,
     input wire                   tc_fill_event,
     input wire                   tc_drop_event,
     input wire                   tc_kill_event,
     input wire                   uopq_empty_event,
-    input wire                   rename_stall_event
+    input wire                   rename_stall_event,
+    input wire                   pair_event,
+    input wire                   p1b_override_event,
+    input wire                   lk_conflict_event,
+    input wire                   rd_conflict_event
 );
 
   localparam DATA_W = `LFE_XLEN;
@@ -57,42 +65,55 @@ module lfe_regs #(
 
   // CONTROL
   reg  tc_disable_reg;
+  reg  pair_disable_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tc_disable_reg <= 1'b0;
+      tc_disable_reg   <= 1'b0;
+      pair_disable_reg <= 1'b0;
     end else if (reg_write && (s_reg_addr == `LFE_REG_CTRL)) begin
-      tc_disable_reg <= s_reg_wdata[`LFE_CTRL_TC_DISABLE];
+      tc_disable_reg   <= s_reg_wdata[`LFE_CTRL_TC_DISABLE];
+      pair_disable_reg <= s_reg_wdata[`LFE_CTRL_PAIR_DISABLE];
     end
   end
 
-  assign tc_disable = tc_disable_reg;
+  assign tc_disable   = tc_disable_reg;
+  assign pair_disable = pair_disable_reg;
 
   // EVENT STAGE
   // Every event is registered before it counts, so no port or unit path reaches a counter. The
   // read value adds the registered event back in, so software sees no lag.
-  localparam COUNTERS = 19;
+  localparam COUNTERS = 23;
   localparam STEP_W = UOP_COUNT_W;
   localparam HIGH_W = COUNT_W - LOW_W;
 
+  // the fetch pipeline takes and delivers up to two blocks per cycle
+  wire [1:0] block_step = {1'b0, block_event} + {1'b0, block2_event};
+  wire [1:0] hit_step = {1'b0, tc_hit_event} + {1'b0, tc_hit2_event};
+  wire [1:0] partial_step = {1'b0, tc_partial_event} + {1'b0, tc_partial2_event};
+
   wire [COUNTERS*STEP_W-1:0] step = {
+    {{(STEP_W - 1) {1'b0}}, rd_conflict_event},
+    {{(STEP_W - 1) {1'b0}}, lk_conflict_event},
+    {{(STEP_W - 1) {1'b0}}, p1b_override_event},
+    {{(STEP_W - 1) {1'b0}}, pair_event},
     {{(STEP_W - 1) {1'b0}}, rename_stall_event},
     {{(STEP_W - 1) {1'b0}}, uopq_empty_event},
     {{(STEP_W - 1) {1'b0}}, tc_kill_event},
     {{(STEP_W - 1) {1'b0}}, tc_drop_event},
     {{(STEP_W - 1) {1'b0}}, tc_fill_event},
-    {{(STEP_W - 1) {1'b0}}, tc_partial_event},
+    {{(STEP_W - 2) {1'b0}}, partial_step},
     {{(STEP_W - 1) {1'b0}}, itlb_lk_miss_event},
     {{(STEP_W - 1) {1'b0}}, pf_useful_event},
     {{(STEP_W - 1) {1'b0}}, pf_issue_event},
     {{(STEP_W - 1) {1'b0}}, ic_access_event},
     {{(STEP_W - 1) {1'b0}}, override_event},
-    {{(STEP_W - 1) {1'b0}}, tc_hit_event},
+    {{(STEP_W - 2) {1'b0}}, hit_step},
     {{(STEP_W - 1) {1'b0}}, itlb_miss_event},
     {{(STEP_W - 1) {1'b0}}, ic_miss_event},
     {{(STEP_W - 1) {1'b0}}, dredirect_event},
     {{(STEP_W - 1) {1'b0}}, redirect_event},
-    {{(STEP_W - 1) {1'b0}}, block_event},
+    {{(STEP_W - 2) {1'b0}}, block_step},
     uop_count,
     {{(STEP_W - 1) {1'b0}}, 1'b1}
   };
@@ -152,7 +173,7 @@ module lfe_regs #(
   always @(*) begin : read_proc
     integer index;
     case (s_reg_addr)
-      `LFE_REG_CTRL:    read_mux = {{(DATA_W - 1) {1'b0}}, tc_disable_reg};
+      `LFE_REG_CTRL:    read_mux = {{(DATA_W - 2) {1'b0}}, pair_disable_reg, tc_disable_reg};
       `LFE_REG_HART_ID: read_mux = {{(DATA_W - `LFE_HART_ID_W) {1'b0}}, hart_id};
       default:          read_mux = {DATA_W{1'b0}};
     endcase

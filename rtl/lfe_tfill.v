@@ -23,9 +23,11 @@ module lfe_tfill #(
     input wire fl_unfit,
     input wire fl_gap,
 
-    // trace block entering the micro-op queue
+    // trace blocks entering the micro-op queue, the second behind the first
     input wire                      tr_valid,
     input wire [`LFE_FTQ_IDX_W-1:0] tr_idx,
+    input wire                      tr2_valid,
+    input wire [`LFE_FTQ_IDX_W-1:0] tr2_idx,
 
     // repairs
     input wire                      rep_valid,
@@ -248,15 +250,23 @@ module lfe_tfill #(
   // An index in the set names the newest entry of that index, which lies after the line.
   reg               trace_valid_reg;
   reg [  IDX_W-1:0] trace_idx_reg;
+  reg               trace2_valid_reg;
+  reg [  IDX_W-1:0] trace2_idx_reg;
   reg [ENTRIES-1:0] trace_after_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) trace_valid_reg <= 1'b0;
-    else trace_valid_reg <= tr_valid && !be_flush;
+    if (!rst_n) begin
+      trace_valid_reg  <= 1'b0;
+      trace2_valid_reg <= 1'b0;
+    end else begin
+      trace_valid_reg  <= tr_valid && !be_flush;
+      trace2_valid_reg <= tr2_valid && !be_flush;
+    end
   end
 
   always @(posedge clk) begin
     if (tr_valid) trace_idx_reg <= tr_idx;
+    if (tr2_valid) trace2_idx_reg <= tr2_idx;
   end
 
   reg [ENTRIES-1:0] trace_entry;
@@ -264,7 +274,8 @@ module lfe_tfill #(
   always @* begin : trace_entry_decode
     integer e;
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      trace_entry[e] = trace_valid_reg && (trace_idx_reg == e[IDX_W-1:0]);
+      trace_entry[e] = (trace_valid_reg && (trace_idx_reg == e[IDX_W-1:0])) ||
+          (trace2_valid_reg && (trace2_idx_reg == e[IDX_W-1:0]));
     end
   end
 

@@ -115,6 +115,13 @@ module lfe_top (
   wire                                  fetch_ready;
   wire [            `LFE_FTQ_IDX_W-1:0] fetch_idx;
   wire [                `LFE_BLK_W-1:0] fetch_blk;
+  wire                                  fetch2_valid;
+  // The second take and the second read go to the FTQ and the trace cache's second copy.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                  fetch2_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [            `LFE_FTQ_IDX_W-1:0] fetch2_idx;
+  wire [                `LFE_BLK_W-1:0] fetch2_blk;
 
   wire                                  pf_valid;
   wire [            `LFE_FTQ_IDX_W-1:0] pf_idx;
@@ -223,13 +230,24 @@ module lfe_top (
   wire                                  tc_rd_mark;
   wire                                  tc_rd_ok;
   wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] tc_rd_uops;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                  tc_rdb_valid;
+  wire [          `LFE_TC_SET_W-1:0] tc_rdb_set;
+  wire [          `LFE_TC_WAY_W-1:0] tc_rdb_way;
+  wire [         `LFE_TC_NAME_W-1:0] tc_rdb_name;
+  wire                                  tc_rdb_mark;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                  tc_rdb_ok;
+  wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] tc_rdb_uops;
   wire [          `LFE_TC_LINES-1:0] tc_chg_vec;
   wire                                  trc_rdr_valid;
   wire [            `LFE_FTQ_IDX_W-1:0] trc_rdr_idx;
-  wire [               `LFE_LANES-1:0] trace_pd_valid;
-  wire [    `LFE_LANES*`LFE_PDI_W-1:0] trace_pd_lane;
-  wire [               `LFE_LANES-1:0] trace_uop_valid;
-  wire [    `LFE_LANES*`LFE_UOP_W-1:0] trace_uop_lane;
+  wire [             `LFE_UOPQ_IN-1:0] trace_pd_valid;
+  wire [  `LFE_UOPQ_IN*`LFE_PDI_W-1:0] trace_pd_lane;
+  wire [             `LFE_UOPQ_IN-1:0] trace_uop_valid;
+  wire [  `LFE_UOPQ_IN*`LFE_UOP_W-1:0] trace_uop_lane;
+  wire                                  trace2_valid;
+  wire [            `LFE_FTQ_IDX_W-1:0] trace2_idx;
   wire                                  fl_gap;
   wire [            `LFE_FTQ_IDX_W-1:0] rep_idx;
   wire [               `LFE_SLOT_W-1:0] rep_slot;
@@ -264,7 +282,16 @@ module lfe_top (
   wire                                  tc_drop_event;
 
   wire                                  tc_disable;
+  wire                                  pair_disable;
+  wire                                  pair_off;
   wire                                  block_event;
+  wire                                  block2_event;
+  wire                                  tc_hit2_event;
+  wire                                  tc_partial2_event;
+  wire                                  pair_event;
+  wire                                  p1b_override_event;
+  wire                                  lk_conflict_event;
+  wire                                  rd_conflict_event;
   wire [                           3:0] uop_count;
   wire                                  ic_miss_event;
   wire                                  itlb_miss_event;
@@ -272,6 +299,20 @@ module lfe_top (
   wire                                  tc_partial_event;
 
   assign be_flush = s_redirect_valid;
+
+  // Only trace blocks pair, so the chicken bit turns pairs off too.
+  assign pair_off = pair_disable | tc_disable;
+
+  // SECOND-BLOCK PORTS OF THE FTQ, THE TRACE CACHE AND NEXT-PC SELECT
+  assign fetch2_valid = 1'b0;
+  assign fetch2_idx = {`LFE_FTQ_IDX_W{1'b0}};
+  assign fetch2_blk = {`LFE_BLK_W{1'b0}};
+  assign tc_rdb_ok = 1'b0;
+  assign tc_rdb_uops = {(`LFE_TC_UOPS * `LFE_TCU_W) {1'b0}};
+  assign pair_event = 1'b0;
+  assign p1b_override_event = 1'b0;
+  assign lk_conflict_event = 1'b0;
+  assign rd_conflict_event = 1'b0;
   assign fence_clear = (s_fencei_valid & s_fencei_ready) | (s_sfence_valid & s_sfence_ready);
 
   // PREDICTION
@@ -389,6 +430,11 @@ module lfe_top (
       .fetch_ready  (fetch_ready),
       .fetch_idx    (fetch_idx),
       .fetch_blk    (fetch_blk),
+      .fetch2_valid (fetch2_valid),
+      .fetch2_ready (fetch2_ready),
+      .fetch2_idx   (fetch2_idx),
+      .fetch2_blk   (fetch2_blk),
+      .pair_disable (pair_off),
       .bpu_wr_valid (ftq_wr_valid),
       .bpu_wr_ready (ftq_wr_ready),
       .bpu_wr_blk   (ftq_wr_blk),
@@ -424,8 +470,17 @@ module lfe_top (
       .tc_rd_mark   (tc_rd_mark),
       .tc_rd_ok     (tc_rd_ok),
       .tc_rd_uops   (tc_rd_uops),
+      .tc_rdb_valid (tc_rdb_valid),
+      .tc_rdb_set   (tc_rdb_set),
+      .tc_rdb_way   (tc_rdb_way),
+      .tc_rdb_name  (tc_rdb_name),
+      .tc_rdb_mark  (tc_rdb_mark),
+      .tc_rdb_ok    (tc_rdb_ok),
+      .tc_rdb_uops  (tc_rdb_uops),
       .trace_pd_valid(trace_pd_valid),
       .trace_pd_lane(trace_pd_lane),
+      .trace2_valid (trace2_valid),
+      .trace2_idx   (trace2_idx),
       .trc_rdr_valid(trc_rdr_valid),
       .trc_rdr_idx  (trc_rdr_idx),
       .fl_gap       (fl_gap),
@@ -447,8 +502,11 @@ module lfe_top (
       .fb_src_way   (fb_src_way),
       .fb_unfit     (fb_unfit),
       .block_event  (block_event),
+      .block2_event (block2_event),
       .tc_hit_event (tc_hit_event),
-      .tc_partial_event(tc_partial_event)
+      .tc_hit2_event(tc_hit2_event),
+      .tc_partial_event(tc_partial_event),
+      .tc_partial2_event(tc_partial2_event)
   );
 
   lfe_itlb u_itlb (
@@ -610,6 +668,8 @@ module lfe_top (
       .fl_gap      (fl_gap),
       .tr_valid    (trace_uop_valid[0]),
       .tr_idx      (trace_uop_lane[`LFE_PDI_FTQ_LSB+:`LFE_FTQ_IDX_W]),
+      .tr2_valid   (trace2_valid),
+      .tr2_idx     (trace2_idx),
       .rep_valid   (rep_valid),
       .rep_none    (rep_none),
       .rep_idx     (rep_idx),
@@ -678,11 +738,19 @@ module lfe_top (
       .uop_lane (uop_lane)
   );
 
+  // The trace group of two blocks is decoded in two halves.
   lfe_decode u_trace_decode (
-      .pd_valid (trace_pd_valid),
-      .pd_lane  (trace_pd_lane),
-      .uop_valid(trace_uop_valid),
-      .uop_lane (trace_uop_lane)
+      .pd_valid (trace_pd_valid[`LFE_LANES-1:0]),
+      .pd_lane  (trace_pd_lane[`LFE_LANES*`LFE_PDI_W-1:0]),
+      .uop_valid(trace_uop_valid[`LFE_LANES-1:0]),
+      .uop_lane (trace_uop_lane[`LFE_LANES*`LFE_UOP_W-1:0])
+  );
+
+  lfe_decode u_trace2_decode (
+      .pd_valid (trace_pd_valid[`LFE_UOPQ_IN-1:`LFE_LANES]),
+      .pd_lane  (trace_pd_lane[`LFE_UOPQ_IN*`LFE_PDI_W-1:`LFE_LANES*`LFE_PDI_W]),
+      .uop_valid(trace_uop_valid[`LFE_UOPQ_IN-1:`LFE_LANES]),
+      .uop_lane (trace_uop_lane[`LFE_UOPQ_IN*`LFE_UOP_W-1:`LFE_LANES*`LFE_UOP_W])
   );
 
   // MICRO-OP QUEUE
@@ -714,24 +782,32 @@ module lfe_top (
       .m_reg_rvalid      (m_reg_rvalid),
       .m_reg_rdata       (m_reg_rdata),
       .tc_disable        (tc_disable),
+      .pair_disable      (pair_disable),
       .uop_count         (uop_count),
       .block_event       (block_event),
+      .block2_event      (block2_event),
       .redirect_event    (s_redirect_valid),
       .dredirect_event   (dec_rdr_valid),
       .ic_miss_event     (ic_miss_event),
       .itlb_miss_event   (itlb_miss_event),
       .tc_hit_event      (tc_hit_event),
+      .tc_hit2_event     (tc_hit2_event),
       .override_event    (override_event),
       .ic_access_event   (ic_access_event),
       .pf_issue_event    (pf_issue_event),
       .pf_useful_event   (pf_useful_event),
       .itlb_lk_miss_event(itlb_lk_miss_event),
       .tc_partial_event  (tc_partial_event),
+      .tc_partial2_event (tc_partial2_event),
       .tc_fill_event     (tc_fill_event),
       .tc_drop_event     (tc_drop_event),
       .tc_kill_event     (tc_kill_event),
       .uopq_empty_event  (~m_uop_valid[0]),
-      .rename_stall_event(m_uop_valid[0] & ~m_uop_ready)
+      .rename_stall_event(m_uop_valid[0] & ~m_uop_ready),
+      .pair_event        (pair_event),
+      .p1b_override_event(p1b_override_event),
+      .lk_conflict_event (lk_conflict_event),
+      .rd_conflict_event (rd_conflict_event)
   );
 
   // OUTPUT LANES

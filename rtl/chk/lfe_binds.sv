@@ -1,4 +1,5 @@
 // Binds every unit checker and the observation points into the design.
+`include "lfe_defs.vh"
 
 bind lfe_npc lfe_npc_chk u_npc_chk (.*);
 
@@ -15,6 +16,10 @@ bind lfe_fseq lfe_fseq_chk u_chk (
     .fetch_valid (fetch_valid),
     .fetch_ready (fetch_ready),
     .fetch_idx   (fetch_idx),
+    .fetch2_valid(fetch2_valid),
+    .fetch2_ready(fetch2_ready),
+    .fetch2_idx  (fetch2_idx),
+    .pair_disable(pair_disable),
     .be_flush    (be_flush),
     .rep_valid   (rep_valid),
     .bpu_wr_valid(bpu_wr_valid),
@@ -49,9 +54,13 @@ bind lfe_fseq lfe_fseq_chk u_chk (
     .uopq_free   (uopq_free),
     .tc_rd_valid (tc_rd_valid),
     .tc_rd_ok    (tc_rd_ok),
+    .tc_rdb_valid(tc_rdb_valid),
+    .tc_rdb_ok   (tc_rdb_ok),
     .trace_pd_valid(trace_pd_valid),
+    .trace2_valid(trace2_valid),
     .trc_rdr_valid(trc_rdr_valid),
     .trc_pend_reg(trc_pend_reg),
+    .trc2_pend_reg(trc2_pend_reg),
     .cont_reg    (cont_reg),
     .retry_reg   (retry_reg)
 );
@@ -98,10 +107,19 @@ bind lfe_top lfe_decode_chk u_decode_chk (
 bind lfe_top lfe_decode_chk u_trace_decode_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-    .pd_valid (trace_pd_valid),
-    .pd_lane  (trace_pd_lane),
-    .uop_valid(trace_uop_valid),
-    .uop_lane (trace_uop_lane)
+    .pd_valid (trace_pd_valid[`LFE_LANES-1:0]),
+    .pd_lane  (trace_pd_lane[`LFE_LANES*`LFE_PDI_W-1:0]),
+    .uop_valid(trace_uop_valid[`LFE_LANES-1:0]),
+    .uop_lane (trace_uop_lane[`LFE_LANES*`LFE_UOP_W-1:0])
+);
+
+bind lfe_top lfe_decode_chk u_trace2_decode_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .pd_valid (trace_pd_valid[`LFE_UOPQ_IN-1:`LFE_LANES]),
+    .pd_lane  (trace_pd_lane[`LFE_UOPQ_IN*`LFE_PDI_W-1:`LFE_LANES*`LFE_PDI_W]),
+    .uop_valid(trace_uop_valid[`LFE_UOPQ_IN-1:`LFE_LANES]),
+    .uop_lane (trace_uop_lane[`LFE_UOPQ_IN*`LFE_UOP_W-1:`LFE_LANES*`LFE_UOP_W])
 );
 
 bind lfe_bank_arb lfe_bank_arb_chk u_bank_arb_chk (.*);
@@ -148,14 +166,24 @@ bind lfe_top lfe_obs u_obs (
     .ras_top             (u_npc.u_ras.top_addr),
     .ras_depth           (u_npc.u_ras.top_depth),
     .trace_wr            (|trace_uop_valid),
+    .trace_wr2           (trace2_valid),
+    .trace_ftq_idx2      (trace2_idx),
     .decode_wr           (|uop_valid),
     .trace_group         (trace_uop_lane),
     .decode_group        (uop_lane),
     .trace_lanes         (trace_uop_valid),
     .decode_lanes        (uop_valid),
     .block_taken         (block_event),
+    .block_taken2        (block2_event),
     .trace_hit           (tc_hit_event),
     .trace_partial       (tc_partial_event),
+    .trace_hit2          (tc_hit2_event),
+    .trace_partial2      (tc_partial2_event),
+    .pair                (pair_event),
+    .p1b_override        (p1b_override_event),
+    .lk_conflict         (lk_conflict_event),
+    .train_yield         (1'b0),
+    .rd_conflict         (rd_conflict_event),
     .override            (override_event),
     .decode_redirect     (dec_rdr_valid),
     .name_restart        (trc_rdr_valid),

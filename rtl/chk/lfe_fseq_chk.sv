@@ -8,6 +8,10 @@ module lfe_fseq_chk (
     input logic                      fetch_valid,
     input logic                      fetch_ready,
     input logic [`LFE_FTQ_IDX_W-1:0] fetch_idx,
+    input logic                      fetch2_valid,
+    input logic                      fetch2_ready,
+    input logic [`LFE_FTQ_IDX_W-1:0] fetch2_idx,
+    input logic                      pair_disable,
     input logic                      be_flush,
     input logic                      rep_valid,
 
@@ -50,9 +54,13 @@ module lfe_fseq_chk (
     input logic [`LFE_UOPQ_CNT_W-1:0] uopq_free,
     input logic                       tc_rd_valid,
     input logic                       tc_rd_ok,
-    input logic [     `LFE_LANES-1:0] trace_pd_valid,
+    input logic                       tc_rdb_valid,
+    input logic                       tc_rdb_ok,
+    input logic [   `LFE_UOPQ_IN-1:0] trace_pd_valid,
+    input logic                       trace2_valid,
     input logic                       trc_rdr_valid,
     input logic                       trc_pend_reg,
+    input logic                       trc2_pend_reg,
     input logic                       cont_reg,
     input logic                       retry_reg
 );
@@ -67,6 +75,10 @@ module lfe_fseq_chk (
   assign flush    = be_flush | rep_valid;
   assign pop      = fb_pop & fb_valid;
   assign ftq_take = fetch_valid & fetch_ready | bpu_wr_take;
+
+  // newest entry taken in this cycle
+  logic [`LFE_FTQ_IDX_W-1:0] take_last_idx;
+  assign take_last_idx = fetch2_ready ? fetch2_idx : fetch_idx;
 
   function automatic logic [`LFE_FTQ_IDX_W-1:0] idx_inc(input logic [`LFE_FTQ_IDX_W-1:0] idx);
     return (idx == `LFE_FTQ_DEPTH - 1) ? '0 : idx + 1'b1;
@@ -127,7 +139,7 @@ module lfe_fseq_chk (
     end else if (tc_rd_valid) begin
       // a trace block takes its place in the order of window blocks
       last_push_valid_reg <= 1'b1;
-      last_push_idx_reg   <= fetch_idx;
+      last_push_idx_reg   <= take_last_idx;
       last_push_last_reg  <= 1'b1;
     end
   end
@@ -151,7 +163,7 @@ module lfe_fseq_chk (
       last_take_idx_reg   <= '0;
     end else if (ftq_take) begin
       last_take_valid_reg <= 1'b1;
-      last_take_idx_reg   <= fetch_idx;
+      last_take_idx_reg   <= take_last_idx;
     end
   end
 
@@ -231,10 +243,12 @@ module lfe_fseq_chk (
   else $error("F0 active in a flush cycle");
 
   // TRACE DELIVERY
-  // A trace read takes exactly one FTQ entry, from the head or from the P1 write.
+  // A trace read takes exactly one FTQ entry, from the head or from the P1 write, and the
+  // second read takes the entry after the head. Every read in flight holds a line of room.
   int trace_need;
 
-  assign trace_need = `LFE_TC_UOPS * (1 + int'(f3_valid) + int'(trc_pend_reg));
+  assign trace_need = `LFE_TC_UOPS * (1 + int'(tc_rdb_valid) + int'(f3_valid) +
+      int'(trc_pend_reg) + int'(trc2_pend_reg));
 
   a_bypass_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -251,6 +265,34 @@ module lfe_fseq_chk (
       tc_rd_valid |-> !flush && !stop_reg && !cont_reg && !retry_reg && !f1_valid_reg &&
       fb_count_reg == 0 && !ic_req_valid)
   else $error("trace read while an older window block is in F0 to F2");
+
+  a_pair_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch2_ready |-> fetch_valid && fetch_ready && fetch2_valid && tc_rd_valid && tc_rdb_valid &&
+      !bpu_wr_take && fetch2_idx == idx_inc(fetch_idx))
+  else $error("second entry taken without the head");
+
+  a_pair_read :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_rdb_valid |-> fetch2_ready)
+  else $error("second trace read without a second take");
+
+  a_pair_disable :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_disable |-> !fetch2_ready)
+  else $error("second entry taken with pairs off");
+
+  a_pair_pend :
+  assert property (@(posedge clk) disable iff (!rst_n) trc2_pend_reg |-> trc_pend_reg)
+  else $error("second trace read pending without the first");
+
+  a_pair_deliver :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace2_valid |-> trc2_pend_reg && tc_rdb_ok && trace_pd_valid[0] && !flush)
+  else $error("second trace block delivered without a good read behind the first");
+
+  a_pair_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !trace2_valid |-> trace_pd_valid[`LFE_UOPQ_IN-1:`LFE_LANES] == '0)
+  else $error("trace lanes past the first block without a second block");
 
   a_trace_room :
   assert property (@(posedge clk) disable iff (!rst_n) tc_rd_valid |-> int'(uopq_free) >= trace_need)
@@ -270,9 +312,14 @@ module lfe_fseq_chk (
       trc_pend_reg && !tc_rd_ok && !flush |=> trc_rdr_valid)
   else $error("name mismatch raised no redirect");
 
+  a_trace_mismatch2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trc2_pend_reg && !tc_rdb_ok && trc_pend_reg && tc_rd_ok && !flush |=> trc_rdr_valid)
+  else $error("name mismatch of the second block raised no redirect");
+
   a_trace_redirect :
   assert property (@(posedge clk) disable iff (!rst_n) trc_rdr_valid |-> $past(
-      trc_pend_reg && !tc_rd_ok && !flush
+      trc_pend_reg && !flush && (!tc_rd_ok || trc2_pend_reg && !tc_rdb_ok)
   ))
   else $error("name-mismatch redirect without a failed read");
 
@@ -289,7 +336,7 @@ module lfe_fseq_chk (
   // STOP AFTER FAULT
   a_stop_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stop_reg |-> !ic_req_valid && !tlb_lk_valid && !fetch_ready && !tc_rd_valid)
+      stop_reg |-> !ic_req_valid && !tlb_lk_valid && !fetch_ready && !tc_rd_valid && !tc_rdb_valid)
   else $error("F0 issued after a fault");
 
   a_fault_quiet :

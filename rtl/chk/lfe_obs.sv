@@ -11,16 +11,26 @@ module lfe_obs (
     input wire [            `LFE_VA_W-1:0] ras_top,
     input wire [     `LFE_RAS_DEPTH_W-1:0] ras_depth,
     input wire                             trace_wr,
+    input wire                             trace_wr2,
+    input wire [     `LFE_FTQ_IDX_W-1:0]   trace_ftq_idx2,
     input wire                             decode_wr,
     input wire [`LFE_LANES*`LFE_UOP_W-1:0] trace_group,
     input wire [`LFE_LANES*`LFE_UOP_W-1:0] decode_group,
 
     // ACCOUNTING EVENTS
-    input wire [`LFE_LANES-1:0] trace_lanes,
-    input wire [`LFE_LANES-1:0] decode_lanes,
+    input wire [`LFE_UOPQ_IN-1:0] trace_lanes,
+    input wire [  `LFE_LANES-1:0] decode_lanes,
     input wire                  block_taken,
+    input wire                  block_taken2,
     input wire                  trace_hit,
     input wire                  trace_partial,
+    input wire                  trace_hit2,
+    input wire                  trace_partial2,
+    input wire                  pair,
+    input wire                  p1b_override,
+    input wire                  lk_conflict,
+    input wire                  train_yield,
+    input wire                  rd_conflict,
     input wire                  override,
     input wire                  decode_redirect,
     input wire                  name_restart,
@@ -39,7 +49,7 @@ module lfe_obs (
   logic                        named_q2;
   logic [`LFE_GHIST_OBS_W-1:0] hist_newest;
   logic                        hist_check;
-  logic [                 3:0] trace_uops;
+  logic [                 4:0] trace_uops;
   logic [                 3:0] decode_uops;
   logic                        tag_refused;
   logic [  `LFE_FTQ_IDX_W-1:0] trace_ftq_idx;
@@ -69,7 +79,7 @@ module lfe_obs (
   // QUEUE WRITES AND REFUSED TAG LOOKUPS
   // The trace tag lookup is valid only in a cycle in which it goes, so a refused lookup shows
   // as the port not ready with no lookup.
-  assign trace_uops = trace_wr ? 4'($countones(trace_lanes)) : 4'd0;
+  assign trace_uops = trace_wr ? 5'($countones(trace_lanes)) : 5'd0;
   assign decode_uops = decode_wr && !s_redirect_valid ? 4'($countones(decode_lanes)) : 4'd0;
   assign tag_refused = !tag_lookup && !tag_ready;
 

@@ -8,7 +8,7 @@ module lfe_uopq_chk (
     input logic be_flush,
 
     input logic [           `LFE_LANES-1:0] in_valid,
-    input logic [           `LFE_LANES-1:0] trace_valid,
+    input logic [         `LFE_UOPQ_IN-1:0] trace_valid,
     input logic [      `LFE_UOPQ_CNT_W-1:0] free_count,
     input logic [           `LFE_LANES-1:0] m_uop_valid,
     input logic                             m_uop_ready,
@@ -20,18 +20,19 @@ module lfe_uopq_chk (
   localparam int UOP_W = `LFE_UOP_W;
   localparam int DEPTH = `LFE_UOPQ_DEPTH;
   localparam int NUM_W = $clog2(LANES + 1);
+  localparam int IN_NUM_W = $clog2(`LFE_UOPQ_IN + 1);
   localparam logic [`LFE_UOPQ_CNT_W-1:0] LANES_NUM = `LFE_UOPQ_CNT_W'(LANES);
   localparam logic [`LFE_UOPQ_CNT_W-1:0] DEPTH_NUM = `LFE_UOPQ_CNT_W'(DEPTH);
 
   logic                       fire;
-  logic [          NUM_W-1:0] in_count;
+  logic [       IN_NUM_W-1:0] in_count;
   logic [          NUM_W-1:0] out_count;
   logic [`LFE_UOPQ_CNT_W-1:0] occupancy;
   logic [`LFE_UOPQ_CNT_W-1:0] expect_count;
   logic [    LANES*UOP_W-1:0] valid_lanes;
 
   assign fire      = m_uop_valid[0] & m_uop_ready;
-  assign in_count  = NUM_W'($countones(in_valid | trace_valid));
+  assign in_count  = IN_NUM_W'($countones({{(`LFE_UOPQ_IN - LANES) {1'b0}}, in_valid} | trace_valid));
   assign out_count = NUM_W'($countones(m_uop_valid));
   assign occupancy = DEPTH_NUM - free_count;
 
