@@ -690,7 +690,7 @@ the same map.
      - ``CTRL``
      - RW
      - bit 0 ``TC_DISABLE``, the trace-cache chicken bit (reset 0); bit 1 ``PAIR_DISABLE``,
-       which turns pairs off (reset 0); other bits read 0
+       which turns pairs and two-block delivery off (reset 0); other bits read 0
    * - 0x08
      - ``HART_ID``
      - RO
@@ -707,7 +707,8 @@ the same map.
    * - 0x50
      - ``BLOCKS``
      - RO
-     - FTQ entries taken by the fetch pipeline, window and trace blocks
+     - FTQ entries taken by the fetch pipeline, window and trace blocks (up to two in a
+       cycle)
    * - 0x58
      - ``REDIRECTS``
      - RO
@@ -728,6 +729,7 @@ the same map.
      - ``TC_HITS``
      - RO
      - trace blocks whose micro-ops were written into the micro-op queue, full and partial
+       (up to two in a cycle)
    * - 0x80
      - ``P1_OVERRIDES``
      - RO
@@ -817,6 +819,12 @@ for fence.i. A trace block that was predicted before the clear and not yet read 
 again through the I-cache. Clearing the bit lets the trace cache fill again from empty. The bit
 never changes the correct-path micro-op stream, only the path and timing of its delivery and
 the trace counters.
+
+``PAIR_DISABLE`` makes next-PC select issue one block per cycle and the fetch pipeline take one
+trace block per cycle, as with a single-block front end. A write that sets it takes effect in
+the next cycle. Pairs already predicted stay in the FTQ as two entries and are delivered one
+per cycle. ``TC_DISABLE`` has the same effect on pairs while it is set, because only trace
+blocks pair. Neither bit changes the correct-path micro-op stream.
 
 History and return stack
 ------------------------
