@@ -21,6 +21,7 @@ module lfe_top (
     // commit
     input  wire                                      s_commit_valid,
     input  wire [                 `LFE_FTQ_IDX_W-1:0] s_commit_ftq_idx,
+    input  wire                                      s_commit_second,
 
     // context
     input  wire [                    `LFE_PRIV_W-1:0] s_ctx_priv,
@@ -110,16 +111,17 @@ module lfe_top (
   wire                                  ftq_wr_valid;
   wire                                  ftq_wr_ready;
   wire [                `LFE_BLK_W-1:0] ftq_wr_blk;
+  wire                                  ftq_wr2_valid;
+  wire                                  ftq_wr2_ready;
+  wire [                `LFE_BLK_W-1:0] ftq_wr2_blk;
+  wire [                 `LFE_VA_W-1:0] ftq_wr2_fall;
 
   wire                                  fetch_valid;
   wire                                  fetch_ready;
   wire [            `LFE_FTQ_IDX_W-1:0] fetch_idx;
   wire [                `LFE_BLK_W-1:0] fetch_blk;
   wire                                  fetch2_valid;
-  // The second take and the second read go to the FTQ and the trace cache's second copy.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                  fetch2_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [            `LFE_FTQ_IDX_W-1:0] fetch2_idx;
   wire [                `LFE_BLK_W-1:0] fetch2_blk;
 
@@ -154,6 +156,9 @@ module lfe_top (
 
   wire                                  trn_valid;
   wire [                `LFE_BLK_W-1:0] trn_blk;
+  wire                                  trn2_valid;
+  wire [                `LFE_BLK_W-1:0] trn2_blk;
+  wire [                 `LFE_VA_W-1:0] trn2_fall;
 
   wire                                  dec_rdr_valid;
   wire [            `LFE_FTQ_IDX_W-1:0] dec_rdr_idx;
@@ -230,13 +235,11 @@ module lfe_top (
   wire                                  tc_rd_mark;
   wire                                  tc_rd_ok;
   wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] tc_rd_uops;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                  tc_rdb_valid;
   wire [          `LFE_TC_SET_W-1:0] tc_rdb_set;
   wire [          `LFE_TC_WAY_W-1:0] tc_rdb_way;
   wire [         `LFE_TC_NAME_W-1:0] tc_rdb_name;
   wire                                  tc_rdb_mark;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                                  tc_rdb_ok;
   wire [`LFE_TC_UOPS*`LFE_TCU_W-1:0] tc_rdb_uops;
   wire [          `LFE_TC_LINES-1:0] tc_chg_vec;
@@ -273,6 +276,23 @@ module lfe_top (
   wire [                 `LFE_VA_W-1:0] tc_exit_next;
   wire [                 `LFE_VA_W-1:0] tc_exit_fall;
   wire [                           3:0] tc_exit_end;
+  wire                                  tc_lkb_valid;
+  wire [                 `LFE_VA_W-1:0] tc_lkb_pc;
+  wire                                  tc_advb;
+  wire [           `LFE_TAGE_SLOTS-1:0] tc_p1b_pred;
+  wire                                  tc_p1b_hit;
+  wire                                  tc_p1b_partial;
+  wire [             `LFE_TC_WAY_W-1:0] tc_p1b_way;
+  wire [             `LFE_TC_SET_W-1:0] tc_p1b_set;
+  wire [             `LFE_TC_LEN_W-1:0] tc_p1b_len;
+  wire [            `LFE_TC_PATH_W-1:0] tc_p1b_path;
+  wire [    `LFE_XRECS*`LFE_XREC_W-1:0] tc_p1b_xrec;
+  wire [      `LFE_XRECS*`LFE_VA_W-1:0] tc_p1b_xret;
+  wire [               `LFE_XFER_W-1:0] tc_p1b_exit_kind;
+  wire                                  tc_p1b_exit_taken;
+  wire [                 `LFE_VA_W-1:0] tc_p1b_exit_next;
+  wire [                 `LFE_VA_W-1:0] tc_p1b_exit_fall;
+  wire [                           3:0] tc_p1b_exit_end;
   wire                                  tc_wr_valid;
   wire                                  tc_wr_ready;
   wire [                `LFE_TFL_W-1:0] tc_wr_line;
@@ -282,8 +302,8 @@ module lfe_top (
   wire                                  tc_drop_event;
 
   wire                                  tc_disable;
+  wire                                  pair_disable_bit;
   wire                                  pair_disable;
-  wire                                  pair_off;
   wire                                  block_event;
   wire                                  block2_event;
   wire                                  tc_hit2_event;
@@ -301,18 +321,19 @@ module lfe_top (
   assign be_flush = s_redirect_valid;
 
   // Only trace blocks pair, so the chicken bit turns pairs off too.
-  assign pair_off = pair_disable | tc_disable;
+  assign pair_disable = pair_disable_bit | tc_disable;
 
-  // SECOND-BLOCK PORTS OF THE FTQ, THE TRACE CACHE AND NEXT-PC SELECT
-  assign fetch2_valid = 1'b0;
-  assign fetch2_idx = {`LFE_FTQ_IDX_W{1'b0}};
-  assign fetch2_blk = {`LFE_BLK_W{1'b0}};
-  assign tc_rdb_ok = 1'b0;
-  assign tc_rdb_uops = {(`LFE_TC_UOPS * `LFE_TCU_W) {1'b0}};
+  // SECOND-BLOCK PORTS OF NEXT-PC SELECT
+  assign ftq_wr2_valid = 1'b0;
+  assign ftq_wr2_blk = {`LFE_BLK_W{1'b0}};
+  assign ftq_wr2_fall = {`LFE_VA_W{1'b0}};
+  assign tc_lkb_valid = 1'b0;
+  assign tc_lkb_pc = {`LFE_VA_W{1'b0}};
+  assign tc_advb = 1'b0;
+  assign tc_p1b_pred = {`LFE_TAGE_SLOTS{1'b0}};
   assign pair_event = 1'b0;
   assign p1b_override_event = 1'b0;
   assign lk_conflict_event = 1'b0;
-  assign rd_conflict_event = 1'b0;
   assign fence_clear = (s_fencei_valid & s_fencei_ready) | (s_sfence_valid & s_sfence_ready);
 
   // PREDICTION
@@ -338,6 +359,8 @@ module lfe_top (
       .trn_valid      (trn_valid),
       .trn_blk        (trn_blk),
       .trn_fall       (trn_fall),
+      .trn2_valid     (trn2_valid),
+      .trn2_blk       (trn2_blk),
       .tc_lk_valid    (tc_lk_valid),
       .tc_lk_prio     (tc_lk_prio),
       .tc_lk_pc       (tc_lk_pc),
@@ -375,15 +398,24 @@ module lfe_top (
       .s_redirect_target   (s_redirect_target),
       .s_commit_valid      (s_commit_valid),
       .s_commit_ftq_idx    (s_commit_ftq_idx),
+      .s_commit_second     (s_commit_second),
       .bpu_wr_valid        (ftq_wr_valid),
       .bpu_wr_ready        (ftq_wr_ready),
       .bpu_wr_blk          (ftq_wr_blk),
       .bpu_wr_fall         (ftq_wr_fall),
       .bpu_wr_take         (bpu_wr_take),
+      .bpu_wr2_valid       (ftq_wr2_valid),
+      .bpu_wr2_ready       (ftq_wr2_ready),
+      .bpu_wr2_blk         (ftq_wr2_blk),
+      .bpu_wr2_fall        (ftq_wr2_fall),
       .fetch_valid         (fetch_valid),
       .fetch_ready         (fetch_ready),
       .fetch_idx           (fetch_idx),
       .fetch_blk           (fetch_blk),
+      .fetch2_valid        (fetch2_valid),
+      .fetch2_ready        (fetch2_ready),
+      .fetch2_idx          (fetch2_idx),
+      .fetch2_blk          (fetch2_blk),
       .pf_valid            (pf_valid),
       .pf_ready            (pf_ready),
       .pf_idx              (pf_idx),
@@ -417,7 +449,10 @@ module lfe_top (
       .rep_tc_suppress     (rep_tc_suppress),
       .trn_valid           (trn_valid),
       .trn_blk             (trn_blk),
-      .trn_fall            (trn_fall)
+      .trn_fall            (trn_fall),
+      .trn2_valid          (trn2_valid),
+      .trn2_blk            (trn2_blk),
+      .trn2_fall           (trn2_fall)
   );
 
   // FETCH
@@ -434,7 +469,7 @@ module lfe_top (
       .fetch2_ready (fetch2_ready),
       .fetch2_idx   (fetch2_idx),
       .fetch2_blk   (fetch2_blk),
-      .pair_disable (pair_off),
+      .pair_disable (pair_disable),
       .bpu_wr_valid (ftq_wr_valid),
       .bpu_wr_ready (ftq_wr_ready),
       .bpu_wr_blk   (ftq_wr_blk),
@@ -632,6 +667,23 @@ module lfe_top (
       .p1_exit_next (tc_exit_next),
       .p1_exit_fall (tc_exit_fall),
       .p1_exit_end  (tc_exit_end),
+      .lkb_valid    (tc_lkb_valid),
+      .advb         (tc_advb),
+      .lkb_pc       (tc_lkb_pc),
+      .p1b_pred     (tc_p1b_pred),
+      .p1b_hit      (tc_p1b_hit),
+      .p1b_partial  (tc_p1b_partial),
+      .p1b_way      (tc_p1b_way),
+      .p1b_set      (tc_p1b_set),
+      .p1b_len      (tc_p1b_len),
+      .p1b_path     (tc_p1b_path),
+      .p1b_xrec     (tc_p1b_xrec),
+      .p1b_xret     (tc_p1b_xret),
+      .p1b_exit_kind(tc_p1b_exit_kind),
+      .p1b_exit_taken(tc_p1b_exit_taken),
+      .p1b_exit_next(tc_p1b_exit_next),
+      .p1b_exit_fall(tc_p1b_exit_fall),
+      .p1b_exit_end (tc_p1b_exit_end),
       .rd_valid     (tc_rd_valid),
       .rd_set       (tc_rd_set),
       .rd_way       (tc_rd_way),
@@ -639,6 +691,13 @@ module lfe_top (
       .rd_mark      (tc_rd_mark),
       .rd_ok        (tc_rd_ok),
       .rd_uops      (tc_rd_uops),
+      .rdb_valid    (tc_rdb_valid),
+      .rdb_set      (tc_rdb_set),
+      .rdb_way      (tc_rdb_way),
+      .rdb_name     (tc_rdb_name),
+      .rdb_mark     (tc_rdb_mark),
+      .rdb_ok       (tc_rdb_ok),
+      .rdb_uops     (tc_rdb_uops),
       .wr_valid     (tc_wr_valid),
       .wr_ready     (tc_wr_ready),
       .wr_line      (tc_wr_line),
@@ -648,7 +707,8 @@ module lfe_top (
       .chg_vec      (tc_chg_vec),
       .wr_abort     (tc_wr_abort),
       .fill_event   (tc_fill_event),
-      .kill_event   (tc_kill_event)
+      .kill_event   (tc_kill_event),
+      .rd_conflict_event(rd_conflict_event)
   );
 
   // The fill unit sees every decoded group that F3 writes into the queue, and the FTQ index of
@@ -782,7 +842,7 @@ module lfe_top (
       .m_reg_rvalid      (m_reg_rvalid),
       .m_reg_rdata       (m_reg_rdata),
       .tc_disable        (tc_disable),
-      .pair_disable      (pair_disable),
+      .pair_disable      (pair_disable_bit),
       .uop_count         (uop_count),
       .block_event       (block_event),
       .block2_event      (block2_event),
