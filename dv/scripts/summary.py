@@ -9,15 +9,21 @@ TARGET_HIT_CYCLES = 8
 TARGET_TRACE_CYCLES = 5
 TARGET_UOPS_PER_CYCLE = 4.5
 TARGET_RATIO = 1.4
+# lookup conflicts, data-array conflicts and training yields, % of the cycles of any kernel
+LIMIT_CONFLICT_PCT = 3.0
 
 FEATURES = ["loops", "switch", "recursion", "callloop", "rvc"]
-CAUSES = ["backend", "miss", "decode", "mismatch", "override", "refusal", "partial", "ftq",
-          "tshort", "wshort", "switch", "wgap", "wait"]
+CAUSES = ["backend", "miss", "decode", "mismatch", "override", "refusal", "p1b", "lookup",
+          "yield", "data", "partial", "ftq", "tshort", "wshort", "switch", "wgap", "wait"]
+MODES = ["on", "tcoff", "pairoff"]
+SUFFIX = {"on": "", "tcoff": "_tcoff", "pairoff": "_pairoff"}
 KINDS = ["cond", "indirect", "return", "other"]
 
-MEASURE = re.compile(r"^MEASURE (\S+) tc_disable=(\d) uops=(\d+) cycles=(\d+) upc=([\d.]+) "
-                     r"hit_redirects=(\d+) hit_min=(\d+) hit_mean=([\d.]+) hit_max=(\d+) "
-                     r"trace_redirects=(\d+) trace_mean=([\d.]+) trace_max=(\d+)$")
+MEASURE = re.compile(r"^MEASURE (\S+) tc_disable=(\d) pair_disable=(\d) uops=(\d+) cycles=(\d+) "
+                     r"upc=([\d.]+) hit_redirects=(\d+) hit_min=(\d+) hit_mean=([\d.]+) "
+                     r"hit_max=(\d+) trace_redirects=(\d+) trace_mean=([\d.]+) trace_max=(\d+)$")
+FIELDS = ["name", "tc_disable", "pair_disable", "uops", "cycles", "upc", "hit_redirects",
+          "hit_min", "hit_mean", "hit_max", "trace_redirects", "trace_mean", "trace_max"]
 
 
 def read_known(path):
@@ -74,6 +80,22 @@ def read_account(line):
     return run
 
 
+def run_key(name):
+    """(kernel, mode) of a measure run."""
+    kernel = name.removeprefix("measure_")
+    for mode in ("tcoff", "pairoff"):
+        if kernel.endswith(SUFFIX[mode]):
+            return kernel.removesuffix(SUFFIX[mode]), mode
+    return kernel, "on"
+
+
+def read_measure(match):
+    run = dict(zip(FIELDS, match.groups()))
+    for key in FIELDS[1:]:
+        run[key] = float(run[key]) if "." in run[key] else int(run[key])
+    return run
+
+
 def read_runs(directory, results):
     runs, accounts = {}, {}
     for result in results:
@@ -83,11 +105,11 @@ def read_runs(directory, results):
         log = pathlib.Path(directory) / f"{name}.log"
         if not log.exists():
             continue
+        key = run_key(name)
         for line in log.read_text(errors="replace").splitlines():
             match = MEASURE.match(line)
-            key = (name.removeprefix("measure_").removesuffix("_tcoff"), name.endswith("_tcoff"))
             if match:
-                runs[key] = match
+                runs[key] = read_measure(match)
             elif line.startswith("ACCOUNT "):
                 accounts[key] = read_account(line)
     return runs, accounts
@@ -118,31 +140,29 @@ def bandwidth_table(title, kernels, runs, totals):
     print()
     print(title)
     print(f"{'kernel':<20} {'uops/cycle':>10} {'TC off':>8} {'ratio':>6} {'>=4.5':>6} {'>=1.4':>6} "
-          f"{'I-cache hits':>13} {'mean':>6} {'max':>4} {'trace hits':>11} {'mean':>6} {'max':>4}")
-    sums = [0, 0, 0, 0]
+          f"{'pairs off':>9} {'I-cache hits':>13} {'mean':>6} {'max':>4} {'trace hits':>11} "
+          f"{'mean':>6} {'max':>4}")
+    sums = {mode: [0, 0] for mode in MODES}
     for kernel in kernels:
-        on, off = runs[(kernel, False)], runs[(kernel, True)]
-        upc_on, upc_off = float(on.group(5)), float(off.group(5))
-        ratio = upc_on / upc_off if upc_off else 0.0
-        print(f"{kernel:<20} {upc_on:>10.3f} {upc_off:>8.3f} {ratio:>6.2f} "
-              f"{'yes' if upc_on >= TARGET_UOPS_PER_CYCLE else 'no':>6} "
-              f"{'yes' if ratio >= TARGET_RATIO else 'no':>6} {on.group(6):>13} "
-              f"{float(on.group(8)):>6.2f} {on.group(9):>4} {on.group(10):>11} "
-              f"{float(on.group(11)):>6.2f} {on.group(12):>4}")
-        sums[0] += int(on.group(3))
-        sums[1] += int(on.group(4))
-        sums[2] += int(off.group(3))
-        sums[3] += int(off.group(4))
+        on, off, single = (runs[(kernel, mode)] for mode in MODES)
+        ratio = on["upc"] / off["upc"] if off["upc"] else 0.0
+        print(f"{kernel:<20} {on['upc']:>10.3f} {off['upc']:>8.3f} {ratio:>6.2f} "
+              f"{'yes' if on['upc'] >= TARGET_UOPS_PER_CYCLE else 'no':>6} "
+              f"{'yes' if ratio >= TARGET_RATIO else 'no':>6} {single['upc']:>9.3f} "
+              f"{on['hit_redirects']:>13} {on['hit_mean']:>6.2f} {on['hit_max']:>4} "
+              f"{on['trace_redirects']:>11} {on['trace_mean']:>6.2f} {on['trace_max']:>4}")
+        for mode in MODES:
+            sums[mode][0] += runs[(kernel, mode)]["uops"]
+            sums[mode][1] += runs[(kernel, mode)]["cycles"]
     if totals:
-        upc_on = sums[0] / sums[1] if sums[1] else 0.0
-        upc_off = sums[2] / sums[3] if sums[3] else 0.0
-        print(f"{'total':<20} {upc_on:>10.3f} {upc_off:>8.3f} "
-              f"{ratio_text(upc_on, upc_off):>6}")
+        upc = {mode: sums[mode][0] / sums[mode][1] if sums[mode][1] else 0.0 for mode in MODES}
+        print(f"{'total':<20} {upc['on']:>10.3f} {upc['tcoff']:>8.3f} "
+              f"{ratio_text(upc['on'], upc['tcoff']):>6} {'':>6} {'':>6} {upc['pairoff']:>9.3f}")
 
 
 def accounting_tables(kernels, accounts):
-    names = [(k, off) for k in kernels for off in (False, True) if (k, off) in accounts]
-    label = {key: key[0] + ("_tcoff" if key[1] else "") for key in names}
+    names = [(k, mode) for k in kernels for mode in MODES if (k, mode) in accounts]
+    label = {key: key[0] + SUFFIX[key[1]] for key in names}
 
     print()
     print("Cycles by cause at the rename interface, % of cycles")
@@ -178,6 +198,28 @@ def accounting_tables(kernels, accounts):
               f"{run['btb_drops']:>5} {run['tage_drops']:>5}")
 
 
+def conflict_table(kernels, accounts):
+    """Cycles with a held lookup or trace read, with pairs on, against the specification's limit."""
+    print()
+    print(f"Pairs and conflicts with pairs on, % of cycles (limit {LIMIT_CONFLICT_PCT:.0f} % for "
+          f"lookup, yield and data together)")
+    print(f"{'kernel':<20} {'pairs':>8} {'P1B ovr':>8} {'lookup':>7} {'yield':>7} {'data':>7} "
+          f"{'total':>7} {'lost':>7} {'<=3 %':>6}")
+    worst = 0.0
+    for kernel in kernels:
+        run = accounts[(kernel, "on")]
+        share = 100.0 * run["conflict_cycles"] / run["cycles"] if run["cycles"] else 0.0
+        lost = sum(run["causes"][c] for c in ("lookup", "yield", "data"))
+        worst = max(worst, share)
+        print(f"{kernel:<20} {run['pairs']:>8} {run['p1b_overrides']:>8} "
+              f"{percent(run['lk_conflicts'], run['cycles']):>7} "
+              f"{percent(run['train_yields'], run['cycles']):>7} "
+              f"{percent(run['rd_conflicts'], run['cycles']):>7} {share:>7.2f} "
+              f"{percent(lost, run['cycles']):>7} "
+              f"{'yes' if share <= LIMIT_CONFLICT_PCT else 'no':>6}")
+    return worst
+
+
 def model_table(kernels, runs, accounts, bound):
     print()
     print("Mispredictions per 1,000 micro-ops by kind, against the model predictor of make "
@@ -188,7 +230,7 @@ def model_table(kernels, runs, accounts, bound):
         run, model = accounts[(kernel, False)], bound[kernel]
         rates = {k: 1000.0 * run["mispredicts"][k] / run["uops"] if run["uops"] else 0.0
                  for k in KINDS}
-        upc_off = float(runs[(kernel, True)].group(5))
+        upc_off = runs[(kernel, "tcoff")]["upc"]
         ceiling = ratio_text(model["upc"], upc_off)
         print(f"{kernel:<20} {rates['cond']:>8.2f} {model['m_cond']:>6.2f} "
               f"{rates['indirect']:>8.2f} {model['m_ind']:>6.2f} {rates['return']:>8.2f} "
@@ -204,10 +246,11 @@ def measurements(directory, results, features, known, counts):
         return
     complete = []
     for kernel in kernels:
-        missing = [mode for mode in (False, True)
+        missing = [mode for mode in MODES
                    if (kernel, mode) not in runs or (kernel, mode) not in accounts]
         if missing:
-            print(f"FAIL  measurement of {kernel}: a mode or its accounting is missing")
+            print(f"FAIL  measurement of {kernel}: no {' or '.join(missing)} run, "
+                  f"or its accounting is missing")
             counts["failed"] += 1
         else:
             complete.append(kernel)
@@ -217,6 +260,7 @@ def measurements(directory, results, features, known, counts):
     if suite:
         bandwidth_table("Kernel suite", suite, runs, True)
         accounting_tables(suite, accounts)
+        conflict_table(suite, accounts)
         bound = read_bound(directory)
         unbounded = [k for k in suite if bound is None or k not in bound]
         if unbounded:
@@ -228,16 +272,17 @@ def measurements(directory, results, features, known, counts):
     if programs:
         bandwidth_table("Feature programs", programs, runs, False)
         accounting_tables(programs, accounts)
+        conflict_table(programs, accounts)
 
     worst_hit, worst_trace, trace_seen = 0, 0, 0
     for kernel in complete:
-        on = runs[(kernel, False)]
-        if int(on.group(6)) == 0:
+        on = runs[(kernel, "on")]
+        if on["hit_redirects"] == 0:
             print(f"FAIL  measurement of {kernel}: no redirect on an I-cache hit")
             counts["failed"] += 1
-        worst_hit = max(worst_hit, int(on.group(9)))
-        worst_trace = max(worst_trace, int(on.group(12)))
-        trace_seen += int(on.group(10))
+        worst_hit = max(worst_hit, on["hit_max"])
+        worst_trace = max(worst_trace, on["trace_max"])
+        trace_seen += on["trace_redirects"]
     for key, run in accounts.items():
         if run["rename"] != 0:
             print(f"FAIL  measurement of {run['name']}: {run['rename']} cycles with rename not ready")
@@ -245,9 +290,14 @@ def measurements(directory, results, features, known, counts):
 
     # The bandwidth targets are judged on the suite once it exists.
     judged = suite or programs
-    worst_upc = min((float(runs[(k, False)].group(5)) for k in judged), default=None)
-    worst_ratio = min((float(runs[(k, False)].group(5)) / float(runs[(k, True)].group(5))
-                       if float(runs[(k, True)].group(5)) else 0.0 for k in judged), default=None)
+    worst_upc = min((runs[(k, "on")]["upc"] for k in judged), default=None)
+    worst_ratio = min((runs[(k, "on")]["upc"] / runs[(k, "tcoff")]["upc"]
+                       if runs[(k, "tcoff")]["upc"] else 0.0 for k in judged), default=None)
+    # The conflict limit holds for every kernel and program, and it is measured only where the
+    # pair observation points are built in.
+    shares = [100.0 * accounts[(k, "on")]["conflict_cycles"] / accounts[(k, "on")]["cycles"]
+              if accounts[(k, "on")]["cycles"] else 0.0 for k in complete]
+    unobserved = [k for k in complete if not accounts[(k, "on")].get("pair_obs")]
     print()
     judge_target("target-icache-redirect", worst_hit <= TARGET_HIT_CYCLES,
                  f"max {worst_hit} <= {TARGET_HIT_CYCLES}", known, counts)
@@ -258,6 +308,13 @@ def measurements(directory, results, features, known, counts):
                  f"min {worst_upc or 0.0:.3f} >= {TARGET_UOPS_PER_CYCLE}", known, counts)
     judge_target("target-ratio", worst_ratio is not None and worst_ratio >= TARGET_RATIO,
                  f"min {worst_ratio or 0.0:.2f} >= {TARGET_RATIO}", known, counts)
+    if unobserved:
+        judge_target("limit-conflicts", False, "not measured, the pair observation points are "
+                     f"not built in for {' '.join(unobserved)}", known, counts)
+    else:
+        judge_target("limit-conflicts", bool(shares) and max(shares) <= LIMIT_CONFLICT_PCT,
+                     f"max {max(shares, default=0.0):.2f} % <= {LIMIT_CONFLICT_PCT:.0f} %",
+                     known, counts)
 
 
 def judge_target(name, ok, text, known, counts):

@@ -40,6 +40,7 @@ module lfe_tb_backend (
     output logic [                `LFE_VA_W-1:0] m_redirect_target,
     output logic                                 m_commit_valid,
     output logic [           `LFE_FTQ_IDX_W-1:0] m_commit_ftq_idx,
+    output logic                                 m_commit_second,
     output logic [              `LFE_PRIV_W-1:0] m_ctx_priv,
     output logic [                `LFE_XLEN-1:0] m_ctx_satp,
     output logic                                 m_fencei_valid,
@@ -95,6 +96,7 @@ module lfe_tb_backend (
     bit              partial;        // as a partial hit
     bit              embedded_call;  // a call followed by more micro-ops of the entry
     bit [2:0]        last_xfer;
+    int              pair;           // older (1) or younger (2) of two trace blocks of a cycle
   } entry_t;
 
   typedef struct {
@@ -145,6 +147,14 @@ module lfe_tb_backend (
   // debug step, and fetch restarts at the next golden instruction.
   bit after_at_site = 0;
   bit [63:0] sfence_pages[$];
+  // Two committable entries retire in one cycle with this chance, when the front end has the
+  // second commit port.
+  bit commit_pairs = 0;
+  int unsigned commit_two_pct = 50;
+  // Once the FTQ has been full, an At names the oldest entry when it was the older of two trace
+  // blocks written in one cycle, and after the next full FTQ its younger partner.
+  bit pair_redirect = 0;
+  bit pair_step = 0;
 
   // STATE
   rob_t rob[$];
@@ -444,7 +454,8 @@ module lfe_tb_backend (
           trace: board.entry_trace[u.ftq_idx],
           partial: board.entry_partial[u.ftq_idx],
           embedded_call: 0,
-          last_xfer: `LFE_XFER_NONE
+          last_xfer: `LFE_XFER_NONE,
+          pair: board.entry_pair[u.ftq_idx]
       };
       entries.push_back(e);
       pos = entries.size() - 1;
@@ -485,6 +496,14 @@ module lfe_tb_backend (
     site_first = site_trace ? trace_seen[u.pc] == 1 : pc_seen[u.pc] == 1;
 
     p = classify(g_next, u);
+    if (pair_redirect && p.need == NEED_NONE && board.ftq_full_seen &&
+        g_next + 1 < board.gold.size() && names_pair_block(pos, u)) begin
+      p.need = NEED_AT_REPLAY;
+      p.target_g = g_next;
+      p.target = u.pc;
+      board.reach(pair_step ? "full_pair_second" : "full_pair_first");
+      pair_step = !pair_step;
+    end
     if (!p.error_replay) begin
       board.check_uop(g_next, u);
       board.check_fresh(g_next, longint'(cycle));
@@ -615,18 +634,32 @@ module lfe_tb_backend (
   endtask
 
   // COMMIT
-  task automatic try_commit();
+  function automatic bit committable();
     entry_t head;
-    m_commit_valid <= 1'b0;
-    if (entries.size() == 0) return;
+    if (entries.size() == 0) return 0;
     head = entries[0];
-    if (!head.closed || head.retired != head.survivors || head.survivors == 0) return;
-    if (cycle < head.last_deliver + longint'(head.delay)) return;
-    m_commit_valid   <= 1'b1;
-    m_commit_ftq_idx <= `LFE_FTQ_IDX_W'(head.idx);
-    board.uops_committed += longint'(head.survivors);
+    if (!head.closed || head.retired != head.survivors || head.survivors == 0) return 0;
+    return cycle >= head.last_deliver + longint'(head.delay);
+  endfunction
+
+  function automatic void commit_head();
+    board.uops_committed += longint'(entries[0].survivors);
     board.last_commit_edge = cycle + 1;
     void'(entries.pop_front());
+  endfunction
+
+  task automatic try_commit();
+    m_commit_valid  <= 1'b0;
+    m_commit_second <= 1'b0;
+    if (!committable()) return;
+    m_commit_valid   <= 1'b1;
+    m_commit_ftq_idx <= `LFE_FTQ_IDX_W'(entries[0].idx);
+    commit_head();
+    if (commit_pairs && committable() && stream.range(99) < commit_two_pct) begin
+      m_commit_second <= 1'b1;
+      commit_head();
+      board.reach("two_commits");
+    end
   endtask
 
   // REDIRECT AND FENCE PORTS
@@ -760,6 +793,14 @@ module lfe_tb_backend (
     if (recent_starts.size() > 16) void'(recent_starts.pop_front());
   endfunction
 
+  // The older block of a pair is named while it is the oldest entry, its partner while the
+  // older one is, both from their first or second micro-op.
+  function automatic bit names_pair_block(int pos, uop_t u);
+    if (u.slot > 1 || (u.slot == 0 && stream.range(1) == 0)) return 0;
+    if (!pair_step) return pos == 0 && entries[0].pair == 1;
+    return pos == 1 && entries[0].pair == 1 && entries[1].pair == 2;
+  endfunction
+
   function automatic bit pushes_or_pops(bit [2:0] xfer);
     return xfer == `LFE_XFER_CALL || xfer >= `LFE_XFER_ICALL;
   endfunction
@@ -852,6 +893,7 @@ module lfe_tb_backend (
     m_redirect_target    <= '0;
     m_commit_valid       <= 1'b0;
     m_commit_ftq_idx     <= '0;
+    m_commit_second      <= 1'b0;
     m_ctx_priv           <= 2'd3;
     m_ctx_satp           <= '0;
     m_fencei_valid       <= 1'b0;

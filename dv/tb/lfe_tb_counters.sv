@@ -8,6 +8,18 @@ module lfe_tb_counters (
     input logic [`LFE_LANES*`LFE_SLOT_W-1:0] uop_slot,
     input logic                              redirect_valid,
     input logic                              commit_valid,
+    input logic                              commit_second,
+    input logic                              block_taken,
+    input logic                              block_taken2,
+    input logic                              trace_hit,
+    input logic                              trace_hit2,
+    input logic                              trace_partial,
+    input logic                              trace_partial2,
+    input logic                              pair,
+    input logic                              p1b_override,
+    input logic                              lk_conflict,
+    input logic                              train_yield,
+    input logic                              rd_conflict,
     input logic                              axi_arvalid,
     input logic                              axi_arready,
     input logic                              ptw_req_valid,
@@ -27,11 +39,20 @@ module lfe_tb_counters (
     longint unsigned uopq_empty;
     longint unsigned rename_stalls;
     longint unsigned commits;
+    longint unsigned blocks;         // from the observation points
+    longint unsigned trace_hits;
+    longint unsigned trace_partials;
+    longint unsigned pairs;
+    longint unsigned p1b_overrides;
+    longint unsigned lk_conflicts;
+    longint unsigned rd_conflicts;
     bit              walk_pending;   // a walk request waits for ready
   } counts_t;
 
-  // What each read of the register port must return. Names, in offset order from CYCLES.
-  localparam int Counters = 19;
+  // What each read of the register port must return. Names, in offset order from CYCLES. The
+  // last four exist with pairs.
+  localparam int Counters = 23;
+  localparam int CountersBeforePairs = 19;
   localparam string Names[Counters] = '{
       "CYCLES",
       "UOPS",
@@ -51,15 +72,24 @@ module lfe_tb_counters (
       "TC_DROPS",
       "TC_KILLS",
       "UOPQ_EMPTY",
-      "RENAME_STALLS"
+      "RENAME_STALLS",
+      "PAIRS",
+      "P1B_OVERRIDES",
+      "LK_CONFLICTS",
+      "TC_RD_CONFLICTS"
   };
 
   lfe_tb_board board;
   bit enabled = 0;  // set once the counter set is built
+  bit pairs = 0;  // set once the pair counters and their observation points are built
   counts_t counts;
   counts_t snapshots[$];  // one per accepted register request, oldest first
   longint unsigned value[string];
   counts_t seen[string];
+
+  function automatic int count();
+    return pairs ? Counters : CountersBeforePairs;
+  endfunction
 
   function automatic void clear();
     counts = '{default: 0};
@@ -87,7 +117,14 @@ module lfe_tb_counters (
         end
       end
       if (redirect_valid) counts.redirects++;
-      if (commit_valid) counts.commits++;
+      if (commit_valid) counts.commits += commit_second ? 2 : 1;
+      counts.blocks += longint'(block_taken) + longint'(block_taken2);
+      counts.trace_hits += longint'(trace_hit) + longint'(trace_hit2);
+      counts.trace_partials += longint'(trace_partial) + longint'(trace_partial2);
+      if (pair) counts.pairs++;
+      if (p1b_override) counts.p1b_overrides++;
+      if (lk_conflict || train_yield) counts.lk_conflicts++;
+      if (rd_conflict) counts.rd_conflicts++;
       if (axi_arvalid && axi_arready) counts.ar_reads++;
       if (ptw_req_valid && ptw_req_ready) counts.walks++;
     end
@@ -95,7 +132,7 @@ module lfe_tb_counters (
 
   function automatic string name_of(bit [7:0] addr);
     int index = (int'(addr) - int'(`LFE_REG_CYCLES)) / 8;
-    if (addr < `LFE_REG_CYCLES || addr[2:0] != 0 || index >= Counters) return "";
+    if (addr < `LFE_REG_CYCLES || addr[2:0] != 0 || index >= count()) return "";
     return Names[index];
   endfunction
 
@@ -121,9 +158,27 @@ module lfe_tb_counters (
       "REDIRECTS": want = at.redirects;
       "UOPQ_EMPTY": want = at.uopq_empty;
       "RENAME_STALLS": want = at.rename_stalls;
+      "PAIRS": want = at.pairs;
+      "P1B_OVERRIDES": want = at.p1b_overrides;
+      "LK_CONFLICTS": want = at.lk_conflicts;
+      "TC_RD_CONFLICTS": want = at.rd_conflicts;
       "ITLB_MISSES": begin
         want = at.walks;
         if (at.walk_pending && data == at.walks + 1) return;
+      end
+      // Two blocks may be taken or written in one cycle, so these follow the observation
+      // points once those carry the second block.
+      "BLOCKS": begin
+        want  = at.blocks;
+        exact = pairs;
+      end
+      "TC_HITS": begin
+        want  = at.trace_hits;
+        exact = pairs;
+      end
+      "TC_PARTIAL": begin
+        want  = at.trace_partials;
+        exact = pairs;
       end
       default: exact = 0;
     endcase
@@ -134,8 +189,8 @@ module lfe_tb_counters (
 
   // RELATIONS
   // Checked once every counter has been read with the ports quiet.
-  function automatic void relate(bit tc_disabled_throughout);
-    foreach (Names[i]) begin
+  function automatic void relate(bit tc_disabled_throughout, bit pairs_off_throughout);
+    for (int i = 0; i < count(); i++) begin
       if (!value.exists(Names[i])) begin
         board.fail($sformatf("counter %s was not read", Names[i]));
         return;
@@ -155,6 +210,21 @@ module lfe_tb_counters (
     expect_le("ITLB_LK_MISSES", value["ITLB_LK_MISSES"], "cycles", seen["ITLB_LK_MISSES"].cycles);
     expect_le("P1_OVERRIDES", value["P1_OVERRIDES"], "cycles", seen["P1_OVERRIDES"].cycles);
     expect_le("TC_KILLS", value["TC_KILLS"], "TC_FILLS", value["TC_FILLS"]);
+    if (pairs) begin
+      expect_le("LK_CONFLICTS", value["LK_CONFLICTS"], "cycles", seen["LK_CONFLICTS"].cycles);
+      expect_le("TC_RD_CONFLICTS", value["TC_RD_CONFLICTS"], "cycles",
+                seen["TC_RD_CONFLICTS"].cycles);
+      // Only trace blocks pair, so no pair is issued with either bit set from the start.
+      if (tc_disabled_throughout || pairs_off_throughout) begin
+        foreach (Names[i]) begin
+          if (Names[i] inside {"PAIRS", "P1B_OVERRIDES"} && value[Names[i]] != 0) begin
+            board.fail($sformatf("counter %s reads %0d with %s set throughout", Names[i],
+                                 value[Names[i]], tc_disabled_throughout ? "TC_DISABLE" :
+                                 "PAIR_DISABLE"));
+          end
+        end
+      end
+    end
     if (tc_disabled_throughout) begin
       foreach (Names[i]) begin
         if (Names[i] inside {"TC_HITS", "TC_PARTIAL", "TC_FILLS", "TC_KILLS"} &&
@@ -191,7 +261,7 @@ module lfe_tb_counters (
 
   function automatic void report(string name);
     string text = "";
-    foreach (Names[i]) begin
+    for (int i = 0; i < count(); i++) begin
       if (value.exists(Names[i])) text = {text, $sformatf(" %s=%0d", Names[i], value[Names[i]])};
     end
     $display("%s: counters%s", name, text);

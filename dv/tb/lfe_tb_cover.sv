@@ -212,4 +212,62 @@ module lfe_tb_cover (
   cov_cold_trace_after_site :
   cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_TRACE_AFTER_SITE]);
 
+`ifdef LFE_TB_PAIRS
+  // TWO-AHEAD PREDICTION
+  typedef enum int {
+    TWO_COMMITS,
+    TWO_TRACE_BLOCKS,
+    PAIR_ISSUED,
+    P1B_OVERRIDE,
+    PAIR_DISABLE_SET,
+    FULL_PAIR_FIRST,
+    FULL_PAIR_SECOND,
+    PAIR_COVERS
+  } pair_cover_t;
+
+  localparam string PairCoverName[PAIR_COVERS] = '{
+      "two_commits",
+      "two_trace_blocks",
+      "pair_issued",
+      "p1b_override",
+      "pair_disable_set",
+      "full_pair_first",
+      "full_pair_second"
+  };
+
+  int                            pair_count     [PAIR_COVERS];
+  int                            pair_count_seen[PAIR_COVERS];
+  logic        [PAIR_COVERS-1:0] pair_rise;
+
+  always @(negedge clk) begin
+    for (int i = 0; i < PAIR_COVERS; i++) begin
+      pair_count_seen[i] = pair_count[i];
+      pair_count[i] = board == null ? 0 : board.reached(PairCoverName[i]);
+      pair_rise[i] = pair_count[i] != pair_count_seen[i];
+    end
+  end
+
+  cov_two_commits :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_rise[TWO_COMMITS]);
+
+  cov_two_trace_blocks :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_rise[TWO_TRACE_BLOCKS]);
+
+  cov_pair_issued :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_rise[PAIR_ISSUED]);
+
+  cov_p1b_override :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_rise[P1B_OVERRIDE]);
+
+  cov_pair_disable_set :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_rise[PAIR_DISABLE_SET]);
+
+  // redirects at the oldest pair of a full FTQ
+  cov_full_pair_first :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_rise[FULL_PAIR_FIRST]);
+
+  cov_full_pair_second :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_rise[FULL_PAIR_SECOND]);
+`endif
+
 endmodule

@@ -14,11 +14,19 @@ module lfe_tb_measure (
     input logic                              tc_disable,
     input logic                              off_path,            // a mispredicted micro-op is out
     input int                                next_record,         // next correct-path record
-    input logic [                       3:0] trace_uops,
+    input logic [                       4:0] trace_uops,
     input logic [                       3:0] decode_uops,
     input logic                              block_taken,
+    input logic                              block_taken2,
     input logic                              trace_hit,
+    input logic                              trace_hit2,
     input logic                              trace_partial,
+    input logic                              trace_partial2,
+    input logic                              pair,
+    input logic                              p1b_override,
+    input logic                              lk_conflict,
+    input logic                              train_yield,
+    input logic                              rd_conflict,
     input logic                              override,
     input logic                              decode_redirect,
     input logic                              name_restart,
@@ -43,6 +51,10 @@ module lfe_tb_measure (
     CAUSE_MISMATCH,
     CAUSE_OVERRIDE,
     CAUSE_REFUSAL,
+    CAUSE_P1B_OVERRIDE,
+    CAUSE_LOOKUP,
+    CAUSE_YIELD,
+    CAUSE_DATA,
     CAUSE_PARTIAL,
     CAUSE_FTQ,
     CAUSE_SHORT_TRACE,
@@ -92,6 +104,12 @@ module lfe_tb_measure (
     longint unsigned trains;
     longint unsigned btb_drops;
     longint unsigned tage_drops;
+    longint unsigned pairs;
+    longint unsigned p1b_overrides;
+    longint unsigned lk_conflicts;     // cycles with a trace-fill tag write in the way
+    longint unsigned train_yields;
+    longint unsigned rd_conflicts;
+    longint unsigned conflict_cycles;  // cycles with any of the three
   } tally_t;
 
   // Phase markers of a program: csrwi mscratch, 1 opens its hot phase and csrwi mscratch, 0
@@ -100,6 +118,7 @@ module lfe_tb_measure (
   localparam bit [31:0] HotClose = 32'h3400_5073;
 
   lfe_tb_board board;
+  bit pairs_built = 0;
   tally_t tally;
   tally_t at_last_commit;
   longint unsigned snapshot_edge = 0;
@@ -110,6 +129,10 @@ module lfe_tb_measure (
   bit [CAUSES-1:0] pending;
   int override_credit = 0;
   int refusal_credit = 0;
+  int p1b_credit = 0;
+  int lookup_credit = 0;
+  int yield_credit = 0;
+  int data_credit = 0;
   bit [63:0] starts_now[$];
   longint unsigned last_checked = 0;
 
@@ -148,8 +171,8 @@ module lfe_tb_measure (
   // ONE CAUSE PER CYCLE
   // The first condition in enum order that holds wins. Events other than a wrong path and a
   // rename stall hold from their cycle up to the next cycle that transfers a correct-path
-  // micro-op. An override or a refused lookup accounts for one cycle at most, because each
-  // costs exactly one bubble.
+  // micro-op. An override, a refused lookup, a held lookup or a held trace read accounts for
+  // one cycle at most, because each costs exactly one bubble, and a P1B override for two.
   function automatic cause_t attribute(bit wrong_path);
     if (stall_now) return CAUSE_RENAME;
     if (wrong_path) return CAUSE_WRONG_PATH;
@@ -164,6 +187,22 @@ module lfe_tb_measure (
     if (refusal_credit > 0) begin
       refusal_credit--;
       return CAUSE_REFUSAL;
+    end
+    if (p1b_credit > 0) begin
+      p1b_credit--;
+      return CAUSE_P1B_OVERRIDE;
+    end
+    if (lookup_credit > 0) begin
+      lookup_credit--;
+      return CAUSE_LOOKUP;
+    end
+    if (yield_credit > 0) begin
+      yield_credit--;
+      return CAUSE_YIELD;
+    end
+    if (data_credit > 0) begin
+      data_credit--;
+      return CAUSE_DATA;
     end
     if (pending[CAUSE_PARTIAL]) return CAUSE_PARTIAL;
     if (pending[CAUSE_FTQ]) return CAUSE_FTQ;
@@ -208,8 +247,7 @@ module lfe_tb_measure (
 
     if (board != null && !rst_n) begin
       pending = '0;
-      override_credit = 0;
-      refusal_credit = 0;
+      clear_credits();
       stall_now = 0;
       named_now = 0;
       last_checked = board.uops_checked;
@@ -246,14 +284,22 @@ module lfe_tb_measure (
       end
       if (delivered > 0) begin
         pending = '0;
-        override_credit = 0;
-        refusal_credit = 0;
+        clear_credits();
       end
 
       track_hot(delivered);
       collect();
     end
   end
+
+  function automatic void clear_credits();
+    override_credit = 0;
+    refusal_credit = 0;
+    p1b_credit = 0;
+    lookup_credit = 0;
+    yield_credit = 0;
+    data_credit = 0;
+  endfunction
 
   // EVENTS OF THE CYCLE THAT STARTS AT THIS EDGE
   // A back-end redirect flushes the events of the path it removes, and the events of its own
@@ -274,24 +320,28 @@ module lfe_tb_measure (
     named_now = redirect_valid && redirect_ftq_valid;
     if (named_now) begin
       pending = '0;
-      override_credit = 0;
-      refusal_credit = 0;
+      clear_credits();
       pending[CAUSE_BACKEND] = 1;
     end else begin
       if (fetch_miss || itlb_wait) pending[CAUSE_MISS] = 1;
       if (decode_redirect) pending[CAUSE_DECODE] = 1;
       if (name_restart) pending[CAUSE_MISMATCH] = 1;
-      if (trace_partial) pending[CAUSE_PARTIAL] = 1;
+      if (trace_partial || trace_partial2) pending[CAUSE_PARTIAL] = 1;
       if (!ftq_unfetched || ftq_full) pending[CAUSE_FTQ] = 1;
       if (override) override_credit++;
       if (tag_refused) refusal_credit++;
+      if (p1b_override) p1b_credit += 2;
+      // LK_CONFLICTS counts a cycle with both holds once, and so does the accounting.
+      if (lk_conflict) lookup_credit++;
+      else if (train_yield) yield_credit++;
+      if (rd_conflict) data_credit++;
     end
 
     if (redirect_valid && redirect_ftq_valid && redirect_kind == `LFE_RDR_BRANCH)
       tally.mispredicts[kind_of(redirect_xfer)]++;
-    if (block_taken) tally.blocks++;
-    if (trace_hit) tally.trace_blocks++;
-    if (trace_partial) tally.partials++;
+    tally.blocks += longint'(block_taken) + longint'(block_taken2);
+    tally.trace_blocks += longint'(trace_hit) + longint'(trace_hit2);
+    tally.partials += longint'(trace_partial) + longint'(trace_partial2);
     tally.trace_uops += longint'(trace_uops);
     tally.window_uops += longint'(decode_uops);
     if (override) tally.overrides++;
@@ -299,6 +349,12 @@ module lfe_tb_measure (
     if (train) tally.trains++;
     if (btb_train_drop) tally.btb_drops++;
     if (tage_train_drop) tally.tage_drops++;
+    if (pair) tally.pairs++;
+    if (p1b_override) tally.p1b_overrides++;
+    if (lk_conflict) tally.lk_conflicts++;
+    if (train_yield && !lk_conflict) tally.train_yields++;
+    if (rd_conflict) tally.rd_conflicts++;
+    if (lk_conflict || train_yield || rd_conflict) tally.conflict_cycles++;
 
     if (hot && override) hot_overrides++;
     if (hot && redirect_valid && redirect_ftq_valid) hot_redirects++;
@@ -357,7 +413,7 @@ module lfe_tb_measure (
 
   // ACCOUNTING TABLE OF THE RUN
   // The wrong-path column is folded into the back-end column.
-  function automatic void report_accounting(bit tc_disable_run);
+  function automatic void report_accounting(bit tc_disable_run, bit pair_disable_run);
     tally_t t = at_last_commit;
     longint unsigned histogram[] = new[`LFE_LANES + 1];
     longint unsigned causes[] = new[CAUSES - 1];
@@ -402,15 +458,16 @@ module lfe_tb_measure (
                  ));
 
     $display(
-        "ACCOUNT %s tc_disable=%0d cycles=%0d uops=%0d histogram=%s causes=%s slots=%s mispredicts=%s blocks=%0d trace_blocks=%0d partials=%0d trace_uops=%0d window_uops=%0d overrides=%0d refusals=%0d trains=%0d btb_drops=%0d tage_drops=%0d",
-        board.name, tc_disable_run, t.cycles, t.uops, list(histogram, 0, `LFE_LANES + 1), list(
-        causes, 0, CAUSES - 1), list(slots, 0, CAUSES - 1), list(kinds, 0, KINDS), t.blocks,
-        t.trace_blocks, t.partials, t.trace_uops, t.window_uops, t.overrides, t.refusals, t.trains,
-        t.btb_drops, t.tage_drops);
+        "ACCOUNT %s tc_disable=%0d pair_disable=%0d pair_obs=%0d cycles=%0d uops=%0d histogram=%s causes=%s slots=%s mispredicts=%s blocks=%0d trace_blocks=%0d partials=%0d trace_uops=%0d window_uops=%0d overrides=%0d refusals=%0d trains=%0d btb_drops=%0d tage_drops=%0d pairs=%0d p1b_overrides=%0d lk_conflicts=%0d train_yields=%0d rd_conflicts=%0d conflict_cycles=%0d",
+        board.name, tc_disable_run, pair_disable_run, pairs_built, t.cycles, t.uops, list(
+        histogram, 0, `LFE_LANES + 1), list(causes, 0, CAUSES - 1), list(slots, 0, CAUSES - 1),
+        list(kinds, 0, KINDS), t.blocks, t.trace_blocks, t.partials, t.trace_uops, t.window_uops,
+        t.overrides, t.refusals, t.trains, t.btb_drops, t.tage_drops, t.pairs, t.p1b_overrides,
+        t.lk_conflicts, t.train_yields, t.rd_conflicts, t.conflict_cycles);
   endfunction
 
   // One line per run, read by the measurement summary.
-  function automatic void report(bit tc_disable_run);
+  function automatic void report(bit tc_disable_run, bit pair_disable_run);
     longint unsigned cycles;
     real upc;
     int low;
@@ -439,10 +496,10 @@ module lfe_tb_measure (
     end
     if (board.trace_latency.size() != 0) trace_mean /= real'(board.trace_latency.size());
     $display(
-        "MEASURE %s tc_disable=%0d uops=%0d cycles=%0d upc=%0.3f hit_redirects=%0d hit_min=%0d hit_mean=%0.2f hit_max=%0d trace_redirects=%0d trace_mean=%0.2f trace_max=%0d",
-        board.name, tc_disable_run, board.uops_committed, cycles, upc, board.hit_latency.size(),
+        "MEASURE %s tc_disable=%0d pair_disable=%0d uops=%0d cycles=%0d upc=%0.3f hit_redirects=%0d hit_min=%0d hit_mean=%0.2f hit_max=%0d trace_redirects=%0d trace_mean=%0.2f trace_max=%0d",
+        board.name, tc_disable_run, pair_disable_run, board.uops_committed, cycles, upc, board.hit_latency.size(),
         low, mean, high, board.trace_latency.size(), trace_mean, trace_high);
-    report_accounting(tc_disable_run);
+    report_accounting(tc_disable_run, pair_disable_run);
   endfunction
 
 endmodule

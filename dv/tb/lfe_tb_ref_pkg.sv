@@ -818,6 +818,8 @@ package lfe_tb_ref_pkg;
     // source of the micro-ops of each FTQ index, as last written into the micro-op queue
     bit                     entry_trace           [`LFE_FTQ_DEPTH];
     bit                     entry_partial         [`LFE_FTQ_DEPTH];
+    // 1 for the older and 2 for the younger of two trace blocks written in one cycle
+    int                     entry_pair            [`LFE_FTQ_DEPTH];
 
     // since the last redirect: the FTQ was full, and an entry held three taken transfers
     bit                     ftq_full_seen                                    = 0;

@@ -1,5 +1,12 @@
 `include "lfe_defs.vh"
 
+// The pair observation points exist wherever the other points do.
+`ifdef LFE_TB_PAIRS
+`ifndef LFE_TB_NO_OBS
+`define LFE_TB_PAIR_OBS
+`endif
+`endif
+
 module lfe_tb_top;
   import lfe_tb_pkg::*;
   import lfe_tb_ref_pkg::*;
@@ -36,6 +43,7 @@ module lfe_tb_top;
   logic [`LFE_VA_W-1:0] s_redirect_target;
   logic s_commit_valid;
   logic [`LFE_FTQ_IDX_W-1:0] s_commit_ftq_idx;
+  logic s_commit_second;
   logic [`LFE_PRIV_W-1:0] s_ctx_priv;
   logic [`LFE_XLEN-1:0] s_ctx_satp;
   logic s_fencei_valid;
@@ -123,6 +131,7 @@ module lfe_tb_top;
   string stream_file;
   string image_file;
   bit tc_disable = 0;
+  bit pair_disable = 0;
   bit first_cycle_access = 1;
   bit measure_run = 0;
   bit require_ras_checks = 0;
@@ -133,8 +142,11 @@ module lfe_tb_top;
   logic walk_in_flight;
   int tc_toggle_per_mille = 0;
   bit tc_toggled = 0;
+  int pair_toggle_per_mille = 0;
+  bit pair_toggled = 0;
   int unsigned seed;
   lfe_tb_random toggle_stream;
+  lfe_tb_random pair_toggle_stream;
   bit expect_stale_walk = 0;
   string required_covers[$];
 
@@ -155,6 +167,9 @@ module lfe_tb_top;
       .s_redirect_target   (s_redirect_target),
       .s_commit_valid      (s_commit_valid),
       .s_commit_ftq_idx    (s_commit_ftq_idx),
+`ifdef LFE_TB_PAIRS
+      .s_commit_second     (s_commit_second),
+`endif
       .s_ctx_priv          (s_ctx_priv),
       .s_ctx_satp          (s_ctx_satp),
       .s_fencei_valid      (s_fencei_valid),
@@ -305,6 +320,7 @@ module lfe_tb_top;
       .m_redirect_target   (s_redirect_target),
       .m_commit_valid      (s_commit_valid),
       .m_commit_ftq_idx    (s_commit_ftq_idx),
+      .m_commit_second     (s_commit_second),
       .m_ctx_priv          (s_ctx_priv),
       .m_ctx_satp          (s_ctx_satp),
       .m_fencei_valid      (s_fencei_valid),
@@ -424,6 +440,25 @@ module lfe_tb_top;
       .tc_disable        (tc_disable),
       .off_path          (backend.pending),
       .next_record       (backend.g_next),
+`ifdef LFE_TB_PAIR_OBS
+      .block_taken2      (dut.u_obs.block_taken2),
+      .trace_hit2        (dut.u_obs.trace_hit2),
+      .trace_partial2    (dut.u_obs.trace_partial2),
+      .pair              (dut.u_obs.pair),
+      .p1b_override      (dut.u_obs.p1b_override),
+      .lk_conflict       (dut.u_obs.lk_conflict),
+      .train_yield       (dut.u_obs.train_yield),
+      .rd_conflict       (dut.u_obs.rd_conflict),
+`else
+      .block_taken2      (1'b0),
+      .trace_hit2        (1'b0),
+      .trace_partial2    (1'b0),
+      .pair              (1'b0),
+      .p1b_override      (1'b0),
+      .lk_conflict       (1'b0),
+      .train_yield       (1'b0),
+      .rd_conflict       (1'b0),
+`endif
 `ifdef LFE_TB_NO_OBS
       .trace_uops        ('0),
       .decode_uops       ('0),
@@ -442,7 +477,7 @@ module lfe_tb_top;
       .btb_train_drop    (1'b0),
       .tage_train_drop   (1'b0)
 `else
-      .trace_uops        (dut.u_obs.trace_uops),
+      .trace_uops        (5'(dut.u_obs.trace_uops)),
       .decode_uops       (dut.u_obs.decode_uops),
       .block_taken       (dut.u_obs.block_taken),
       .trace_hit         (dut.u_obs.trace_hit),
@@ -500,10 +535,23 @@ module lfe_tb_top;
       if (dut.u_obs.trace_wr) begin
         board.entry_trace[dut.u_obs.trace_ftq_idx]   = 1;
         board.entry_partial[dut.u_obs.trace_ftq_idx] = dut.u_obs.trace_partial;
+        board.entry_pair[dut.u_obs.trace_ftq_idx]    = 0;
       end
+`ifdef LFE_TB_PAIR_OBS
+      if (dut.u_obs.trace_wr2) begin
+        board.entry_trace[dut.u_obs.trace_ftq_idx2]   = 1;
+        board.entry_partial[dut.u_obs.trace_ftq_idx2] = dut.u_obs.trace_partial2;
+        board.entry_pair[dut.u_obs.trace_ftq_idx]     = 1;
+        board.entry_pair[dut.u_obs.trace_ftq_idx2]    = 2;
+        board.reach("two_trace_blocks");
+      end
+      if (dut.u_obs.pair) board.reach("pair_issued");
+      if (dut.u_obs.p1b_override) board.reach("p1b_override");
+`endif
       if (dut.u_obs.decode_wr) begin
         board.entry_trace[dut.u_obs.decode_ftq_idx]   = 0;
         board.entry_partial[dut.u_obs.decode_ftq_idx] = 0;
+        board.entry_pair[dut.u_obs.decode_ftq_idx]    = 0;
       end
       if (dut.u_obs.trace_hit) last_trace_hit_edge = longint'(cycle);
       if (dut.u_obs.ftq_full) board.ftq_full_seen = 1;
@@ -519,6 +567,32 @@ module lfe_tb_top;
       .uop_slot      (m_uop_slot),
       .redirect_valid(s_redirect_valid),
       .commit_valid  (s_commit_valid),
+      .commit_second (s_commit_second),
+`ifdef LFE_TB_PAIR_OBS
+      .block_taken   (dut.u_obs.block_taken),
+      .block_taken2  (dut.u_obs.block_taken2),
+      .trace_hit     (dut.u_obs.trace_hit),
+      .trace_hit2    (dut.u_obs.trace_hit2),
+      .trace_partial (dut.u_obs.trace_partial),
+      .trace_partial2(dut.u_obs.trace_partial2),
+      .pair          (dut.u_obs.pair),
+      .p1b_override  (dut.u_obs.p1b_override),
+      .lk_conflict   (dut.u_obs.lk_conflict),
+      .train_yield   (dut.u_obs.train_yield),
+      .rd_conflict   (dut.u_obs.rd_conflict),
+`else
+      .block_taken   (1'b0),
+      .block_taken2  (1'b0),
+      .trace_hit     (1'b0),
+      .trace_hit2    (1'b0),
+      .trace_partial (1'b0),
+      .trace_partial2(1'b0),
+      .pair          (1'b0),
+      .p1b_override  (1'b0),
+      .lk_conflict   (1'b0),
+      .train_yield   (1'b0),
+      .rd_conflict   (1'b0),
+`endif
       .axi_arvalid   (m_axi_arvalid),
       .axi_arready   (m_axi_arready),
       .ptw_req_valid (m_ptw_req_valid),
@@ -561,6 +635,10 @@ module lfe_tb_top;
                         what: what});
   endfunction
 
+  function automatic bit [63:0] ctrl_value();
+    return (64'(tc_disable) << `LFE_CTRL_TC_DISABLE) | (64'(pair_disable) << `LFE_CTRL_PAIR_DISABLE);
+  endfunction
+
   function automatic void reg_check(reg_req_t r, bit [63:0] data);
     bit [63:0] want;
     counters.answer(r.addr, data);
@@ -599,8 +677,8 @@ module lfe_tb_top;
       s_reg_wdata <= '0;
       if (rst_release) begin
         release_edge = cycle + 1;
-        if (tc_disable) begin
-          reg_drive('{write: 1, addr: `LFE_REG_CTRL, wdata: 64'd1, kind: EXPECT_VALUE,
+        if (tc_disable || pair_disable) begin
+          reg_drive('{write: 1, addr: `LFE_REG_CTRL, wdata: ctrl_value(), kind: EXPECT_VALUE,
                     value: 0, what: "CTRL write"});
         end else begin
           reg_drive('{write: 0, addr: `LFE_REG_HART_ID, wdata: 0, kind: EXPECT_VALUE,
@@ -639,7 +717,17 @@ module lfe_tb_top;
         tc_disable = !tc_disable;
         tc_toggled = 1;
         board.reach(tc_disable ? "tc_disable_set" : "tc_disable_cleared");
-        reg_push(1, `LFE_REG_CTRL, 64'(tc_disable), EXPECT_VALUE, 0, "CTRL toggle");
+        reg_push(1, `LFE_REG_CTRL, ctrl_value(), EXPECT_VALUE, 0, "CTRL toggle");
+      end
+
+      // PAIR_DISABLE toggles
+      // The same, from a stream of their own, so that a run keeps its TC_DISABLE toggles.
+      if (!hold && !finished && pair_toggle_per_mille != 0 && reg_queue.size() == 0 &&
+          pair_toggle_stream.range(999) < pair_toggle_per_mille) begin
+        pair_disable = !pair_disable;
+        pair_toggled = 1;
+        board.reach(pair_disable ? "pair_disable_set" : "pair_disable_cleared");
+        reg_push(1, `LFE_REG_CTRL, ctrl_value(), EXPECT_VALUE, 0, "CTRL pair toggle");
       end
 
       if (!reg_busy && reg_queue.size() != 0) reg_drive(reg_queue.pop_front());
@@ -714,6 +802,7 @@ module lfe_tb_top;
     l2.stream = new(seed, 2);
     ptw.stream = new(seed, 3);
     toggle_stream = new(seed, 4);
+    pair_toggle_stream = new(seed, 5);
 
     mem = new();
     mem.load_image(image_file);
@@ -779,10 +868,16 @@ module lfe_tb_top;
     if ($value$plusargs("idle_limit=%d", value)) watchdog.idle_limit = longint'(value);
     if ($value$plusargs("budget=%d", value)) watchdog.budget = longint'(value);
     if ($test$plusargs("tc_disable")) tc_disable = 1;
+    if ($test$plusargs("pair_disable")) pair_disable = 1;
+    if ($value$plusargs("pair_toggle_per_mille=%d", value)) pair_toggle_per_mille = value;
+    if ($test$plusargs("pair_redirect")) backend.pair_redirect = 1;
     if ($test$plusargs("trace")) backend.trace = 1;
     if ($test$plusargs("no_direction_check")) backend.direction_check = 0;
     if ($test$plusargs("no_first_cycle_access")) first_cycle_access = 0;
     if ($test$plusargs("measure")) measure_run = 1;
+    // Under the measurement conditions every entry that is due commits, up to two per cycle.
+    if (measure_run) backend.commit_two_pct = 100;
+    if ($value$plusargs("commit_two_pct=%d", value)) backend.commit_two_pct = value;
     if ($test$plusargs("require_ras_checks")) require_ras_checks = 1;
     backend.first_cycle_access = first_cycle_access;
 `ifdef LFE_TB_NO_OBS
@@ -790,6 +885,16 @@ module lfe_tb_top;
 `endif
 `ifdef LFE_TB_COUNTERS
     counters.enabled = 1;
+`endif
+`ifdef LFE_TB_PAIRS
+    backend.commit_pairs = 1;
+`ifdef LFE_TB_PAIR_OBS
+    counters.pairs = 1;
+    measure.pairs_built = 1;
+`endif
+`else
+    if (pair_disable || pair_toggle_per_mille != 0 || backend.pair_redirect)
+      board.fail("the pair checks are not built in (DV_PAIR_CHECK)");
 `endif
 
     // directed AXI error on the first demand fills of the program
@@ -823,14 +928,14 @@ module lfe_tb_top;
     end
     if (m_axi_arvalid || fill_in_flight || m_ptw_req_valid || walk_in_flight)
       board.fail("the fill and walk ports never went quiet for the counter check");
-    for (int i = 0; i < 19; i++) begin
+    for (int i = 0; i < counters.count(); i++) begin
       reg_push(0, `LFE_REG_CYCLES + 8'(8 * i), 0, EXPECT_COUNTER, 0, "counter");
     end
     wait (reg_queue.size() == 0 && !reg_busy && !reg_wait);
-    counters.relate(tc_disable && !tc_toggled);
+    counters.relate(tc_disable && !tc_toggled, pair_disable && !pair_toggled);
 `endif
     reg_push(0, `LFE_REG_HART_ID, 0, EXPECT_VALUE, 64'(hart_id), "HART_ID");
-    reg_push(0, `LFE_REG_CTRL, 0, EXPECT_VALUE, 64'(tc_disable), "CTRL");
+    reg_push(0, `LFE_REG_CTRL, 0, EXPECT_VALUE, ctrl_value(), "CTRL");
 `ifndef LFE_TB_COUNTERS
     reg_push(0, `LFE_REG_UOPS, 0, EXPECT_UOPS, 0, "UOPS");
     reg_push(0, `LFE_REG_REDIRECTS, 0, EXPECT_REDIRECTS, 0, "REDIRECTS");
@@ -842,8 +947,8 @@ module lfe_tb_top;
     reg_push(1, `LFE_REG_HART_ID, 64'hffff, EXPECT_VALUE, 0, "HART_ID write");
     reg_push(0, `LFE_REG_HART_ID, 0, EXPECT_VALUE, 64'(hart_id), "HART_ID after a write");
     reg_push(0, 8'h30, 0, EXPECT_VALUE, 0, "undefined offset");
-    reg_push(1, `LFE_REG_CTRL, 64'hffff_fff0 | 64'(tc_disable), EXPECT_VALUE, 0, "CTRL write");
-    reg_push(0, `LFE_REG_CTRL, 0, EXPECT_VALUE, 64'(tc_disable), "CTRL after a write");
+    reg_push(1, `LFE_REG_CTRL, 64'hffff_fff0 | ctrl_value(), EXPECT_VALUE, 0, "CTRL write");
+    reg_push(0, `LFE_REG_CTRL, 0, EXPECT_VALUE, ctrl_value(), "CTRL after a write");
     wait (reg_queue.size() == 0 && !reg_busy && !reg_wait);
     repeat (2) @(posedge clk);
 
@@ -863,6 +968,8 @@ module lfe_tb_top;
       board.fail("no walk made stale by an sfence.vma was issued again");
     if (tc_toggle_per_mille != 0 && board.reached("tc_disable_set") == 0)
       board.fail("TC_DISABLE was never set in mid-run");
+    if (pair_toggle_per_mille != 0 && board.reached("pair_disable_set") == 0)
+      board.fail("PAIR_DISABLE was never set in mid-run");
 `ifndef LFE_TB_NO_OBS
     board.reach("fence_with_queued_line", int'(lfe_obs_pkg::fence_queued_lines));
     board.reach("redirect_over_line_end_scan", int'(lfe_obs_pkg::flush_meets_scan));
@@ -904,7 +1011,7 @@ module lfe_tb_top;
 `ifdef LFE_TB_COUNTERS
     counters.report(name);
 `endif
-    if (measure_run) measure.report(tc_disable);
+    if (measure_run) measure.report(tc_disable, pair_disable);
     if (board.errors != 0) $fatal(1, "TEST FAILED %s: %0d errors", name, board.errors);
     $display("TEST PASSED %s", name);
     $finish;
