@@ -31,12 +31,15 @@ DV_TB_FILES := \
 
 # CHECKS THAT WAIT FOR A UNIT
 # Each is set to 1 when its unit lands: the return stack's observation point (ras_top and
-# ras_depth in u_obs), and the full counter set from CYCLES to RENAME_STALLS. The defines
-# ride on DV_CHK, which both simulators read.
+# ras_depth in u_obs), the full counter set from CYCLES to RENAME_STALLS, and two-ahead
+# prediction (s_commit_second, PAIR_DISABLE, the counters from PAIRS to TC_RD_CONFLICTS and
+# the pair observation points). The defines ride on DV_CHK, which both simulators read.
 DV_RAS_CHECK ?= 1
 DV_COUNTER_CHECK ?= 1
+DV_PAIR_CHECK ?= 0
 DV_DEFINES := $(if $(filter 1,$(DV_RAS_CHECK)),+define+LFE_TB_RAS_OBS) \
-  $(if $(filter 1,$(DV_COUNTER_CHECK)),+define+LFE_TB_COUNTERS)
+  $(if $(filter 1,$(DV_COUNTER_CHECK)),+define+LFE_TB_COUNTERS) \
+  $(if $(filter 1,$(DV_PAIR_CHECK)),+define+LFE_TB_PAIRS)
 
 DV_SIM := $(DV_OUT)/obj/Vlfe_tb_top
 DV_CHK ?= -F $(CHK_F)
@@ -90,7 +93,7 @@ DV_RANDOM_RUNS := $(foreach p,$(DV_PROGRAMS),$(foreach s,$(DV_SEEDS),$(p)_s$(s))
 DV_DIRECTED_RUNS := straddle_fault fencei_fill sfence_walk axi_error inval_race reset_traffic \
   sfence_giant sfence_remap sfence_remap48 nt_branch_end fence_queued ras_commit_wrap \
   deep_bound ftq_full_taken3 tc_disable_traffic ret_patch ras_cold_site ras_after_site
-DV_MEASURE_RUNS := $(foreach k,$(DV_KERNELS),measure_$(k) measure_$(k)_tcoff)
+DV_MEASURE_RUNS := $(foreach k,$(DV_KERNELS),measure_$(k) measure_$(k)_tcoff measure_$(k)_pairoff)
 
 dv_program = $(firstword $(subst _, ,$(1)))
 dv_seed = $(patsubst s%,%,$(lastword $(subst _, ,$(1))))
@@ -231,6 +234,31 @@ $(foreach r,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED),$(eval $(call dv_run,$(r)_t
 $(foreach r,$(DV_TRACE_TCOFF),$(eval $(call dv_run,$(r)_tcoff,$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)) +tc_disable)))
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k),$(k),1,$(DV_MEASURE_ARGS))))
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_tcoff,$(k),1,$(DV_MEASURE_ARGS) +tc_disable)))
+$(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_pairoff,$(k),1,$(DV_MEASURE_ARGS) +pair_disable)))
+
+# PAIR RUNS
+# They join test-top with DV_PAIR_CHECK. Every directed run has a variant with PAIR_DISABLE set
+# from the start, and a few write it at random points. The FTQ is filled with pairs in
+# ftq_full_pairs, whose covers need pairs, so it has no such variant.
+DV_PAIR_DIRECTED := ftq_full_pairs
+DV_PAIROFF_ARGS := +pair_disable
+DV_PAIRTOGGLE_ARGS := +pair_toggle_per_mille=5
+DV_PAIRTOGGLE := ftq_full_taken3 tc_disable_traffic tc_partial tc_callloop ftq_full_pairs
+DV_PAIR_RUNS := $(DV_PAIR_DIRECTED) \
+  $(addsuffix _pairoff,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED)) \
+  $(addsuffix _pairtoggle,$(DV_PAIRTOGGLE))
+
+# Rename is held 120 cycles in every 200 on a loop of two trace lines, so the FTQ fills with
+# pairs, and At redirects then name the older block of the oldest pair and, after the next
+# full FTQ, its younger block.
+DV_ARGS_ftq_full_pairs := +ready_pct=100 +stall_every=200 +stall_length=120 \
+  +interrupt_per_mille=0 +fence_per_mille=0 +pair_redirect +require_ras_checks \
+  +require_cover=pair_issued,two_trace_blocks,full_pair_first,full_pair_second
+DV_PROG_ftq_full_pairs := pairloop
+
+$(foreach r,$(DV_PAIR_DIRECTED),$(eval $(call dv_run,$(r),$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)))))
+$(foreach r,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED),$(eval $(call dv_run,$(r)_pairoff,$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)) $(DV_PAIROFF_ARGS))))
+$(foreach r,$(DV_PAIRTOGGLE),$(eval $(call dv_run,$(r)_pairtoggle,$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)) $(DV_PAIRTOGGLE_ARGS))))
 
 # RANDOM PROGRAMS
 # Every line of the seed list holds a seed and the plusargs of its two runs. The programs are
@@ -265,18 +293,21 @@ DV_RAND_RESULTS := $(foreach r,$(DV_RAND_RUNS),$(DV_OUT)/runs/$(r).result)
 $(DV_RAND_RESULTS): $(DV_RAND_LIST)
 
 DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS) \
-  $(if $(filter 1,$(DV_TRACE_IN_TOP)),$(DV_TRACE_RUNS)),$(DV_OUT)/runs/$(r).result)
+  $(if $(filter 1,$(DV_TRACE_IN_TOP)),$(DV_TRACE_RUNS)) \
+  $(if $(filter 1,$(DV_PAIR_CHECK)),$(DV_PAIR_RUNS)),$(DV_OUT)/runs/$(r).result)
 DV_MEASURE_RESULTS := $(foreach r,$(DV_MEASURE_RUNS),$(DV_OUT)/runs/$(r).result)
 DV_TRACE_RESULTS := $(foreach r,$(DV_TRACE_RUNS),$(DV_OUT)/runs/$(r).result)
+DV_PAIR_RESULTS := $(foreach r,$(DV_PAIR_RUNS),$(DV_OUT)/runs/$(r).result)
 
 # The summary is told every top-level run, so that it can tell a known issue of another target
 # from a listed name that no target runs. Other makefiles add the runs of their own targets.
 DV_SUMMARY_RUNS = $(notdir $(basename $(DV_TEST_RESULTS) $(DV_RAND_RESULTS) \
-  $(DV_MEASURE_RESULTS) $(DV_TRACE_RESULTS) $(DV_SUITE_TEST_RESULTS) $(DV_SUITE_MEASURE_RESULTS)))
+  $(DV_MEASURE_RESULTS) $(DV_TRACE_RESULTS) $(DV_PAIR_RESULTS) $(DV_SUITE_TEST_RESULTS) \
+  $(DV_SUITE_PAIR_RESULTS) $(DV_SUITE_MEASURE_RESULTS)))
 DV_SUMMARY = $(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
   --defined "$(sort $(DV_SUMMARY_RUNS))"
 
-.PHONY: test-top test-trace test-rand test-tb measure dv-golden dv-sim
+.PHONY: test-top test-trace test-pair test-rand test-tb measure dv-golden dv-sim
 
 dv-golden: $(DV_GOLDEN)
 
@@ -290,6 +321,9 @@ test-rand: $(DV_RAND_RESULTS)
 
 test-trace: $(DV_TRACE_RESULTS)
 	$(DV_SUMMARY) $(DV_TRACE_RESULTS)
+
+test-pair: $(DV_PAIR_RESULTS)
+	$(DV_SUMMARY) $(DV_PAIR_RESULTS)
 
 # SELF-TEST OF THE TESTBENCH'S RETURN-STACK MODEL
 DV_SELFTEST := $(DV_OUT)/selftest/Vlfe_tb_selftest

@@ -64,20 +64,34 @@ $(foreach k,$(DV_SUITE),$(eval $(call dv_run,measure_$(k)_tcoff,kernel_$(k),1, \
 $(foreach k,$(DV_SUITE),$(eval $(call dv_run,suite_$(k),kernel_$(k)_short,1,)))
 $(foreach k,$(DV_SUITE),$(eval $(call dv_run,suite_$(k)_tctoggle,kernel_$(k)_short,1, \
   $(DV_TCTOGGLE_ARGS))))
+$(foreach k,$(DV_SUITE),$(eval $(call dv_run,measure_$(k)_pairoff,kernel_$(k),1, \
+  $(DV_SUITE_MEASURE_ARGS) $(DV_PAIROFF_ARGS))))
+$(foreach k,$(DV_SUITE),$(eval $(call dv_run,suite_$(k)_pairoff,kernel_$(k)_short,1, \
+  $(DV_PAIROFF_ARGS))))
+
+# the call-heavy and the indirect-heavy kernel write PAIR_DISABLE at random points
+DV_SUITE_PAIRTOGGLE := list interp
+$(foreach k,$(DV_SUITE_PAIRTOGGLE),$(eval $(call dv_run,suite_$(k)_pairtoggle, \
+  kernel_$(k)_short,1,$(DV_PAIRTOGGLE_ARGS))))
 
 DV_SUITE_MEASURE_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/measure_$(k).result \
-  $(DV_OUT)/runs/measure_$(k)_tcoff.result)
+  $(DV_OUT)/runs/measure_$(k)_tcoff.result $(DV_OUT)/runs/measure_$(k)_pairoff.result)
 DV_SUITE_TEST_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/suite_$(k).result \
   $(DV_OUT)/runs/suite_$(k)_tctoggle.result)
+DV_SUITE_PAIR_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/suite_$(k)_pairoff.result) \
+  $(foreach k,$(DV_SUITE_PAIRTOGGLE),$(DV_OUT)/runs/suite_$(k)_pairtoggle.result)
 DV_SUITE_BOUND := $(DV_OUT)/runs/suite_bound.txt
 
 # The targets of dv/dv.mk took their prerequisites when they were read, so the suite's
 # results are added to them here as well as to the lists their recipes print.
 DV_MEASURE_RESULTS += $(DV_SUITE_MEASURE_RESULTS)
-DV_TEST_RESULTS += $(DV_SUITE_TEST_RESULTS)
+DV_TEST_RESULTS += $(DV_SUITE_TEST_RESULTS) \
+  $(if $(filter 1,$(DV_PAIR_CHECK)),$(DV_SUITE_PAIR_RESULTS))
+DV_PAIR_RESULTS += $(DV_SUITE_PAIR_RESULTS)
 
 measure: $(DV_SUITE_MEASURE_RESULTS) $(DV_SUITE_BOUND)
-test-top: $(DV_SUITE_TEST_RESULTS)
+test-top: $(DV_SUITE_TEST_RESULTS) $(if $(filter 1,$(DV_PAIR_CHECK)),$(DV_SUITE_PAIR_RESULTS))
+test-pair: $(DV_SUITE_PAIR_RESULTS)
 
 # SUITE ALONE
 .PHONY: test-suite measure-suite dv-suite-golden
