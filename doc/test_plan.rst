@@ -339,6 +339,15 @@ end makes no new request for a squashed block. Any other delay fails the check.
 Every run also prints cover counts, taken from the ports, of the situations that the directed
 runs aim at, and a run can require some of them to be non-zero.
 
+The back end commits an entry once every surviving micro-op of it has retired, no more can
+come and its commit delay has passed. When the next entry is committable in the same cycle, it
+retires with it through ``s_commit_second``. The random runs do so in half of such cycles,
+drawn from the back end's stream (``+commit_two_pct=50``), and the measured runs in every one,
+so that every entry commits when it is due. The second commit port, ``PAIR_DISABLE``, the pair
+counters and the pair observation points are built in with ``DV_PAIR_CHECK`` in
+``dv/dv.mk``, which is set to 1 once two-ahead prediction is in the RTL. Without it the back
+end commits one entry per cycle, and a run that asks for ``PAIR_DISABLE`` fails.
+
 ==================  ============================================================================
 Program or run      Case
 ==================  ============================================================================
@@ -575,6 +584,52 @@ Every directed run, the ones above and those of ``test-top``, also has a ``_tcto
 in ``DV_TRACE_RUNS`` that writes ``CTRL`` at random points (``+tc_toggle_per_mille=5``) and
 fails unless ``TC_DISABLE`` was set at least once. It expects the last value written when
 ``CTRL`` is read at the end.
+
+Pair runs
+---------
+
+``test-pair`` runs the list ``DV_PAIR_RUNS``, which joins ``test-top`` with ``DV_PAIR_CHECK``.
+Pairs are on after reset, so every other run predicts pairs where its trace lines allow, with
+the redirect bound (5 and 8 cycles), history and stream checks as before. The pair runs add
+three kinds of run:
+
+* ``<run>_pairoff`` for every directed run of ``test-top``, every trace-cache run and every
+  kernel short form, with ``PAIR_DISABLE`` written in the first cycle after reset
+  (``+pair_disable``). ``PAIRS`` and ``P1B_OVERRIDES`` must read 0 at the end.
+* ``<run>_pairtoggle`` for ``ftq_full_taken3``, ``tc_disable_traffic``, ``tc_partial``,
+  ``tc_callloop``, ``ftq_full_pairs`` and the short forms of ``list`` and ``interp``. It writes
+  ``CTRL`` at random points (``+pair_toggle_per_mille=5``, from a random stream of its own) and
+  fails unless ``PAIR_DISABLE`` was set at least once. The bit must never change the
+  correct-path stream, which the stream compare checks, and ``CTRL`` must read back the last
+  value written.
+* ``ftq_full_pairs``, below. It has no ``_pairoff`` variant, because its covers need pairs.
+
+=================  ============  ============================================  ==========================
+Run                Program       What it drives                                Required cover
+=================  ============  ============================================  ==========================
+``ftq_full_pairs`` ``pairloop``  A loop of two trace lines of eight micro-ops  ``pair_issued``,
+                                 with no call or return, so they pair on       ``two_trace_blocks``,
+                                 every pass, then a loop whose second line     ``full_pair_first``,
+                                 holds a branch taken one pass in four.        ``full_pair_second``
+                                 Rename is held 120 cycles in every 200, so
+                                 the FTQ fills with pairs. After a full FTQ
+                                 an At names the older block of the oldest
+                                 pair at its first or second micro-op, and
+                                 after the next full FTQ the younger block,
+                                 in turn. The history and return stack must
+                                 equal the correct path's after every
+                                 redirect (``+require_ras_checks``).
+=================  ============  ============================================  ==========================
+
+The ports do not say which FTQ entries form a pair, so ``ftq_full_pairs`` takes the two blocks
+that the trace path writes into the micro-op queue in one cycle (``u_obs.trace_wr`` and
+``u_obs.trace_wr2``) as the pair. An entry is the oldest when no older entry is left
+uncommitted, which holds after each stall because every entry delivered before it has
+committed by then. ``pair_issued`` counts ``u_obs.pair``.
+
+``test-top`` holds 119 runs without ``DV_PAIR_CHECK`` and 165 with it. The 46 pair runs are
+directed runs and short forms of a few seconds to about a minute each in Verilator, so they add
+roughly a third to the time of ``test-top``. They have not yet been timed on the RTL with pairs.
 
 Random programs
 ---------------
@@ -834,7 +889,23 @@ planned      ``cov_cold_window_after_site``       *model*, After redirect at a c
                                                   in a window block
 planned      ``cov_cold_trace_after_site``        *model*, as ``cov_cold_window_after_site``, from  ``ras_after_site``
                                                   a trace block
+15, 16       ``cov_two_commits``                  *model*, two entries retire in one cycle          not run yet
+17           ``cov_two_trace_blocks``             two trace blocks enter the micro-op queue in one  not run yet
+                                                  cycle (``u_obs.trace_wr2``)
+18           ``cov_p1b_override``                 P1B overrides the second block of a pair          not run yet
+                                                  (``u_obs.p1b_override``)
+19           none                                 the nested calls across a pair are driven in the
+                                                  predictor testbench
+pairs        ``cov_pair_issued``                  a pair's second block is written into the FTQ     not run yet
+                                                  (``u_obs.pair``)
+pairs        ``cov_pair_disable_set``             *model*, ``PAIR_DISABLE`` set in mid-run          not run yet
+pairs        ``cov_full_pair_first``              *model*, an At names the older block of the       not run yet
+                                                  oldest pair after the FTQ was full
+pairs        ``cov_full_pair_second``             *model*, the same for the younger block           not run yet
 ===========  ===================================  ================================================  ==============================
+
+The pair covers exist only with ``DV_PAIR_CHECK``, and their rows give no run yet, because
+the testbench has not been run on the RTL with pairs.
 
 The runs named are those of ``test-top`` whose coverage data held the point, from one pass of
 every ``test-top`` run on a build with ``--coverage-user``. Rows 5 and 6 come from a second
@@ -856,12 +927,16 @@ The bandwidth targets are judged on ten C programs, one of each kind a core team
 and checks its own result. A kernel that goes wrong ends with a non-zero ``tohost`` code, and
 Spike then fails the golden-stream build.
 
-The full form is measured by ``make measure`` over the whole run (``measure_<kernel>`` and
-``measure_<kernel>_tcoff``, seed 1, the measurement conditions of the specification). The short
+The full form is measured by ``make measure`` over the whole run (``measure_<kernel>`` with
+pairs on, ``measure_<kernel>_tcoff``, seed 1, the measurement conditions of the
+specification). The short
 form is the same code with a smaller ``INPUT_SIZE``. It runs in ``test-top`` under the full
 golden-stream check at seed 1 with the default knobs (``suite_<kernel>``), and again with
-``TC_DISABLE`` toggled at random points (``suite_<kernel>_tctoggle``). The rules are in
-``dv/suite.mk``, and ``make test-suite`` and ``make measure-suite`` run the suite alone.
+``TC_DISABLE`` toggled at random points (``suite_<kernel>_tctoggle``). The pair runs add
+``suite_<kernel>_pairoff`` and, for ``list`` and ``interp``, ``suite_<kernel>_pairtoggle``.
+``make measure`` also runs the full form with ``PAIR_DISABLE`` set from the start
+(``measure_<kernel>_pairoff``) for the pairs-off figure. The rules are in ``dv/suite.mk``, and
+``make test-suite`` and ``make measure-suite`` run the suite alone.
 
 The kernels are built with ``riscv64-unknown-elf-gcc (14.2.0+19) 14.2.0`` (Debian's
 ``gcc-riscv64-unknown-elf``) at ``-O2 -march=rv64gc -mabi=lp64d -mcmodel=medany -ffreestanding
@@ -984,8 +1059,9 @@ needed. ``bits`` clears 4.5 by 0.11.
 Return-stack and counter checks
 -------------------------------
 
-Two checks of the testbench are switched in ``dv/dv.mk`` (``DV_RAS_CHECK`` and
-``DV_COUNTER_CHECK``). Both are on in every top-level run.
+Three checks of the testbench are switched in ``dv/dv.mk`` (``DV_RAS_CHECK``,
+``DV_COUNTER_CHECK`` and ``DV_PAIR_CHECK``). The first two are on in every top-level run, and
+the third is on once the RTL has pairs.
 
 ``DV_RAS_CHECK`` compares ``u_obs.ras_top`` and ``u_obs.ras_depth`` in the cycle of
 ``hist_check`` with the correct path's return stack after every instruction that retires
@@ -1011,9 +1087,13 @@ Counter                              Check
 ``RENAME_STALLS``                    exact, cycles with ``m_uop_valid[0]`` high and ready low,
                                      and 0 when read at the end of a measured program
 ``BLOCKS``                           at least the slot-0 micro-ops transferred, and at least the
-                                     commits
-``TC_HITS``                          at most ``BLOCKS``, 0 when ``TC_DISABLE`` was set throughout
-``TC_PARTIAL``                       at most ``TC_HITS``, 0 when ``TC_DISABLE`` was set throughout
+                                     commits (two for a cycle with ``s_commit_second``); with
+                                     pairs, exact, ``block_taken`` and ``block_taken2`` of
+                                     ``u_obs``
+``TC_HITS``                          at most ``BLOCKS``, 0 when ``TC_DISABLE`` was set throughout;
+                                     with pairs, exact, ``trace_hit`` and ``trace_hit2``
+``TC_PARTIAL``                       at most ``TC_HITS``, 0 when ``TC_DISABLE`` was set throughout;
+                                     with pairs, exact, ``trace_partial`` and ``trace_partial2``
 ``TC_FILLS``, ``TC_KILLS``           ``TC_KILLS`` at most ``TC_FILLS``, both 0 when ``TC_DISABLE``
                                      was set throughout
 ``DREDIRECTS``                       at most ``BLOCKS``
@@ -1022,7 +1102,17 @@ Counter                              Check
 ``ITLB_LK_MISSES``                   at least ``ITLB_MISSES``, at most the cycles
 ``P1_OVERRIDES``                     at most the cycles
 ``TC_DROPS``                         read and printed only
+``PAIRS``                            exact, cycles with ``u_obs.pair``, 0 when ``PAIR_DISABLE`` or
+                                     ``TC_DISABLE`` was set throughout
+``P1B_OVERRIDES``                    exact, cycles with ``u_obs.p1b_override``, 0 under the same
+                                     rule as ``PAIRS``
+``LK_CONFLICTS``                     exact, cycles with ``u_obs.lk_conflict`` or
+                                     ``u_obs.train_yield``, at most the cycles
+``TC_RD_CONFLICTS``                  exact, cycles with ``u_obs.rd_conflict``, at most the cycles
 ===================================  ==============================================================
+
+The last four counters are read only with ``DV_PAIR_CHECK``. Two blocks may be taken, and two
+trace blocks written, in one cycle, so ``BLOCKS`` and ``TC_HITS`` may grow by two per cycle.
 
 The testbench holds rename for 400 cycles after the program ends and then reads the counters,
 so ``RENAME_STALLS`` counts those cycles whenever the micro-op queue holds micro-ops past the
@@ -1041,8 +1131,9 @@ cause in the table that holds.
 A rename stall holds in its own cycle, and a wrong path from the transfer of a mispredicted
 micro-op until its redirect is sampled. Every other cause holds from the cycle of its event up to
 and including the next cycle that transfers a correct-path micro-op. A back-end redirect clears
-the events of the path that it removes. An override or a refused tag lookup costs exactly one
-bubble, so each accounts for one cycle at most.
+the events of the path that it removes. An override, a refused tag lookup, a held lookup and a
+held trace read each cost exactly one bubble, so each accounts for one cycle at most. A P1B
+override restarts P0 at most two cycles late, so it accounts for two cycles at most.
 
 ========  ===========================  =========  ===============================================
 Priority  Cause                        Column     Holds after
@@ -1057,18 +1148,22 @@ Priority  Cause                        Column     Holds after
 6         name-mismatch restart        mismatch   ``name_restart``
 7         P1 override bubble           override   ``override``
 8         tag-port refusal             refusal    ``tag_refused``
-9         partial-hit truncation       partial    ``trace_partial``
-10        FTQ empty or full            ftq        ``ftq_unfetched`` low, or ``ftq_full``
-11        short trace block            tshort     in its own cycle, a trace group was written in
+9         P1B override                 p1b        ``p1b_override``
+10        lookup conflict              lookup     ``lk_conflict``
+11        training yield               yield      ``train_yield`` without ``lk_conflict``
+12        data-array conflict          data       ``rd_conflict``
+13        partial-hit truncation       partial    ``trace_partial`` or ``trace_partial2``
+14        FTQ empty or full            ftq        ``ftq_unfetched`` low, or ``ftq_full``
+15        short trace block            tshort     in its own cycle, a trace group was written in
                                                   the cycle before
-12        short window block           wshort     in its own cycle, a decoded group was written in
+16        short window block           wshort     in its own cycle, a decoded group was written in
                                                   the cycle before
-13        I-cache path after a trace   switch     in its own cycle, nothing was written in the
+17        I-cache path after a trace   switch     in its own cycle, nothing was written in the
           block                                   cycle before, the newest group was a trace group
                                                   and fetch has taken a block since it
-14        I-cache path gap             wgap       in its own cycle, nothing was written in the
+18        I-cache path gap             wgap       in its own cycle, nothing was written in the
                                                   cycle before and the newest group was decoded
-15        fetch waiting                wait       any other cycle
+19        fetch waiting                wait       any other cycle
 ========  ===========================  =========  ===============================================
 
 The event names are the signals of ``u_obs`` (*Larawag-IFU interface specification*,
@@ -1077,15 +1172,16 @@ stream, and misses ahead of the refetch after a redirect so that a miss on the c
 not hidden in the cost of the misprediction. The rename column must stay empty under the
 measurement conditions, and the summary fails a run where it does not.
 
-Causes 11 to 15 split the cycles in which the queue is short with no event pending. Rename takes
+Causes 15 to 19 split the cycles in which the queue is short with no event pending. Rename takes
 every micro-op offered under the measurement conditions, so a short queue offers at most the
 group written in the cycle before, and we classify the cycle by that write. The queue writes are
 ``trace_uops`` and ``decode_uops``, and ``block_taken`` shows that fetch has taken a block.
 
 * ``tshort`` and ``wshort`` are cycles that deliver one group of fewer than eight micro-ops.
-  The queue takes one block's group per cycle, so a block that ends early (a trace line at its
-  third transfer or a ``jalr``, a window block at its taken exit or window end, or the tail of a
-  window block of more than eight) leaves the other lanes empty.
+  The queue takes one window block's group or up to two trace blocks per cycle, so a block that
+  ends early (a trace line at its third transfer or a ``jalr`` with no second trace block
+  behind it, a window block at its taken exit or window end, or the tail of a window block of
+  more than eight) leaves the other lanes empty.
 * ``switch`` is a window block on its way through F0 to F3 behind a trace block. It reaches the
   queue at least three cycles after the trace group, and the empty cycles between go here.
 * ``wgap`` is a cycle in which the I-cache path wrote nothing after a decoded group. The
@@ -1107,14 +1203,25 @@ For each run the testbench also prints these figures over the same window:
   path (``decode_uops`` over ``block_taken`` less ``trace_hit``), wrong-path blocks included;
 * the trace hit rate (``trace_hit`` over ``block_taken``) and partial rate (``trace_partial``
   over ``trace_hit``);
-* the training updates and the updates dropped by the main BTB and by TAGE.
+* the training updates and the updates dropped by the main BTB and by TAGE;
+* the pairs issued (``pair``), the P1B overrides, and the cycles with ``lk_conflict``, with
+  ``train_yield`` alone, with ``rd_conflict`` and with any of the three.
+
+The specification allows lookup conflicts, data-array conflicts and training yields together
+at most 3 % of the cycles of any kernel. We take the cycles of the measured window in which
+any of the three events is high, over the window's cycles, with pairs on, and print it beside
+the cycles that the accounting gave to the three causes. The summary judges the limit as
+``limit-conflicts`` on every measured program and kernel, and fails it when the pair
+observation points are not built in, because the share is then not measured.
 
 The testbench fails the run unless the cycles add up to the window and the correct-path
 micro-ops transferred equal those committed. ``+trace_account`` prints the cause of every cycle.
 
 ``dv/scripts/summary.py`` prints one table for the integer kernel suite, each kernel against
-4.5 micro-ops per cycle and 1.4 times its ``_tcoff`` figure with the suite's totals, and one for
-the feature programs (``DV_KERNELS``), each followed by its accounting tables. The bandwidth
+4.5 micro-ops per cycle and 1.4 times its ``_tcoff`` figure, with its ``_pairoff`` figure
+beside them and the suite's totals, and one for the feature programs (``DV_KERNELS``), each
+followed by its accounting tables and the table of pairs and conflicts. Both bandwidth targets
+are measured with pairs on. A kernel or program without all three runs fails. The bandwidth
 targets are judged on the suite, or on the feature programs while no suite run exists.
 
 For the suite it also prints each kernel's mispredictions per thousand micro-ops by kind beside
