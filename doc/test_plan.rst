@@ -627,9 +627,11 @@ that the trace path writes into the micro-op queue in one cycle (``u_obs.trace_w
 uncommitted, which holds after each stall because every entry delivered before it has
 committed by then. ``pair_issued`` counts ``u_obs.pair``.
 
-``test-top`` holds 119 runs without ``DV_PAIR_CHECK`` and 165 with it. The 46 pair runs are
-directed runs and short forms of a few seconds to about a minute each in Verilator, so they add
-roughly a third to the time of ``test-top``. They have not yet been timed on the RTL with pairs.
+``test-top`` holds 119 runs without ``DV_PAIR_CHECK`` and 165 with it. The 46 pair runs use
+the programs of the trace-cache runs and the short forms. The 45 runs of ``test-trace`` took
+2 min 48 s with two jobs on the RTL without pairs, golden streams included, and two short forms
+took 11 s, so the pair runs add about three minutes with two jobs. They have not yet been timed
+on the RTL with pairs.
 
 Random programs
 ---------------
