@@ -898,16 +898,14 @@ planned      ``cov_cold_trace_after_site``        *model*, as ``cov_cold_window_
                                                   (``u_obs.p1b_override``)
 19           none                                 the nested calls across a pair are driven in the
                                                   predictor testbench
-pairs        ``cov_pair_issued``                  a pair's second block is written into the FTQ     not run yet
-                                                  (``u_obs.pair``)
-pairs        ``cov_pair_disable_set``             *model*, ``PAIR_DISABLE`` set in mid-run          not run yet
 pairs        ``cov_full_pair_first``              *model*, an At names the older block of the       not run yet
                                                   oldest pair after the FTQ was full
 pairs        ``cov_full_pair_second``             *model*, the same for the younger block           not run yet
 ===========  ===================================  ================================================  ==============================
 
-The pair covers exist only with ``DV_PAIR_CHECK``, and their rows give no run yet, because
-the testbench has not been run on the RTL with pairs.
+The pair covers stay at zero without ``DV_PAIR_CHECK``, and their rows give no run yet,
+because the testbench has not been run on the RTL with pairs. Until then the README lists them
+as known issues.
 
 The runs named are those of ``test-top`` whose coverage data held the point, from one pass of
 every ``test-top`` run on a build with ``--coverage-user``. Rows 5 and 6 come from a second
@@ -936,8 +934,8 @@ form is the same code with a smaller ``INPUT_SIZE``. It runs in ``test-top`` und
 golden-stream check at seed 1 with the default knobs (``suite_<kernel>``), and again with
 ``TC_DISABLE`` toggled at random points (``suite_<kernel>_tctoggle``). The pair runs add
 ``suite_<kernel>_pairoff`` and, for ``list`` and ``interp``, ``suite_<kernel>_pairtoggle``.
-``make measure`` also runs the full form with ``PAIR_DISABLE`` set from the start
-(``measure_<kernel>_pairoff``) for the pairs-off figure. The rules are in ``dv/suite.mk``, and
+With ``DV_PAIR_CHECK``, ``make measure`` also runs the full form with ``PAIR_DISABLE`` set from
+the start (``measure_<kernel>_pairoff``) for the pairs-off figure. The rules are in ``dv/suite.mk``, and
 ``make test-suite`` and ``make measure-suite`` run the suite alone.
 
 The kernels are built with ``riscv64-unknown-elf-gcc (14.2.0+19) 14.2.0`` (Debian's
@@ -1213,8 +1211,8 @@ The specification allows lookup conflicts, data-array conflicts and training yie
 at most 3 % of the cycles of any kernel. We take the cycles of the measured window in which
 any of the three events is high, over the window's cycles, with pairs on, and print it beside
 the cycles that the accounting gave to the three causes. The summary judges the limit as
-``limit-conflicts`` on every measured program and kernel, and fails it when the pair
-observation points are not built in, because the share is then not measured.
+``limit-conflicts`` on every measured program and kernel, and fails it without
+``DV_PAIR_CHECK``, because the share is then not measured.
 
 The testbench fails the run unless the cycles add up to the window and the correct-path
 micro-ops transferred equal those committed. ``+trace_account`` prints the cause of every cycle.
@@ -1223,7 +1221,8 @@ micro-ops transferred equal those committed. ``+trace_account`` prints the cause
 4.5 micro-ops per cycle and 1.4 times its ``_tcoff`` figure, with its ``_pairoff`` figure
 beside them and the suite's totals, and one for the feature programs (``DV_KERNELS``), each
 followed by its accounting tables and the table of pairs and conflicts. Both bandwidth targets
-are measured with pairs on. A kernel or program without all three runs fails. The bandwidth
+are measured with pairs on. A kernel or program without its runs fails, the pairs-off run
+counting only with ``DV_PAIR_CHECK``. The bandwidth
 targets are judged on the suite, or on the feature programs while no suite run exists.
 
 For the suite it also prints each kernel's mispredictions per thousand micro-ops by kind beside

@@ -93,7 +93,8 @@ DV_RANDOM_RUNS := $(foreach p,$(DV_PROGRAMS),$(foreach s,$(DV_SEEDS),$(p)_s$(s))
 DV_DIRECTED_RUNS := straddle_fault fencei_fill sfence_walk axi_error inval_race reset_traffic \
   sfence_giant sfence_remap sfence_remap48 nt_branch_end fence_queued ras_commit_wrap \
   deep_bound ftq_full_taken3 tc_disable_traffic ret_patch ras_cold_site ras_after_site
-DV_MEASURE_RUNS := $(foreach k,$(DV_KERNELS),measure_$(k) measure_$(k)_tcoff measure_$(k)_pairoff)
+DV_MEASURE_RUNS := $(foreach k,$(DV_KERNELS),measure_$(k) measure_$(k)_tcoff \
+  $(if $(filter 1,$(DV_PAIR_CHECK)),measure_$(k)_pairoff))
 
 dv_program = $(firstword $(subst _, ,$(1)))
 dv_seed = $(patsubst s%,%,$(lastword $(subst _, ,$(1))))
@@ -304,6 +305,7 @@ DV_PAIR_RESULTS := $(foreach r,$(DV_PAIR_RUNS),$(DV_OUT)/runs/$(r).result)
 DV_SUMMARY_RUNS = $(notdir $(basename $(DV_TEST_RESULTS) $(DV_RAND_RESULTS) \
   $(DV_MEASURE_RESULTS) $(DV_TRACE_RESULTS) $(DV_PAIR_RESULTS) $(DV_SUITE_TEST_RESULTS) \
   $(DV_SUITE_PAIR_RESULTS) $(DV_SUITE_MEASURE_RESULTS)))
+DV_MEASURE_PAIRS = $(if $(filter 1,$(DV_PAIR_CHECK)),--pairs)
 DV_SUMMARY = $(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
   --defined "$(sort $(DV_SUMMARY_RUNS))"
 
@@ -339,5 +341,5 @@ test-tb: $(DV_SELFTEST)
 	grep -q "^TEST PASSED lfe_tb_selftest$$" $(DV_OUT)/selftest/selftest.log
 
 measure: $(DV_MEASURE_RESULTS)
-	$(DV_SUMMARY) --measure $(DV_OUT)/runs --features "$(DV_KERNELS)" \
+	$(DV_SUMMARY) --measure $(DV_OUT)/runs --features "$(DV_KERNELS)" $(DV_MEASURE_PAIRS) \
 	  $(DV_MEASURE_RESULTS)

@@ -69,13 +69,14 @@ $(foreach k,$(DV_SUITE),$(eval $(call dv_run,measure_$(k)_pairoff,kernel_$(k),1,
 $(foreach k,$(DV_SUITE),$(eval $(call dv_run,suite_$(k)_pairoff,kernel_$(k)_short,1, \
   $(DV_PAIROFF_ARGS))))
 
-# the call-heavy and the indirect-heavy kernel write PAIR_DISABLE at random points
+# Two of the kernels that wait most on prediction also write PAIR_DISABLE at random points.
 DV_SUITE_PAIRTOGGLE := list interp
-$(foreach k,$(DV_SUITE_PAIRTOGGLE),$(eval $(call dv_run,suite_$(k)_pairtoggle, \
-  kernel_$(k)_short,1,$(DV_PAIRTOGGLE_ARGS))))
+$(foreach k,$(DV_SUITE_PAIRTOGGLE),$(eval $(call dv_run,suite_$(k)_pairtoggle,kernel_$(k)_short,1, \
+  $(DV_PAIRTOGGLE_ARGS))))
 
 DV_SUITE_MEASURE_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/measure_$(k).result \
-  $(DV_OUT)/runs/measure_$(k)_tcoff.result $(DV_OUT)/runs/measure_$(k)_pairoff.result)
+  $(DV_OUT)/runs/measure_$(k)_tcoff.result \
+  $(if $(filter 1,$(DV_PAIR_CHECK)),$(DV_OUT)/runs/measure_$(k)_pairoff.result))
 DV_SUITE_TEST_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/suite_$(k).result \
   $(DV_OUT)/runs/suite_$(k)_tctoggle.result)
 DV_SUITE_PAIR_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/suite_$(k)_pairoff.result) \
@@ -102,7 +103,7 @@ test-suite: $(DV_SUITE_TEST_RESULTS)
 	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(DV_SUITE_TEST_RESULTS)
 
 measure-suite: $(DV_SUITE_MEASURE_RESULTS) $(DV_SUITE_BOUND)
-	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md \
+	$(PYTHON) $(DV_DIR)/scripts/summary.py --known README.md $(DV_MEASURE_PAIRS) \
 	  --measure $(DV_OUT)/runs $(DV_SUITE_MEASURE_RESULTS)
 
 # BRANCH BOUNDS FROM THE COMMIT LOGS

@@ -136,28 +136,30 @@ def ratio_text(part, whole, digits=2):
     return f"{part / whole:.{digits}f}" if whole else "-"
 
 
-def bandwidth_table(title, kernels, runs, totals):
+def bandwidth_table(title, kernels, runs, totals, modes):
     print()
     print(title)
     print(f"{'kernel':<20} {'uops/cycle':>10} {'TC off':>8} {'ratio':>6} {'>=4.5':>6} {'>=1.4':>6} "
           f"{'pairs off':>9} {'I-cache hits':>13} {'mean':>6} {'max':>4} {'trace hits':>11} "
           f"{'mean':>6} {'max':>4}")
-    sums = {mode: [0, 0] for mode in MODES}
+    sums = {mode: [0, 0] for mode in modes}
     for kernel in kernels:
-        on, off, single = (runs[(kernel, mode)] for mode in MODES)
+        on, off = runs[(kernel, "on")], runs[(kernel, "tcoff")]
+        single = f"{runs[(kernel, 'pairoff')]['upc']:>9.3f}" if "pairoff" in modes else f"{'-':>9}"
         ratio = on["upc"] / off["upc"] if off["upc"] else 0.0
         print(f"{kernel:<20} {on['upc']:>10.3f} {off['upc']:>8.3f} {ratio:>6.2f} "
               f"{'yes' if on['upc'] >= TARGET_UOPS_PER_CYCLE else 'no':>6} "
-              f"{'yes' if ratio >= TARGET_RATIO else 'no':>6} {single['upc']:>9.3f} "
+              f"{'yes' if ratio >= TARGET_RATIO else 'no':>6} {single} "
               f"{on['hit_redirects']:>13} {on['hit_mean']:>6.2f} {on['hit_max']:>4} "
               f"{on['trace_redirects']:>11} {on['trace_mean']:>6.2f} {on['trace_max']:>4}")
-        for mode in MODES:
+        for mode in modes:
             sums[mode][0] += runs[(kernel, mode)]["uops"]
             sums[mode][1] += runs[(kernel, mode)]["cycles"]
     if totals:
-        upc = {mode: sums[mode][0] / sums[mode][1] if sums[mode][1] else 0.0 for mode in MODES}
+        upc = {mode: sums[mode][0] / sums[mode][1] if sums[mode][1] else 0.0 for mode in modes}
+        single = f"{upc['pairoff']:>9.3f}" if "pairoff" in modes else f"{'-':>9}"
         print(f"{'total':<20} {upc['on']:>10.3f} {upc['tcoff']:>8.3f} "
-              f"{ratio_text(upc['on'], upc['tcoff']):>6} {'':>6} {'':>6} {upc['pairoff']:>9.3f}")
+              f"{ratio_text(upc['on'], upc['tcoff']):>6} {'':>6} {'':>6} {single}")
 
 
 def accounting_tables(kernels, accounts):
@@ -237,7 +239,8 @@ def model_table(kernels, runs, accounts, bound):
               f"{rates['other']:>8.2f} {model['upc']:>6.2f} {ceiling:>8}")
 
 
-def measurements(directory, results, features, known, counts):
+def measurements(directory, results, features, known, counts, pairs):
+    modes = MODES if pairs else [mode for mode in MODES if mode != "pairoff"]
     runs, accounts = read_runs(directory, results)
     kernels = sorted({kernel for kernel, _ in runs} | {kernel for kernel, _ in accounts})
     if not kernels:
@@ -246,7 +249,7 @@ def measurements(directory, results, features, known, counts):
         return
     complete = []
     for kernel in kernels:
-        missing = [mode for mode in MODES
+        missing = [mode for mode in modes
                    if (kernel, mode) not in runs or (kernel, mode) not in accounts]
         if missing:
             print(f"FAIL  measurement of {kernel}: no {' or '.join(missing)} run, "
@@ -258,9 +261,10 @@ def measurements(directory, results, features, known, counts):
     programs = [k for k in complete if k in features]
 
     if suite:
-        bandwidth_table("Kernel suite", suite, runs, True)
+        bandwidth_table("Kernel suite", suite, runs, True, modes)
         accounting_tables(suite, accounts)
-        conflict_table(suite, accounts)
+        if pairs:
+            conflict_table(suite, accounts)
         bound = read_bound(directory)
         unbounded = [k for k in suite if bound is None or k not in bound]
         if unbounded:
@@ -270,9 +274,10 @@ def measurements(directory, results, features, known, counts):
         else:
             model_table(suite, runs, accounts, bound)
     if programs:
-        bandwidth_table("Feature programs", programs, runs, False)
+        bandwidth_table("Feature programs", programs, runs, False, modes)
         accounting_tables(programs, accounts)
-        conflict_table(programs, accounts)
+        if pairs:
+            conflict_table(programs, accounts)
 
     worst_hit, worst_trace, trace_seen = 0, 0, 0
     for kernel in complete:
@@ -297,7 +302,7 @@ def measurements(directory, results, features, known, counts):
     # pair observation points are built in.
     shares = [100.0 * accounts[(k, "on")]["conflict_cycles"] / accounts[(k, "on")]["cycles"]
               if accounts[(k, "on")]["cycles"] else 0.0 for k in complete]
-    unobserved = [k for k in complete if not accounts[(k, "on")].get("pair_obs")]
+    unobserved = [k for k in complete if not pairs or not accounts[(k, "on")].get("pair_obs")]
     print()
     judge_target("target-icache-redirect", worst_hit <= TARGET_HIT_CYCLES,
                  f"max {worst_hit} <= {TARGET_HIT_CYCLES}", known, counts)
@@ -337,6 +342,8 @@ def main():
                         help="feature programs, tabled apart from the suite")
     parser.add_argument("--build-tag", help="a known issue named TAG-<run> also applies")
     parser.add_argument("--defined", help="every top-level run of the makefiles, space-separated")
+    parser.add_argument("--pairs", action="store_true",
+                        help="the design has pairs: require the pairs-off runs, judge the conflicts")
     parser.add_argument("results", nargs="+")
     args = parser.parse_args()
 
@@ -361,7 +368,7 @@ def main():
             else:
                 print(f"      {name}: no check fired (build error, crash or time-out)")
     if args.measure:
-        measurements(args.measure, args.results, args.features.split(), known, counts)
+        measurements(args.measure, args.results, args.features.split(), known, counts, args.pairs)
 
     # A listed run that no target runs is reported, because a renamed or misspelt entry would
     # otherwise pass unseen. Without the full list every listed run outside this target is.

@@ -212,14 +212,12 @@ module lfe_tb_cover (
   cov_cold_trace_after_site :
   cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_TRACE_AFTER_SITE]);
 
-`ifdef LFE_TB_PAIRS
   // TWO-AHEAD PREDICTION
+  // Without the second commit port and the pair observation points these stay at zero.
   typedef enum int {
     TWO_COMMITS,
     TWO_TRACE_BLOCKS,
-    PAIR_ISSUED,
     P1B_OVERRIDE,
-    PAIR_DISABLE_SET,
     FULL_PAIR_FIRST,
     FULL_PAIR_SECOND,
     PAIR_COVERS
@@ -228,9 +226,7 @@ module lfe_tb_cover (
   localparam string PairCoverName[PAIR_COVERS] = '{
       "two_commits",
       "two_trace_blocks",
-      "pair_issued",
       "p1b_override",
-      "pair_disable_set",
       "full_pair_first",
       "full_pair_second"
   };
@@ -253,14 +249,8 @@ module lfe_tb_cover (
   cov_two_trace_blocks :
   cover property (@(posedge clk) disable iff (!rst_n) pair_rise[TWO_TRACE_BLOCKS]);
 
-  cov_pair_issued :
-  cover property (@(posedge clk) disable iff (!rst_n) pair_rise[PAIR_ISSUED]);
-
   cov_p1b_override :
   cover property (@(posedge clk) disable iff (!rst_n) pair_rise[P1B_OVERRIDE]);
-
-  cov_pair_disable_set :
-  cover property (@(posedge clk) disable iff (!rst_n) pair_rise[PAIR_DISABLE_SET]);
 
   // redirects at the oldest pair of a full FTQ
   cov_full_pair_first :
@@ -268,6 +258,5 @@ module lfe_tb_cover (
 
   cov_full_pair_second :
   cover property (@(posedge clk) disable iff (!rst_n) pair_rise[FULL_PAIR_SECOND]);
-`endif
 
 endmodule

@@ -257,6 +257,12 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `risk-strings`: the parser's byte loops over random keys and values mispredict 19.0 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.64 + 15 x 19.0 + 0.6 = 416 cycles (at most 2.40 per cycle).
 - `risk-hash`: hashing and comparing random words mispredicts 11.3 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.70 + 15 x 11.3 + 0.4 = 300 cycles (at most 3.33 per cycle).
 - `risk-tree`: walks of a random search tree mispredict 35.9 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 6.63 + 15 x 35.9 + 1.4 = 690 cycles (at most 1.45 per cycle).
+- `cov_two_commits`: two-ahead prediction is not in the RTL yet, so the testbench commits one entry per cycle (`DV_PAIR_CHECK` is 0) and the cover is not reached.
+- `cov_two_trace_blocks`: two-ahead prediction is not in the RTL yet, so no second trace block enters the micro-op queue and the cover is not reached.
+- `cov_p1b_override`: two-ahead prediction is not in the RTL yet, so there is no P1B override and the cover is not reached.
+- `cov_full_pair_first`: two-ahead prediction is not in the RTL yet, so `ftq_full_pairs` does not run in `test-top` and the cover is not reached.
+- `cov_full_pair_second`: the same as `cov_full_pair_first`.
+- `limit-conflicts`: lookup conflicts, data-array conflicts and training yields are not measured until two-ahead prediction is in the RTL and `DV_PAIR_CHECK` is 1, so `make measure` does not judge the 3 % limit of the specification.
 
 ### Accounting of the kernels that miss
 
