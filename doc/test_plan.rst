@@ -604,22 +604,22 @@ three kinds of run:
   value written.
 * ``ftq_full_pairs``, below. It has no ``_pairoff`` variant, because its covers need pairs.
 
-=================  ============  ============================================  ==========================
-Run                Program       What it drives                                Required cover
-=================  ============  ============================================  ==========================
-``ftq_full_pairs`` ``pairloop``  A loop of two trace lines of eight micro-ops  ``pair_issued``,
-                                 with no call or return, so they pair on       ``two_trace_blocks``,
-                                 every pass, then a loop whose second line     ``full_pair_first``,
-                                 holds a branch taken one pass in four.        ``full_pair_second``
-                                 Rename is held 120 cycles in every 200, so
-                                 the FTQ fills with pairs. After a full FTQ
-                                 an At names the older block of the oldest
-                                 pair at its first or second micro-op, and
-                                 after the next full FTQ the younger block,
-                                 in turn. The history and return stack must
-                                 equal the correct path's after every
-                                 redirect (``+require_ras_checks``).
-=================  ============  ============================================  ==========================
+===================  ============  ============================================  ==========================
+Run                  Program       What it drives                                Required cover
+===================  ============  ============================================  ==========================
+``ftq_full_pairs``   ``pairloop``  A loop of two trace lines of eight micro-ops  ``pair_issued``,
+                                   with no call or return, so they pair on       ``two_trace_blocks``,
+                                   every pass, then a loop whose second line     ``full_pair_first``,
+                                   holds a branch taken one pass in four.        ``full_pair_second``
+                                   Rename is held 120 cycles in every 200, so
+                                   the FTQ fills with pairs. After a full FTQ
+                                   an At names the older block of the oldest
+                                   pair at its first or second micro-op, and
+                                   after the next full FTQ the younger block,
+                                   in turn. The history and return stack must
+                                   equal the correct path's after every
+                                   redirect (``+require_ras_checks``).
+===================  ============  ============================================  ==========================
 
 The ports do not say which FTQ entries form a pair, so ``ftq_full_pairs`` takes the two blocks
 that the trace path writes into the micro-op queue in one cycle (``u_obs.trace_wr`` and
