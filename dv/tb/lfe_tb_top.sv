@@ -636,7 +636,8 @@ module lfe_tb_top;
   endfunction
 
   function automatic bit [63:0] ctrl_value();
-    return (64'(tc_disable) << `LFE_CTRL_TC_DISABLE) | (64'(pair_disable) << `LFE_CTRL_PAIR_DISABLE);
+    return (64'(tc_disable) << `LFE_CTRL_TC_DISABLE) |
+        (64'(pair_disable) << `LFE_CTRL_PAIR_DISABLE);
   endfunction
 
   function automatic void reg_check(reg_req_t r, bit [63:0] data);
