@@ -630,8 +630,9 @@ committed by then. ``pair_issued`` counts ``u_obs.pair``.
 ``test-top`` holds 119 runs without ``DV_PAIR_CHECK`` and 165 with it. The 46 pair runs use
 the programs of the trace-cache runs and the short forms. The 45 runs of ``test-trace`` took
 2 min 48 s with two jobs on the RTL without pairs, golden streams included, and two short forms
-took 11 s, so the pair runs add about three minutes with two jobs. They have not yet been timed
-on the RTL with pairs.
+took 11 s, so the pair runs add about three minutes with two jobs to the 5 min 1 s that the
+119 runs of ``test-top`` took, testbench build included. They have not yet been timed on the
+RTL with pairs.
 
 Random programs
 ---------------
