@@ -929,15 +929,14 @@ and checks its own result. A kernel that goes wrong ends with a non-zero ``tohos
 Spike then fails the golden-stream build.
 
 The full form is measured by ``make measure`` over the whole run (``measure_<kernel>`` with
-pairs on, ``measure_<kernel>_tcoff``, seed 1, the measurement conditions of the
-specification). The short
-form is the same code with a smaller ``INPUT_SIZE``. It runs in ``test-top`` under the full
-golden-stream check at seed 1 with the default knobs (``suite_<kernel>``), and again with
+pairs on, ``measure_<kernel>_tcoff``, seed 1, the measurement conditions of the specification).
+The short form is the same code with a smaller ``INPUT_SIZE``. It runs in ``test-top`` under the
+full golden-stream check at seed 1 with the default knobs (``suite_<kernel>``), and again with
 ``TC_DISABLE`` toggled at random points (``suite_<kernel>_tctoggle``). The pair runs add
-``suite_<kernel>_pairoff`` and, for ``list`` and ``interp``, ``suite_<kernel>_pairtoggle``.
-With ``DV_PAIR_CHECK``, ``make measure`` also runs the full form with ``PAIR_DISABLE`` set from
-the start (``measure_<kernel>_pairoff``) for the pairs-off figure. The rules are in ``dv/suite.mk``, and
-``make test-suite`` and ``make measure-suite`` run the suite alone.
+``suite_<kernel>_pairoff`` and, for ``list`` and ``interp``, ``suite_<kernel>_pairtoggle``. With
+``DV_PAIR_CHECK``, ``make measure`` also runs the full form with ``PAIR_DISABLE`` set from the
+start (``measure_<kernel>_pairoff``) for the pairs-off figure. The rules are in ``dv/suite.mk``,
+and ``make test-suite`` and ``make measure-suite`` run the suite alone.
 
 The kernels are built with ``riscv64-unknown-elf-gcc (14.2.0+19) 14.2.0`` (Debian's
 ``gcc-riscv64-unknown-elf``) at ``-O2 -march=rv64gc -mabi=lp64d -mcmodel=medany -ffreestanding
