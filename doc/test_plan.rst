@@ -1203,7 +1203,8 @@ For each run the testbench also prints these figures over the same window:
   path (``decode_uops`` over ``block_taken`` less ``trace_hit``), wrong-path blocks included;
 * the trace hit rate (``trace_hit`` over ``block_taken``) and partial rate (``trace_partial``
   over ``trace_hit``);
-* the training updates and the updates dropped by the main BTB and by TAGE;
+* the training updates (``train`` and ``train2``) and the updates dropped by the main BTB and by
+  TAGE;
 * the pairs issued (``pair``), the P1B overrides, and the cycles with ``lk_conflict``, with
   ``train_yield`` alone, with ``rd_conflict`` and with any of the three.
 

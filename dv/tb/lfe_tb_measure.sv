@@ -27,6 +27,7 @@ module lfe_tb_measure (
     input logic                              lk_conflict,
     input logic                              train_yield,
     input logic                              rd_conflict,
+    input logic                              train2,
     input logic                              override,
     input logic                              decode_redirect,
     input logic                              name_restart,
@@ -346,7 +347,7 @@ module lfe_tb_measure (
     tally.window_uops += longint'(decode_uops);
     if (override) tally.overrides++;
     if (tag_refused) tally.refusals++;
-    if (train) tally.trains++;
+    tally.trains += longint'(train) + longint'(train2);
     if (btb_train_drop) tally.btb_drops++;
     if (tage_train_drop) tally.tage_drops++;
     if (pair) tally.pairs++;

@@ -449,6 +449,7 @@ module lfe_tb_top;
       .lk_conflict       (dut.u_obs.lk_conflict),
       .train_yield       (dut.u_obs.train_yield),
       .rd_conflict       (dut.u_obs.rd_conflict),
+      .train2            (dut.u_obs.train2),
 `else
       .block_taken2      (1'b0),
       .trace_hit2        (1'b0),
@@ -458,6 +459,7 @@ module lfe_tb_top;
       .lk_conflict       (1'b0),
       .train_yield       (1'b0),
       .rd_conflict       (1'b0),
+      .train2            (1'b0),
 `endif
 `ifdef LFE_TB_NO_OBS
       .trace_uops        ('0),
