@@ -366,6 +366,7 @@ module lfe_top (
       .trn_fall       (trn_fall),
       .trn2_valid     (trn2_valid),
       .trn2_blk       (trn2_blk),
+      .trn2_fall      (trn2_fall),
       .tc_lk_valid    (tc_lk_valid),
       .tc_lk_prio     (tc_lk_prio),
       .tc_lk_pc       (tc_lk_pc),
