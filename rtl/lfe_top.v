@@ -323,17 +323,6 @@ module lfe_top (
   // Only trace blocks pair, so the chicken bit turns pairs off too.
   assign pair_disable = pair_disable_bit | tc_disable;
 
-  // SECOND-BLOCK PORTS OF NEXT-PC SELECT
-  assign ftq_wr2_valid = 1'b0;
-  assign ftq_wr2_blk = {`LFE_BLK_W{1'b0}};
-  assign ftq_wr2_fall = {`LFE_VA_W{1'b0}};
-  assign tc_lkb_valid = 1'b0;
-  assign tc_lkb_pc = {`LFE_VA_W{1'b0}};
-  assign tc_advb = 1'b0;
-  assign tc_p1b_pred = {`LFE_TAGE_SLOTS{1'b0}};
-  assign pair_event = 1'b0;
-  assign p1b_override_event = 1'b0;
-  assign lk_conflict_event = 1'b0;
   assign fence_clear = (s_fencei_valid & s_fencei_ready) | (s_sfence_valid & s_sfence_ready);
 
   // PREDICTION

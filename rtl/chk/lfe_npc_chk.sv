@@ -48,7 +48,6 @@ module lfe_npc_chk (
   wire [`LFE_VA_W-1:0] wr2_next = ftq_wr2_blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
   wire [HPTR_W-1:0] wr2_hptr = ftq_wr2_blk[`LFE_BLK_HPTR_LSB+:HPTR_W];
   wire [`LFE_BLK_HCNT_W-1:0] wr2_count = ftq_wr2_blk[`LFE_BLK_HCNT_LSB+:`LFE_BLK_HCNT_W];
-  wire [HPTR_W-1:0] wr_hptr_after = wr_hptr + HPTR_W'({wr_count, 1'b0});
   wire wr_trace = ftq_wr_blk[`LFE_BLK_TRACE_BIT];
   wire [`LFE_HOFF_W-1:0] wr_end = ftq_wr_blk[`LFE_BLK_END_LSB+:`LFE_HOFF_W];
   wire [3:0] wr_start_half = ftq_wr_blk[`LFE_BLK_START_LSB+1+:4];
@@ -56,6 +55,7 @@ module lfe_npc_chk (
   wire [`LFE_VA_W-1:0] wr_next = ftq_wr_blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
   wire [HPTR_W-1:0] wr_hptr = ftq_wr_blk[`LFE_BLK_HPTR_LSB+:HPTR_W];
   wire [`LFE_BLK_HCNT_W-1:0] wr_count = ftq_wr_blk[`LFE_BLK_HCNT_LSB+:`LFE_BLK_HCNT_W];
+  wire [HPTR_W-1:0] wr_hptr_after = wr_hptr + HPTR_W'({wr_count, 1'b0});
   wire [`LFE_TC_LEN_W-1:0] wr_tlen = ftq_wr_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W];
   wire [XRECS*XREC_W-1:0] wr_xrec = ftq_wr_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W];
 
