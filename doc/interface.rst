@@ -989,6 +989,9 @@ in the cycle whose edge the event belongs to, as the counter it feeds would coun
    * - ``u_obs.tage_train_drop``
      - 1
      - TAGE drops a training update (its ``trn_drop_event``)
+   * - ``u_obs.btb_train_drop2``, ``u_obs.tage_train_drop2``
+     - 1
+     - the same for the update of the second committed entry (``trn2_drop_event``)
 
 ``trace_wr`` and ``decode_wr`` are never high together. The first of them to rise after a
 redirect tells which path delivers the first micro-op of the new path, and so which redirect

@@ -194,8 +194,11 @@ bind lfe_top lfe_obs u_obs (
     .ftq_unfetched       (fetch_valid),
     .ftq_full            (ftq_wr_valid && !ftq_wr_ready),
     .train               (trn_valid),
+    .train2              (trn2_valid),
     .btb_train_drop      (u_npc.u_btb.trn_drop_event),
-    .tage_train_drop     (u_npc.u_tage.trn_drop_event)
+    .btb_train_drop2     (u_npc.u_btb.trn2_drop_event),
+    .tage_train_drop     (u_npc.u_tage.trn_drop_event),
+    .tage_train_drop2    (u_npc.u_tage.trn2_drop_event)
 );
 
 // Cover points and clear checks on the ports of the fill unit and the trace cache.

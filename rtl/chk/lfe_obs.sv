@@ -41,8 +41,11 @@ module lfe_obs (
     input wire                  ftq_unfetched,
     input wire                  ftq_full,
     input wire                  train,
+    input wire                  train2,
     input wire                  btb_train_drop,
-    input wire                  tage_train_drop
+    input wire                  btb_train_drop2,
+    input wire                  tage_train_drop,
+    input wire                  tage_train_drop2
 );
 
   logic                        named_q1;
