@@ -181,8 +181,9 @@ bind lfe_top lfe_obs u_obs (
     .trace_partial2      (tc_partial2_event),
     .pair                (pair_event),
     .p1b_override        (p1b_override_event),
-    .lk_conflict         (lk_conflict_event),
-    .train_yield         (1'b0),
+    .lk_conflict         (u_npc.lk_want && !tc_lk_ready),
+    .train_yield         (u_npc.lk_want &&
+                          !(u_npc.btb_lk_ready && u_npc.tage_lk_ready && u_npc.itt_lk_ready)),
     .rd_conflict         (rd_conflict_event),
     .override            (override_event),
     .decode_redirect     (dec_rdr_valid),
