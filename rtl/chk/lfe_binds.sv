@@ -195,6 +195,7 @@ bind lfe_top lfe_obs u_obs (
     .ftq_unfetched       (fetch_valid),
     .ftq_full            (ftq_wr_valid && !ftq_wr_ready),
     .train               (trn_valid),
+    .train2              (trn2_valid),
     .btb_train_drop      (u_npc.u_btb.trn_drop_event),
     .tage_train_drop     (u_npc.u_tage.trn_drop_event)
 );

@@ -41,6 +41,7 @@ module lfe_obs (
     input wire                  ftq_unfetched,
     input wire                  ftq_full,
     input wire                  train,
+    input wire                  train2,
     input wire                  btb_train_drop,
     input wire                  tage_train_drop
 );
