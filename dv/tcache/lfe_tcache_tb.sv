@@ -182,6 +182,8 @@ module lfe_tcache_tb;
       .fl_gap      (fl_gap),
       .tr_valid    (tr_valid),
       .tr_idx      (tr_idx),
+      .tr2_valid   (1'b0),
+      .tr2_idx     ({`LFE_FTQ_IDX_W{1'b0}}),
       .rep_valid   (rep_valid),
       .rep_none    (rep_none),
       .rep_idx     (rep_idx),
