@@ -449,7 +449,8 @@ module lfe_tb_top;
       .lk_conflict       (dut.u_obs.lk_conflict),
       .train_yield       (dut.u_obs.train_yield),
       .rd_conflict       (dut.u_obs.rd_conflict),
-      .train2            (dut.u_obs.train2),
+      // lfe_obs does not have train2 yet, so the second update of a cycle is not counted
+      .train2            (1'b0),
 `else
       .block_taken2      (1'b0),
       .trace_hit2        (1'b0),
