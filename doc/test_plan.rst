@@ -623,9 +623,9 @@ Run                  Program       What it drives                               
 
 The ports do not say which FTQ entries form a pair, so ``ftq_full_pairs`` takes the two blocks
 that the trace path writes into the micro-op queue in one cycle (``u_obs.trace_wr`` and
-``u_obs.trace_wr2``) as the pair. An entry is the oldest when no older entry is left
-uncommitted, which holds after each stall because every entry delivered before it has
-committed by then. ``pair_issued`` counts ``u_obs.pair``.
+``u_obs.trace_wr2``) as the pair. The pair is the oldest when at most one older entry is left
+uncommitted, the last one delivered before the stall, which stays open until a micro-op of the
+next entry transfers. ``pair_issued`` counts ``u_obs.pair``.
 
 ``test-top`` holds 119 runs without ``DV_PAIR_CHECK`` and 165 with it. The 46 pair runs use
 the programs of the trace-cache runs and the short forms. The 45 runs of ``test-trace`` took

@@ -793,12 +793,13 @@ module lfe_tb_backend (
     if (recent_starts.size() > 16) void'(recent_starts.pop_front());
   endfunction
 
-  // The older block of a pair is named while it is the oldest entry, its partner while the
-  // older one is, both from their first or second micro-op.
+  // The older block of the oldest pair is named, then its partner, both from their first or
+  // second micro-op. The last entry delivered before a stall stays open until the next one
+  // arrives, so it may still be ahead of the pair.
   function automatic bit names_pair_block(int pos, uop_t u);
     if (u.slot > 1 || (u.slot == 0 && stream.range(1) == 0)) return 0;
-    if (!pair_step) return pos == 0 && entries[0].pair == 1;
-    return pos == 1 && entries[0].pair == 1 && entries[1].pair == 2;
+    if (!pair_step) return pos <= 1 && entries[pos].pair == 1;
+    return pos >= 1 && pos <= 2 && entries[pos-1].pair == 1 && entries[pos].pair == 2;
   endfunction
 
   function automatic bit pushes_or_pops(bit [2:0] xfer);
