@@ -627,12 +627,13 @@ that the trace path writes into the micro-op queue in one cycle (``u_obs.trace_w
 uncommitted, the last one delivered before the stall, which stays open until a micro-op of the
 next entry transfers. ``pair_issued`` counts ``u_obs.pair``.
 
-``test-top`` holds 119 runs without ``DV_PAIR_CHECK`` and 165 with it. The 46 pair runs use
+``test-top`` holds 119 runs without ``DV_PAIR_CHECK`` and 167 with it. The 48 pair runs use
 the programs of the trace-cache runs and the short forms. The 45 runs of ``test-trace`` took
 2 min 48 s with two jobs on the RTL without pairs, golden streams included, and two short forms
 took 11 s, so the pair runs add about three minutes with two jobs to the 5 min 1 s that the
-119 runs of ``test-top`` took, testbench build included. They have not yet been timed on the
-RTL with pairs.
+119 runs of ``test-top`` took, testbench build included. On the RTL with pairs, the 167 runs of
+``test-top`` with ``DV_PAIR_CHECK`` took 9 min 37 s with two jobs, build included, on a shared
+machine.
 
 Random programs
 ---------------
@@ -892,21 +893,21 @@ planned      ``cov_cold_window_after_site``       *model*, After redirect at a c
                                                   in a window block
 planned      ``cov_cold_trace_after_site``        *model*, as ``cov_cold_window_after_site``, from  ``ras_after_site``
                                                   a trace block
-15, 16       ``cov_two_commits``                  *model*, two entries retire in one cycle          not run yet
-17           ``cov_two_trace_blocks``             two trace blocks enter the micro-op queue in one  not run yet
+15, 16       ``cov_two_commits``                  *model*, two entries retire in one cycle          every run with pairs
+17           ``cov_two_trace_blocks``             two trace blocks enter the micro-op queue in one  ``ftq_full_pairs``
                                                   cycle (``u_obs.trace_wr2``)
-18           ``cov_p1b_override``                 P1B overrides the second block of a pair          not run yet
+18           ``cov_p1b_override``                 P1B overrides the second block of a pair          ``ftq_full_pairs``
                                                   (``u_obs.p1b_override``)
 19           none                                 the nested calls across a pair are driven in the
                                                   predictor testbench
-pairs        ``cov_full_pair_first``              *model*, an At names the older block of the       not run yet
+pairs        ``cov_full_pair_first``              *model*, an At names the older block of the       ``ftq_full_pairs``
                                                   oldest pair after the FTQ was full
-pairs        ``cov_full_pair_second``             *model*, the same for the younger block           not run yet
+pairs        ``cov_full_pair_second``             *model*, the same for the younger block           ``ftq_full_pairs``
 ===========  ===================================  ================================================  ==============================
 
-The pair covers stay at zero without ``DV_PAIR_CHECK``, and their rows give no run yet,
-because the testbench has not been run on the RTL with pairs. Until then the README lists them
-as known issues.
+The pair covers stay at zero without ``DV_PAIR_CHECK``. Their rows come from the cover counts
+that one ``test-top`` pass with ``DV_PAIR_CHECK`` printed on the plain build, not from a
+coverage build, and the README lists them as known issues while the switch is off.
 
 The runs named are those of ``test-top`` whose coverage data held the point, from one pass of
 every ``test-top`` run on a build with ``--coverage-user``. Rows 5 and 6 come from a second

@@ -257,12 +257,12 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `risk-strings`: the parser's byte loops over random keys and values mispredict 19.0 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.64 + 15 x 19.0 + 0.6 = 416 cycles (at most 2.40 per cycle).
 - `risk-hash`: hashing and comparing random words mispredicts 11.3 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.70 + 15 x 11.3 + 0.4 = 300 cycles (at most 3.33 per cycle).
 - `risk-tree`: walks of a random search tree mispredict 35.9 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 6.63 + 15 x 35.9 + 1.4 = 690 cycles (at most 1.45 per cycle).
-- `cov_two_commits`: two-ahead prediction is not in the RTL yet, so the testbench commits one entry per cycle (`DV_PAIR_CHECK` is 0) and the cover is not reached.
-- `cov_two_trace_blocks`: two-ahead prediction is not in the RTL yet, so no second trace block enters the micro-op queue and the cover is not reached.
-- `cov_p1b_override`: two-ahead prediction is not in the RTL yet, so there is no P1B override and the cover is not reached.
-- `cov_full_pair_first`: two-ahead prediction is not in the RTL yet, so `ftq_full_pairs` does not run in `test-top` and the cover is not reached.
-- `cov_full_pair_second`: the same as `cov_full_pair_first`.
-- `limit-conflicts`: lookup conflicts, data-array conflicts and training yields are not measured until two-ahead prediction is in the RTL and `DV_PAIR_CHECK` is 1, so `make measure` does not judge the 3 % limit of the specification.
+- `cov_two_commits`: `DV_PAIR_CHECK` is 0 in `dv/dv.mk`, because 14 runs of `test-top` fail with it on the present RTL (redirect bound 12 cycles against 8 with pairs on, and a hang in `suite_tree`), so the testbench commits one entry per cycle in CI and the cover is not reached there; with it on, every run reaches it.
+- `cov_two_trace_blocks`: the same as `cov_two_commits`; with `DV_PAIR_CHECK` on, `ftq_full_pairs` reaches it 1,195 times.
+- `cov_p1b_override`: the same as `cov_two_commits`; with `DV_PAIR_CHECK` on, `ftq_full_pairs` and `suite_list_pairtoggle` reach it.
+- `cov_full_pair_first`: the same as `cov_two_commits`, and `ftq_full_pairs` runs in `test-top` only with `DV_PAIR_CHECK`; with it on, `ftq_full_pairs` reaches it 30 times.
+- `cov_full_pair_second`: the same as `cov_full_pair_first` (29 times).
+- `limit-conflicts`: the conflict share is measured only with `DV_PAIR_CHECK`, which is 0 in `dv/dv.mk` for the reason of `cov_two_commits`, so `make measure` does not judge the 3 % limit of the specification.
 
 ### Accounting of the kernels that miss
 
