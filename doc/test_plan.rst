@@ -343,10 +343,10 @@ The back end commits an entry once every surviving micro-op of it has retired, n
 come and its commit delay has passed. When the next entry is committable in the same cycle, it
 retires with it through ``s_commit_second``. The random runs do so in half of such cycles,
 drawn from the back end's stream (``+commit_two_pct=50``), and the measured runs in every one,
-so that every entry commits when it is due. The second commit port, ``PAIR_DISABLE``, the pair
+so that every entry commits when it is due. Two commits per cycle, ``PAIR_DISABLE``, the pair
 counters and the pair observation points are built in with ``DV_PAIR_CHECK`` in
-``dv/dv.mk``, which is set to 1 once two-ahead prediction is in the RTL. Without it the back
-end commits one entry per cycle, and a run that asks for ``PAIR_DISABLE`` fails.
+``dv/dv.mk``. Without it the back end holds ``s_commit_second`` low and commits one entry per
+cycle, and a run that asks for ``PAIR_DISABLE`` fails.
 
 ==================  ============================================================================
 Program or run      Case

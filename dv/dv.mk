@@ -32,8 +32,8 @@ DV_TB_FILES := \
 # CHECKS THAT WAIT FOR A UNIT
 # Each is set to 1 when its unit lands: the return stack's observation point (ras_top and
 # ras_depth in u_obs), the full counter set from CYCLES to RENAME_STALLS, and two-ahead
-# prediction (s_commit_second, PAIR_DISABLE, the counters from PAIRS to TC_RD_CONFLICTS and
-# the pair observation points). The defines ride on DV_CHK, which both simulators read.
+# prediction (two commits per cycle, PAIR_DISABLE, the counters from PAIRS to TC_RD_CONFLICTS
+# and the pair observation points). The defines ride on DV_CHK, which both simulators read.
 DV_RAS_CHECK ?= 1
 DV_COUNTER_CHECK ?= 1
 DV_PAIR_CHECK ?= 0

@@ -167,9 +167,7 @@ module lfe_tb_top;
       .s_redirect_target   (s_redirect_target),
       .s_commit_valid      (s_commit_valid),
       .s_commit_ftq_idx    (s_commit_ftq_idx),
-`ifdef LFE_TB_PAIRS
       .s_commit_second     (s_commit_second),
-`endif
       .s_ctx_priv          (s_ctx_priv),
       .s_ctx_satp          (s_ctx_satp),
       .s_fencei_valid      (s_fencei_valid),
