@@ -14,7 +14,8 @@ stack, and overrides P0 at the cost of one bubble when the two disagree. The tra
 512 lines of up to eight decoded micro-ops along predicted paths. A trace block is delivered
 with one read of its data array, without the ITLB, the I-cache or predecode, and a fill unit
 builds the lines from the decoded I-cache stream. The I-cache also prefetches the lines of
-window blocks that wait in the FTQ.
+window blocks that wait in the FTQ. Pairs of trace blocks are predicted and delivered two per cycle
+(`Two-ahead prediction`_).
 
 Units
 -----
@@ -167,6 +168,706 @@ The raw redirect valid flushes F0 to F3, the fetch buffer, predecode state and t
 queue at edge 0 itself. Every micro-op in the front end is younger than every micro-op already
 delivered, and a back-end redirect names a delivered micro-op, so a back-end redirect flushes the
 whole fetch pipeline and queue.
+
+Two-ahead prediction
+--------------------
+
+Next-PC select can predict, and the trace path deliver, two trace blocks per cycle. With one
+block per cycle the rename bandwidth between mispredictions is the length of a block, and trace
+lines end after three branches, after any ``jalr`` and at eight micro-ops, so most trace blocks
+hold four to six micro-ops. A pair (A, B) of trace blocks is issued by P0 in one cycle, A is
+checked in P1 as before and B one cycle later in P1B, each is written into the FTQ as its own
+entry, and the fetch sequencer can take two consecutive trace blocks in one cycle into a
+micro-op queue that takes sixteen micro-ops per cycle. The I-cache path keeps its one 32-byte
+window per cycle. The FTQ commits up to two entries per cycle, and training takes both.
+``PAIR_DISABLE`` (``CTRL`` bit 1) or ``TC_DISABLE`` turns pairs and the double take off, and
+the front end then runs one block per cycle as in release 1.0.
+
+The sections below give the design of each unit's part. The narrowing of the pair rule against
+the plan is the fix of *Design review*, row 18.
+
+Two-ahead next-PC select
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Next-PC select issues two trace blocks in one cycle when the micro-BTB holds them as a pair.
+A pair (A, B) is kept in A's micro-BTB entry. The entry describes A as before and, when its pair
+bit is set, also B's exit: end, kind, direction, next PC C, fall-through, history pairs and their
+count, and B's return-stack summary (embedded pushes and the address they leave on top). B's
+start is A's next PC, so it is not stored again. The micro-BTB keeps its 64 entries.
+
+Pair rule
+^^^^^^^^^
+
+We form a pair only under these conditions:
+
+* A and B are both trace blocks.
+* A has no return-stack action at all. It has no embedded call push, and its exit is not a
+  call, an indirect call, a return or a co-routine return.
+* B does not exit by a return or a co-routine return.
+* A and B together take at most three history pairs.
+
+The plan allows A to exit by a return and any pair whose return-stack summaries fit one
+block's summary. We narrowed the rule so that P0 stays as fast as with one block. Without a
+return-stack action in A, B's checkpoint equals A's, and the pair's summary is B's own, so the
+return stack applies it as one block's summary. Without a return at B's exit, C is a stored
+address and B's history pairs are stored values, so P0 never hashes the return-stack top for B.
+With at most three pairs for both blocks, the history takes one update of today's width in P0.
+Loop bodies that end in a taken back edge pair with themselves under this rule.
+
+P0
+^^
+
+P0 looks up A as before. When the hit holds a pair, pairs are enabled, A's trace lookup is not
+suppressed and the rule above holds for the entry, P0 wants to issue the pair. It issues it when
+every unit takes the lookups in that cycle:
+
+* the main lookup (copy A of every array) for C, with the folds after both blocks' pairs;
+* the second lookup (copy B of TAGE, the ITT and the trace tags) for B, with the folds after A's
+  pairs. The BTB is not read for B, because a trace block takes its transfers from the
+  descriptor.
+
+A moves into P1 and B into its read stage. The history takes A's pairs and then B's in one
+update, and the return stack applies the pair's summary. When a unit refuses the lookups, A
+advances alone and B waits in P0 as a first block, exactly as a refused lookup waits today.
+
+The folds after A and the folds after both blocks are formed in parallel from the same base, and
+the pair is picked late, because it depends on the units' lookup ready.
+
+Second block
+^^^^^^^^^^^^
+
+B spends one cycle in its read stage while copy B of the arrays is read, and enters P1B when A
+is written into the FTQ. P1B checks B in the same cycle as P1 checks C. It forms B as P1 forms a
+trace block, from copy B's TAGE prediction, ITT target and trace selection, and compares it with
+the pair's B part. P1B drives B's full return-stack actions into the return stack's second write
+port.
+
+.. list-table:: Timing of a pair issued in cycle t
+   :header-rows: 1
+
+   * - Cycle
+     - P0
+     - P1
+     - B read
+     - P1B
+     - FTQ writes at the end of the cycle
+   * - t
+     - A and B
+     -
+     -
+     -
+     -
+   * - t+1
+     - C
+     - A
+     - B
+     -
+     - A on the first port
+   * - t+2
+     - next
+     - C
+     - next B
+     - B
+     - B on the first port, C on the second
+
+B's FTQ entry has its own snapshot. Its history pointer and folds are the state after A, and its
+return-stack checkpoint is A's.
+
+P1B results
+^^^^^^^^^^^
+
+* B's trace lookup hits and matches the pair: B is written, and C follows it on the second port.
+* B's trace lookup misses: the pair is cut after A. The entry's pair bit is cleared, the history
+  and the return stack go back to B's start, everything younger is squashed, and P0 starts again
+  at B, which is predicted as a first block.
+* B differs in next PC, pairs, exit kind, push address or return-stack actions: P1B overrides
+  B. B is written corrected, everything younger than B (C in P1, the next B and P0) is squashed,
+  and P0 starts again at B's corrected next PC with the folds after B. This costs at most two
+  cycles. The corrected B is written into A's entry when it still fits the rule, and the pair is
+  cut otherwise.
+
+A P1B override or cut wins over a P1 override in the same cycle, because B is older than C. A P1
+override of A squashes B and C. P1 also overrides a pair's A that is not a trace block or has a
+return-stack action, even when its next PC holds, so that its entry is written back without B.
+A repair squashes every stage as today.
+
+The return stack checks B exactly two cycles after the pair's advance. When the FTQ is full and
+A is not written in B's read cycle, B cannot enter P1B in time. B is then cut in that cycle
+behind A, which stays in P1, and P0 starts again at B. This costs cycles only while the FTQ is
+full, when next-PC select is ahead of fetch anyway.
+
+Learning
+^^^^^^^^
+
+The micro-BTB learns a pair from P1. When P1 writes a trace block X, and the block written just
+before it from P1 was a trace block W issued alone with a micro-BTB entry and no return-stack
+action, W's entry becomes the pair (W, X) if X fits the rule. The write checks that the entry
+still holds W, because it may have been replaced in between. Writing a block of its own into an
+entry clears its pair, and so does a repair that moves a trace exit's target, which is B's start.
+
+FTQ writes
+^^^^^^^^^^
+
+A block alone is written on the first port at the end of its P1 cycle, as before. With B in P1B,
+B goes on the first port and the P1 block behind it on the second port, so the older block is
+always on the first port. When the FTQ has room for one entry only, B is written alone and the
+P1 block waits. A block in P1 is never written while an older B waits in P1B.
+
+History and in-flight blocks
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Up to 53 blocks can be in flight: 48 FTQ entries, two in P0, one in P1, one in B's read stage and
+one in P1B. Each takes at most six history bits, so with the longest table history of 256 bits
+the live part of the ring is at most 574 bits, and the 1,024-bit ring does not change. A pair
+writes at most six bits into the ring in one cycle, the same as one block.
+
+Control and events
+^^^^^^^^^^^^^^^^^^
+
+``pair_disable`` (``PAIR_DISABLE`` or ``TC_DISABLE``) only stops P0 from issuing pairs. Pairs
+already issued finish normally, so the bit may change in any cycle. With pairs off, next-PC
+select issues one block per cycle exactly as in release 1.0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Condition
+   * - ``pair_event``
+     - B of a pair is written into the FTQ
+   * - ``p1b_override_event``
+     - P1B overrides B or cuts the pair after a trace miss (not the cut of a B that could not
+       enter P1B while the FTQ was full)
+   * - ``lk_conflict_event``
+     - P0 wanted to issue a lookup and a unit held it with its lookup ready low
+
+Checks of the pair pipeline
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The next-PC unit testbench runs with pairs off, because its cycle model predicts one block per
+cycle. With pairs off the unit behaves as in release 1.0, and a bound assertion in that bench
+checks that no pair is issued. Pairs are checked by the bound checker in every testbench that
+instantiates next-PC select:
+
+* the younger of two writes in one cycle starts at the older one's next PC and history pointer;
+* a second write never comes without the first, and the first of two writes is a trace block;
+* B waits in its read stage only with A in P1, and P1 never writes ahead of an older B;
+* a pair is issued only together with the main lookup.
+
+The predictor testbench adds the pair cases (pairs on and off, cuts, loops that pair with
+themselves, pair-bit toggles). The next-PC redirect proof takes the pair ports as free inputs,
+so it covers a repair with pairs on and off.
+
+Return stack with two-ahead prediction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pair rule keeps the return stack's work per cycle close to what it was. The first block A
+of a pair has no return-stack action, so B starts from A's checkpoint and P0 applies the pair's
+summary, which is B's own, as one block's summary. Both FTQ entries record that one checkpoint.
+We check A in P1 one cycle after the advance and B in P1B two cycles after it, in the same cycle
+in which P1 checks the block C issued after the pair. P1 and P1B each write one block's full
+actions, so up to six pushes go into the buffer in one cycle, in two entries.
+
+Placeholders
+^^^^^^^^^^^^
+
+With one block per cycle, P1 wrote the pushes that P0 did not know in the cycle right after the
+advance, and a single register fix covered the slot below the top. B's pushes arrive a cycle
+later, after C has already been applied on top of them, so a pop in C can move one of B's
+unknown pushes to the top. We therefore tag every stack value instead of fixing one slot.
+
+* An advance writes each embedded push that its summary does not carry as a placeholder: the
+  value is zero and a tag names the buffer entry and the push within it. The push left on top
+  by a summary whose exit does not push is known, and so is the exit's own push.
+* The top, the slot below it, the registered search, the start state of the block in P1 and
+  that of the block in P1B all hold tagged values. A buffer entry keeps one pending bit per
+  push, so a search returns the tag with the value.
+* In every cycle the checks of P1 and P1B replace a placeholder of their own entry with the
+  address they write. Every value read from the state in that cycle passes this bypass, and
+  every register loads the replaced value, so a placeholder never outlives its check.
+* A block that takes no entry leaves its index to the next block. Only a check whose summary
+  took an entry replaces placeholders, so that C's placeholders at B's index wait for C.
+
+The output ``top_addr`` takes only the P1B bypass. The P1 block's own placeholders can reach
+the top only when an embedded push meets depth 63, and P1 overrides in that case, so P1's late
+addresses stay off P0's path. In the case of the third review (B = ``call f; ...; call g``,
+then C = g's tail) the top in the cycle of B's P1B is f's return address from the bypass, and
+the block issued then returns to it without an override.
+
+Overrides and repair
+^^^^^^^^^^^^^^^^^^^^
+
+Changes to the state are taken in this order, and each one squashes the stages behind it.
+
+#. **Repair.** As before. Every stage is squashed.
+#. **P1B override.** B's start state (held from A's P1 cycle) is restored and B's full actions
+   are applied. The P1 block and P0's block are dropped. A cut after a trace miss of B is a P1B
+   override with no actions, which leaves the state at B's start.
+#. **P1 override.** As before. For the first block of a pair, ``p1_differs`` is set when A has
+   any action at all, and the override drops B.
+#. **Advance.**
+
+The P1B check compares B's full actions with the whole pair summary: the number of embedded
+pushes, the address left on top, the exit's action and its push address, and a push that meets
+depth 63. P1B is the only check of B's return-stack actions, so it includes the exit. The
+restored state after a repair and B's start state never hold a placeholder, and the checker
+asserts both.
+
+Commit
+^^^^^^
+
+Up to two committed blocks that pushed arrive in one cycle, on ``commit_valid`` for the older
+and ``commit2_valid`` for the younger. The count is registered for one cycle as before, and then
+both entries move to the commit stack in that cycle, the younger block's pushes written last.
+Nothing is queued or dropped.
+
+Buffer size
+^^^^^^^^^^^
+
+A block holds a buffer entry from its advance until its commit reaches the commit stack. Fewer
+than 64 blocks can hold one at any time:
+
+* 48 FTQ entries and one block that waits in P1 for FTQ room,
+* the block in P1 or the pair in P1 and B's read stage (A holds no entry),
+* the pair's second block in P1B,
+* up to four committed blocks on their way (two in the FTQ's training read-out and two in the
+  unit's registered count).
+
+That is at most 55 entries, so the buffer keeps its 64 entries. The blocks in P0 hold none until
+they advance.
+
+Ports
+^^^^^
+
+The ports of ``lfe_ras`` that are new or changed are listed below. The others keep their
+meaning.
+
+=============================  =====  ===========================================================
+Port                           Dir    Meaning
+=============================  =====  ===========================================================
+``top_addr``                   out    speculative top, with the P1B write of the same cycle
+``adv_pair``                   in     with ``adv_valid``, P0 issues a pair and the summary is B's
+``p1b_pcnt``, ``p1b_push``,    in     the full actions of B in its P1B cycle, as ``p1_*``
+``p1b_op``, ``p1b_addr``,
+``p1b_ptop``
+``p1b_differs``                out    in B's P1B cycle, its full actions differ from the pair
+                                      summary
+``p1b_ovr_valid``              in     P1B override: restore B's start and apply ``p1b_*``, which
+                                      wins over ``ovr_valid`` and ``adv_valid``
+``commit_valid``,              in     the older and the younger of the blocks committed in this
+``commit2_valid``                     cycle pushed
+=============================  =====  ===========================================================
+
+Checks of the return stack
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* The unit testbench issues single blocks and pairs at random, with wrong summaries, pair
+  first blocks that carry an action, P1B overrides and cuts, overrides in P1 and P1B in one
+  cycle, up to two commits per cycle, and repairs naming any FTQ block, a pair's first or second
+  block included, with any number of its pushes kept. It compares the top and depth with a
+  slot model in every cycle after the checks are driven, so the bypass is checked. Four seeds of
+  100,000 cycles pass.
+* The checker asserts that the state agrees slot by slot with a search of the buffer,
+  placeholders included, in every cycle.
+* The repair proof (bounded, depth 5) adds pairs with B's actions chosen at the advance, P1B
+  checks, cuts and overrides, and two commits per cycle, against a stack rebuilt from commit.
+* The buffer proof (k-induction, depth 3) runs 16 entries behind 4 FTQ blocks and a waiting
+  block, with pairs, P1B and two commits per cycle, and proves that at most 6 entries beyond the
+  held blocks are live.
+* With the bypass of the top removed, the repair proof fails, so it reaches the case.
+* Synthesis of the unit alone gives 138,890 cells, against 118,143 for the unit laid out in
+  release 1.0. The tags widen every stack value by 9 bits. The unit was not placed and routed
+  again.
+
+Predictor arrays for two-ahead prediction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+TAGE and the ITT serve two lookups per cycle, one from each read copy of their arrays. The
+main lookup (``lk_*``, ``adv``, ``p1_*``) reads copy A as in release 1.0. The second lookup
+(``lkb_*``, ``advb``, ``p1b_*``) reads copy B with the same hashes, the same P0 compare and
+the same hold and P1 registers, so P1B sees exactly what P1 would see for the same block and
+folds. The BTB has one copy, because it is read for first blocks only.
+
+Second lookup of TAGE and the ITT
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- ``lk_ready`` covers both lookups. The second lookup reads only in a cycle with ``lk_ready``
+  high, and ``lk_ready`` never depends on ``lkb_valid``, so next-PC select may gate
+  ``lkb_valid`` with ``lk_ready`` as it gates ``lk_valid``.
+- The second lookup has no priority input. A repair (``lk_prio``) must not present it.
+- A training write goes to both copies of its bank in one cycle, so it waits while either
+  lookup, or a P0 or P0B stage that holds its read data, uses that bank.
+- A write that has waited one cycle lowers ``lk_ready`` for the next cycle when the main
+  lookup wants its bank, as before. The second lookup's bank (from ``lkb_pc``) takes part in
+  that decision only after the second lookup was among the causes of the wait, so an idle
+  second lookup leaves every grant and ``lk_ready`` as in release 1.0. ``lk_ready`` is never
+  low in two cycles running.
+- The ITT's training reads use copy A only. Valid bits and TAGE's useful bits are flops and
+  are read by both stages.
+
+Training with two commits per cycle
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The FTQ hands over up to two committed blocks per cycle (``trn_*``, and ``trn2_*`` for the
+younger). TAGE, the ITT and the BTB register both on entry and queue both in the same cycle,
+the younger in the slot after the older. A queue drops an update only when it has no slot
+left for it, and each drop raises its own pulse (``trn_drop_event`` for the older block,
+``trn2_drop_event`` for the younger). The ITT takes the younger block alone when only that
+block ends in an indirect jump. TAGE's allocation register steps once per committed block,
+so the younger block takes the value after one step. Aging counts both blocks.
+
+Ports added
+^^^^^^^^^^^
+
+========  ================================================================================
+Unit      Ports
+========  ================================================================================
+TAGE      ``lkb_valid``, ``lkb_pc``, ``lkb_fold``, ``advb``, ``p1b_pred``, ``p1b_meta``,
+          ``trn2_valid``, ``trn2_pc``, ``trn2_fold``, ``trn2_cond_valid``,
+          ``trn2_cond_taken``, ``trn2_cond_pred``, ``trn2_meta``, ``trn2_drop_event``
+ITT       ``lkb_valid``, ``lkb_pc``, ``lkb_fold``, ``advb``, ``p1b_kill``, ``p1b_hit``,
+          ``p1b_target``, ``p1b_meta``, ``trn2_valid``, ``trn2_pc``, ``trn2_fold``,
+          ``trn2_target``, ``trn2_meta``
+BTB       ``trn2_valid``, ``trn2_blk``, ``trn2_drop_event``
+========  ================================================================================
+
+RAM macros
+^^^^^^^^^^
+
+The second copies add 30 macros to the 78 of release 1.0. Areas are the macro outlines of the
+PDK's abstracts (``fakeram_512x8`` is 4.18 x 42.0 um, ``fakeram7_64x256`` is 33.25 x 46.8 um).
+
+==================  ======================================  ========================  ===========
+Array               Organization                            Macros                    Area (um2)
+==================  ======================================  ========================  ===========
+TAGE base, copy B   2 banks x 1,024 x 8                     4 x ``fakeram_512x8``     702
+TAGE T1 to T6, B    6 tables x 2 banks x 512 x 16           24 x ``fakeram_512x8``    4,213
+ITT, copy B         2 banks x 64 x 256                      2 x ``fakeram7_64x256``   3,112
+Total added                                                 30                        8,028
+==================  ======================================  ========================  ===========
+
+Trace cache for two-ahead prediction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The trace cache serves two lookups and two line reads in every cycle. We keep one set of line
+state (valid bits, source records, folds, paths, replacement trees and disagreement counts) in
+flops and give the tag/descriptor array and the data array a second read copy each. The first
+lookup and the first read use copy A as in release 1.0. The second lookup (``lkb_*``) checks the
+second block of a pair at P1B on copy B, and the second read (``rdb_*``) fetches the younger of
+two trace blocks that the fetch sequencer takes in one cycle. A fill writes both copies in the
+same cycle, so the copies always hold the same words.
+
+Second trace lookup
+^^^^^^^^^^^^^^^^^^^
+
+The second lookup is a second instance of the lookup and selection logic on copy B, with its
+own P0 and P1B registers. It has the timing of the first: the set is read in the cycle of
+``lkb_valid``, compared in P0, and the result is on the ``p1b_*`` outputs from the cycle after
+``advb`` until the next ``advb``. The outputs mean exactly what the ``p1_*`` outputs mean.
+
+===================  =========  ============================================================
+Port                 Direction  Meaning
+===================  =========  ============================================================
+``lkb_valid``        in         second lookup of the start on ``lkb_pc``
+``lkb_pc``           in         start of the second block
+``advb``             in         the block in P0B moves to P1B
+``p1b_pred``         in         TAGE predictions for the block in P1B
+``p1b_hit`` ...      out        selection of the block in P1B, as ``p1_hit`` to ``p1_exit_end``
+===================  =========  ============================================================
+
+``lk_ready`` covers both lookups and is high outside reset. A lookup is never refused, because
+the tag RAMs are split by way. A tag write takes the RAMs of its way in both copies, and the
+lookups of that cycle read the other seven ways of their own copy and leave the written way out
+of their compare.
+
+The second lookup differs from the first in three points:
+
+- It has no ``lk_prio``. It never starts the write hold, and the writer does not wait for it.
+- A matching line whose disagreement count is full makes the second lookup miss, but starts no
+  miss run and clears no count. The pair is then cut after its first block, the second block
+  is looked up again as a first block, and the run starts there.
+- Its hits touch the replacement tree and the disagreement counts in the cycle after their
+  first P1B cycle, as the first lookup's do. When both touch in one cycle, the second lookup's
+  touch is applied first, because its block is the older of the two.
+
+A candidate of the block in P1B that is cleared, killed or has its tag rewritten is put in
+``chg_vec`` until the next block enters P1B, so the FTQ marks the entry written for it.
+
+Second data read
+^^^^^^^^^^^^^^^^
+
+The second read has the ports of the first with a ``rdb_`` prefix (``rdb_valid``, ``rdb_set``,
+``rdb_way``, ``rdb_name``, ``rdb_mark``, ``rdb_ok``, ``rdb_uops``) and the same timing and
+checks. It reads copy B, compares the stored name with ``rdb_name`` and tests the shared valid
+bit in the cycle its data arrives. A kill, fence.i, L2 invalidation or TC_DISABLE clears that
+bit, so a line killed, fenced or invalidated between P1 (or P1B) and delivery fails the read on
+whichever copy reads it. A line in the change vector in the read cycle fails as well.
+
+Fetch reads keep priority on the data array. The writer writes both data copies in one cycle
+in which neither read is presented, so a read is never refused or delayed and
+``rd_conflict_event`` is tied to 0. The write hold after a prioritised lookup also ends when the
+held line is read on the second port.
+
+Trace-cache copies
+^^^^^^^^^^^^^^^^^^
+
+Every copy sits behind ``lfe_ram_1rw`` with the shapes of copy A. The macro areas are those of
+the ASAP7 fakeram LEF views (``fakeram7_64x256`` 33.25 x 46.8 um, ``fakeram7_256x256``
+33.25 x 84.0 um).
+
+=======================  ==============================  ==================================  ============
+Array                    Organization                    Macros                              Macro area
+=======================  ==============================  ==================================  ============
+tag/descriptor, copy A   8 ways x 64 sets x 512 bits     16 x ``fakeram7_64x256``            24,898 um2
+tag/descriptor, copy B   8 ways x 64 sets x 512 bits     16 x ``fakeram7_64x256``            24,898 um2
+data, copy A             512 lines x 1,024 bits          8 x ``fakeram7_256x256``            22,344 um2
+data, copy B             512 lines x 1,024 bits          8 x ``fakeram7_256x256``            22,344 um2
+=======================  ==============================  ==================================  ============
+
+The second copies add 24 macros and 47,242 um2 of macro area, so the trace cache holds 48
+macros (94,483 um2). The floorplan places the first data row of both copies on the left edge
+and the second on the right edge, with the tag RAMs of ways 0 to 3 (both copies) inside the
+left columns and those of ways 4 to 7 inside the right ones. The macro names were checked
+against the synthesized netlist, but the trace cache has not been laid out with the second
+copies.
+
+The layout flow's synthesis of the trace cache alone, with the second copies, gives 177,639
+cells (31,116 registers) and 116,639 um2 with the macros, and its estimate with layout wires
+meets 2.5 ns with 1 ps to spare. The latest path runs from ``kill_set`` to ``kill_event``
+through the 512-line kill compare, which the second copies do not change.
+
+Checks of the trace cache
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The unit testbench drives both lookups and both reads from their own random stream, so the
+named tests that leave the second ports idle see the traffic they saw before. The model checks
+every ``p1b_*`` output, ``rdb_ok`` and ``rdb_uops`` as it checks the first port's. The random
+seeds run the second ports in most phases, and two tests aim at pairs:
+
+- ``pair_self`` runs bursts in which both lookups name one start and both reads fetch its line
+  in every cycle, as a loop line that pairs with itself does. It must reach 16 cycles in a row
+  with both P1 and P1B hitting the same line, both reads of one line succeeding in one cycle,
+  and a tag write beside both lookups.
+- ``pair_inval`` aims kills, L2 invalidations and fence.i at lines named by pending entries of
+  both lookups and reads those lines with the FTQ's mark left off. It must see a refused read
+  for each of the three events on a line of each lookup, and reads of each lookup's lines on
+  each copy.
+
+The checker asserts the second port's read and freshness rules, P1B stability, that a P1B hit
+names the looked-up start, and that ``rd_conflict_event`` never rises. The invalidation proof
+reads both data copies and checks that neither read returns a watched micro-op after its fence,
+clear or kill.
+
+FTQ with two-ahead prediction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+
+FTQ ports
+^^^^^^^^^
+
+=========================  =====  ===============================================================
+Port                       Dir    Meaning
+=========================  =====  ===============================================================
+``s_redirect_*``           in     top-level redirect port, registered here
+``s_commit_valid``,        in     top-level commit port, up to two entries per cycle
+``s_commit_ftq_idx``,
+``s_commit_second``
+``bpu_wr_valid/ready``,    in     older write of the cycle (ready is low when full or while
+``bpu_wr_blk``                    repairing)
+``bpu_wr_fall``            in     the block's exit fall-through, kept for commit
+``bpu_wr_take``            in     fetch takes the older written block (trace bypass)
+``bpu_wr2_valid/ready``,   in     younger write of the cycle, only with ``bpu_wr_valid`` (ready
+``bpu_wr2_blk``,                  is low unless two entries are free, and while repairing)
+``bpu_wr2_fall``
+``fetch_valid``            out    an unfetched entry exists
+``fetch_ready``            in     F0 takes it
+``fetch_idx``,             out    the oldest unfetched entry
+``fetch_blk``
+``fetch2_valid``           out    a second unfetched entry exists behind it
+``fetch2_ready``           in     F0 takes it too, only with ``fetch_ready``
+``fetch2_idx``,            out    the entry after the fetch head
+``fetch2_blk``
+``pf_valid``, ``pf_idx``,  out    prefetch pointer read port
+``pf_blk``
+``pf_ready``               in     the prefetcher takes the entry
+``dec_rdr_*``              in     decode redirect from predecode (valid, idx, slot, at, pc,
+                                  target, end_hoff, taken, kind)
+``trc_rdr_valid/idx``      in     trace name-mismatch redirect from fetch
+``tc_chg_vec``             in     trace lines killed, cleared or rewritten in this cycle
+``rep_*``                  out    repair, see ``lfe_npc``
+``rep_idx``,               out    the named entry, slot and whether the slot is squashed, for the
+``rep_slot``, ``rep_at``          fill unit
+``trn_valid/blk``,         out    older committed entry of the cycle, for training
+``trn_fall``
+``trn2_valid/blk``,        out    younger committed entry of the same commit cycle, only with
+``trn2_fall``                     ``trn_valid``
+=========================  =====  ===============================================================
+
+Two writes per cycle
+^^^^^^^^^^^^^^^^^^^^
+
+The BPU writes up to two blocks per cycle. P1 writes the first block of a pair, or a block
+issued alone, on the older port at the end of its cycle. In the next cycle P1B writes the pair's
+second block B on the older port and P1 writes the following block C on the younger one, so B
+is always older than C. Each block gets its own entry, with its own history snapshot and return
+stack checkpoint.
+
+* ``bpu_wr_ready`` keeps its meaning of room for one entry, and ``bpu_wr2_ready`` means room
+  for two. Both are low in a repair cycle.
+* The younger write is taken only together with the older one. When exactly one entry is free,
+  the older block is written alone and the younger one is refused, so next-PC select offers it
+  again on the older port in a later cycle.
+* ``bpu_wr2_valid`` without ``bpu_wr_valid`` is ignored, and the checker flags it.
+* The trace bypass (``bpu_wr_take``) stays on the older write. A younger block written in the
+  same cycle becomes the fetch head.
+* ``tc_chg_vec`` marks a block on either port as it is written, in the same way as the
+  unfetched entries.
+
+Two fetch hand-offs
+^^^^^^^^^^^^^^^^^^^
+
+The fetch sequencer may take the head and the entry after it in one cycle. ``fetch2_valid``
+is high when the entry after the head is written and no repair is applied, and
+``fetch2_ready`` counts only with ``fetch_ready``. The second read uses the one-hot fetch index
+rotated by one place, so it needs no index decode either, and a double take rotates the copy
+by two places.
+
+The prefetch pointer stays between the fetch pointer and the youngest entry. When fetch moves
+by two and prefetch sits on the head or on the entry after it, prefetch moves to the new head.
+
+Two commits per cycle
+^^^^^^^^^^^^^^^^^^^^^
+
+``s_commit_second`` retires the entry after the oldest one in the same cycle. A second commit
+is ignored when that entry was never fetched, and the checker flags it, as for the first. Both
+committed entries are read out for training one cycle after the commit edge, the older on
+``trn_*`` and the younger on ``trn2_*``. A redirect sampled at the commit edge that names either
+entry corrects the read-out as it does for one commit.
+
+Commit still goes before a redirect in the same cycle. With two commits the redirect may name
+only the younger of the two (or a later entry), because naming the older one would squash an
+entry that commits. The checker asserts this rule at the port.
+
+Redirects and pairs
+^^^^^^^^^^^^^^^^^^^
+
+A redirect names one entry, whichever port wrote it. Truncation, the rewrite of the exit and
+its records, the history pairs, the return-stack action and the trace marks work on the named
+entry alone, as before. A redirect that names A therefore squashes B and everything younger,
+and a redirect that names B keeps A. Because B's snapshot is the state after A, a repair at
+any slot of B restores exactly B's start.
+
+Storage and timing
+^^^^^^^^^^^^^^^^^^
+
+The entries stay 48 flops deep. The change adds a second write port (every entry selects
+between the two write buses), a second fetch read (a one-hot AND-OR over the 48 entries, in
+parallel with the first), and a second training read. ``bpu_wr2_ready`` and ``fetch2_valid``
+depend only on the pointers and the repair source, like their first-port twins, so neither
+adds a path from another unit's valid to a ready.
+
+Trace delivery of two blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fetch sequencer can take the FTQ head and the entry after it in one cycle when both are
+trace blocks. We read the head from the first copy of the trace data array (``tc_rd_*``) and
+the second entry from the second copy (``tc_rdb_*``), so the two reads never meet on one
+array. Both groups are formed in the next cycle and written into the micro-op queue together,
+the head's micro-ops first.
+
+The second entry is taken (``fetch2_ready``) when all of the following hold:
+
+* The head is taken for a trace read in the same cycle, by the rules of `Trace delivery`_.
+  The bypass of a block that P1 writes in this cycle never pairs.
+* The FTQ offers the entry after the head (``fetch2_valid``) and it is a trace block.
+* The queue has room for sixteen micro-ops, plus eight for every trace read of the previous
+  cycle and eight for a group in F3.
+* ``PAIR_DISABLE`` and ``TC_DISABLE`` are both clear.
+
+The two entries need not have been predicted as a pair. Any two trace blocks that are
+consecutive in the FTQ go together, which also lets fetch catch up after a stall.
+
+**Packing.** Each read keeps its own index, lane masks, exit and ``TPARTIAL`` for cycle R+1, and
+forms its lanes exactly as a single read does. The second block's lanes are placed behind the
+first block's last lane, so the trace group is up to sixteen lanes packed from lane 0. The
+first block's length is a register, so only the read data passes through the lane select. Two
+``lfe_decode`` instances decode lanes 0 to 7 and 8 to 15.
+
+**Name mismatch.** The second block is written only when both reads are good. When the first
+read fails, neither block is written, and the name-mismatch redirect names the first block,
+whose repair squashes the second. When only the second read fails, the first block is written
+and the redirect names the second. Either way exactly one ``trc_rdr_valid`` is raised, in R+2.
+
+**Fill unit.** ``lfe_tfill`` takes the FTQ index of both blocks written in a cycle
+(``tr_valid``/``tr_idx`` and ``tr2_valid``/``tr2_idx``) into its set of entries delivered from
+the trace cache after the open line, so a repair naming either block keeps the line.
+
+New ports of ``lfe_fseq``:
+
+==================================  ======  ===============================================
+Port                                Dir     Meaning
+==================================  ======  ===============================================
+``fetch2_valid/idx/blk``            in      entry after the FTQ head
+``fetch2_ready``                    out     that entry is taken with the head
+``pair_disable``                    in      ``PAIR_DISABLE`` or ``TC_DISABLE``, one block per cycle
+``tc_rdb_valid/set/way/name/mark``  out     second trace data read, on the second copy
+``tc_rdb_ok``, ``tc_rdb_uops``      in      its result, one cycle later
+``trace_pd_valid/lane``             out     trace group of up to sixteen lanes, both blocks
+``trace2_valid``, ``trace2_idx``    out     the second block is written into the queue
+``block2_event``                    out     ``block_event`` for the second block
+``tc_hit2_event``                   out     ``tc_hit_event`` for the second block
+``tc_partial2_event``               out     ``tc_partial_event`` for the second block
+==================================  ======  ===============================================
+
+Micro-op queue
+~~~~~~~~~~~~~~
+
+The queue holds 48 micro-ops (``LFE_UOPQ_DEPTH``) and takes up to sixteen per cycle
+(``LFE_UOPQ_IN``), a decoded group of up to eight or a trace group of up to sixteen. Rename
+stays eight lanes wide, all or nothing, as before.
+
+* The storage is sixteen banks of three rows. Position ``p`` lives in bank ``p mod 16``, so
+  sixteen consecutive writes and eight consecutive reads each touch a bank at most once.
+* A position is a row and a bank. The row wraps at three, so the depth need not be a power
+  of two, and the occupancy is kept in its own counter rather than taken from the pointers.
+* The output register still holds copies of the oldest entries, and the first group after a
+  flush still goes straight into it, so the redirect bounds are unchanged.
+
+The lane select of lanes 0 to 7 is chosen by that lane's bit of ``in_valid``, which comes from
+a register. Lanes 8 to 15 only come from the trace group. The late trace valid drives only the
+counts.
+
+Registers
+~~~~~~~~~
+
+``lfe_regs`` gives ``pair_disable`` (``CTRL`` bit 1, reset 0) beside ``tc_disable``. The top
+drives the pair input of next-PC select and of the fetch sequencer with ``PAIR_DISABLE`` or
+``TC_DISABLE``, since only trace blocks pair.
+
+=====================  ========================================================================
+Counter                Event
+=====================  ========================================================================
+``BLOCKS``             ``block_event`` plus ``block2_event`` of ``lfe_fseq``, up to two a cycle
+``TC_HITS``            ``tc_hit_event`` plus ``tc_hit2_event``, ``TC_PARTIAL`` likewise
+``PAIRS``              ``pair_event`` of ``lfe_npc``
+``P1B_OVERRIDES``      ``p1b_override_event`` of ``lfe_npc``
+``LK_CONFLICTS``       ``lk_conflict_event`` of ``lfe_npc``
+``TC_RD_CONFLICTS``    ``rd_conflict_event`` of ``lfe_tcache``
+=====================  ========================================================================
+
+Every counter already adds a registered step of up to four bits, so the two-block events need
+no change to the counter itself. ``UOPS`` still counts the rename side, at most eight a cycle.
+
+Top level
+~~~~~~~~~
+
+``lfe_top`` takes ``s_commit_second`` to the FTQ and connects the FTQ's second write, fetch and
+training ports, the trace cache's second lookup and second read, and the events above. The
+observation points of the second block come from the fetch sequencer: ``trace_wr2`` and
+``trace_ftq_idx2`` are ``trace2_valid`` and ``trace2_idx``, ``block_taken2``, ``trace_hit2`` and
+``trace_partial2`` its second-block events, and ``trace_uops`` counts both blocks' lanes (five
+bits). ``pair``, ``p1b_override`` and ``rd_conflict`` are the events of next-PC select and the
+trace cache.
 
 Fetch blocks
 ------------
@@ -1204,8 +1905,9 @@ lfe_uopq
 ~~~~~~~~
 
 ``in_valid`` (packed from lane 0) and ``in_uop`` from decode; ``trace_valid`` and
-``trace_uop`` from the trace decoder; ``free_count``; ``be_flush``; ``m_uop_valid``,
-``m_uop_ready`` and the eight output lanes. The output lanes are registers.
+``trace_uop`` from the two trace decoders (up to sixteen lanes); ``free_count``; ``be_flush``;
+``m_uop_valid``, ``m_uop_ready`` and the eight output lanes. The output lanes are registers.
+The queue holds 48 micro-ops (`Micro-op queue`_ under `Two-ahead prediction`_).
 
 The two inputs are never valid in the same cycle (the checker asserts it), so the queue takes
 whichever group is present through one input mux per lane, selected by that lane's bit of
@@ -2089,9 +2791,14 @@ TAGE base                   2 banks x 1,024 x 8                         4 x ``fa
 TAGE T1 to T6               6 tables x 2 banks x 512 x 16               24 x ``fakeram_512x8``
 trace tag/descriptor        8 ways x 64 x 512                           16 x ``fakeram7_64x256``
 trace data                  512 x 1,024                                 8 x ``fakeram7_256x256``
+TAGE base, copy B           2 banks x 1,024 x 8                         4 x ``fakeram_512x8``
+TAGE T1 to T6, copy B       6 tables x 2 banks x 512 x 16               24 x ``fakeram_512x8``
+ITT, copy B                 2 banks x 64 x 256                          2 x ``fakeram7_64x256``
+trace tag/descriptor, B     8 ways x 64 x 512                           16 x ``fakeram7_64x256``
+trace data, copy B          512 x 1,024                                 8 x ``fakeram7_256x256``
 ==========================  ==========================================  ================================
 
-These are 78 macros in all. Every other array is flops: the micro-BTB, the ITLB, the FTQ, the
+These are 132 macros in all, 54 of them the second read copies of two-ahead prediction. Every other array is flops: the micro-BTB, the ITLB, the FTQ, the
 history ring, the return stack, the fill unit's write queue, TAGE's useful bits, and the valid
 bits, source records and replacement state of the caches and predictors, with the trace
 lines' folds and paths. Valid bits, pointers, useful bits and replacement state are reset.
