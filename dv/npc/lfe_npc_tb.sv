@@ -1835,6 +1835,7 @@ module lfe_npc_tb;
       .trn_fall       (trn_fall),
       .trn2_valid     (1'b0),
       .trn2_blk       ('0),
+      .trn2_fall      ('0),
       .tc_lk_valid    (tc_lk_valid),
       .tc_lk_prio     (tc_lk_prio),
       .tc_lk_pc       (tc_lk_pc),
