@@ -8,10 +8,14 @@ BPU_DIR := dv/bpu
 BPU_BUILD := $(BUILD)/bpu
 BPU_SIM := $(BPU_BUILD)/Vlfe_bpu_tb
 BPU_CYCLES ?= 60000
-BPU_RUNS := random:1 random:2 random:3 slots:1 deep_calls:1 deep_calls:2 ras_wrap:1 \
+BPU_BASE_RUNS := random:1 random:2 random:3 slots:1 deep_calls:1 deep_calls:2 ras_wrap:1 \
   backpressure:1 reset_traffic:1 reset_traffic:2 learn_biased:1 learn_calls:1 embedded_calls:1 \
   itt_targets:2 itt_trace_exits:1 learn_period:1 learn_phases:1 learn_phases:2 learn_phases:3 \
   found_calls:1 found_calls:2
+BPU_PAIR_RUNS := pairs:1 pairs:2 pair_loops:1 pair_cut:1 pair_slots:1 pair_slots:2 train_full:1 \
+  leaf_sites:1 nested_calls:1 pair_toggle:1
+# Every earlier run again with the pair bit set (TEST_nopairs).
+BPU_RUNS := $(BPU_BASE_RUNS) $(BPU_PAIR_RUNS) $(subst :,_nopairs:,$(BPU_BASE_RUNS))
 # Units are found by module name in the RTL folder, so the list follows the design as it
 # grows.
 BPU_TB := $(BPU_DIR)/lfe_bpu_model.sv $(BPU_DIR)/lfe_bpu_mon.sv $(BPU_DIR)/lfe_bpu_bind.sv \
@@ -21,11 +25,19 @@ BPU_CHK := $(addprefix $(RTL_DIR)/chk/,lfe_npc_chk.sv lfe_ftq_chk.sv lfe_btb_chk
 
 .PHONY: test-bpu
 
+# The second FTQ ports, the pairs and the second training input are built in as each unit
+# gains its ports.
+bpu_has = $(shell grep -l '$(1)' $(RTL_DIR)/$(2) 2>/dev/null)
+BPU_DEFINES := $(if $(call bpu_has,s_commit_second,lfe_ftq.v),+define+LFE_BPU_FTQ2 \
+  $(if $(call bpu_has,pair_disable,lfe_npc.v),+define+LFE_BPU_PAIRS) \
+  $(if $(call bpu_has,trn2_valid,lfe_npc.v),+define+LFE_BPU_TRN2) \
+  $(if $(call bpu_has,trn2_fall,lfe_npc.v),+define+LFE_BPU_TRN2_FALL))
+
 $(BPU_SIM): $(BPU_TB) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/sim/*.v) $(BPU_CHK)
 	mkdir -p $(BPU_BUILD)
 	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j $(VL_JOBS) --x-assign unique \
 	  --x-initial unique -Wno-fatal -I$(RTL_DIR) -y $(RTL_DIR) -y $(RTL_DIR)/sim +libext+.v \
-	  --top-module lfe_bpu_tb --Mdir $(BPU_BUILD) -o Vlfe_bpu_tb \
+	  --top-module lfe_bpu_tb --Mdir $(BPU_BUILD) -o Vlfe_bpu_tb $(BPU_DEFINES) \
 	  $(RTL_DIR)/lfe_npc.v $(RTL_DIR)/lfe_ftq.v $(BPU_CHK) $(BPU_TB) \
 	  > $(BPU_BUILD)/build.log 2>&1 || (tail -40 $(BPU_BUILD)/build.log; \
 	  echo "bpu: build failed"; exit 1)

@@ -295,7 +295,9 @@ package lfe_bpu_model_pkg;
     ShapePeriod,    // one loop branch of fixed period
     ShapeIndirect,  // indirect jumps whose target follows the branches before them
     ShapePatterns,  // patterned branches whose patterns change with the phase
-    ShapeSlots      // a call, return or co-routine at every slot of a window
+    ShapeSlots,     // a call, return or co-routine at every slot of a window
+    ShapeLoops,     // counted loops whose lines end at their own start
+    ShapeSites      // one long leaf called from two sites in turn
   } prog_shape_e;
 
   typedef struct {
@@ -440,6 +442,7 @@ package lfe_bpu_model_pkg;
     int rec_pick;
     int line_funcs[$];  // functions whose start alone holds a line, when any are named
     bit line_start[va_t];
+    bit gone[va_t];  // starts whose line the stand-in has evicted
 
     // The instruction at any PC. Off the laid-out code (wrong paths only) the front end
     // sees 16-bit non-transfers, so any PC decodes.
@@ -786,6 +789,47 @@ package lfe_bpu_model_pkg;
       count.push_back(2);
     endfunction
 
+    // Main alone: counted loops of one or two fills and a backward branch, then a jump back to
+    // the start. A one-fill body gives a line of three passes that ends at its own start, so
+    // that the line pairs with itself.
+    function void build_loops(prog_cfg_t c, ref proto_t list[$], ref int first[$],
+                              ref int count[$]);
+      int sections = c.sections > 0 ? c.sections : 3;
+      first.push_back(0);
+      for (int s = 0; s < sections; s++) begin
+        int top = list.size();
+        cond_beh_t b = blank_cond();
+        b.kind = BehLoop;
+        b.trip = rnd(20, 40);
+        conds.push_back(b);
+        for (int k = s % 2; k >= 0; k--) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+        add(list, 0, 4, `LFE_XFER_COND, 1, top, conds.size() - 1);
+      end
+      add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+      add(list, 0, pick_len(c), `LFE_XFER_JAL, 1, 0, -1);
+      count.push_back(list.size());
+    endfunction
+
+    // Main calls the leaf from two sites and jumps back. The leaf is longer than a line, so
+    // its return is predicted from the return stack and goes to the two sites in turn.
+    function void build_sites(prog_cfg_t c, ref proto_t list[$], ref int first[$],
+                              ref int count[$]);
+      first.push_back(0);
+      for (int k = 0; k < 3; k++) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+      add(list, 0, pick_len(c), `LFE_XFER_CALL, 2, 1, -1);
+      for (int k = 0; k < 5; k++) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+      add(list, 0, pick_len(c), `LFE_XFER_CALL, 2, 1, -1);
+      for (int k = 0; k < 2; k++) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+      add(list, 0, pick_len(c), `LFE_XFER_JAL, 1, 0, -1);
+      count.push_back(list.size());
+
+      // leaf
+      first.push_back(list.size());
+      for (int k = 0; k < 10; k++) add(list, 1, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+      add(list, 1, pick_len(c), `LFE_XFER_RET, 0, 0, -1);
+      count.push_back(11);
+    endfunction
+
     // A pattern that is neither constant nor a copy of the one it replaces.
     function void new_pattern(int beh);
       logic [15:0] old = conds[beh].pattern;
@@ -816,6 +860,7 @@ package lfe_bpu_model_pkg;
       lines.delete();
       line_funcs.delete();
       line_start.delete();
+      gone.delete();
       rec_pick = 0;
       line_pct = c.line_pct;
       case (c.shape)
@@ -841,6 +886,14 @@ package lfe_bpu_model_pkg;
         end
         ShapePatterns: begin
           build_patterns(c, list, first, count);
+          layout(c, list, first, count);
+        end
+        ShapeLoops: begin
+          build_loops(c, list, first, count);
+          layout(c, list, first, count);
+        end
+        ShapeSites: begin
+          build_sites(c, list, first, count);
           layout(c, list, first, count);
         end
         ShapeSlots: begin
@@ -1040,6 +1093,7 @@ package lfe_bpu_model_pkg;
       int branches = 0;
       line = '{default: 0};
       line.exit_rec = -1;
+      if (gone.exists(a)) return 1'b0;
       if (lines.exists(a)) begin
         line = lines[a];
         return 1'b1;

@@ -43,6 +43,15 @@ module lfe_bpu_tb;
     int phase_at;  // learn_phases: cycle of the reset that starts the second phase
     int found_per_mille;  // After or At at a call, return or co-routine that the BPU missed
     int xfer_per_mille;  // After or At at one that the BPU predicted in a trace block
+    int commit2_pct;  // the entry after the head commits with it
+    int fetch2_pct;  // fetch takes two trace blocks in one cycle
+    bit pair_disable;
+    int toggle_min;  // 0: the pair bit stays
+    int toggle_max;
+    int evict_per_10k;  // a trace line leaves or comes back
+    int pair_steer_per_mille;  // At or After at a slot of a pair still missing its cover
+    int p1_limit;  // P1 overrides per thousand blocks after warm-up, -1 when not checked
+    int p1b_limit;  // P1B overrides per thousand blocks after warm-up, -1 when not checked
   } test_cfg_t;
 
   typedef struct {
@@ -102,6 +111,9 @@ module lfe_bpu_tb;
     int pushes;
     int calls;  // embedded calls
     int found_slot;  // call that a decode redirect found, -1 for none
+    bit pair_first;
+    bit pair_second;
+    va_t pushed[$];  // return addresses of its embedded calls
   endclass
 
   // DUT PORTS
@@ -177,12 +189,94 @@ module lfe_bpu_tb;
   va_t tc_exit_next;
   va_t tc_exit_fall;
   logic [3:0] tc_exit_end;
+  logic s_commit_second;
+  logic bpu_wr2_valid;
+  logic bpu_wr2_ready;
+  blk_t bpu_wr2_blk;
+  va_t bpu_wr2_fall;
+  logic fetch2_valid;
+  logic fetch2_ready;
+  idx_t fetch2_idx;
+  blk_t fetch2_blk;
+  logic trn2_valid;
+  blk_t trn2_blk;
+  va_t trn2_fall;
+  logic pair_disable;
+  logic tc_lkb_valid;
+  va_t tc_lkb_pc;
+  logic tc_advb;
+  logic [`LFE_TAGE_SLOTS-1:0] tc_p1b_pred;
+  logic tc_p1b_hit;
+  logic tc_p1b_partial;
+  logic [`LFE_TC_WAY_W-1:0] tc_p1b_way;
+  logic [`LFE_TC_SET_W-1:0] tc_p1b_set;
+  logic [`LFE_TC_LEN_W-1:0] tc_p1b_len;
+  logic [`LFE_TC_PATH_W-1:0] tc_p1b_path;
+  logic [`LFE_XRECS*`LFE_XREC_W-1:0] tc_p1b_xrec;
+  logic [`LFE_XRECS*`LFE_VA_W-1:0] tc_p1b_xret;
+  kind_t tc_p1b_exit_kind;
+  logic tc_p1b_exit_taken;
+  va_t tc_p1b_exit_next;
+  va_t tc_p1b_exit_fall;
+  logic [3:0] tc_p1b_exit_end;
+  logic pair_event;
+  logic p1b_override_event;
+  logic lk_conflict_event;
 
   always #5 clk = ~clk;
+
+  // The second write, fetch and commit ports, the pair ports and the second training input
+  // are built in each once the unit that owns it has it.
+`ifdef LFE_BPU_FTQ2
+  localparam bit Ftq2 = 1'b1;
+`else
+  localparam bit Ftq2 = 1'b0;
+  assign bpu_wr2_ready = 1'b0;
+  assign fetch2_valid = 1'b0;
+  assign fetch2_idx = '0;
+  assign fetch2_blk = '0;
+  assign trn2_valid = 1'b0;
+  assign trn2_blk = '0;
+  assign trn2_fall = '0;
+`endif
+`ifdef LFE_BPU_PAIRS
+  localparam bit Pairs = 1'b1;
+`else
+  localparam bit Pairs = 1'b0;
+  assign bpu_wr2_valid = 1'b0;
+  assign bpu_wr2_blk = '0;
+  assign bpu_wr2_fall = '0;
+  assign tc_lkb_valid = 1'b0;
+  assign tc_lkb_pc = '0;
+  assign tc_advb = 1'b0;
+  assign tc_p1b_pred = '0;
+  assign pair_event = 1'b0;
+  assign p1b_override_event = 1'b0;
+  assign lk_conflict_event = 1'b0;
+`endif
+`ifdef LFE_BPU_TRN2
+  localparam bit TwoCommits = Ftq2;
+`else
+  localparam bit TwoCommits = 1'b0;
+`endif
 
   lfe_ftq u_ftq (
       .clk                 (clk),
       .rst_n               (rst_n),
+`ifdef LFE_BPU_FTQ2
+      .s_commit_second     (s_commit_second),
+      .bpu_wr2_valid       (bpu_wr2_valid),
+      .bpu_wr2_ready       (bpu_wr2_ready),
+      .bpu_wr2_blk         (bpu_wr2_blk),
+      .bpu_wr2_fall        (bpu_wr2_fall),
+      .fetch2_valid        (fetch2_valid),
+      .fetch2_ready        (fetch2_ready),
+      .fetch2_idx          (fetch2_idx),
+      .fetch2_blk          (fetch2_blk),
+      .trn2_valid          (trn2_valid),
+      .trn2_blk            (trn2_blk),
+      .trn2_fall           (trn2_fall),
+`endif
       .s_redirect_valid    (s_redirect_valid),
       .s_redirect_kind     (s_redirect_kind),
       .s_redirect_ftq_valid(s_redirect_ftq_valid),
@@ -246,6 +340,40 @@ module lfe_bpu_tb;
   lfe_npc u_npc (
       .clk            (clk),
       .rst_n          (rst_n),
+`ifdef LFE_BPU_TRN2
+      .trn2_valid        (trn2_valid),
+      .trn2_blk          (trn2_blk),
+`endif
+`ifdef LFE_BPU_TRN2_FALL
+      .trn2_fall         (trn2_fall),
+`endif
+`ifdef LFE_BPU_PAIRS
+      .pair_disable      (pair_disable),
+      .ftq_wr2_valid     (bpu_wr2_valid),
+      .ftq_wr2_ready     (bpu_wr2_ready),
+      .ftq_wr2_blk       (bpu_wr2_blk),
+      .ftq_wr2_fall      (bpu_wr2_fall),
+      .tc_lkb_valid      (tc_lkb_valid),
+      .tc_lkb_pc         (tc_lkb_pc),
+      .tc_advb           (tc_advb),
+      .tc_p1b_pred       (tc_p1b_pred),
+      .tc_p1b_hit        (tc_p1b_hit),
+      .tc_p1b_partial    (tc_p1b_partial),
+      .tc_p1b_way        (tc_p1b_way),
+      .tc_p1b_set        (tc_p1b_set),
+      .tc_p1b_len        (tc_p1b_len),
+      .tc_p1b_path       (tc_p1b_path),
+      .tc_p1b_xrec       (tc_p1b_xrec),
+      .tc_p1b_xret       (tc_p1b_xret),
+      .tc_p1b_exit_kind  (tc_p1b_exit_kind),
+      .tc_p1b_exit_taken (tc_p1b_exit_taken),
+      .tc_p1b_exit_next  (tc_p1b_exit_next),
+      .tc_p1b_exit_fall  (tc_p1b_exit_fall),
+      .tc_p1b_exit_end   (tc_p1b_exit_end),
+      .pair_event        (pair_event),
+      .p1b_override_event(p1b_override_event),
+      .lk_conflict_event (lk_conflict_event),
+`endif
       .rep_valid      (rep_valid),
       .rep_none       (rep_none),
       .rep_snap_valid (rep_snap_valid),
@@ -309,6 +437,7 @@ module lfe_bpu_tb;
   test_cfg_t cfg;
   lfe_bpu_prog prog;
   string test_name;
+  bit pairs_off;
   int unsigned seed;
   longint unsigned run_cycles;
   longint unsigned cycle;
@@ -393,7 +522,36 @@ module lfe_bpu_tb;
   lfe_bpu_state block_after;  // speculative state after the block just checked
   int block_pushes;
   int block_calls;
+  va_t block_pushed[$];
   longint unsigned trace_writes;
+
+  // second lookup of a pair, P0B and P1B
+  bit p0b_known;
+  va_t p0b_pc;
+  bit p1b_known;
+  va_t p1b_pc;
+  tsel_t selb_now;
+  tline_t selb_line;
+  bit cut_valid;  // P1B was shown a miss for this start
+  va_t cut_pc;
+
+  // pairs, second commits and the pair bit
+  bit commit2_now;
+  bit trn2_expected;
+  va_t trn_expected_start;
+  va_t trn2_expected_start;
+  longint unsigned pairs_written;
+  longint unsigned p1b_overrides;
+  longint unsigned lk_conflicts;
+  longint unsigned double_writes;
+  longint unsigned double_takes;
+  longint unsigned double_commits;
+  longint unsigned overrides_after_warm;
+  longint unsigned p1b_overrides_after_warm;
+  longint unsigned pair_changed_at;
+  longint unsigned next_toggle;
+  longint unsigned next_evict;
+  va_t last_return[va_t];
 
   // indirect jumps on the correct path after warm-up
   longint unsigned indirect_seen;
@@ -596,14 +754,14 @@ module lfe_bpu_tb;
   endfunction
 
   // WRITTEN BLOCK CHECKS
-  function automatic void check_block(blk_t blk, va_t fall);
+  function automatic void check_block(blk_t blk, va_t fall, bit from_b);
     if (chain_valid)
       require(blk_start(blk) == chain_start, "block start", $sformatf(
               "expected %h, block %s", chain_start, describe(blk)));
     if (chain_hptr_valid)
       require(blk_hptr(blk) == chain_hptr, "history pointer chain", $sformatf(
               "expected %0d, block %s", chain_hptr, describe(blk)));
-    if (blk[`LFE_BLK_TRACE_BIT]) check_trace_block(blk, fall);
+    if (blk[`LFE_BLK_TRACE_BIT]) check_trace_block(blk, fall, from_b);
     else check_window_block(blk, fall);
   endfunction
 
@@ -612,6 +770,7 @@ module lfe_bpu_tb;
     block_after = fe.copy();
     block_calls = 0;
     block_pushes = 0;
+    block_pushed.delete();
     if (blk_taken(blk)) begin
       if (op == RasPush || op == RasPopPush) block_pushes = 1;
       block_after.taken_transfer(blk_end_addr(blk), blk_next(blk));
@@ -710,32 +869,36 @@ module lfe_bpu_tb;
 
   // A trace block is the selection presented in P1, with the jalr exit's target and pair
   // from P1's own sources.
-  function automatic void check_trace_block(blk_t blk, va_t fall);
+  function automatic void check_trace_block(blk_t blk, va_t fall, bit from_b);
     string text = describe(blk);
-    tsel_t sel = sel_now;
+    tsel_t sel = from_b ? selb_now : sel_now;
+    tline_t line = from_b ? selb_line : sel_line;
+    bit known = from_b ? p1b_known : p1_known;
+    va_t stage_pc = from_b ? p1b_pc : p1_pc;
     kind_t kind = blk_kind(blk);
     lfe_bpu_state after = fe.copy();
     int pairs = 0;
     logic [`LFE_BLK_HBITS_W-1:0] hbits = '0;
     int calls = 0;
     va_t last_push = '0;
+    va_t pushed[$];
 
-    if (!(sel.hit && p1_known && sel.start == blk_start(blk))) begin
+    if (!(sel.hit && known && sel.start == blk_start(blk))) begin
       fail("trace block without a hit", $sformatf(
-           "P1 start %h hit %0d, block %s", p1_pc, sel.hit, text));
+           "%s start %h hit %0d, block %s", from_b ? "P1B" : "P1", stage_pc, sel.hit, text));
       window_after(blk, fall);
       return;
     end
-    require(blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W] == sel_line.set &&
-                blk[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W] == sel_line.way &&
+    require(blk[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W] == line.set &&
+                blk[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W] == line.way &&
                 int'(blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]) == sel.len &&
-                blk[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W] == sel_line.path &&
+                blk[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W] == line.path &&
                 blk[`LFE_BLK_TPARTIAL_BIT] == sel.partial, "trace line fields", $sformatf(
             "set %0d way %0d len %0d path %b partial %0d expected, block %s",
-            sel_line.set,
-            sel_line.way,
+            line.set,
+            line.way,
             sel.len,
-            sel_line.path,
+            line.path,
             sel.partial,
             text
             ));
@@ -752,7 +915,7 @@ module lfe_bpu_tb;
         continue;
       end
       if (is_exit && is_jalr_kind(sel.exit_kind)) begin
-        want[`LFE_XREC_HBITS_LSB+:2] = pair_of(sel_line.rec_fall[r], blk_next(blk));
+        want[`LFE_XREC_HBITS_LSB+:2] = pair_of(line.rec_fall[r], blk_next(blk));
       end
       require(rec == want, "trace records", $sformatf(
               "record %0d %h, expected %h, block %s", r, rec, want, text));
@@ -761,9 +924,10 @@ module lfe_bpu_tb;
         pairs++;
         after.hist = append(after.hist, want[`LFE_XREC_HBITS_LSB+:2]);
       end
-      if (!is_exit && sel_line.rec_kind[r] == `LFE_XFER_CALL) begin
-        after.push(sel_line.rec_fall[r]);
-        last_push = sel_line.rec_fall[r];
+      if (!is_exit && line.rec_kind[r] == `LFE_XFER_CALL) begin
+        after.push(line.rec_fall[r]);
+        last_push = line.rec_fall[r];
+        pushed.push_back(line.rec_fall[r]);
         calls++;
       end
     end
@@ -792,20 +956,35 @@ module lfe_bpu_tb;
     if (sel.exit_taken) after.act(ras_action(kind), sel.exit_fall);
     block_after = after;
     block_calls = calls;
+    block_pushed = pushed;
     block_pushes = calls + int'(sel.exit_taken && (ras_action(kind) == RasPush ||
                                                     ras_action(kind) == RasPopPush));
     reach($sformatf("trace block with %0d embedded calls", calls));
     if (sel.partial) begin
-      for (int r = 0; r < sel_line.records; r++) begin
-        if (sel_line.rec_kind[r] != `LFE_XFER_CALL) continue;
-        if (sel.len - 1 < sel_line.rec_slot[r]) reach("partial hit ending before an embedded call");
-        else if (sel.len - 1 == sel_line.rec_slot[r] + 1)
+      for (int r = 0; r < line.records; r++) begin
+        if (line.rec_kind[r] != `LFE_XFER_CALL) continue;
+        if (sel.len - 1 < line.rec_slot[r]) reach("partial hit ending before an embedded call");
+        else if (sel.len - 1 == line.rec_slot[r] + 1)
           reach("partial hit ending just after an embedded call");
         else reach("partial hit ending later than an embedded call");
       end
     end
     if (block_pushes == 3) reach("trace block with three pushes");
     check_fold(blk);
+  endfunction
+
+  // A trace block comes from P1B when the selection there is for its start and P1's is not.
+  // A line that pairs with itself has both, and the selection it agrees with decides.
+  function automatic bit from_p1b(blk_t blk);
+    va_t a = blk_start(blk);
+    bit in_b = p1b_known && selb_now.hit && p1b_pc == a;
+    bit in_a = p1_known && sel_now.hit && p1_pc == a;
+    if (!blk[`LFE_BLK_TRACE_BIT] || !in_b) return 1'b0;
+    if (!in_a) return 1'b1;
+    return int'(blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]) == selb_now.len &&
+        blk[`LFE_BLK_TPARTIAL_BIT] == selb_now.partial && blk_taken(blk) == selb_now.exit_taken &&
+        !(int'(blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]) == sel_now.len &&
+          blk[`LFE_BLK_TPARTIAL_BIT] == sel_now.partial && blk_taken(blk) == sel_now.exit_taken);
   endfunction
 
   // EXPECTED REPAIRS
@@ -843,6 +1022,10 @@ module lfe_bpu_tb;
     int count = 0;
     for (longint unsigned s = commit_seq; s < bpu_seq; s++) if (ent.exists(s)) count += ent[s].pushes;
     return count;
+  endfunction
+
+  function automatic string pair_place(entry_c e);
+    return e.pair_second ? "a pair's second block" : "a pair's first block";
   endfunction
 
   // BACK END
@@ -955,6 +1138,7 @@ module lfe_bpu_tb;
         if (cur_valid) close_entry(cur_seq);
         cur_valid = 1'b1;
         cur_seq   = seq;
+        if (ent.exists(seq) && ent[seq].pair_second) reach("pair's second block on the correct path");
       end
 
       r = '{default: 0};
@@ -989,6 +1173,35 @@ module lfe_bpu_tb;
       // Random restarts wait until a missed transfer in the block has been found, or they
       // would move it off its slot.
       keep_slot = (cfg.found_per_mille > 0 || cfg.xfer_per_mille > 0) && missed_ahead(seq, ops, i);
+
+      // an After or At at a slot of a pair's block whose repair has not been checked yet
+      if (!keep_slot && cfg.pair_steer_per_mille > 0 && ent.exists(seq) &&
+          (ent[seq].pair_first || ent[seq].pair_second)) begin
+        string which = pair_place(ent[seq]);
+        bit need_after = !covered.exists($sformatf("After repair at slot %0d of %s", op.slot, which));
+        bit need_at = !covered.exists($sformatf("At repair at slot %0d of %s", op.slot, which));
+        if ((need_after || need_at) && chance(cfg.pair_steer_per_mille)) begin
+          bit after = need_after && (!need_at || rnd(0, 1) == 0);
+          if (is_transfer(op.kind)) begin
+            transfer_redirect(seq, op, r, after, "a steered");
+            return;
+          end
+          if (!after) begin
+            r.kind = `LFE_RDR_AT;
+            r.xfer = `LFE_XFER_NONE;
+            r.target = op.pc;
+            arch.next_pc = r.target;
+            decide(r);
+            return;
+          end
+          prog.execute(op.pc, arch, cfg.prog, taken, next, ins);
+          r.kind = `LFE_RDR_AFTER;
+          r.target = next;
+          arch.next_pc = next;
+          decide(r);
+          return;
+        end
+      end
 
       // exceptions, interrupts and replays squash the micro-op
       if (!keep_slot && (chance(
@@ -1225,10 +1438,23 @@ module lfe_bpu_tb;
         commit_now = 1'b1;
       end
     end
+    commit2_now = 1'b0;
+    if (TwoCommits && commit_now && !empty_commit && retire_q.size() > 1) begin
+      longint unsigned second = retire_q[1];
+      if (second == commit_seq + 1 && !(hold_valid && second == hold_seq) &&
+          cycle >= ent[second].ready_at && rnd(0, 99) < cfg.commit2_pct) begin
+        commit2_now = 1'b1;
+        if (send_now && send.none) reach("redirect naming nothing with two commits");
+        if (send_now && !send.none && send.seq == second)
+          reach("commit of the second entry while it is redirected");
+      end
+    end
 
     // a redirect naming nothing restarts after the committed path
     if (send_now && send.none) begin
       if (!started) send.target = prog.entry;
+      else if (commit2_now && ent[commit_seq+1].final_state != null)
+        send.target = ent[commit_seq+1].final_state.next_pc;
       else if (commit_now && ent[commit_seq].final_state != null)
         send.target = ent[commit_seq].final_state.next_pc;
       else send.target = committed.next_pc;
@@ -1264,6 +1490,7 @@ module lfe_bpu_tb;
     s_redirect_target = send.target;
     s_commit_valid = commit_now;
     s_commit_ftq_idx = idx_of(commit_seq);
+    s_commit_second = commit2_now;
     dec_rdr_valid = dec_now.valid;
     dec_rdr_idx = idx_of(dec_block.seq);
     dec_rdr_slot = `LFE_SLOT_W'(dec_now.slot);
@@ -1274,6 +1501,10 @@ module lfe_bpu_tb;
     dec_rdr_taken = dec_now.taken;
     dec_rdr_kind = dec_now.kind;
     fetch_ready = started && fpipe.size() < FetchInFlight && rnd(0, 99) < cfg.fetch_ready_pct;
+    fetch2_ready = fetch_ready && fpipe.size() + 1 < FetchInFlight && bpu_seq - fetch_seq >= 2 &&
+        ent.exists(fetch_seq) && ent.exists(fetch_seq + 1) && ent[fetch_seq].trace &&
+        ent[fetch_seq+1].trace && rnd(0, 99) < cfg.fetch2_pct;
+    pair_disable = cfg.pair_disable;
     drive_trace_cache();
   endfunction
 
@@ -1297,6 +1528,26 @@ module lfe_bpu_tb;
     tc_exit_next = sel_now.exit_next;
     tc_exit_fall = sel_now.exit_fall;
     tc_exit_end = sel_now.exit_end;
+
+    // second tag copy, the same lines
+    selb_now  = '{default: 0};
+    selb_line = '{default: 0};
+    if (cfg.prog.line_pct > 0 && p1b_known && prog.line_at(p1b_pc, selb_line)) begin
+      selb_now = select_line(selb_line, tc_p1b_pred);
+    end
+    tc_p1b_hit = selb_now.hit;
+    tc_p1b_partial = selb_now.partial;
+    tc_p1b_way = selb_line.way;
+    tc_p1b_set = selb_line.set;
+    tc_p1b_len = `LFE_TC_LEN_W'(selb_now.len);
+    tc_p1b_path = selb_line.path;
+    tc_p1b_xrec = selb_now.xrec;
+    tc_p1b_xret = selb_now.xret;
+    tc_p1b_exit_kind = selb_now.exit_kind;
+    tc_p1b_exit_taken = selb_now.exit_taken;
+    tc_p1b_exit_next = selb_now.exit_next;
+    tc_p1b_exit_fall = selb_now.exit_fall;
+    tc_p1b_exit_end = selb_now.exit_end;
   endfunction
 
   function automatic void junk_inputs();
@@ -1322,7 +1573,11 @@ module lfe_bpu_tb;
     dec_rdr_taken = rnd(0, 1) != 0;
     dec_rdr_kind = kind_t'($urandom);
     fetch_ready = rnd(0, 1) != 0;
+    s_commit_second = rnd(0, 1) != 0;
+    fetch2_ready = fetch_ready && rnd(0, 1) != 0;
+    pair_disable = cfg.pair_disable;
     p1_known = 1'b0;
+    p1b_known = 1'b0;
     drive_trace_cache();
   endfunction
 
@@ -1353,6 +1608,11 @@ module lfe_bpu_tb;
     check_valid = 1'b0;
     p0_known = 1'b0;
     p1_known = 1'b0;
+    p0b_known = 1'b0;
+    p1b_known = 1'b0;
+    cut_valid = 1'b0;
+    commit2_now = 1'b0;
+    trn2_expected = 1'b0;
     useful_check = 1'b1;
   endfunction
 
@@ -1371,6 +1631,8 @@ module lfe_bpu_tb;
       if (trn_valid) reach("reset: trn_valid high");
       if (fetch_valid) reach("reset: fetch_valid high");
       if (bpu_wr_ready) reach("reset: bpu_wr_ready high");
+      if (trn2_valid) reach("reset: trn2_valid high");
+      if (fetch2_valid) reach("reset: fetch2_valid high");
       reset_models();
       in_reset = 1'b1;
       first_redirect_at = cycle + 1 + longint'(rnd(0, cfg.first_delay_max));
@@ -1401,12 +1663,39 @@ module lfe_bpu_tb;
             "rep_valid %0d, expected %0d", rep_valid, rep_expected));
     require(bpu_wr_ready == (count != longint'(Depth) && !rep_valid), "write ready", $sformatf(
             "bpu_wr_ready %0d with %0d entries, rep_valid %0d", bpu_wr_ready, count, rep_valid));
+    if (Ftq2) begin
+      require(bpu_wr2_ready == (count + 2 <= longint'(Depth) && !rep_valid), "second write ready",
+              $sformatf("bpu_wr2_ready %0d with %0d entries, rep_valid %0d", bpu_wr2_ready, count,
+                        rep_valid));
+      require(!bpu_wr2_valid || bpu_wr_valid, "second write alone", "bpu_wr2_valid without bpu_wr_valid");
+      require(!pair_event || (bpu_wr_valid && bpu_wr_ready), "pair event without a write",
+              "pair_event high with no block written");
+      require(!p1b_override_event || !(bpu_wr2_valid && bpu_wr2_ready), "P1B override keeps a younger block",
+              "p1b_override_event with a second block written");
+      if (cfg.pair_disable && cycle >= pair_changed_at + 2) begin
+        require(!tc_lkb_valid, "pair with pairs disabled", $sformatf(
+                "second lookup of %h, pair_disable high since cycle %0d", tc_lkb_pc, pair_changed_at));
+      end
+    end
     if (!rep_valid) begin
       require(fetch_valid == (fetch_seq != bpu_seq), "fetch valid", $sformatf(
               "fetch_valid %0d, %0d unfetched", fetch_valid, bpu_seq - fetch_seq));
       if (fetch_valid && fetch_seq != bpu_seq) begin
         require(fetch_idx == idx_of(fetch_seq), "fetch order", $sformatf(
                 "fetch_idx %0d, expected %0d", fetch_idx, idx_of(fetch_seq)));
+        if (Ftq2) begin
+          require(fetch2_valid == (bpu_seq - fetch_seq >= 2), "second fetch valid", $sformatf(
+                  "fetch2_valid %0d, %0d unfetched", fetch2_valid, bpu_seq - fetch_seq));
+        end
+        if (fetch2_valid && bpu_seq - fetch_seq >= 2) begin
+          require(fetch2_idx == idx_of(fetch_seq + 1), "second fetch order", $sformatf(
+                  "fetch2_idx %0d, expected %0d", fetch2_idx, idx_of(fetch_seq + 1)));
+          if (ent.exists(fetch_seq + 1)) begin
+            require(fetch2_blk == ent[fetch_seq+1].blk, "second fetch block", $sformatf(
+                    "entry %0d read %s, written %s", fetch_seq + 1, describe(fetch2_blk),
+                    describe(ent[fetch_seq+1].blk)));
+          end
+        end
         if (ent.exists(fetch_seq)) begin
           require(fetch_blk == ent[fetch_seq].blk, "fetch block", $sformatf(
                   "entry %0d read %s, written %s",
@@ -1426,8 +1715,31 @@ module lfe_bpu_tb;
     if (trn_valid && trn_expected) begin
       require(trn_idx == trn_expected_idx, "training order", $sformatf(
               "trn_idx %0d, expected %0d", trn_idx, trn_expected_idx));
+      require(blk_start(trn_blk) == trn_expected_start, "training block", $sformatf(
+              "trn_blk starts at %h, committed entry at %h", blk_start(trn_blk), trn_expected_start));
+    end
+    require(trn2_valid == trn2_expected, "second training read-out", $sformatf(
+            "trn2_valid %0d, expected %0d", trn2_valid, trn2_expected));
+    if (trn2_valid && trn2_expected) begin
+      require(blk_start(trn2_blk) == trn2_expected_start, "second training block", $sformatf(
+              "trn2_blk starts at %h, second committed entry at %h", blk_start(trn2_blk),
+              trn2_expected_start));
     end
     if (!started) require(!bpu_wr_valid, "idle before the first redirect", "P1 wrote a block");
+
+    // P1B was shown a miss, so the pair must be cut after its first block
+    if (Pairs && p1b_known && cfg.prog.line_pct > 0 && !selb_now.hit) begin
+      cut_valid = 1'b1;
+      cut_pc = p1b_pc;
+    end
+    if (pair_event) pairs_written++;
+    if (p1b_override_event) begin
+      p1b_overrides++;
+      if (cycle >= warm_cycle) p1b_overrides_after_warm++;
+      reach("P1B override");
+    end
+    if (lk_conflict_event) lk_conflicts++;
+    if (override_event && cycle >= warm_cycle) overrides_after_warm++;
     if (count == longint'(Depth)) reach("FTQ full");
     if (override_event) overrides++;
   endfunction
@@ -1495,9 +1807,88 @@ module lfe_bpu_tb;
     $display("%s", line);
   endfunction
 
+  // A written block joins the speculative chain.
+  function automatic void write_block(blk_t blk, va_t fall);
+    entry_c e = new();
+    bit from_b = from_p1b(blk);
+    check_block(blk, fall, from_b);
+    e.seq = bpu_seq;
+    e.blk = blk;
+    e.start = fe.copy();
+    e.taken_final = blk_taken(blk);
+    e.final_state = null;
+    e.trace = blk[`LFE_BLK_TRACE_BIT];
+    e.end_hptr = blk_hptr(blk) + `LFE_GHIST_PTR_W'(2 * blk_hcnt(blk));
+    e.line = from_b ? selb_line : sel_line;
+    e.pushes = block_pushes;
+    e.calls = block_calls;
+    e.pushed = block_pushed;
+    e.found_slot = -1;
+    if (from_b) note_pair(e);
+    if (cut_valid) begin
+      if (!from_b && blk_start(blk) == cut_pc && ent.exists(bpu_seq - 1) && ent[bpu_seq-1].trace &&
+          blk_next(ent[bpu_seq-1].blk) == cut_pc)
+        reach("pair cut after its first block at a P1B trace miss");
+      cut_valid = 1'b0;
+    end
+    note_return(e);
+    ent[bpu_seq] = e;
+    spec_pushes += block_pushes;
+    fe = block_after;
+    if (e.trace) trace_writes++;
+    check_useful(blk);
+    chain_valid = 1'b1;
+    chain_start = blk_next(blk);
+    chain_hptr = blk_hptr(blk) + `LFE_GHIST_PTR_W'(2 * blk_hcnt(blk));
+    chain_hptr_valid = 1'b1;
+    writes++;
+    bpu_seq++;
+  endfunction
+
+  // The second block of a pair follows a trace block with no return-stack action.
+  function automatic void note_pair(entry_c e);
+    entry_c first;
+    kind_t kind;
+    e.pair_second = 1'b1;
+    reach("pair written");
+    if (!ent.exists(bpu_seq - 1)) begin
+      fail("pair rule", $sformatf("second block %s has no first block", describe(e.blk)));
+      return;
+    end
+    first = ent[bpu_seq-1];
+    first.pair_first = 1'b1;
+    kind = blk_kind(first.blk);
+    require(first.trace && first.calls == 0 && !(blk_taken(first.blk) && ras_action(kind) != RasNone),
+            "pair rule", $sformatf("first block %s, second %s", describe(first.blk), describe(e.blk)));
+    if (blk_start(first.blk) == blk_start(e.blk)) reach("pair of a line with itself");
+    if (e.calls > 0) reach("pair whose second block has embedded calls");
+    if (e.calls > 1) reach("pair whose second block has two embedded calls");
+    if (covered.exists("pairs turned on")) reach("pair written after pairs were turned on again");
+  endfunction
+
+  // Returns that go to another site than before, and to an address that a pair's second
+  // block pushed one or two blocks earlier.
+  function automatic void note_return(entry_c e);
+    kind_t kind = blk_kind(e.blk);
+    va_t pc = blk_end_addr(e.blk);
+    if (!(blk_taken(e.blk) && (kind == `LFE_XFER_RET || kind == `LFE_XFER_CORET))) return;
+    if (last_return.exists(pc) && last_return[pc] != blk_next(e.blk))
+      reach("return to another site than the one before");
+    last_return[pc] = blk_next(e.blk);
+    for (longint unsigned back = 1; back <= 2 && back <= bpu_seq; back++) begin
+      if (!ent.exists(bpu_seq - back) || !ent[bpu_seq-back].pair_second) continue;
+      foreach (ent[bpu_seq-back].pushed[i]) begin
+        if (ent[bpu_seq-back].pushed[i] == blk_next(e.blk))
+          reach("return to an address that a pair's second block pushed");
+      end
+    end
+  endfunction
+
   function automatic void edge_updates();
     bit writes_now = bpu_wr_valid && bpu_wr_ready;
+    bit writes2_now = writes_now && bpu_wr2_valid && bpu_wr2_ready;
     bit take_now = fetch_valid && fetch_ready && !rep_valid;
+    bit take2_now = take_now && fetch2_valid && fetch2_ready;
     op_t ops[$];
 
     if (trace && cycle >= trace_from) trace_cycle();
@@ -1511,24 +1902,43 @@ module lfe_bpu_tb;
       p0_known = 1'b1;
       p0_pc = tc_lk_pc;
     end
+    if (tc_advb) begin
+      p1b_known = p0b_known;
+      p1b_pc = p0b_pc;
+      p0b_known = 1'b0;
+    end
+    if (tc_lkb_valid) begin
+      p0b_known = 1'b1;
+      p0b_pc = tc_lkb_pc;
+    end
 
     // COMMIT
     trn_expected = commit_now;
     trn_expected_idx = idx_of(commit_seq);
+    trn2_expected = commit2_now;
     if (commit_now) begin
-      entry_c e = ent[commit_seq];
-      useful_check = 1'b0;
-      void'(retire_q.pop_front());
-      committed = e.final_state != null ? e.final_state.copy() : committed;
-      committed_hptr = e.end_hptr;
-      blocks_committed++;
-      if (cycle >= warm_cycle) begin
-        blocks_after_warm++;
-        if (e.corrected) mispredicted_after_warm++;
+      if (commit2_now) begin
+        double_commits++;
+        reach("two entries committed in one cycle");
+        if (writes2_now) reach("two commits and two writes in one cycle");
       end
       if (writes_now) commit_write_cycles++;
-      if (commit_seq >= 4) ent.delete(commit_seq - 4);
-      commit_seq++;
+      for (int n = 0; n < (commit2_now ? 2 : 1); n++) begin
+        entry_c e = ent[commit_seq];
+        if (n == 0) trn_expected_start = blk_start(e.blk);
+        else trn2_expected_start = blk_start(e.blk);
+        useful_check = 1'b0;
+        void'(retire_q.pop_front());
+        committed = e.final_state != null ? e.final_state.copy() : committed;
+        committed_hptr = e.end_hptr;
+        blocks_committed++;
+        if (cycle >= warm_cycle) begin
+          blocks_after_warm++;
+          if (e.corrected) mispredicted_after_warm++;
+        end
+        if (commit_seq >= 4) ent.delete(commit_seq - 4);
+        commit_seq++;
+      end
       last_commit = cycle;
     end
 
@@ -1552,6 +1962,12 @@ module lfe_bpu_tb;
           new_bpu = remove ? rdr_reg.seq : rdr_reg.seq + 1;
           if (ent.exists(rdr_reg.seq)) begin
             entry_c e = ent[rdr_reg.seq];
+            if (e.pair_first || e.pair_second) begin
+              reach($sformatf("%s repair at slot %0d of %s", name, rdr_reg.slot, pair_place(e)));
+              reach($sformatf("%s repair of %s", name, pair_place(e)));
+              if (e.pair_second && e.calls > 0)
+                reach($sformatf("%s repair of a pair's second block with embedded calls", name));
+            end
             if (e.trace) begin
               if (e.calls > 0) begin
                 reach($sformatf("%s repair at slot %0d of a block with embedded calls", name,
@@ -1600,6 +2016,7 @@ module lfe_bpu_tb;
       fpipe.delete();
       if (bpu_wr_valid && bpu_wr_ready) fail("write in a repair cycle", "the FTQ took a block");
       writes_now = 1'b0;
+      writes2_now = 1'b0;
     end else if (deliver_now && !dec_now.valid) begin
       // DELIVERY
       ops = dec_ops;
@@ -1608,35 +2025,19 @@ module lfe_bpu_tb;
     end
 
     // WRITE
-    if (writes_now) begin
-      entry_c e = new();
-      check_block(bpu_wr_blk, bpu_wr_fall);
-      e.seq = bpu_seq;
-      e.blk = bpu_wr_blk;
-      e.start = fe.copy();
-      e.taken_final = blk_taken(bpu_wr_blk);
-      e.final_state = null;
-      e.trace = bpu_wr_blk[`LFE_BLK_TRACE_BIT];
-      e.end_hptr = blk_hptr(bpu_wr_blk) + `LFE_GHIST_PTR_W'(2 * blk_hcnt(bpu_wr_blk));
-      e.line = sel_line;
-      e.pushes = block_pushes;
-      e.calls = block_calls;
-      e.found_slot = -1;
-      ent[bpu_seq] = e;
-      spec_pushes += block_pushes;
-      fe = block_after;
-      if (e.trace) trace_writes++;
-      check_useful(bpu_wr_blk);
-      chain_valid = 1'b1;
-      chain_start = blk_next(bpu_wr_blk);
-      chain_hptr = blk_hptr(bpu_wr_blk) + `LFE_GHIST_PTR_W'(2 * blk_hcnt(bpu_wr_blk));
-      chain_hptr_valid = 1'b1;
-      writes++;
-      bpu_seq++;
+    if (writes_now) write_block(bpu_wr_blk, bpu_wr_fall);
+    if (writes2_now) begin
+      double_writes++;
+      reach("two blocks written in one cycle");
+      write_block(bpu_wr2_blk, bpu_wr2_fall);
     end
 
     // FETCH TAKE
-    if (take_now) begin
+    if (take2_now) begin
+      double_takes++;
+      reach("two blocks taken by fetch in one cycle");
+    end
+    for (int n = 0; n < (take2_now ? 2 : take_now ? 1 : 0); n++) begin
       if (!send_now && ent.exists(fetch_seq)) begin
         fetch_t f;
         f.seq = fetch_seq;
@@ -1760,6 +2161,14 @@ module lfe_bpu_tb;
     cfg.phase_at = 0;
     cfg.found_per_mille = 0;
     cfg.xfer_per_mille = 0;
+    cfg.commit2_pct = 50;
+    cfg.fetch2_pct = 60;
+    cfg.toggle_min = 0;
+    cfg.toggle_max = 0;
+    cfg.evict_per_10k = 0;
+    cfg.pair_steer_per_mille = 0;
+    cfg.p1_limit = -1;
+    cfg.p1b_limit = -1;
     cfg.prog.shape = ShapeRandom;
     cfg.prog.sections = 0;
     cfg.prog.line_pct = 0;
@@ -1949,6 +2358,102 @@ module lfe_bpu_tb;
         cfg.after_per_mille = 2;
         cfg.handler_pct = 0;
       end
+      "pairs", "pair_cut", "pair_toggle": begin
+        // every code start holds a line, so most blocks are trace blocks
+        cfg.prog.line_pct = 100;
+        cfg.prog.w_call = 12;
+        if (test_name == "pair_cut") cfg.evict_per_10k = 100;
+        if (test_name == "pair_toggle") begin
+          cfg.toggle_min = 300;
+          cfg.toggle_max = 1500;
+        end
+      end
+      "pair_loops": begin
+        cfg.prog.shape = ShapeLoops;
+        cfg.prog.sections = 3;
+        cfg.prog.line_pct = 100;
+        cfg.at_per_mille = 1;
+        cfg.after_per_mille = 1;
+        cfg.none_per_10k = 1;
+      end
+      "pair_slots": begin
+        // At and After at every slot of both blocks of a pair, with embedded calls in the second
+        cfg.prog.funcs = 28;
+        cfg.prog.body_min = 4;
+        cfg.prog.body_max = 12;
+        cfg.prog.w_fill = 40;
+        cfg.prog.w_cond_fwd = 10;
+        cfg.prog.w_call = 20;
+        cfg.prog.w_coret = 0;
+        cfg.prog.line_pct = 100;
+        cfg.commit_min = 10;
+        cfg.commit_max = 40;
+        cfg.at_per_mille = 5;
+        cfg.after_per_mille = 5;
+        cfg.handler_pct = 0;
+        cfg.pair_steer_per_mille = 100;
+      end
+      "train_full": begin
+        // two commits in every cycle that allows them, short blocks full of calls, and
+        // restarts from the committed state that read the return stack's commit copy
+        cfg.prog.funcs = 32;
+        cfg.prog.body_min = 3;
+        cfg.prog.body_max = 10;
+        cfg.prog.w_fill = 10;
+        cfg.prog.w_cond_fwd = 30;
+        cfg.prog.w_call = 25;
+        cfg.prog.line_pct = 50;
+        cfg.fetch_ready_pct = 100;
+        cfg.fetch_lat_min = 2;
+        cfg.fetch_lat_max = 3;
+        cfg.fetch2_pct = 100;
+        cfg.resolve_min = 1;
+        cfg.resolve_max = 3;
+        cfg.commit_min = 0;
+        cfg.commit_max = 0;
+        cfg.commit_pct = 100;
+        cfg.commit2_pct = 100;
+        cfg.commit_stall_per_10k = 0;
+        cfg.at_per_mille = 1;
+        cfg.after_per_mille = 1;
+        cfg.none_per_10k = 40;
+      end
+      "leaf_sites": begin
+        cfg.prog.shape = ShapeSites;
+        cfg.prog.line_pct = 100;
+        cfg.prog.pad_max = 0;
+        cfg.at_per_mille = 0;
+        cfg.after_per_mille = 0;
+        cfg.none_per_10k = 0;
+        cfg.learn_limit = 10;
+        cfg.p1_limit = 10;
+        cfg.p1b_limit = 10;
+      end
+      "nested_calls": begin
+        // calls within calls in a loop, every branch fixed, every start a line
+        cfg.prog.funcs = 6;
+        cfg.prog.body_min = 3;
+        cfg.prog.body_max = 8;
+        cfg.prog.w_cond_back = 0;
+        cfg.prog.w_jal = 0;
+        cfg.prog.w_call = 30;
+        cfg.prog.w_icall = 0;
+        cfg.prog.w_jalr = 0;
+        cfg.prog.w_coret = 0;
+        cfg.prog.w_ret_mid = 0;
+        cfg.prog.w_cond_fwd = 5;
+        cfg.prog.biased_pct = 100;
+        cfg.prog.bias_per_mille = 1000;
+        cfg.prog.recursion = 1'b0;
+        cfg.prog.rec_calls = 0;
+        cfg.prog.line_pct = 100;
+        cfg.at_per_mille = 0;
+        cfg.after_per_mille = 0;
+        cfg.none_per_10k = 0;
+        cfg.learn_limit = 30;
+        cfg.p1_limit = 10;
+        cfg.p1b_limit = 10;
+      end
       default: begin
         $display("TEST FAILED bpu: unknown test %s", test_name);
         $fatal(1, "unknown test");
@@ -2026,6 +2531,57 @@ module lfe_bpu_tb;
             required.push_back($sformatf("%s at a predicted CALL in a trace block at slot %0d", kinds[k], slot));
         end
       end
+      "pairs": begin
+        required.push_back("pair written");
+        required.push_back("pair's second block on the correct path");
+        required.push_back("two blocks written in one cycle");
+        required.push_back("two blocks taken by fetch in one cycle");
+        required.push_back("two entries committed in one cycle");
+        required.push_back("P1B override");
+        required.push_back("pair whose second block has embedded calls");
+        required.push_back("Branch repair of a pair's first block");
+        required.push_back("Branch repair of a pair's second block");
+      end
+      "pair_loops": begin
+        required.push_back("pair of a line with itself");
+        required.push_back("pair's second block on the correct path");
+      end
+      "pair_cut": begin
+        required.push_back("pair written");
+        required.push_back("trace line evicted");
+        required.push_back("pair cut after its first block at a P1B trace miss");
+      end
+      "pair_slots": begin
+        string kinds[2] = '{"After", "At"};
+        foreach (kinds[k]) begin
+          for (int slot = 0; slot < `LFE_TC_UOPS; slot++) begin
+            required.push_back($sformatf("%s repair at slot %0d of a pair's first block", kinds[k], slot));
+            required.push_back($sformatf("%s repair at slot %0d of a pair's second block", kinds[k], slot));
+          end
+          required.push_back($sformatf("%s repair of a pair's second block with embedded calls", kinds[k]));
+        end
+        required.push_back("Branch repair of a pair's first block");
+        required.push_back("Branch repair of a pair's second block");
+        required.push_back("Branch repair of a pair's second block with embedded calls");
+      end
+      "train_full": begin
+        required.push_back("two entries committed in one cycle");
+        required.push_back("two commits and two writes in one cycle");
+        required.push_back("redirect naming nothing with two commits");
+        required.push_back("checked repair naming nothing");
+      end
+      "leaf_sites": begin
+        required.push_back("return to another site than the one before");
+        required.push_back("pair written");
+      end
+      "nested_calls": begin
+        required.push_back("pair whose second block has embedded calls");
+        required.push_back("return to an address that a pair's second block pushed");
+      end
+      "pair_toggle": begin
+        required.push_back("pairs turned off");
+        required.push_back("pair written after pairs were turned on again");
+      end
       "itt_targets": required.push_back("indirect exit of a window block");
       "itt_trace_exits": required.push_back("indirect exit of a trace block");
       "learn_phases": begin
@@ -2040,6 +2596,9 @@ module lfe_bpu_tb;
     end
     if (test_name == "learn_biased") begin
       require(tage_stepped > 0, "stimulus", "no TAGE update stepped a provider counter");
+    end
+    if (test_name == "train_full") begin
+      require(drops[0] + drops[1] > 0, "stimulus", "no TAGE or BTB training update was dropped");
     end
     if (test_name == "backpressure") begin
       require(commit_write_cycles * 4 > cycle, "stimulus", $sformatf(
@@ -2093,6 +2652,25 @@ module lfe_bpu_tb;
               "%0.1f mispredicted blocks per thousand, limit %0d", per_thousand, cfg.learn_limit));
     end
     if (trace_writes != 0) $display("  %0d trace blocks written", trace_writes);
+    $display("  pairs %0s: %0d pairs written, %0d P1B overrides, %0d lookup conflicts",
+             cfg.pair_disable ? "off at the end" : "on at the end", pairs_written, p1b_overrides,
+             lk_conflicts);
+    $display("  %0d cycles with two writes, %0d with two fetch takes, %0d with two commits",
+             double_writes, double_takes, double_commits);
+    $display("  overrides after warm-up: %0d P1, %0d P1B, over %0d blocks", overrides_after_warm,
+             p1b_overrides_after_warm, blocks_after_warm);
+    if (cfg.p1_limit >= 0) begin
+      require(blocks_after_warm >= 1000, "overrides", "fewer than 1000 blocks after warm-up");
+      require(overrides_after_warm * 1000 <= longint'(cfg.p1_limit) * blocks_after_warm, "P1 overrides",
+              $sformatf("%0d P1 overrides in %0d blocks after warm-up, limit %0d per thousand",
+                        overrides_after_warm, blocks_after_warm, cfg.p1_limit));
+    end
+    if (cfg.p1b_limit >= 0) begin
+      require(p1b_overrides_after_warm * 1000 <= longint'(cfg.p1b_limit) * blocks_after_warm,
+              "P1B overrides", $sformatf(
+              "%0d P1B overrides in %0d blocks after warm-up, limit %0d per thousand",
+              p1b_overrides_after_warm, blocks_after_warm, cfg.p1b_limit));
+    end
     $display("  decode redirects after warm-up: %0d", decode_after_warm);
     foreach (missed_at[key]) $display("  back-end corrections after warm-up at %s: %0d", key, missed_at[key]);
     if (indirect_seen != 0) begin
@@ -2128,15 +2706,49 @@ module lfe_bpu_tb;
     $finish;
   endfunction
 
+  // The stand-in drops the line of a start on the correct path ahead, or brings one back.
+  function automatic void evict_or_refill();
+    va_t starts[$];
+    if (prog.gone.size() > 8 || (prog.gone.size() > 0 && rnd(0, 1) == 0)) begin
+      foreach (prog.gone[a]) starts.push_back(a);
+      prog.gone.delete(starts[rnd(0, starts.size() - 1)]);
+      return;
+    end
+    for (longint unsigned s = commit_seq; s < bpu_seq; s++) begin
+      if (ent.exists(s) && ent[s].trace) starts.push_back(blk_start(ent[s].blk));
+    end
+    if (starts.size() == 0) return;
+    prog.gone[starts[rnd(0, starts.size() - 1)]] = 1'b1;
+    reach("trace line evicted");
+  endfunction
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    // a run named TEST_nopairs is TEST with the pair bit set throughout
+    if (test_name.len() > 8 && test_name.substr(test_name.len() - 8, test_name.len() - 1) == "_nopairs")
+    begin
+      test_name = test_name.substr(0, test_name.len() - 9);
+      pairs_off = 1'b1;
+    end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 50000;
     trace = $test$plusargs("trace");
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
     void'($urandom(seed));
     configure();
+    cfg.pair_disable = pairs_off;
+    pair_changed_at = 0;
+    next_toggle = cfg.toggle_min > 0 ? longint'(rnd(cfg.toggle_min, cfg.toggle_max)) : 0;
+    next_evict = 0;
+    pairs_written = 0;
+    p1b_overrides = 0;
+    lk_conflicts = 0;
+    double_writes = 0;
+    double_takes = 0;
+    double_commits = 0;
+    overrides_after_warm = 0;
+    p1b_overrides_after_warm = 0;
     prog = new();
     prog.build(cfg.prog);
     fe = new();
@@ -2171,6 +2783,13 @@ module lfe_bpu_tb;
         repeat (rnd(1, 4)) run_cycle(1'b1);
         next_reset = cycle + longint'(rnd(cfg.reset_min, cfg.reset_max));
       end
+      if (next_toggle != 0 && cycle >= next_toggle) begin
+        cfg.pair_disable = !cfg.pair_disable;
+        pair_changed_at = cycle;
+        reach(cfg.pair_disable ? "pairs turned off" : "pairs turned on");
+        next_toggle = cycle + longint'(rnd(cfg.toggle_min, cfg.toggle_max));
+      end
+      if (cfg.evict_per_10k > 0 && rnd(0, 9999) < cfg.evict_per_10k) evict_or_refill();
       if (cfg.phase_at > 0 && cycle == longint'(cfg.phase_at)) begin
         reach("second phase");
         prog.next_phase();
