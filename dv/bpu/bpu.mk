@@ -31,7 +31,8 @@ bpu_has = $(shell grep -l '$(1)' $(RTL_DIR)/$(2) 2>/dev/null)
 BPU_DEFINES := $(if $(call bpu_has,s_commit_second,lfe_ftq.v),+define+LFE_BPU_FTQ2 \
   $(if $(call bpu_has,pair_disable,lfe_npc.v),+define+LFE_BPU_PAIRS) \
   $(if $(call bpu_has,trn2_valid,lfe_npc.v),+define+LFE_BPU_TRN2) \
-  $(if $(call bpu_has,trn2_fall,lfe_npc.v),+define+LFE_BPU_TRN2_FALL))
+  $(if $(call bpu_has,trn2_fall,lfe_npc.v),+define+LFE_BPU_TRN2_FALL)) \
+  $(if $(call bpu_has,trn2_drop_event,lfe_tage.v),+define+LFE_BPU_DROP2)
 
 $(BPU_SIM): $(BPU_TB) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/sim/*.v) $(BPU_CHK)
 	mkdir -p $(BPU_BUILD)

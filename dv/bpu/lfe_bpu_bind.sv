@@ -12,7 +12,12 @@ bind lfe_tage lfe_bpu_lk_mon #(
     .rst_n   (rst_n),
     .lk_prio (lk_prio),
     .lk_ready(lk_ready),
-    .drop    (trn_drop_event)
+    .drop    (trn_drop_event),
+`ifdef LFE_BPU_DROP2
+    .drop2   (trn2_drop_event)
+`else
+    .drop2   (1'b0)
+`endif
 );
 
 bind lfe_tage lfe_bpu_tage_mon u_bpu_tage_mon (
@@ -37,7 +42,8 @@ bind lfe_itt lfe_bpu_lk_mon #(
     .rst_n   (rst_n),
     .lk_prio (lk_prio),
     .lk_ready(lk_ready),
-    .drop    (1'b0)
+    .drop    (1'b0),
+    .drop2   (1'b0)
 );
 
 bind lfe_btb lfe_bpu_lk_mon #(
@@ -47,7 +53,12 @@ bind lfe_btb lfe_bpu_lk_mon #(
     .rst_n   (rst_n),
     .lk_prio (lk_prio),
     .lk_ready(lk_ready),
-    .drop    (trn_drop_event)
+    .drop    (trn_drop_event),
+`ifdef LFE_BPU_DROP2
+    .drop2   (trn2_drop_event)
+`else
+    .drop2   (1'b0)
+`endif
 );
 
 // The TAGE checker takes internal names, so only the full bind list connects it.

@@ -811,15 +811,16 @@ package lfe_bpu_model_pkg;
     endfunction
 
     // Main calls the leaf from two sites and jumps back. The leaf is longer than a line, so
-    // its return is predicted from the return stack and goes to the two sites in turn.
+    // its return is predicted from the return stack and goes to the two sites in turn. Runs of
+    // fills between the calls give lines with no return-stack action, which can start pairs.
     function void build_sites(prog_cfg_t c, ref proto_t list[$], ref int first[$],
                               ref int count[$]);
       first.push_back(0);
-      for (int k = 0; k < 3; k++) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+      for (int k = 0; k < 10; k++) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
       add(list, 0, pick_len(c), `LFE_XFER_CALL, 2, 1, -1);
-      for (int k = 0; k < 5; k++) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+      for (int k = 0; k < 12; k++) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
       add(list, 0, pick_len(c), `LFE_XFER_CALL, 2, 1, -1);
-      for (int k = 0; k < 2; k++) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
+      for (int k = 0; k < 10; k++) add(list, 0, pick_len(c), `LFE_XFER_NONE, 0, 0, -1);
       add(list, 0, pick_len(c), `LFE_XFER_JAL, 1, 0, -1);
       count.push_back(list.size());
 

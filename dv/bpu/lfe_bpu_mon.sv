@@ -33,7 +33,8 @@ module lfe_bpu_lk_mon #(
     input logic rst_n,
     input logic lk_prio,
     input logic lk_ready,
-    input logic drop
+    input logic drop,
+    input logic drop2
 );
   import lfe_bpu_mon_pkg::*;
 
@@ -50,6 +51,7 @@ module lfe_bpu_lk_mon #(
       if (!lk_ready && low_q) low_twice[UNIT]++;
       if (!lk_ready && lk_prio) low_prio[UNIT]++;
       if (drop) drops[UNIT]++;
+      if (drop2) drops[UNIT]++;
       low_q <= !lk_ready;
     end
   end

@@ -973,20 +973,6 @@ module lfe_bpu_tb;
     check_fold(blk);
   endfunction
 
-  // A trace block comes from P1B when the selection there is for its start and P1's is not.
-  // A line that pairs with itself has both, and the selection it agrees with decides.
-  function automatic bit from_p1b(blk_t blk);
-    va_t a = blk_start(blk);
-    bit in_b = p1b_known && selb_now.hit && p1b_pc == a;
-    bit in_a = p1_known && sel_now.hit && p1_pc == a;
-    if (!blk[`LFE_BLK_TRACE_BIT] || !in_b) return 1'b0;
-    if (!in_a) return 1'b1;
-    return int'(blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]) == selb_now.len &&
-        blk[`LFE_BLK_TPARTIAL_BIT] == selb_now.partial && blk_taken(blk) == selb_now.exit_taken &&
-        !(int'(blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]) == sel_now.len &&
-          blk[`LFE_BLK_TPARTIAL_BIT] == sel_now.partial && blk_taken(blk) == sel_now.exit_taken);
-  endfunction
-
   // EXPECTED REPAIRS
   function automatic void set_check(string name, lfe_bpu_state state);
     check_valid = 1'b1;
@@ -1808,9 +1794,8 @@ module lfe_bpu_tb;
   endfunction
 
   // A written block joins the speculative chain.
-  function automatic void write_block(blk_t blk, va_t fall);
+  function automatic void write_block(blk_t blk, va_t fall, bit from_b);
     entry_c e = new();
-    bit from_b = from_p1b(blk);
     check_block(blk, fall, from_b);
     e.seq = bpu_seq;
     e.blk = blk;
@@ -2025,11 +2010,13 @@ module lfe_bpu_tb;
     end
 
     // WRITE
-    if (writes_now) write_block(bpu_wr_blk, bpu_wr_fall);
+    // A pair's second block is the older of the cycle's writes, and the younger is P1's.
+    if (writes_now) write_block(bpu_wr_blk, bpu_wr_fall, pair_event);
     if (writes2_now) begin
       double_writes++;
       reach("two blocks written in one cycle");
-      write_block(bpu_wr2_blk, bpu_wr2_fall);
+      require(pair_event, "second write without a pair", "bpu_wr2_valid taken with pair_event low");
+      write_block(bpu_wr2_blk, bpu_wr2_fall, 1'b0);
     end
 
     // FETCH TAKE
@@ -2430,13 +2417,14 @@ module lfe_bpu_tb;
         cfg.p1b_limit = 10;
       end
       "nested_calls": begin
-        // calls within calls in a loop, every branch fixed, every start a line
+        // calls within calls in a loop, every branch fixed, every start a line, and bodies
+        // long enough for lines without a call, which can start pairs
         cfg.prog.funcs = 6;
-        cfg.prog.body_min = 3;
-        cfg.prog.body_max = 8;
+        cfg.prog.body_min = 10;
+        cfg.prog.body_max = 20;
         cfg.prog.w_cond_back = 0;
         cfg.prog.w_jal = 0;
-        cfg.prog.w_call = 30;
+        cfg.prog.w_call = 12;
         cfg.prog.w_icall = 0;
         cfg.prog.w_jalr = 0;
         cfg.prog.w_coret = 0;
