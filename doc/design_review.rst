@@ -7,7 +7,8 @@ with a concrete failing case, the fix taken into the plan, and the test or run t
 A second set of cases (rows R1 to R6) came from a later reading of the plan, with nothing run.
 Rows 11 to 14 came from a review of the changed plan, in which trace lines embed direct calls
 and the bandwidth targets are judged on the integer kernel suite. Its reviewer worked from the
-requirements and the changed plan only.
+requirements and the changed plan only. Rows 15 to 19 came from a review of the plan for two-ahead
+prediction, by a reviewer who worked from the requirements and the whole plan.
 
 The last column names the unit test, run or program that drives each case, with the model
 check that would catch it. The cover point that shows each case was reached is listed in the
@@ -225,3 +226,59 @@ and ``make test`` runs the first two and every run of the third.
        resolved by changing its input or dropping it.
      - ``make suite-bound`` (each kernel's bound from its commit log), the ``risk-*`` lines of
        the README's known issues, the cycle accounting of ``make measure``
+   * - 15
+     - The commit port retires one FTQ entry per cycle. With trace blocks of four micro-ops and
+       commit 20 cycles after delivery, the 48 entries fill after about 24 cycles, and next-PC
+       select is then held to one block per cycle, at most four micro-ops per cycle with no
+       misprediction at all.
+     - high
+     - The commit port retires up to two entries per cycle in order (``s_commit_second``), and
+       the FTQ hands both to training.
+     - ``test-ftq`` (two commits per cycle with redirects on either committing entry), the
+       proof ``ftq_order`` (two writes, two fetch takes and two commits per cycle), every
+       ``test-top`` run with the two-commit back end (cover ``two_commits``)
+   * - 16
+     - Blocks X (an embedded call pushing r) and Y commit in one cycle while the training queue
+       is full, and X's update is dropped. X's buffer entry is freed, a later top that names it
+       resolves to the commit stack, which lacks r, and a redirect restores a stack that differs
+       from the correct path.
+     - high
+     - The return stack's commit stack takes both committed entries' actions in the commit
+       cycle and never queues or drops one. Only the SRAM hint tables drop updates.
+     - ``test-ras`` (two commits per cycle), the proof ``ras_repair`` (two commits per cycle),
+       ``train_full`` (``test-bpu``, full training queues with two commits per cycle and the
+       return-stack check)
+   * - 17
+     - A loop line X with three branches pairs with itself, so P0 issues (X, X) every cycle.
+       B's lookup and the next C's lookup meet on the same trace-tag set, bimodal row and data
+       line on every pass, so banks conflict in every cycle, and two data banks give only 1.5
+       lines per cycle on unrelated lines.
+     - medium
+     - The trace tag array, TAGE, the ITT and the trace data array have a second read copy.
+       Every lookup and read uses its own copy, and fills and training write both.
+     - ``pair_self`` (``test-tcache``, both lookups and both reads on one line in every cycle),
+       ``pair_loops`` (``test-bpu``), the conflict causes of ``make measure``
+   * - 18
+     - A pair learned after hash()'s return to insert() replays insert()'s successor when
+       hash() returns to lookup(), so P1B overrides at a cost of two cycles on every change of
+       call site.
+     - medium
+     - A pair never starts with a block that has a return-stack action, and its second block
+       never exits by a return, so no pair holds a successor that depends on the stack. This is
+       narrower than the plan, which kept B's start in the entry and issued A alone when the
+       top differed; the narrower rule keeps P0's return-stack work and history update at one
+       block's width.
+     - ``leaf_sites`` (``test-bpu``, a leaf returning alternately to two call sites, with the
+       override count), ``test-ras``
+   * - 19
+     - P1B writes B's full return-stack actions in the cycle in which P1 writes the next
+       pair's first block, up to six pushes. A block issued two after B (B = ``call f; ...;
+       call g``, then g's tail) reads f's return address from B's buffer entry before P1B has
+       written it, so its next PC is stale and P1 overrides.
+     - medium
+     - P1 and P1B each write one block's full actions in the same cycle. Pushes that P0 did
+       not know are placeholders tagged with their buffer entry, and every read in the cycle of
+       a check sees the checked addresses through a bypass.
+     - ``nested_calls`` (``test-bpu``, with the override count and the return-stack check),
+       ``test-ras`` (P1 and P1B writes in one cycle), the proof ``ras_repair`` (fails with the
+       bypass removed)
