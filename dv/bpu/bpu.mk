@@ -25,20 +25,11 @@ BPU_CHK := $(addprefix $(RTL_DIR)/chk/,lfe_npc_chk.sv lfe_ftq_chk.sv lfe_btb_chk
 
 .PHONY: test-bpu
 
-# The second FTQ ports, the pairs and the second training input are built in as each unit
-# gains its ports.
-bpu_has = $(shell grep -l '$(1)' $(RTL_DIR)/$(2) 2>/dev/null)
-BPU_DEFINES := $(if $(call bpu_has,s_commit_second,lfe_ftq.v),+define+LFE_BPU_FTQ2 \
-  $(if $(call bpu_has,pair_disable,lfe_npc.v),+define+LFE_BPU_PAIRS) \
-  $(if $(call bpu_has,trn2_valid,lfe_npc.v),+define+LFE_BPU_TRN2) \
-  $(if $(call bpu_has,trn2_fall,lfe_npc.v),+define+LFE_BPU_TRN2_FALL)) \
-  $(if $(call bpu_has,trn2_drop_event,lfe_tage.v),+define+LFE_BPU_DROP2)
-
 $(BPU_SIM): $(BPU_TB) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/sim/*.v) $(BPU_CHK)
 	mkdir -p $(BPU_BUILD)
 	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j $(VL_JOBS) --x-assign unique \
 	  --x-initial unique -Wno-fatal -I$(RTL_DIR) -y $(RTL_DIR) -y $(RTL_DIR)/sim +libext+.v \
-	  --top-module lfe_bpu_tb --Mdir $(BPU_BUILD) -o Vlfe_bpu_tb $(BPU_DEFINES) \
+	  --top-module lfe_bpu_tb --Mdir $(BPU_BUILD) -o Vlfe_bpu_tb \
 	  $(RTL_DIR)/lfe_npc.v $(RTL_DIR)/lfe_ftq.v $(BPU_CHK) $(BPU_TB) \
 	  > $(BPU_BUILD)/build.log 2>&1 || (tail -40 $(BPU_BUILD)/build.log; \
 	  echo "bpu: build failed"; exit 1)

@@ -13,11 +13,7 @@ bind lfe_tage lfe_bpu_lk_mon #(
     .lk_prio (lk_prio),
     .lk_ready(lk_ready),
     .drop    (trn_drop_event),
-`ifdef LFE_BPU_DROP2
     .drop2   (trn2_drop_event)
-`else
-    .drop2   (1'b0)
-`endif
 );
 
 bind lfe_tage lfe_bpu_tage_mon u_bpu_tage_mon (
@@ -54,11 +50,7 @@ bind lfe_btb lfe_bpu_lk_mon #(
     .lk_prio (lk_prio),
     .lk_ready(lk_ready),
     .drop    (trn_drop_event),
-`ifdef LFE_BPU_DROP2
     .drop2   (trn2_drop_event)
-`else
-    .drop2   (1'b0)
-`endif
 );
 
 // The TAGE checker takes internal names, so only the full bind list connects it.

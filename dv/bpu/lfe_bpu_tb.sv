@@ -225,45 +225,14 @@ module lfe_bpu_tb;
 
   always #5 clk = ~clk;
 
-  // The second write, fetch and commit ports, the pair ports and the second training input
-  // are built in each once the unit that owns it has it.
-`ifdef LFE_BPU_FTQ2
+  // two-ahead ports
   localparam bit Ftq2 = 1'b1;
-`else
-  localparam bit Ftq2 = 1'b0;
-  assign bpu_wr2_ready = 1'b0;
-  assign fetch2_valid = 1'b0;
-  assign fetch2_idx = '0;
-  assign fetch2_blk = '0;
-  assign trn2_valid = 1'b0;
-  assign trn2_blk = '0;
-  assign trn2_fall = '0;
-`endif
-`ifdef LFE_BPU_PAIRS
   localparam bit Pairs = 1'b1;
-`else
-  localparam bit Pairs = 1'b0;
-  assign bpu_wr2_valid = 1'b0;
-  assign bpu_wr2_blk = '0;
-  assign bpu_wr2_fall = '0;
-  assign tc_lkb_valid = 1'b0;
-  assign tc_lkb_pc = '0;
-  assign tc_advb = 1'b0;
-  assign tc_p1b_pred = '0;
-  assign pair_event = 1'b0;
-  assign p1b_override_event = 1'b0;
-  assign lk_conflict_event = 1'b0;
-`endif
-`ifdef LFE_BPU_TRN2
   localparam bit TwoCommits = Ftq2;
-`else
-  localparam bit TwoCommits = 1'b0;
-`endif
 
   lfe_ftq u_ftq (
       .clk                 (clk),
       .rst_n               (rst_n),
-`ifdef LFE_BPU_FTQ2
       .s_commit_second     (s_commit_second),
       .bpu_wr2_valid       (bpu_wr2_valid),
       .bpu_wr2_ready       (bpu_wr2_ready),
@@ -276,7 +245,6 @@ module lfe_bpu_tb;
       .trn2_valid          (trn2_valid),
       .trn2_blk            (trn2_blk),
       .trn2_fall           (trn2_fall),
-`endif
       .s_redirect_valid    (s_redirect_valid),
       .s_redirect_kind     (s_redirect_kind),
       .s_redirect_ftq_valid(s_redirect_ftq_valid),
@@ -340,14 +308,9 @@ module lfe_bpu_tb;
   lfe_npc u_npc (
       .clk            (clk),
       .rst_n          (rst_n),
-`ifdef LFE_BPU_TRN2
       .trn2_valid        (trn2_valid),
       .trn2_blk          (trn2_blk),
-`endif
-`ifdef LFE_BPU_TRN2_FALL
       .trn2_fall         (trn2_fall),
-`endif
-`ifdef LFE_BPU_PAIRS
       .pair_disable      (pair_disable),
       .ftq_wr2_valid     (bpu_wr2_valid),
       .ftq_wr2_ready     (bpu_wr2_ready),
@@ -373,7 +336,6 @@ module lfe_bpu_tb;
       .pair_event        (pair_event),
       .p1b_override_event(p1b_override_event),
       .lk_conflict_event (lk_conflict_event),
-`endif
       .rep_valid      (rep_valid),
       .rep_none       (rep_none),
       .rep_snap_valid (rep_snap_valid),
