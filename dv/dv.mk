@@ -36,7 +36,7 @@ DV_TB_FILES := \
 # and the pair observation points). The defines ride on DV_CHK, which both simulators read.
 DV_RAS_CHECK ?= 1
 DV_COUNTER_CHECK ?= 1
-DV_PAIR_CHECK ?= 0
+DV_PAIR_CHECK ?= 1
 DV_DEFINES := $(if $(filter 1,$(DV_RAS_CHECK)),+define+LFE_TB_RAS_OBS) \
   $(if $(filter 1,$(DV_COUNTER_CHECK)),+define+LFE_TB_COUNTERS) \
   $(if $(filter 1,$(DV_PAIR_CHECK)),+define+LFE_TB_PAIRS)
@@ -212,7 +212,7 @@ DV_PROG_tc_callloop := tccall
 DV_PROG_tc_ras_recursion := recursion
 DV_PROG_tc_ras_callloop := callloop
 
-DV_MEASURE_ARGS := +measure +ready_pct=100 +resolve_min=10 +resolve_max=10 +commit_min=20 \
+DV_MEASURE_ARGS := +measure +pair_enable +ready_pct=100 +resolve_min=10 +resolve_max=10 +commit_min=20 \
   +commit_max=20 +l2_min=20 +l2_max=20 +ar_ready_pct=100 +beat_gap_pct=0 +ptw_min=20 \
   +ptw_max=20 +ptw_ready_pct=100 +interrupt_per_mille=0 +fence_per_mille=0
 
@@ -238,27 +238,27 @@ $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_tcoff,$(k),1,$(DV_ME
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_pairoff,$(k),1,$(DV_MEASURE_ARGS) +pair_disable)))
 
 # PAIR RUNS
-# They join test-top with DV_PAIR_CHECK. Every directed run has a variant with PAIR_DISABLE set
-# from the start, and a few write it at random points. The FTQ is filled with pairs in
+# They join test-top with DV_PAIR_CHECK. Reset leaves pairs off, so every directed run has a
+# variant that clears PAIR_DISABLE at the start, and a few write it at random points. The FTQ is filled with pairs in
 # ftq_full_pairs, whose covers need pairs, so it has no such variant.
 DV_PAIR_DIRECTED := ftq_full_pairs
-DV_PAIROFF_ARGS := +pair_disable
-DV_PAIRTOGGLE_ARGS := +pair_toggle_per_mille=5
+DV_PAIRON_ARGS := +pair_enable
+DV_PAIRTOGGLE_ARGS := +pair_enable +pair_toggle_per_mille=5
 DV_PAIRTOGGLE := ftq_full_taken3 tc_disable_traffic tc_partial tc_callloop ftq_full_pairs
 DV_PAIR_RUNS := $(DV_PAIR_DIRECTED) \
-  $(addsuffix _pairoff,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED)) \
+  $(addsuffix _pairon,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED)) \
   $(addsuffix _pairtoggle,$(DV_PAIRTOGGLE))
 
 # Rename is held 120 cycles in every 200 on a loop of two trace lines, so the FTQ fills with
 # pairs, and At redirects then name the older block of the oldest pair and, after the next
 # full FTQ, its younger block.
-DV_ARGS_ftq_full_pairs := +ready_pct=100 +stall_every=200 +stall_length=120 \
+DV_ARGS_ftq_full_pairs := +pair_enable +ready_pct=100 +stall_every=200 +stall_length=120 \
   +interrupt_per_mille=0 +fence_per_mille=0 +pair_redirect +require_ras_checks \
   +require_cover=pair_issued,two_trace_blocks,full_pair_first,full_pair_second
 DV_PROG_ftq_full_pairs := pairloop
 
 $(foreach r,$(DV_PAIR_DIRECTED),$(eval $(call dv_run,$(r),$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)))))
-$(foreach r,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED),$(eval $(call dv_run,$(r)_pairoff,$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)) $(DV_PAIROFF_ARGS))))
+$(foreach r,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED),$(eval $(call dv_run,$(r)_pairon,$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)) $(DV_PAIRON_ARGS))))
 $(foreach r,$(DV_PAIRTOGGLE),$(eval $(call dv_run,$(r)_pairtoggle,$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)) $(DV_PAIRTOGGLE_ARGS))))
 
 # RANDOM PROGRAMS

@@ -131,7 +131,7 @@ module lfe_tb_top;
   string stream_file;
   string image_file;
   bit tc_disable = 0;
-  bit pair_disable = 0;
+  bit pair_disable = 1;
   bit first_cycle_access = 1;
   bit measure_run = 0;
   bit require_ras_checks = 0;
@@ -679,7 +679,7 @@ module lfe_tb_top;
       s_reg_wdata <= '0;
       if (rst_release) begin
         release_edge = cycle + 1;
-        if (tc_disable || pair_disable) begin
+        if (tc_disable || !pair_disable) begin
           reg_drive('{write: 1, addr: `LFE_REG_CTRL, wdata: ctrl_value(), kind: EXPECT_VALUE,
                     value: 0, what: "CTRL write"});
         end else begin
@@ -870,6 +870,7 @@ module lfe_tb_top;
     if ($value$plusargs("idle_limit=%d", value)) watchdog.idle_limit = longint'(value);
     if ($value$plusargs("budget=%d", value)) watchdog.budget = longint'(value);
     if ($test$plusargs("tc_disable")) tc_disable = 1;
+    if ($test$plusargs("pair_enable")) pair_disable = 0;
     if ($test$plusargs("pair_disable")) pair_disable = 1;
     if ($value$plusargs("pair_toggle_per_mille=%d", value)) pair_toggle_per_mille = value;
     if ($test$plusargs("pair_redirect")) backend.pair_redirect = 1;
@@ -895,7 +896,7 @@ module lfe_tb_top;
     measure.pairs_built = 1;
 `endif
 `else
-    if (pair_disable || pair_toggle_per_mille != 0 || backend.pair_redirect)
+    if (!pair_disable || pair_toggle_per_mille != 0 || backend.pair_redirect)
       board.fail("the pair checks are not built in (DV_PAIR_CHECK)");
 `endif
 
