@@ -589,20 +589,21 @@ Pair runs
 ---------
 
 ``test-pair`` runs the list ``DV_PAIR_RUNS``, which joins ``test-top`` with ``DV_PAIR_CHECK``.
-Pairs are on after reset, so every other run predicts pairs where its trace lines allow, with
-the redirect bound (5 and 8 cycles), history and stream checks as before. The pair runs add
-three kinds of run:
+Reset leaves ``PAIR_DISABLE`` set, so every other run predicts one block per cycle, and
+``PAIRS`` and ``P1B_OVERRIDES`` must read 0 at its end. The pair runs add three kinds of run:
 
-* ``<run>_pairoff`` for every directed run of ``test-top``, every trace-cache run and every
-  kernel short form, with ``PAIR_DISABLE`` written in the first cycle after reset
-  (``+pair_disable``). ``PAIRS`` and ``P1B_OVERRIDES`` must read 0 at the end.
+* ``<run>_pairon`` for every directed run of ``test-top``, every trace-cache run and every
+  kernel short form, with ``PAIR_DISABLE`` cleared in the first cycle after reset
+  (``+pair_enable``), so that pairs are predicted where the trace lines allow, under the
+  redirect bound (5 and 8 cycles), history and stream checks as before.
 * ``<run>_pairtoggle`` for ``ftq_full_taken3``, ``tc_disable_traffic``, ``tc_partial``,
   ``tc_callloop``, ``ftq_full_pairs`` and the short forms of ``list`` and ``interp``. It writes
-  ``CTRL`` at random points (``+pair_toggle_per_mille=5``, from a random stream of its own) and
+  ``CTRL`` at random points (``+pair_toggle_per_mille=5``, from a random stream of its own,
+  starting with pairs on) and
   fails unless ``PAIR_DISABLE`` was set at least once. The bit must never change the
   correct-path stream, which the stream compare checks, and ``CTRL`` must read back the last
   value written.
-* ``ftq_full_pairs``, below. It has no ``_pairoff`` variant, because its covers need pairs.
+* ``ftq_full_pairs``, below, with pairs on.
 
 ===================  ============  ============================================  ==========================
 Run                  Program       What it drives                                Required cover
@@ -930,11 +931,11 @@ and checks its own result. A kernel that goes wrong ends with a non-zero ``tohos
 Spike then fails the golden-stream build.
 
 The full form is measured by ``make measure`` over the whole run (``measure_<kernel>`` with
-pairs on, ``measure_<kernel>_tcoff``, seed 1, the measurement conditions of the specification).
+pairs on, cleared at the start by ``+pair_enable`` in the measurement plusargs, ``measure_<kernel>_tcoff``, seed 1, the measurement conditions of the specification).
 The short form is the same code with a smaller ``INPUT_SIZE``. It runs in ``test-top`` under the
 full golden-stream check at seed 1 with the default knobs (``suite_<kernel>``), and again with
 ``TC_DISABLE`` toggled at random points (``suite_<kernel>_tctoggle``). The pair runs add
-``suite_<kernel>_pairoff`` and, for ``list`` and ``interp``, ``suite_<kernel>_pairtoggle``. With
+``suite_<kernel>_pairon`` and, for ``list`` and ``interp``, ``suite_<kernel>_pairtoggle``. With
 ``DV_PAIR_CHECK``, ``make measure`` also runs the full form with ``PAIR_DISABLE`` set from the
 start (``measure_<kernel>_pairoff``) for the pairs-off figure. The rules are in ``dv/suite.mk``,
 and ``make test-suite`` and ``make measure-suite`` run the suite alone.
