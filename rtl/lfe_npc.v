@@ -562,7 +562,10 @@ module lfe_npc (
   wire p1b_fire = p1b_write && ftq_wr_ready;
   wire p1_fire = p1_write && (p1b_write ? ftq_wr2_ready : ftq_wr_ready);
 
-  wire adv_ready = p0_valid_reg && p0_read_reg && (!p1_valid_reg || p1_fire);
+  // A block waiting in P1B after its override holds P0 until it is written, because the trace
+  // cache keeps the second lookup's stale lines only up to the next advance.
+  wire adv_ready = p0_valid_reg && p0_read_reg && (!p1_valid_reg || p1_fire) &&
+      (!p1b_write || p1b_fire);
   wire adv = !rep_valid && !p1_pending && !b_ovr && adv_ready;
   wire reissue = !rep_valid && !p1_pending && !b_ovr && p0_valid_reg && !p0_read_reg;
   wire advb = !rep_valid && br_valid_reg && !br_late_reg && p1_fire && !p1_pending;
