@@ -531,10 +531,24 @@ module lfe_tcache (
   wire [ LINES-1:0] stale_0 = p1_stale[0] ? (LINE_ONE << stale_line_0) : {LINES{1'b0}};
   wire [ LINES-1:0] stale_1 = p1_stale[1] ? (LINE_ONE << stale_line_1) : {LINES{1'b0}};
 
+  // Stale lines of the second lookup stay in the vector only until the next advance, which
+  // next-PC select holds back while a second block waits to be written. Pairs can stop for a
+  // long time, and a line left in the vector would mark every entry written for it and fail
+  // every read of it, so fetch would loop on that line.
+  reg p1b_live_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) p1b_live_reg <= 1'b0;
+    else if (advb) p1b_live_reg <= 1'b1;
+    else if (adv) p1b_live_reg <= 1'b0;
+  end
+
   wire [LINE_W-1:0] staleb_line_0 = {p1b_set, p1b_cand_0[`LFE_TCC_WAY_LSB+:WAY_W]};
   wire [LINE_W-1:0] staleb_line_1 = {p1b_set, p1b_cand_1[`LFE_TCC_WAY_LSB+:WAY_W]};
-  wire [ LINES-1:0] staleb_0 = p1b_stale[0] ? (LINE_ONE << staleb_line_0) : {LINES{1'b0}};
-  wire [ LINES-1:0] staleb_1 = p1b_stale[1] ? (LINE_ONE << staleb_line_1) : {LINES{1'b0}};
+  wire [ LINES-1:0] staleb_0 = p1b_live_reg && p1b_stale[0] ? (LINE_ONE << staleb_line_0) :
+      {LINES{1'b0}};
+  wire [ LINES-1:0] staleb_1 = p1b_live_reg && p1b_stale[1] ? (LINE_ONE << staleb_line_1) :
+      {LINES{1'b0}};
 
   assign chg_vec = killed | cleared | tag_onehot | stale_0 | stale_1 | staleb_0 | staleb_1;
 

@@ -1439,6 +1439,7 @@ package lfe_tcache_model_pkg;
     cline_t p1b_line[2];
     longint p1b_first;
     bit p1b_stale[2];
+    bit p1b_live;  // stale lines of P1B count until the next first-block advance
     longint use_cycle[$];  // hit uses of the tree, applied at the end of their cycle
     int use_set[$];
     int use_way[$];
@@ -1496,6 +1497,7 @@ package lfe_tcache_model_pkg;
       p1_valid = 0;
       p0b.valid = 0;
       p1b_valid = 0;
+      p1b_live  = 0;
       rdb_last = 0;
       use_cycle.delete();
       use_set.delete();
@@ -1861,7 +1863,7 @@ package lfe_tcache_model_pkg;
       // stale candidates of the block in P1
       if (p1_valid)
         for (int i = 0; i < p1_cand.size(); i++) if (p1_stale[i]) chg[p1_cand[i]] = 1'b1;
-      if (p1b_valid)
+      if (p1b_valid && p1b_live)
         for (int i = 0; i < p1b_cand.size(); i++) if (p1b_stale[i]) chg[p1b_cand[i]] = 1'b1;
 
       // writer
@@ -2136,6 +2138,8 @@ package lfe_tcache_model_pkg;
         for (int i = 0; i < p1b_cand.size(); i++)
         if (cleared[p1b_cand[i]] || tag_line == p1b_cand[i]) p1b_stale[i] = 1;
       end
+      if (o.advb) p1b_live = 1;
+      else if (o.adv) p1b_live = 0;
       if (o.advb && p0b.valid) begin
         p1b_valid = 1;
         p1b_set   = tc_set_of(p0b.pc);
