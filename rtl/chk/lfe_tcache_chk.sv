@@ -76,6 +76,7 @@ module lfe_tcache_chk (
     input logic [`LFE_TC_LINES*`LFE_TC_SRCS*`LFE_TC_SRC_W-1:0] src_reg,
     input logic                                                clear_now,
     input logic                                                tag_we,
+    input logic [                          `LFE_TC_LINE_W-1:0] tag_line,
     input logic                                                data_we,
     input logic                                                data_commit,
     input logic [                          `LFE_TC_LINE_W-1:0] data_line,
@@ -160,6 +161,19 @@ module lfe_tcache_chk (
   a_hold_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
       (tag_hold && !(lk_valid && lk_prio)) [* 8] |=> !tag_hold);
+
+  // CHANGE VECTOR
+  // A stale candidate leaves the vector at the next advance, so that only this cycle's kills,
+  // clears and tag write remain. A line held longer marks every entry written for it and fails
+  // every read of it, and fetch then loops on that line.
+  logic [LINES-1:0] chg_now;
+
+  assign chg_now = killed | (clear_now ? valid_reg : '0) |
+      (tag_we ? LINES'(1) << tag_line : '0);
+
+  a_stale_ends_at_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) adv |=> chg_vec == chg_now)
+  else $error("stale trace line kept in the change vector past an advance");
 
   // FILL LINE SHAPE
   // The fill unit's lines must have the shape the descriptor builder relies on: one to eight
