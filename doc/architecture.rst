@@ -291,7 +291,9 @@ P1B results
 A P1B override or cut wins over a P1 override in the same cycle, because B is older than C. A P1
 override of A squashes B and C. P1 also overrides a pair's A that is not a trace block or has a
 return-stack action, even when its next PC holds, so that its entry is written back without B.
-A repair squashes every stage as today.
+A repair squashes every stage as today. A block that waits in P1B after its override (the FTQ is full)
+holds P0, so no block enters P1 before it is written, and the trace cache can drop the block's
+stale lines at the next advance.
 
 The return stack checks B exactly two cycles after the pair's advance. When the FTQ is full and
 A is not written in B's read cycle, B cannot enter P1B in time. B is then cut in that cycle
@@ -593,7 +595,11 @@ The second lookup differs from the first in three points:
   touch is applied first, because its block is the older of the two.
 
 A candidate of the block in P1B that is cleared, killed or has its tag rewritten is put in
-``chg_vec`` until the next block enters P1B, so the FTQ marks the entry written for it.
+``chg_vec`` from that cycle until the next ``adv``, so the FTQ marks the entry written for the
+block. It leaves the vector at the next ``adv`` even when no pair follows, because a line held
+there would mark every entry written for it and fail every read of it, and fetch would then loop
+between the name-mismatch redirect and the block's own redirect. The checker asserts that in
+the cycle after an ``adv`` the vector holds only that cycle's kills, clears and tag write.
 
 Second data read
 ^^^^^^^^^^^^^^^^
