@@ -40,7 +40,12 @@ violation, `make eqcheck` proved every synthesized and routed netlist equal to i
 stack after a call, return or co-routine that only predecode or the back end found, kept a
 window's transfers past the fourth in a second BTB way, given the ITT four ways per set, kept a
 not-taken branch at a window's end in the BTB, dropped unissued fills at a back-end redirect,
-and made an After that names a transfer act as a Branch that trains nothing. The layout table
+and made an After that names a transfer act as a Branch that trains nothing. Two-ahead
+prediction is built: pairs of trace blocks predicted in one cycle and checked in P1 and P1B on
+second read copies of TAGE, the ITT and the trace tags, two FTQ writes, two trace blocks per
+cycle into a 48-entry micro-op queue, and two commits per cycle. Reset leaves pairs off
+(`PAIR_DISABLE`), and the pair runs that still fail with them on are listed below; its
+bandwidth, synthesis, layout and equivalence have not been run. The layout table
 below says on which RTL each row was measured. The bandwidth targets are still missed
 on eight kernels of the suite; these and the other known issues are listed below.
 
@@ -49,7 +54,8 @@ on eight kernels of the suite; these and the other known issues are listed below
 These work and are tested:
 
 - Decoupled prediction and fetch through a 48-entry fetch target queue, with Branch, After and
-  At redirects, decode redirects, trace name-mismatch repairs, ordered commit and training.
+  At redirects, decode redirects, trace name-mismatch repairs, ordered commit and training,
+  and up to two writes, two fetch hand-offs and two commits per cycle.
 - A two-stage predictor: next-PC select with a 64-entry micro-BTB (a taken branch costs no
   bubble, and back-to-back trace blocks none either), then a 4,096-entry 4-way main BTB, in which
   a window keeps up to eight transfers in two ways, with a 512-entry four-way indirect target
@@ -57,11 +63,18 @@ These work and are tested:
   32-entry return stack with a 64-entry speculative buffer and a checkpoint in every FTQ entry. P1 overrides the micro-BTB with one bubble. A block applies
   up to three pushes of embedded calls and its exit's action, the micro-BTB carries each block's
   return-stack summary, and history folds and the return stack are repaired exactly at every
-  slot on every redirect.
+  slot on every redirect. TAGE, the ITT, the BTB and the return stack's commit stack take two
+  committed blocks per cycle.
+- Two-ahead prediction, off after reset and turned on by clearing `PAIR_DISABLE`: the
+  micro-BTB holds pairs of trace blocks, P0 issues both in one cycle, P1 checks the first and
+  P1B the second one cycle later on second read copies of TAGE, the ITT and the trace tags, and
+  each block has its own FTQ entry, history snapshot and return-stack checkpoint. A pair forms
+  only when its first block has no return-stack action (narrower than the plan).
 - A 512-line, 8-way trace cache of eight micro-ops per line from up to three basic blocks, with
   direct jumps and calls embedded, two paths per start address, partial hits up to the first
   diverging branch, a second path built for a start whose stored path keeps disagreeing, one
-  tag RAM per way so that a tag write never refuses a lookup, a fill unit that builds lines from
+  tag RAM per way so that a tag write never refuses a lookup, second read copies of the tag and
+  data arrays for two lookups and two line reads per cycle, a fill unit that builds lines from
   the decoded I-cache stream and follows trace deliveries, and kills on I-cache replacement, L2
   invalidation, fence.i, sfence.vma and the chicken bit.
 - A 48-entry fully associative ITLB for Sv39 and Sv48 with 4 KB, 2 MB, 1 GB and 512 GB pages,
@@ -72,9 +85,10 @@ These work and are tested:
   access faults, L2 invalidation and fence.i.
 - Predecode with RVC expansion, instructions straddling windows, lines and pages (with the
   upper-half fault flag), and a check of every predicted block.
-- Eight RV64GC decoders on the I-cache path and eight on the trace path, a 32-entry micro-op
-  queue, and the control register, hart ID and nineteen performance counters, each counting a
-  registered event on a split 64-bit counter.
+- Eight RV64GC decoders on the I-cache path and sixteen on the trace path, which delivers two
+  consecutive trace blocks per cycle while pairs are on, a 48-entry micro-op queue that takes
+  sixteen micro-ops per cycle, and the control register, hart ID and twenty-three performance
+  counters, each counting a registered event on a split 64-bit counter.
 
 The port-level specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`,
 the review of the plan `doc/design_review.rst`, the test plan `doc/test_plan.rst` and the
