@@ -107,7 +107,9 @@ It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the u
 of the FTQ, next-PC select, return stack, I-cache, predecode, predictor and trace cache, a
 compile of `sw/lfe_regs.h` against the register map and the specification's register table, and
 the top-level golden-stream tests in Verilator, with the trace-cache runs, a `TC_DISABLE` toggle
-variant of every directed run and the short forms of the integer kernel suite, 64 seeds of
+variant of every directed run, a variant with pairs on (`_pairon`) of every directed run,
+trace-cache run and kernel short form, runs that write `PAIR_DISABLE` at random, a back end
+that commits up to two entries per cycle, and the short forms of the integer kernel suite, 64 seeds of
 constrained-random programs each run twice (`test-rand`), and the programs and directed runs
 again in the second simulator), `elab` (the whole design read by synthesis, refusing latches,
 loops, undriven and multiply driven nets), `mutants` (the planted-fault table, deliberate test
@@ -144,7 +146,10 @@ Spike also needs Debian's `device-tree-compiler`.
 ## Measured results
 
 Measured by `make measure` under the specification's measurement conditions (rename always
-ready, branch resolution 10 cycles and commit 20 cycles after delivery, L2 and walk latency 20).
+ready, branch resolution 10 cycles and commit 20 cycles after delivery, L2 and walk latency 20). The
+figures below were measured on the RTL before two-ahead prediction, one block per cycle; `make
+measure` now runs the kernels with pairs on and a pairs-off column, and has not been run on the
+present RTL.
 Bandwidth is committed correct-path micro-ops over the cycles from the first redirect to the
 last commit, over the whole run. A redirect counts as a trace hit when its first micro-op is
 written from the trace cache.
@@ -254,7 +259,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `lexer-miss-run`: `measure_lexer` takes 449,813 cycles (1.453 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
 - `hash-loop-exits`: hash mispredicts about 2,400 more conditional branches than the model predictor (13.88 against 11.34 per 1,000 micro-ops, `make measure`), earlier found nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe`, `0x800000ec`, `0x80000374`); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
-- `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (3,686 on list, 7,628 on list with `TC_DISABLE`); starting from the newest queued counters raised list by 7 % and sort by 2 %, but failed `learn_phases` or, without skipping unchanged writes, tripled crc's mispredictions, so it is not in the design.
+- `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (3,686 on list); an update that starts from the newest queued write of its entry was built and took `measure_list` from 247,103 to 203,283 cycles with crc unchanged, but the predictor testbench's TAGE write monitor still expects one step from the prediction-time counters, so it is not in the design.
 - `rand_9`: the redirect bound is missed once in 139 checks, at cycle 9643 to `0x40000000`, where the first micro-op came after 61 cycles against the bound of 58; the run passed on the tree before the last predictor and timing changes and failed in the final clean-clone run, and the cause is not found.
 - `return-empty-stack`: found while tracing the redirect-bound runs, not a failing check: next-PC select predicts a return from an empty return stack (depth 0, top 0), so the wrong path fetches address 0 and starts walks and fills of page 0 (54 such blocks in `straddle_fault`, 80 in `rand_12`), which cost walker and fill-buffer time that later redirects wait for.
 - `btb-after-taken-cond`: found by reading, not seen failing: a block committed after an After at a branch that was predicted taken drops that branch from the BTB, as before, so it is missed on its next taken pass (performance only).
@@ -266,6 +271,14 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-timing`: after two rounds of changes on the present RTL `make synth` misses 2.5 ns by 16.5 ps on the netlist (one endpoint, the BTB's training update from its set register into its write buffer), and the estimate with layout wires meets it by 74.8 ps; the same RTL without the fill unit's prefix adder missed by 16.7 ps at 132 endpoints (the ITT's training update into its write buffer), so these training updates, which no lookup waits for, are the paths to pipeline next.
 - `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 3,909 nets stay over it and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
+- `pairs-reset-off`: reset leaves `PAIR_DISABLE` set, where the plan leaves pairs on, so every run and the random programs predict one block per cycle unless they clear it; the pair runs (`_pairon`, `_pairtoggle`, `ftq_full_pairs`) clear it, and pairs stay off after reset until the random programs have run clean with pairs on (`rand-pairs-on`).
+- `rand-pairs-on`: found while checking, not in a run list: with pairs on from reset, about a fifth of the random programs missed the redirect bound (`rand_6`: 118 cycles against 74 at cycle 24301), on the RTL before the second lookup's stale trace lines were cleared at the next advance; they were not rerun with pairs on since.
+- `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
+- `ftq_full_pairs_pairtoggle`: the loop of two trace lines in `pairloop` rarely forms a pair (6 pairs in 36,215 instructions in `ftq_full_pairs`), so with `PAIR_DISABLE` written at random the run issues none and misses its cover `pair_issued`; the cause is not found.
+- `tc_sfence_f0_tctoggle`: the back end now draws its two-commit choices from its random stream, so this run's stimulus changed and it no longer reaches its required cover `sfence_then_fill`; no check fails.
+- `two-ahead-closure`: `make measure` with pairs on, `make synth`, `make pnr`, `make eqcheck` and `make gate-sim` were not run on the two-ahead RTL, so both bandwidth targets, the specification's 3 % limit on lookup conflicts, data-array conflicts and training yields, and timing are not judged for it; the figures and the accounting table below are of the RTL before it.
+- `npc-size`: `rtl/lfe_npc.v` holds about 1,270 lines, past the house limit of about 600 lines of logic for one file, and is not split yet.
+- `bpu-pair_slots-2`: stimulus only, no mismatch: After repairs at slots 5 to 7 and an At repair at slot 4 of a pair's first block were not reached.
 - `bpu-pair_loops-1`: stimulus only, no mismatch: the loop program never sends a decode Branch, and no line was seen paired with itself (676 pairs, 419 P1B overrides).
 - `bpu-train_full-1`: stimulus only, no mismatch: no redirect naming nothing met two commits, and no TAGE or BTB training update was dropped, so the training queues were never seen full.
 - `bpu-leaf_sites-1`: stimulus only, no mismatch: the fixed program never sends a back-end or decode Branch, which every run requires.
@@ -276,12 +289,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `risk-strings`: the parser's byte loops over random keys and values mispredict 19.0 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.64 + 15 x 19.0 + 0.6 = 416 cycles (at most 2.40 per cycle).
 - `risk-hash`: hashing and comparing random words mispredicts 11.3 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.70 + 15 x 11.3 + 0.4 = 300 cycles (at most 3.33 per cycle).
 - `risk-tree`: walks of a random search tree mispredict 35.9 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 6.63 + 15 x 35.9 + 1.4 = 690 cycles (at most 1.45 per cycle).
-- `cov_two_commits`: `DV_PAIR_CHECK` is 0 in `dv/dv.mk`, because 14 runs of `test-top` fail with it on the present RTL (redirect bound 12 cycles against 8 with pairs on, and a hang in `suite_tree`), so the testbench commits one entry per cycle in CI and the cover is not reached there; with it on, every run reaches it.
-- `cov_two_trace_blocks`: the same as `cov_two_commits`; with `DV_PAIR_CHECK` on, `ftq_full_pairs` reaches it 1,195 times.
-- `cov_p1b_override`: the same as `cov_two_commits`; with `DV_PAIR_CHECK` on, `ftq_full_pairs` and `suite_list_pairtoggle` reach it.
-- `cov_full_pair_first`: the same as `cov_two_commits`, and `ftq_full_pairs` runs in `test-top` only with `DV_PAIR_CHECK`; with it on, `ftq_full_pairs` reaches it 30 times.
-- `cov_full_pair_second`: the same as `cov_full_pair_first` (29 times).
-- `limit-conflicts`: the conflict share is measured only with `DV_PAIR_CHECK`, which is 0 in `dv/dv.mk` for the reason of `cov_two_commits`, so `make measure` does not judge the 3 % limit of the specification.
 
 ### Accounting of the kernels that miss
 
