@@ -11,7 +11,7 @@ read_slang --unroll-limit 100000 --top npc_redirect free_value.sv ram_free.sv lf
 # net with a driver per block, which later joins their drivers. Only logic that feeds those
 # copies reads the net, so it is removed with that logic and the netlist checked.
 delete w:dut.u_btb.t w:dut.u_btb.u_update.t w:dut.u_btb.u_update.w w:dut.u_hist.fold_bit.*
-delete w:dut.u_p1.i w:dut.u_p1.j w:dut.u_p1.k w:dut.u_p1b.i w:dut.u_p1b.j w:dut.u_p1b.k w:dut.u_ras.p
+delete w:dut.u_p1.i w:dut.u_p1.j w:dut.u_p1.k w:dut.u_p1b.i w:dut.u_p1b.j w:dut.u_p1b.k w:dut.u_ras.p w:dut.u_ras.known.addr
 opt_clean
 check -assert
 prep -top npc_redirect
