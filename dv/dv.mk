@@ -343,3 +343,24 @@ test-tb: $(DV_SELFTEST)
 measure: $(DV_MEASURE_RESULTS)
 	$(DV_SUMMARY) --measure $(DV_OUT)/runs --features "$(DV_KERNELS)" $(DV_MEASURE_PAIRS) \
 	  $(DV_MEASURE_RESULTS)
+
+# RUN SUBSET
+# The planted-fault script makes a few runs of a list at a time by name (DV_ONLY), in the
+# order it draws from print-<target>-runs.
+.PHONY: dv-only print-test-top-runs print-test-rand-runs print-test-trace-runs \
+  print-test-pair-runs
+
+dv-only: $(foreach r,$(DV_ONLY),$(DV_OUT)/runs/$(r).result)
+	$(DV_SUMMARY) $^
+
+print-test-top-runs:
+	@echo $(notdir $(basename $(DV_TEST_RESULTS)))
+
+print-test-rand-runs:
+	@echo $(notdir $(basename $(DV_RAND_RESULTS)))
+
+print-test-trace-runs:
+	@echo $(notdir $(basename $(DV_TRACE_RESULTS)))
+
+print-test-pair-runs:
+	@echo $(notdir $(basename $(DV_PAIR_RESULTS)))

@@ -74,3 +74,13 @@ test-bpu: $(BPU_SIM)
 # One run of the list by its test name, as the planted-fault table names it.
 test-bpu-%: $(BPU_SIM)
 	@$(MAKE) --no-print-directory test-bpu BPU_RUNS="$(filter $*:%,$(BPU_RUNS))"
+
+# The runs of the list, or of one test, for the planted-fault script, which makes them a few
+# at a time with BPU_RUNS and BPU_JOBS.
+.PHONY: print-test-bpu-runs
+
+print-test-bpu-runs:
+	@echo $(BPU_RUNS)
+
+print-test-bpu-%-runs:
+	@echo $(filter $*:%,$(BPU_RUNS))
