@@ -37,8 +37,9 @@ test-units: test-ftq test-npc test-ras test-icache test-predecode test-bpu test-
 # PLANTED FAULTS (deliberate test bugs, each run on a copy of rtl/)
 MUTANT_UNITS ?=
 
+# The script's makes take their slots from this make's job server, which the + hands on.
 mutants:
-	python3 dv/mutants/mutants.py run --build $(abspath $(BUILD))/mutants $(MUTANT_UNITS)
+	+python3 dv/mutants/mutants.py run --build $(abspath $(BUILD))/mutants $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

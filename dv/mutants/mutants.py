@@ -12,6 +12,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -248,12 +249,203 @@ def find_line(tree, unit, name, number, old):
     return None, None
 
 
-def run_test(copy, tree, test):
-    cmd = ["make", "--no-print-directory", "-C", tree, test, f"RTL_DIR={copy}/rtl",
-           f"BUILD={copy}/build"]
-    with open(os.path.join(copy, "test.log"), "w") as log:
-        proc = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT)
+class Slots:
+    """Job slots of make's job server. Under make the script takes the recipe's own slot and
+    a token for every further make it starts, and alone it serves its own slots from a fifo."""
+
+    def __init__(self, build, jobs):
+        self.env = dict(os.environ)
+        self.lock = threading.Lock()
+        self.spare = True
+        flags = os.environ.get("MAKEFLAGS", "")
+        fifo = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
+        pipe = re.search(r"--jobserver-auth=(\d+),(\d+)", flags)
+        if fifo and os.path.exists(fifo.group(1)):
+            self.read_fd = self.write_fd = os.open(fifo.group(1), os.O_RDWR)
+            return
+        if pipe and all(self.open_fd(int(fd)) for fd in pipe.groups()):
+            self.read_fd, self.write_fd = (int(fd) for fd in pipe.groups())
+            return
+        path = os.path.join(build, "jobserver")
+        if os.path.exists(path):
+            os.remove(path)
+        os.mkfifo(path)
+        self.read_fd = self.write_fd = os.open(path, os.O_RDWR)
+        os.write(self.write_fd, b"+" * (jobs - 1))
+        self.env["MAKEFLAGS"] = f" -j{jobs} --jobserver-auth=fifo:{path}"
+
+    @staticmethod
+    def open_fd(fd):
+        try:
+            os.fstat(fd)
+            return True
+        except OSError:
+            return False
+
+    def take(self):
+        with self.lock:
+            if self.spare:
+                self.spare = False
+                return None
+        return os.read(self.read_fd, 1)
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.spare = True
+        else:
+            os.write(self.write_fd, token)
+
+
+def make(slots, copy, tree, target, extra=(), log_name="test.log"):
+    """One make in a job slot, with its output appended to the copy's log."""
+    cmd = ["make", "--no-print-directory", "-C", tree, target, f"RTL_DIR={copy}/rtl",
+           f"BUILD={copy}/build", *extra]
+    token = slots.take()
+    try:
+        with open(os.path.join(copy, log_name), "a") as log:
+            proc = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, env=slots.env,
+                                  pass_fds=() if slots.read_fd == slots.write_fd
+                                  else (slots.read_fd, slots.write_fd))
+    finally:
+        slots.give(token)
     return proc.returncode
+
+
+# RUN LISTS
+# A list target names its runs through make print-<target>-runs. Its runs are made a few at a
+# time, by name, through the subset target and variable of its kind.
+LIST_KINDS = {
+    "top": {"subset": "dv-only", "variable": "DV_ONLY", "extra": [], "batch": None,
+            "log": "top/runs/{run}.log", "result": "top/runs/{run}.result",
+            "pass": r" PASS$"},
+    # The predictor list runs in xargs, outside the job server, so it goes one run per make.
+    "bpu": {"subset": "test-bpu", "variable": "BPU_RUNS", "extra": ["BPU_JOBS=1"], "batch": 1,
+            "log": "bpu/{test}.{seed}.log", "result": "bpu/{test}.{seed}.log.result",
+            "pass": r"^pass$"},
+}
+
+# Early runs are the ones most likely to kill: each program once, the directed runs, the other
+# seeds, then the variants of all of them, and the long suite and measurement runs last.
+VARIANT = re.compile(r"_(tctoggle|tcoff|pairon|pairtoggle|nopairs)(:|$)")
+
+
+def run_rank(name):
+    if name.startswith("measure_"):
+        return 5
+    if name.startswith("suite_"):
+        return 4
+    if VARIANT.search(name):
+        return 3
+    seed = re.search(r"_s(\d+)$", name)
+    if seed:
+        return 0 if seed.group(1) == "1" else 2
+    return 1
+
+
+def list_runs(tree, test):
+    """The kind and ordered runs of a list target, or None for a target that is not a list."""
+    proc = subprocess.run(["make", "-s", "--no-print-directory", "-C", tree, f"print-{test}-runs"],
+                          capture_output=True, text=True, env={
+                              k: v for k, v in os.environ.items() if k != "MAKEFLAGS"})
+    if proc.returncode != 0:
+        return None
+    runs = proc.stdout.split()
+    if not runs:
+        sys.exit(f"{test}: the list has no runs")
+    kind = "bpu" if test.startswith("test-bpu") else "top"
+    order = sorted(range(len(runs)), key=lambda place: (run_rank(runs[place]), place))
+    return kind, [runs[place] for place in order]
+
+
+def run_files(copy, kind, run):
+    spec = LIST_KINDS[kind]
+    test, _sep, seed = run.partition(":")
+    names = {"run": run, "test": test, "seed": seed}
+    top = os.path.join(copy, "build")
+    return (os.path.join(top, spec["log"].format(**names)),
+            os.path.join(top, spec["result"].format(**names)))
+
+
+def run_outcome(copy, kind, run):
+    """A made run's outcome: passed, a check fired, or not run at all (None)."""
+    log_path, result_path = run_files(copy, kind, run)
+    if not os.path.exists(result_path):
+        return None
+    with open(result_path) as result:
+        passed = bool(re.search(LIST_KINDS[kind]["pass"], result.read(), re.MULTILINE))
+    fired = False
+    if os.path.exists(log_path):
+        with open(log_path, errors="replace") as log:
+            fired = bool(CHECK_FIRED.search(log.read()))
+    return passed, fired
+
+
+def make_runs(slots, copy, tree, kind, runs):
+    spec = LIST_KINDS[kind]
+    extra = [f"{spec['variable']}={' '.join(runs)}", *spec["extra"]]
+    make(slots, copy, tree, spec["subset"], extra)
+    return {run: run_outcome(copy, kind, run) for run in runs}
+
+
+class Base:
+    """Runs of one list kind on the unmutated snapshot, each made once when a row first asks
+    for it. A run passes on the base when its result passes and no check fired."""
+
+    def __init__(self, kind, build, tree, slots, batch):
+        self.kind, self.tree, self.slots, self.batch = kind, tree, slots, batch
+        self.copy = os.path.join(build, f"base_{kind}")
+        shutil.rmtree(self.copy, ignore_errors=True)
+        shutil.copytree(os.path.join(tree, "rtl"), os.path.join(self.copy, "rtl"))
+        self.cond = threading.Condition()
+        self.queue, self.asked, self.done = [], set(), {}
+        self.stop = False
+        self.worker = threading.Thread(target=self.serve, daemon=True)
+        self.worker.start()
+
+    def ask(self, runs):
+        with self.cond:
+            for run in runs:
+                if run not in self.asked:
+                    self.asked.add(run)
+                    self.queue.append(run)
+            self.cond.notify_all()
+
+    def passed(self, run):
+        self.ask([run])
+        with self.cond:
+            while run not in self.done:
+                self.cond.wait()
+            return self.done[run]
+
+    def serve(self):
+        while True:
+            with self.cond:
+                while not self.queue and not self.stop:
+                    self.cond.wait()
+                if self.stop:
+                    return
+                runs, self.queue = self.queue[:self.batch], self.queue[self.batch:]
+            try:
+                outcomes = make_runs(self.slots, self.copy, self.tree, self.kind, runs)
+            except OSError as error:
+                print(f"base {self.kind}: {error}", flush=True)
+                outcomes = {run: None for run in runs}
+            with self.cond:
+                for run, outcome in outcomes.items():
+                    self.done[run] = outcome is not None and outcome[0] and not outcome[1]
+                self.cond.notify_all()
+
+    def close(self):
+        with self.cond:
+            self.stop = True
+            self.cond.notify_all()
+        self.worker.join()
+        clean(self.copy)
+        failed = sorted(run for run, passed in self.done.items() if not passed)
+        print(f"base {self.kind}: {len(self.done)} runs made, "
+              f"{len(failed)} failing on the unmutated tree{': ' if failed else ''}"
+              f"{', '.join(failed)}", flush=True)
 
 
 def fired_logs(copy):
@@ -277,42 +469,89 @@ def clean(copy):
     shutil.rmtree(os.path.join(copy, "build"), ignore_errors=True)
 
 
-def run_base(test, build, tree):
-    """The test on the unmutated snapshot: its return code and the logs that fail there."""
+def run_base(test, build, tree, slots):
+    """A target that is not a list, whole on the unmutated snapshot: its return code and the
+    logs that fail there."""
     copy = os.path.join(build, f"base_{test}")
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(os.path.join(tree, "rtl"), os.path.join(copy, "rtl"))
-    code, fired = run_test(copy, tree, test), fired_logs(copy)
+    code = make(slots, copy, tree, test)
+    fired = fired_logs(copy)
     clean(copy)
     print(f"base {test} done: exit {code}, {len(fired)} runs with a failed check", flush=True)
     return code, fired
 
 
-def run_one(index, row, build, tree):
-    unit, name, number, _kind, _operator, old, new, test = row
+def mutant_copy(index, row, build, tree):
+    """A copy of the snapshot's RTL with the row's line replaced, and where the line was."""
+    unit, name, number, _kind, _operator, old, new, _test = row
     copy = os.path.join(build, f"m{index:02d}_{unit}")
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(os.path.join(tree, "rtl"), os.path.join(copy, "rtl"))
     name, line_no = find_line(copy, unit, name, number, old)
     if name is None:
-        return "LINE-GONE", set(), "-"
-    place = f"{name}:{line_no}"
+        return copy, None
     target = os.path.join(copy, "rtl", name)
     with open(target) as source:
         lines = source.read().split("\n")
     lines[line_no - 1] = new
     with open(target, "w") as source:
         source.write("\n".join(lines))
+    return copy, f"{name}:{line_no}"
+
+
+def run_one(index, row, build, tree, slots):
+    """A row on a target that is not a list: the whole target once."""
+    test = row[7]
+    copy, place = mutant_copy(index, row, build, tree)
+    if place is None:
+        return "LINE-GONE", set(), "-", ""
     # Each row is reported as it ends, so that a long run shows its progress.
-    code = run_test(copy, tree, test)
+    code = make(slots, copy, tree, test)
     fired = fired_logs(copy)
     clean(copy)
     if code == 0:
         print(f"row {index:02d} done at {place}: passed {test}", flush=True)
-        return "SURVIVED", set(), place
+        return "SURVIVED", set(), place, ""
     print(f"row {index:02d} done at {place}: failed {test}, checks fired in "
           f"{', '.join(sorted(fired)) or 'no run'}", flush=True)
-    return "failed", fired, place
+    return "failed", fired, place, ""
+
+
+def run_list_row(index, row, build, tree, slots, kind, runs, base, batch):
+    """A row on a list target: its runs in order, a batch at a time, up to the first run in
+    which a check fires that passes on the base."""
+    copy, place = mutant_copy(index, row, build, tree)
+    if place is None:
+        return "LINE-GONE", place or "-", ""
+    made, failing = 0, []
+    for start in range(0, len(runs), batch):
+        chunk = runs[start:start + batch]
+        base.ask(chunk)
+        outcomes = make_runs(slots, copy, tree, kind, chunk)
+        for run in chunk:
+            outcome = outcomes[run]
+            if outcome is None:
+                clean(copy)
+                print(f"row {index:02d} done at {place}: {run} was not made (build error) "
+                      f"after {made} runs", flush=True)
+                return "NO-KILL", place, f"build error at {run}"
+            made += 1
+            passed, fired = outcome
+            if fired and base.passed(run):
+                clean(copy)
+                print(f"row {index:02d} done at {place}: killed in {run}, run {made} of "
+                      f"{len(runs)}", flush=True)
+                return "killed", place, run
+            if not passed and base.passed(run):
+                failing.append(run)
+    clean(copy)
+    if failing:
+        print(f"row {index:02d} done at {place}: failed {', '.join(failing)} with no check "
+              f"fired, in {made} runs", flush=True)
+        return "NO-KILL", place, f"failed without a check: {', '.join(failing)}"
+    print(f"row {index:02d} done at {place}: passed all {made} runs of {row[7]}", flush=True)
+    return "SURVIVED", place, ""
 
 
 def snapshot(build):
@@ -326,7 +565,7 @@ def snapshot(build):
     return tree
 
 
-def run(units, build, jobs, only):
+def run(units, build, jobs, batch, only):
     rows = [(index, row) for index, row in enumerate(read_table())
             if (not units or row[0] in units) and (not only or index in only)]
     if only:
@@ -336,24 +575,53 @@ def run(units, build, jobs, only):
     build = os.path.abspath(build)
     os.makedirs(build, exist_ok=True)
     tree = snapshot(build)
+    slots = Slots(build, jobs)
     tests = sorted({row[7] for _, row in rows})
+    lists = {test: list_runs(tree, test) for test in tests}
+    for test, found in lists.items():
+        if found:
+            print(f"{test}: {len(found[1])} runs, first {', '.join(found[1][:batch])}",
+                  flush=True)
+    list_batch = {kind: spec["batch"] or batch for kind, spec in LIST_KINDS.items()}
+    bases = {kind: Base(kind, build, tree, slots, list_batch[kind])
+             for kind in sorted({found[0] for found in lists.values() if found})}
+    # Rows go in the order given, so the pool takes them as slots come free.
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        base_jobs = {test: pool.submit(run_base, test, build, tree) for test in tests}
-        row_jobs = [pool.submit(run_one, index, row, build, tree) for index, row in rows]
-        bases = {test: job.result() for test, job in base_jobs.items()}
+        whole_jobs = {test: pool.submit(run_base, test, build, tree, slots)
+                      for test in tests if not lists[test]}
+        row_jobs = []
+        for index, row in rows:
+            found = lists[row[7]]
+            if found:
+                kind, runs = found
+                row_jobs.append(pool.submit(run_list_row, index, row, build, tree, slots,
+                                            kind, runs, bases[kind], list_batch[kind]))
+            else:
+                row_jobs.append(pool.submit(run_one, index, row, build, tree, slots))
+        whole = {test: job.result() for test, job in whole_jobs.items()}
         results = [job.result() for job in row_jobs]
+    for base in bases.values():
+        base.close()
     # A kill is a check that fires in a run that passes on the unmutated tree. A build error or
     # a wall-clock time-out is no kill.
     verdicts = []
-    for (_index, row), (verdict, fired, _place) in zip(rows, results):
-        base_code, base_fired = bases[row[7]]
-        if verdict == "failed":
-            verdict = "killed" if fired - base_fired else "NO-KILL"
-        if verdict in ("SURVIVED", "NO-KILL") and base_code != 0:
-            verdict = f"{verdict}, BASE-FAILED"
-        verdicts.append(verdict)
-    for test in tests:
-        base_code, base_fired = bases[test]
+    for (_index, row), result in zip(rows, results):
+        if lists[row[7]]:
+            verdict, place, note = result
+            kind = lists[row[7]][0]
+            done = bases[kind].done
+            if verdict != "killed" and not all(done[run] for run in lists[row[7]][1]
+                                               if run in done):
+                verdict = f"{verdict}, BASE-FAILED"
+        else:
+            verdict, fired, place, note = result
+            base_code, base_fired = whole[row[7]]
+            if verdict == "failed":
+                verdict = "killed" if fired - base_fired else "NO-KILL"
+            if verdict in ("SURVIVED", "NO-KILL") and base_code != 0:
+                verdict = f"{verdict}, BASE-FAILED"
+        verdicts.append((verdict, place, note))
+    for test, (base_code, base_fired) in whole.items():
         if base_code != 0:
             print(f"base {test}: FAILED on the unmutated tree ({len(base_fired)} runs with a "
                   f"failed check), so only other runs can kill its rows")
@@ -364,7 +632,7 @@ def run(units, build, jobs, only):
     known = read_known()
     failed = 0
     listed = 0
-    for (index, row), verdict, (_verdict, _fired, place) in zip(rows, verdicts, results):
+    for (index, row), (verdict, place, note) in zip(rows, verdicts):
         key = (row[1], row[2], row[5])
         if verdict == "SURVIVED" and key in waived:
             verdict = f"survived, waived: {waived[key]}"
@@ -375,8 +643,9 @@ def run(units, build, jobs, only):
             listed += 1
         elif verdict != "killed":
             failed += 1
+        detail = f" ({note})" if note else ""
         print(f"mutant {index:02d} {row[0]:10s} {row[1]}:{row[2]} (run at {place}) {row[7]} "
-              f"{verdict}")
+              f"{verdict}{detail}")
     print(f"mutants: {len(rows) - failed - listed} passed, {failed} failed")
     if listed:
         print(f"({listed} surviving on the known-issues list)")
@@ -397,7 +666,10 @@ def main():
                           help="with --extra, draw only among the lines changed since this revision")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
-    run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                         help="rows at once, and job slots when not run under make")
+    run_cmd.add_argument("--batch", type=int, default=3,
+                         help="runs of a list made at once for one row")
     run_cmd.add_argument("--rows", default="",
                          help="run only these row numbers, in this order, as 3,15,16")
     run_cmd.add_argument("units", nargs="*")
@@ -408,7 +680,7 @@ def main():
             sys.exit("--since needs --extra")
         draw(args.unit, args.test, args.extra, args.lines, args.since)
     elif args.cmd == "run":
-        sys.exit(run(args.units, args.build, args.jobs, [int(row) for row in args.rows.split(",") if row]))
+        sys.exit(run(args.units, args.build, args.jobs, args.batch, [int(row) for row in args.rows.split(",") if row]))
     else:
         for unit, count in split_share().items():
             print(f"{unit}\t{count}")
