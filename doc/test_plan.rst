@@ -1702,6 +1702,17 @@ planted copy, listed in ``dv/mutants/equiv/proofs.tsv`` and run by ``make mutant
 reason in ``dv/mutants/waived.tsv``. A survivor listed as ``mutant-NN`` in the README's known issues
 does not fail the run. A unit's rows join ``make mutants`` when its own tests first pass.
 
+A row whose test is a list of runs (``test-top``, ``test-bpu`` or one test of it, and any
+target for which ``make print-<target>-runs`` names the runs) is not run as a whole. The script
+makes the list's runs by name, three at a time through ``DV_ONLY`` or one at a time through
+``BPU_RUNS``, and stops at the first run in which a check fires that passes on the unmutated
+copy. The order is fixed: each program once at seed 1, then the directed and trace-cache runs,
+the other seeds, the ``_tctoggle``, ``_tcoff``, ``_pairon``, ``_pairtoggle`` and ``_nopairs``
+variants, and the kernel suite last. The unmutated copy makes each run once, when the first row
+reaches it, so a row that survives still meets every run of its list on both copies. Every make
+takes a slot from make's job server, the one of ``make ci`` or, when the script runs alone, one
+that it serves itself with ``--jobs`` slots. The run prints the run that killed each row.
+
 Three rows have left the table, each because its line was gone: a counter increment in
 ``lfe_regs``, the return stack's allocation-pointer reset and the trace cache's hit event, an
 output that was removed because nothing read it. The rows after each moved up. Their units were
