@@ -6,7 +6,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang --top tcache_inval lfe_ram_1rw.v lfe_tcache_lookup.v lfe_tcache_select.v lfe_tcache_write.v lfe_tcache.v tcache_inval.sv
+read_slang --top tcache_inval lfe_ram_1rw.v lfe_tcache_lookup.v lfe_tcache_select.v lfe_tcache_write.v lfe_tcache_read.v lfe_tcache.v tcache_inval.sv
 prep -top tcache_inval
 cutpoint w:dut.p1_cand_0 w:dut.p1_cand_1 w:dut.p1_better w:dut.p1_set w:dut.p1_first
 cutpoint w:dut.p1_stale w:dut.p0_fresh w:dut.p0_dropped
@@ -22,6 +22,7 @@ lfe_ram_1rw.v
 lfe_tcache_lookup.v
 lfe_tcache_select.v
 lfe_tcache_write.v
+lfe_tcache_read.v
 lfe_tcache.v
 trace_marks.svh
 tcache_inval.sv

@@ -198,8 +198,8 @@ module tcache_inval (
 
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
-      line_marked[l]  = uops_marked(dut.u_data.g_flop.mem[l][`LFE_TCW_UOP_LSB+:UOPS*TCU_W]);
-      lineb_marked[l] = uops_marked(dut.u_data_b.g_flop.mem[l][`LFE_TCW_UOP_LSB+:UOPS*TCU_W]);
+      line_marked[l]  = uops_marked(dut.u_read.u_data.g_flop.mem[l][`LFE_TCW_UOP_LSB+:UOPS*TCU_W]);
+      lineb_marked[l] = uops_marked(dut.u_read_b.u_data.g_flop.mem[l][`LFE_TCW_UOP_LSB+:UOPS*TCU_W]);
       line_records[l] = srcs_record(dut.src_reg[l*SRCS_W+:SRCS_W], watch_set, watch_way);
     end
   end
@@ -223,10 +223,11 @@ module tcache_inval (
       end
 
       // a read that can still succeed holds unmarked data
-      if (stale_reg && dut.rd_pending_reg && dut.valid_reg[dut.rd_line_reg] && !dut.rd_stop_reg)
+      if (stale_reg && dut.u_read.pending_reg && dut.valid_reg[dut.u_read.line_reg] &&
+          !dut.u_read.stop_reg)
         assert (!rd_marked);
-      if (stale_reg && dut.rdb_pending_reg && dut.valid_reg[dut.rdb_line_reg] &&
-          !dut.rdb_stop_reg)
+      if (stale_reg && dut.u_read_b.pending_reg && dut.valid_reg[dut.u_read_b.line_reg] &&
+          !dut.u_read_b.stop_reg)
         assert (!rdb_marked);
     end
   end

@@ -30,6 +30,7 @@ lfe_uopq.v
 lfe_tcache_lookup.v
 lfe_tcache_select.v
 lfe_tcache_write.v
+lfe_tcache_read.v
 lfe_tcache.v
 lfe_tfill_lane.v
 lfe_tfill_queue.v

@@ -106,14 +106,11 @@ module lfe_tcache (
   localparam integer HASH_W = `LFE_TC_HASH_W;
   localparam integer PATH_W = `LFE_TC_PATH_W;
   localparam integer DATA_W = `LFE_TCW_W;
-  localparam integer NAME_W = `LFE_TC_NAME_W;
-  localparam integer UOPS_W = `LFE_TC_UOPS * `LFE_TCU_W;
 
   localparam integer DISAGREE_W = 2;
   localparam [DISAGREE_W-1:0] DISAGREE_MAX = 2'd3;
   localparam [DISAGREE_W-1:0] DISAGREE_ONE = 2'd1;
 
-  localparam [LINE_W-1:0] LINE_NONE = {LINE_W{1'b0}};
   localparam [LINES-1:0] LINE_ONE = {{(LINES - 1) {1'b0}}, 1'b1};
 
   // LINE STATE
@@ -228,39 +225,7 @@ module lfe_tcache (
   wire              data_commit;
   wire [LINE_W-1:0] data_line;
   wire [DATA_W-1:0] data_wdata;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the data word is padded above the name copy
-  wire [DATA_W-1:0] data_rdata;
-  wire [DATA_W-1:0] datab_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [SRCS_W-1:0] data_src;
-
-  lfe_ram_1rw #(
-      .DEPTH(LINES),
-      .WIDTH(DATA_W),
-      .MACRO("fakeram7_256x256")
-  ) u_data (
-      .clk  (clk),
-      .ce   (rd_valid || data_we),
-      .we   (data_we),
-      .addr (rd_valid ? {rd_set, rd_way} : data_line),
-      .wdata(data_wdata),
-      .rdata(data_rdata)
-  );
-
-  // Both copies are written in one cycle without a read on either, so a read is never delayed.
-  lfe_ram_1rw #(
-      .DEPTH(LINES),
-      .WIDTH(DATA_W),
-      .MACRO("fakeram7_256x256")
-  ) u_data_b (
-      .clk  (clk),
-      .ce   (rdb_valid || data_we),
-      .we   (data_we),
-      .addr (rdb_valid ? {rdb_set, rdb_way} : data_line),
-      .wdata(data_wdata),
-      .rdata(datab_rdata)
-  );
 
   // LOOKUP
   wire [`LFE_TCC_W-1:0] p1_cand_0;
@@ -764,70 +729,45 @@ module lfe_tcache (
     end
   end
 
-  // FETCH READ
-  // The valid bit is read in the cycle the data arrives, so a kill or clear in the read cycle
-  // already fails it. A line held stale in P1 fails it through the change vector.
-  reg              rd_pending_reg;
-  reg              rd_stop_reg;
-  reg [LINE_W-1:0] rd_line_reg;
-  reg [NAME_W-1:0] rd_name_reg;
+  // FETCH READS
+  // Both copies are written in one cycle without a read on either, so a read is never delayed.
+  lfe_tcache_read u_read (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_valid  (rd_valid),
+      .rd_set    (rd_set),
+      .rd_way    (rd_way),
+      .rd_name   (rd_name),
+      .rd_mark   (rd_mark),
+      .rd_ok     (rd_ok),
+      .rd_uops   (rd_uops),
+      .data_we   (data_we),
+      .data_line (data_line),
+      .data_wdata(data_wdata),
+      .line_valid(valid_reg),
+      .chg_early (chg_early),
+      .tag_we    (tag_we),
+      .tag_line  (tag_line)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_pending_reg <= 1'b0;
-      rd_stop_reg    <= 1'b0;
-      rd_line_reg    <= LINE_NONE;
-    end else begin
-      rd_pending_reg <= rd_valid;
-      if (rd_valid) begin
-        rd_stop_reg <= rd_mark || chg_early[{rd_set, rd_way}] ||
-            (tag_we && (tag_line == {rd_set, rd_way}));
-        rd_line_reg <= {rd_set, rd_way};
-      end
-    end
-  end
-
-  // The name is compared only while a read is pending, so it is not reset.
-  always @(posedge clk) begin
-    if (rd_valid) begin
-      rd_name_reg <= rd_name;
-    end
-  end
-
-  assign rd_ok = rd_pending_reg && valid_reg[rd_line_reg] && !rd_stop_reg &&
-      (data_rdata[`LFE_TCW_NAME_LSB+:NAME_W] == rd_name_reg);
-  assign rd_uops = data_rdata[`LFE_TCW_UOP_LSB+:UOPS_W];
-
-  // SECOND FETCH READ
-  reg              rdb_pending_reg;
-  reg              rdb_stop_reg;
-  reg [LINE_W-1:0] rdb_line_reg;
-  reg [NAME_W-1:0] rdb_name_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rdb_pending_reg <= 1'b0;
-      rdb_stop_reg    <= 1'b0;
-      rdb_line_reg    <= LINE_NONE;
-    end else begin
-      rdb_pending_reg <= rdb_valid;
-      if (rdb_valid) begin
-        rdb_stop_reg <= rdb_mark || chg_early[{rdb_set, rdb_way}] ||
-            (tag_we && (tag_line == {rdb_set, rdb_way}));
-        rdb_line_reg <= {rdb_set, rdb_way};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rdb_valid) begin
-      rdb_name_reg <= rdb_name;
-    end
-  end
-
-  assign rdb_ok = rdb_pending_reg && valid_reg[rdb_line_reg] && !rdb_stop_reg &&
-      (datab_rdata[`LFE_TCW_NAME_LSB+:NAME_W] == rdb_name_reg);
-  assign rdb_uops = datab_rdata[`LFE_TCW_UOP_LSB+:UOPS_W];
+  lfe_tcache_read u_read_b (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_valid  (rdb_valid),
+      .rd_set    (rdb_set),
+      .rd_way    (rdb_way),
+      .rd_name   (rdb_name),
+      .rd_mark   (rdb_mark),
+      .rd_ok     (rdb_ok),
+      .rd_uops   (rdb_uops),
+      .data_we   (data_we),
+      .data_line (data_line),
+      .data_wdata(data_wdata),
+      .line_valid(valid_reg),
+      .chg_early (chg_early),
+      .tag_we    (tag_we),
+      .tag_line  (tag_line)
+  );
 
   // EVENTS
   assign fill_event = data_commit;

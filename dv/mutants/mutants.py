@@ -33,7 +33,7 @@ UNITS = {
     "predecode": (1000, ["lfe_predecode.v", "lfe_rvc_expand.v"]),
     "decode": (900, ["lfe_decode.v", "lfe_decode_lane.v"]),
     "tcache": (1400, ["lfe_tcache.v", "lfe_tcache_lookup.v", "lfe_tcache_select.v",
-                      "lfe_tcache_write.v"]),
+                      "lfe_tcache_write.v", "lfe_tcache_read.v"]),
     "tfill": (900, ["lfe_tfill.v", "lfe_tfill_lane.v", "lfe_tfill_queue.v"]),
     "uopq": (500, ["lfe_uopq.v", "lfe_fseq.v"]),
     "regs": (300, ["lfe_regs.v"]),
