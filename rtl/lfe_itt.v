@@ -387,6 +387,29 @@ module lfe_itt (
   end
 
   // P0 COMPARE
+  // An entry predicts once its target has been seen twice, so a fresh entry of a return that
+  // the stack got wrong once does not replace the stack's prediction. Training never leaves
+  // two ways of a set with one tag, so the target is an OR of the hitting ways.
+  function [WAYS+TARGET_W-1:0] row_compare;  // {way hits, target}
+    input [ROW_W-1:0] row;
+    input [WAYS-1:0] row_valid;
+    input [TAG_W-1:0] tag;
+    reg [WAYS-1:0] way_hit;
+    reg [TARGET_W-1:0] target;
+    integer way_index;
+    begin
+      target = {TARGET_W{1'b0}};
+      for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+        way_hit[way_index] = row_valid[way_index] &&
+            (row[way_index*ENTRY_W+E_TAG_LSB+:TAG_W] == tag) &&
+            (row[way_index*ENTRY_W+E_CONF_LSB+:CONF_W] != CONF_ZERO);
+        target = target |
+            ({TARGET_W{way_hit[way_index]}} & row[way_index*ENTRY_W+E_TARGET_LSB+:TARGET_W]);
+      end
+      row_compare = {way_hit, target};
+    end
+  endfunction
+
   reg [SET_W-1:0] p0_set_reg;
   reg [TAG_W-1:0] p0_tag_reg;
 
@@ -399,23 +422,10 @@ module lfe_itt (
 
   wire [ROW_W-1:0] p0_row = bank_rdata[p0_bank];
   wire [WAYS-1:0] p0_valid = valid_reg[{p0_bank, p0_set_reg, {WAY_W{1'b0}}}+:WAYS];
-  reg [WAYS-1:0] p0_way_hit;
-  reg [TARGET_W-1:0] p0_target;
-  integer pw;
+  wire [WAYS-1:0] p0_way_hit;
+  wire [TARGET_W-1:0] p0_target;
 
-  // An entry predicts once its target has been seen twice, so a fresh entry of a return that
-  // the stack got wrong once does not replace the stack's prediction. Training never leaves
-  // two ways of a set with one tag, so the target is an OR of the hitting ways.
-  always @* begin
-    p0_target = {TARGET_W{1'b0}};
-    for (pw = 0; pw < WAYS; pw = pw + 1) begin
-      p0_way_hit[pw] = p0_valid[pw] &&
-          (p0_row[pw*ENTRY_W+E_TAG_LSB+:TAG_W] == p0_tag_reg) &&
-          (p0_row[pw*ENTRY_W+E_CONF_LSB+:CONF_W] != CONF_ZERO);
-      p0_target = p0_target |
-          ({TARGET_W{p0_way_hit[pw]}} & p0_row[pw*ENTRY_W+E_TARGET_LSB+:TARGET_W]);
-    end
-  end
+  assign {p0_way_hit, p0_target} = row_compare(p0_row, p0_valid, p0_tag_reg);
 
   wire p0_hit = |p0_way_hit;
 
@@ -432,20 +442,10 @@ module lfe_itt (
 
   wire [ROW_W-1:0] p0b_row = bankb_rdata[p0b_bank];
   wire [WAYS-1:0] p0b_valid = valid_reg[{p0b_bank, p0b_set_reg, {WAY_W{1'b0}}}+:WAYS];
-  reg [WAYS-1:0] p0b_way_hit;
-  reg [TARGET_W-1:0] p0b_target;
-  integer bw;
+  wire [WAYS-1:0] p0b_way_hit;
+  wire [TARGET_W-1:0] p0b_target;
 
-  always @* begin
-    p0b_target = {TARGET_W{1'b0}};
-    for (bw = 0; bw < WAYS; bw = bw + 1) begin
-      p0b_way_hit[bw] = p0b_valid[bw] &&
-          (p0b_row[bw*ENTRY_W+E_TAG_LSB+:TAG_W] == p0b_tag_reg) &&
-          (p0b_row[bw*ENTRY_W+E_CONF_LSB+:CONF_W] != CONF_ZERO);
-      p0b_target = p0b_target |
-          ({TARGET_W{p0b_way_hit[bw]}} & p0b_row[bw*ENTRY_W+E_TARGET_LSB+:TARGET_W]);
-    end
-  end
+  assign {p0b_way_hit, p0b_target} = row_compare(p0b_row, p0b_valid, p0b_tag_reg);
 
   wire p0b_hit = |p0b_way_hit;
 
