@@ -87,7 +87,8 @@ Units
      - micro-op queue (32 entries) with decoded and trace inputs, and the rename interface
    * - ``lfe_tcache``
      - ``rtl/lfe_tcache.v``, ``rtl/lfe_tcache_lookup.v``, ``rtl/lfe_tcache_select.v``,
-       ``rtl/lfe_tcache_write.v``, ``rtl/lfe_tcache_read.v``, ``rtl/lfe_tcache_desc.vh``
+       ``rtl/lfe_tcache_write.v``, ``rtl/lfe_tcache_read.v``, ``rtl/lfe_tcache_probe.v``,
+       ``rtl/lfe_tcache_desc.vh``
      - trace cache, 64 sets of eight ways: lookup in P0, selection in P1, fetch read, line
        writer, kills and clears
    * - ``lfe_tfill``
@@ -2265,9 +2266,10 @@ lfe_tcache
 The trace cache holds 512 lines of up to eight micro-ops in 64 sets of 8 ways. The BPU looks it
 up through a tag/descriptor array (cycle N to P1), fetch reads the micro-ops of a trace block
 from a data array, and the fill unit writes whole lines. Valid bits, source records and
-replacement state are flops. The unit is split into ``rtl/lfe_tcache.v`` (tag arrays, line
-state, kills), ``rtl/lfe_tcache_lookup.v`` (P0 compare and the candidates held to P1),
-``rtl/lfe_tcache_select.v`` (P1 selection), ``rtl/lfe_tcache_write.v`` (the writer) and
+replacement state are flops. The unit is split into ``rtl/lfe_tcache.v`` (line state, kills,
+replacement and disagreement state), ``rtl/lfe_tcache_probe.v`` (one lookup on its own copy of
+the tag array, used twice), ``rtl/lfe_tcache_lookup.v`` (P0 compare and the candidates held to
+P1), ``rtl/lfe_tcache_select.v`` (P1 selection), ``rtl/lfe_tcache_write.v`` (the writer) and
 ``rtl/lfe_tcache_read.v`` (a fetch read port on its own copy of the data array, used twice). The
 descriptor, candidate and data-word layouts are in ``rtl/lfe_tcache_desc.vh``.
 

@@ -15,7 +15,8 @@ FORMAL_FILES_ftq_order := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh l
 FORMAL_FILES_tfill_kill := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh \
   lfe_tfill_lane.v lfe_tfill_queue.v lfe_tfill.v)
 FORMAL_FILES_tcache_inval := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_tcache_desc.vh \
-  lfe_ram_1rw.v lfe_tcache_lookup.v lfe_tcache_select.v lfe_tcache_write.v lfe_tcache_read.v lfe_tcache.v)
+  lfe_ram_1rw.v lfe_tcache_lookup.v lfe_tcache_select.v lfe_tcache_write.v lfe_tcache_read.v \
+  lfe_tcache_probe.v lfe_tcache.v)
 FORMAL_FILES_tfill_kill += $(FORMAL_DIR)/trace_marks.svh
 FORMAL_FILES_tcache_inval += $(FORMAL_DIR)/trace_marks.svh
 FORMAL_FILES_predecode_first := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_rvc_expand.v \

@@ -6,12 +6,14 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang --top tcache_inval lfe_ram_1rw.v lfe_tcache_lookup.v lfe_tcache_select.v lfe_tcache_write.v lfe_tcache_read.v lfe_tcache.v tcache_inval.sv
+read_slang --top tcache_inval lfe_ram_1rw.v lfe_tcache_lookup.v lfe_tcache_select.v lfe_tcache_write.v lfe_tcache_read.v lfe_tcache_probe.v lfe_tcache.v tcache_inval.sv
 prep -top tcache_inval
-cutpoint w:dut.p1_cand_0 w:dut.p1_cand_1 w:dut.p1_better w:dut.p1_set w:dut.p1_first
-cutpoint w:dut.p1_stale w:dut.p0_fresh w:dut.p0_dropped
-cutpoint w:dut.p1b_cand_0 w:dut.p1b_cand_1 w:dut.p1b_better w:dut.p1b_set w:dut.p1b_first
-cutpoint w:dut.p1b_stale w:dut.p0b_fresh w:dut.p0b_dropped
+cutpoint w:dut.u_probe.p1_cand_0 w:dut.u_probe.p1_cand_1 w:dut.u_probe.p1_better
+cutpoint w:dut.u_probe.p1_set w:dut.u_probe.p1_first w:dut.u_probe.p1_stale
+cutpoint w:dut.u_probe.p0_fresh w:dut.u_probe.p0_dropped
+cutpoint w:dut.u_probe_b.p1_cand_0 w:dut.u_probe_b.p1_cand_1 w:dut.u_probe_b.p1_better
+cutpoint w:dut.u_probe_b.p1_set w:dut.u_probe_b.p1_first w:dut.u_probe_b.p1_stale
+cutpoint w:dut.u_probe_b.p0_fresh w:dut.u_probe_b.p0_dropped
 cutpoint w:dut.u_write.way_choice w:dut.u_write.name_any
 opt_clean
 
@@ -23,6 +25,7 @@ lfe_tcache_lookup.v
 lfe_tcache_select.v
 lfe_tcache_write.v
 lfe_tcache_read.v
+lfe_tcache_probe.v
 lfe_tcache.v
 trace_marks.svh
 tcache_inval.sv

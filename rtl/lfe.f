@@ -31,6 +31,7 @@ lfe_tcache_lookup.v
 lfe_tcache_select.v
 lfe_tcache_write.v
 lfe_tcache_read.v
+lfe_tcache_probe.v
 lfe_tcache.v
 lfe_tfill_lane.v
 lfe_tfill_queue.v

@@ -100,9 +100,7 @@ module lfe_tcache (
   localparam integer IC_SET_W = `LFE_IC_SET_W;
   localparam integer IC_WAY_W = `LFE_IC_WAY_W;
   localparam integer PLRU_W = `LFE_TC_PLRU_W;
-  localparam integer ROW_W = `LFE_TCD_ROW_W;
   localparam integer DESC_W = `LFE_TCD_W;
-  localparam integer WORD_W = `LFE_TCD_WORD_W;
   localparam integer HASH_W = `LFE_TC_HASH_W;
   localparam integer PATH_W = `LFE_TC_PATH_W;
   localparam integer DATA_W = `LFE_TCW_W;
@@ -129,96 +127,18 @@ module lfe_tcache (
   wire                    clear_now = fence_clear || (tc_disable && !disable_reg);
 
   // TAG/DESCRIPTOR ARRAY
-  wire [       SET_W-1:0] lk_set;
-  wire [       SET_W-1:0] p0_set;
-  wire [       SET_W-1:0] lkb_set;
-  wire [       SET_W-1:0] p0b_set;
-  wire [       ROW_W-1:0] tagb_rdata;
-  wire [       SET_W-1:0] tag_set;
-  wire [       WAY_W-1:0] tag_way;
-  wire [        WAYS-1:0] tag_partner;
-  wire                    tag_we;
-  wire [       ROW_W-1:0] tag_rdata;
-  wire [      DESC_W-1:0] tag_wdata;
-  wire [      HASH_W-1:0] tag_hash;
-  wire [      PATH_W-1:0] tag_path;
-  wire [      LINE_W-1:0] tag_line = {tag_set, tag_way};
+  wire [ SET_W-1:0] p0_set;
+  wire [ SET_W-1:0] p0b_set;
+  wire [ SET_W-1:0] tag_set;
+  wire [ WAY_W-1:0] tag_way;
+  wire [  WAYS-1:0] tag_partner;
+  wire              tag_we;
+  wire [DESC_W-1:0] tag_wdata;
+  wire [HASH_W-1:0] tag_hash;
+  wire [PATH_W-1:0] tag_path;
+  wire [LINE_W-1:0] tag_line = {tag_set, tag_way};
 
   assign lk_ready = rst_n;
-
-  // One RAM per way and copy. A tag write takes the RAMs of its way in both copies, and the
-  // lookups in the same cycle read the other seven ways of their own copy.
-  genvar way;
-  generate
-    for (way = 0; way < WAYS; way = way + 1) begin : g_tag
-      wire              way_we = tag_we && (tag_way == way);
-      /* verilator lint_off UNUSEDSIGNAL */
-      // the word is padded above the descriptor
-      wire [WORD_W-1:0] way_rdata;
-      wire [WORD_W-1:0] wayb_rdata;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      lfe_ram_1rw #(
-          .DEPTH(SETS),
-          .WIDTH(WORD_W),
-          .MACRO("fakeram7_64x256")
-      ) u_tag (
-          .clk  (clk),
-          .ce   (lk_valid || way_we),
-          .we   (way_we),
-          .addr (way_we ? tag_set : lk_set),
-          .wdata({{(WORD_W - DESC_W) {1'b0}}, tag_wdata}),
-          .rdata(way_rdata)
-      );
-
-      assign tag_rdata[way*DESC_W+:DESC_W] = way_rdata[DESC_W-1:0];
-
-      lfe_ram_1rw #(
-          .DEPTH(SETS),
-          .WIDTH(WORD_W),
-          .MACRO("fakeram7_64x256")
-      ) u_tag_b (
-          .clk  (clk),
-          .ce   (lkb_valid || way_we),
-          .we   (way_we),
-          .addr (way_we ? tag_set : lkb_set),
-          .wdata({{(WORD_W - DESC_W) {1'b0}}, tag_wdata}),
-          .rdata(wayb_rdata)
-      );
-
-      assign tagb_rdata[way*DESC_W+:DESC_W] = wayb_rdata[DESC_W-1:0];
-    end
-  endgenerate
-
-  // The way written beside a lookup was not read for it, so its P0 compare leaves it out.
-  reg            blind_valid_reg;
-  reg [WAY_W-1:0] blind_way_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      blind_valid_reg <= 1'b0;
-      blind_way_reg   <= {WAY_W{1'b0}};
-    end else begin
-      blind_valid_reg <= lk_valid && tag_we;
-      blind_way_reg   <= tag_way;
-    end
-  end
-
-  wire [WAYS-1:0] p0_blind = blind_valid_reg ? ({{(WAYS - 1) {1'b0}}, 1'b1} << blind_way_reg) :
-      {WAYS{1'b0}};
-
-  reg blindb_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      blindb_valid_reg <= 1'b0;
-    end else begin
-      blindb_valid_reg <= lkb_valid && tag_we;
-    end
-  end
-
-  wire [WAYS-1:0] p0b_blind = blindb_valid_reg ? ({{(WAYS - 1) {1'b0}}, 1'b1} << blind_way_reg) :
-      {WAYS{1'b0}};
 
   // DATA ARRAY
   wire              data_we;
@@ -227,152 +147,151 @@ module lfe_tcache (
   wire [DATA_W-1:0] data_wdata;
   wire [SRCS_W-1:0] data_src;
 
-  // LOOKUP
-  wire [`LFE_TCC_W-1:0] p1_cand_0;
-  wire [`LFE_TCC_W-1:0] p1_cand_1;
-  wire [           3:0] p1_better;
-  wire                  p1_first;
-  wire [           1:0] p1_stale;
-  wire                  p0_fresh;
-  wire [      WAYS-1:0] p0_dropped;
-  reg  [      WAYS-1:0] p0_skip;
-  integer               skip_index;
+  // LOOKUPS
+  // Each lookup reads its own copy of the tag array. A tag write takes the RAMs of its way in
+  // both copies, and the lookups in the same cycle read the other seven ways.
+  wire [LINES-1:0] stale_lines;
+  wire [LINES-1:0] staleb_lines;
+  wire             touch_valid;
+  wire             touch_partial;
+  wire [SET_W-1:0] touch_set;
+  wire [WAY_W-1:0] touch_way;
+  wire             touch_cand_0;
+  wire             touch_cand_1;
+  wire [WAY_W-1:0] touch_way_0;
+  wire [WAY_W-1:0] touch_way_1;
+  wire             touchb_valid;
+  wire             touchb_partial;
+  wire [SET_W-1:0] touchb_set;
+  wire [WAY_W-1:0] touchb_way;
+  wire             touchb_cand_0;
+  wire             touchb_cand_1;
+  wire [WAY_W-1:0] touchb_way_0;
+  wire [WAY_W-1:0] touchb_way_1;
+  wire             p0_fresh;
+  wire [ WAYS-1:0] p0_dropped;
+  reg              p1b_live_reg;
 
   // A line that was selected as a partial hit DISAGREE_MAX times in a row starts a miss run
   // at the next compare of its start, so that the fill unit builds the path that the
   // predictions follow.
-  always @* begin
-    for (skip_index = 0; skip_index < WAYS; skip_index = skip_index + 1) begin
-      p0_skip[skip_index] =
-          disagree_reg[(p0_set*WAYS+skip_index)*DISAGREE_W+:DISAGREE_W] == DISAGREE_MAX;
+  function [WAYS-1:0] counts_full;
+    input [WAYS*DISAGREE_W-1:0] counts;
+    integer skip_index;
+    begin
+      for (skip_index = 0; skip_index < WAYS; skip_index = skip_index + 1) begin
+        counts_full[skip_index] = counts[skip_index*DISAGREE_W+:DISAGREE_W] == DISAGREE_MAX;
+      end
     end
-  end
+  endfunction
 
-  lfe_tcache_lookup u_lookup (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ctx       (ctx),
-      .tc_disable(tc_disable),
-      .lk_valid  (lk_valid),
-      .lk_prio   (lk_prio),
-      .lk_pc     (lk_pc),
-      .adv       (adv),
-      .lk_set    (lk_set),
-      .p0_set    (p0_set),
-      .tag_rdata (tag_rdata),
-      .p0_valid  (valid_reg[p0_set*WAYS+:WAYS]),
-      .p0_skip   (p0_skip),
-      .p0_blind  (p0_blind),
-      .p0_src    (src_reg[p0_set*WAYS*SRCS_W+:WAYS*SRCS_W]),
-      .clear_now (clear_now),
-      .kill_valid(kill_valid),
-      .kill_set  (kill_set),
-      .kill_way  (kill_way),
-      .tag_write (tag_we),
-      .tag_line  (tag_line),
-      .p1_cand_0 (p1_cand_0),
-      .p1_cand_1 (p1_cand_1),
-      .p1_better (p1_better),
-      .p1_set    (p1_set),
-      .p1_first  (p1_first),
-      .p1_stale  (p1_stale),
-      .p0_fresh  (p0_fresh),
-      .p0_dropped(p0_dropped)
+  lfe_tcache_probe u_probe (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctx          (ctx),
+      .tc_disable   (tc_disable),
+      .lk_valid     (lk_valid),
+      .lk_prio      (lk_prio),
+      .adv          (adv),
+      .lk_pc        (lk_pc),
+      .p1_pred      (p1_pred),
+      .p1_hit       (p1_hit),
+      .p1_partial   (p1_partial),
+      .p1_way       (p1_way),
+      .p1_set       (p1_set),
+      .p1_len       (p1_len),
+      .p1_path      (p1_path),
+      .p1_xrec      (p1_xrec),
+      .p1_xret      (p1_xret),
+      .p1_exit_kind (p1_exit_kind),
+      .p1_exit_taken(p1_exit_taken),
+      .p1_exit_next (p1_exit_next),
+      .p1_exit_fall (p1_exit_fall),
+      .p1_exit_end  (p1_exit_end),
+      .tag_we       (tag_we),
+      .tag_set      (tag_set),
+      .tag_way      (tag_way),
+      .tag_wdata    (tag_wdata),
+      .p0_set       (p0_set),
+      .p0_valid     (valid_reg[p0_set*WAYS+:WAYS]),
+      .p0_skip      (counts_full(disagree_reg[p0_set*WAYS*DISAGREE_W+:WAYS*DISAGREE_W])),
+      .p0_src       (src_reg[p0_set*WAYS*SRCS_W+:WAYS*SRCS_W]),
+      .p0_fresh     (p0_fresh),
+      .p0_dropped   (p0_dropped),
+      .clear_now    (clear_now),
+      .kill_valid   (kill_valid),
+      .kill_set     (kill_set),
+      .kill_way     (kill_way),
+      .stale_live   (1'b1),
+      .stale_lines  (stale_lines),
+      .touch_valid  (touch_valid),
+      .touch_partial(touch_partial),
+      .touch_set    (touch_set),
+      .touch_way    (touch_way),
+      .touch_cand_0 (touch_cand_0),
+      .touch_cand_1 (touch_cand_1),
+      .touch_way_0  (touch_way_0),
+      .touch_way_1  (touch_way_1)
   );
 
-  // SECOND LOOKUP
   // The second block's lookup misses on a line whose count is full but starts no run and
   // clears no count, because the pair is then cut and the block is looked up again as a first
   // block, where the run starts.
-  wire [`LFE_TCC_W-1:0] p1b_cand_0;
-  wire [`LFE_TCC_W-1:0] p1b_cand_1;
-  wire [           3:0] p1b_better;
-  wire                  p1b_first;
-  wire [           1:0] p1b_stale;
-  reg  [      WAYS-1:0] p0b_skip;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the first lookup clears the counts of a start that misses
-  wire                  p0b_fresh;
-  wire [      WAYS-1:0] p0b_dropped;
+  wire             p0b_fresh;
+  wire [ WAYS-1:0] p0b_dropped;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @* begin
-    for (skip_index = 0; skip_index < WAYS; skip_index = skip_index + 1) begin
-      p0b_skip[skip_index] =
-          disagree_reg[(p0b_set*WAYS+skip_index)*DISAGREE_W+:DISAGREE_W] == DISAGREE_MAX;
-    end
-  end
-
-  lfe_tcache_lookup #(
+  lfe_tcache_probe #(
       .RUN_CARRY(0)
-  ) u_lookup_b (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ctx       (ctx),
-      .tc_disable(tc_disable),
-      .lk_valid  (lkb_valid),
-      .lk_prio   (1'b0),
-      .lk_pc     (lkb_pc),
-      .adv       (advb),
-      .lk_set    (lkb_set),
-      .p0_set    (p0b_set),
-      .tag_rdata (tagb_rdata),
-      .p0_valid  (valid_reg[p0b_set*WAYS+:WAYS]),
-      .p0_skip   (p0b_skip),
-      .p0_blind  (p0b_blind),
-      .p0_src    (src_reg[p0b_set*WAYS*SRCS_W+:WAYS*SRCS_W]),
-      .clear_now (clear_now),
-      .kill_valid(kill_valid),
-      .kill_set  (kill_set),
-      .kill_way  (kill_way),
-      .tag_write (tag_we),
-      .tag_line  (tag_line),
-      .p1_cand_0 (p1b_cand_0),
-      .p1_cand_1 (p1b_cand_1),
-      .p1_better (p1b_better),
-      .p1_set    (p1b_set),
-      .p1_first  (p1b_first),
-      .p1_stale  (p1b_stale),
-      .p0_fresh  (p0b_fresh),
-      .p0_dropped(p0b_dropped)
-  );
-
-  lfe_tcache_select u_select_b (
-      .cand_0    (p1b_cand_0),
-      .cand_1    (p1b_cand_1),
-      .better    (p1b_better),
-      .pred      (p1b_pred),
-      .hit       (p1b_hit),
-      .partial   (p1b_partial),
-      .way       (p1b_way),
-      .len       (p1b_len),
-      .path      (p1b_path),
-      .xrec      (p1b_xrec),
-      .xret      (p1b_xret),
-      .exit_kind (p1b_exit_kind),
-      .exit_taken(p1b_exit_taken),
-      .exit_next (p1b_exit_next),
-      .exit_fall (p1b_exit_fall),
-      .exit_end  (p1b_exit_end)
-  );
-
-  lfe_tcache_select u_select (
-      .cand_0    (p1_cand_0),
-      .cand_1    (p1_cand_1),
-      .better    (p1_better),
-      .pred      (p1_pred),
-      .hit       (p1_hit),
-      .partial   (p1_partial),
-      .way       (p1_way),
-      .len       (p1_len),
-      .path      (p1_path),
-      .xrec      (p1_xrec),
-      .xret      (p1_xret),
-      .exit_kind (p1_exit_kind),
-      .exit_taken(p1_exit_taken),
-      .exit_next (p1_exit_next),
-      .exit_fall (p1_exit_fall),
-      .exit_end  (p1_exit_end)
+  ) u_probe_b (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctx          (ctx),
+      .tc_disable   (tc_disable),
+      .lk_valid     (lkb_valid),
+      .lk_prio      (1'b0),
+      .adv          (advb),
+      .lk_pc        (lkb_pc),
+      .p1_pred      (p1b_pred),
+      .p1_hit       (p1b_hit),
+      .p1_partial   (p1b_partial),
+      .p1_way       (p1b_way),
+      .p1_set       (p1b_set),
+      .p1_len       (p1b_len),
+      .p1_path      (p1b_path),
+      .p1_xrec      (p1b_xrec),
+      .p1_xret      (p1b_xret),
+      .p1_exit_kind (p1b_exit_kind),
+      .p1_exit_taken(p1b_exit_taken),
+      .p1_exit_next (p1b_exit_next),
+      .p1_exit_fall (p1b_exit_fall),
+      .p1_exit_end  (p1b_exit_end),
+      .tag_we       (tag_we),
+      .tag_set      (tag_set),
+      .tag_way      (tag_way),
+      .tag_wdata    (tag_wdata),
+      .p0_set       (p0b_set),
+      .p0_valid     (valid_reg[p0b_set*WAYS+:WAYS]),
+      .p0_skip      (counts_full(disagree_reg[p0b_set*WAYS*DISAGREE_W+:WAYS*DISAGREE_W])),
+      .p0_src       (src_reg[p0b_set*WAYS*SRCS_W+:WAYS*SRCS_W]),
+      .p0_fresh     (p0b_fresh),
+      .p0_dropped   (p0b_dropped),
+      .clear_now    (clear_now),
+      .kill_valid   (kill_valid),
+      .kill_set     (kill_set),
+      .kill_way     (kill_way),
+      .stale_live   (p1b_live_reg),
+      .stale_lines  (staleb_lines),
+      .touch_valid  (touchb_valid),
+      .touch_partial(touchb_partial),
+      .touch_set    (touchb_set),
+      .touch_way    (touchb_way),
+      .touch_cand_0 (touchb_cand_0),
+      .touch_cand_1 (touchb_cand_1),
+      .touch_way_0  (touchb_way_0),
+      .touch_way_1  (touchb_way_1)
   );
 
   // WRITE HOLD
@@ -489,37 +408,24 @@ module lfe_tcache (
   end
 
   // CHANGE VECTOR
-  wire [ LINES-1:0] tag_onehot = tag_we ? (LINE_ONE << tag_line) : {LINES{1'b0}};
-  wire [ LINES-1:0] cleared = clear_now ? valid_reg : {LINES{1'b0}};
-  wire [LINE_W-1:0] stale_line_0 = {p1_set, p1_cand_0[`LFE_TCC_WAY_LSB+:WAY_W]};
-  wire [LINE_W-1:0] stale_line_1 = {p1_set, p1_cand_1[`LFE_TCC_WAY_LSB+:WAY_W]};
-  wire [ LINES-1:0] stale_0 = p1_stale[0] ? (LINE_ONE << stale_line_0) : {LINES{1'b0}};
-  wire [ LINES-1:0] stale_1 = p1_stale[1] ? (LINE_ONE << stale_line_1) : {LINES{1'b0}};
+  wire [LINES-1:0] tag_onehot = tag_we ? (LINE_ONE << tag_line) : {LINES{1'b0}};
+  wire [LINES-1:0] cleared = clear_now ? valid_reg : {LINES{1'b0}};
 
   // Stale lines of the second lookup stay in the vector only until the next advance, which
   // next-PC select holds back while a second block waits to be written. Pairs can stop for a
   // long time, and a line left in the vector would mark every entry written for it and fail
   // every read of it, so fetch would loop on that line.
-  reg p1b_live_reg;
-
   always @(posedge clk) begin
     if (!rst_n) p1b_live_reg <= 1'b0;
     else if (advb) p1b_live_reg <= 1'b1;
     else if (adv) p1b_live_reg <= 1'b0;
   end
 
-  wire [LINE_W-1:0] staleb_line_0 = {p1b_set, p1b_cand_0[`LFE_TCC_WAY_LSB+:WAY_W]};
-  wire [LINE_W-1:0] staleb_line_1 = {p1b_set, p1b_cand_1[`LFE_TCC_WAY_LSB+:WAY_W]};
-  wire [ LINES-1:0] staleb_0 = p1b_live_reg && p1b_stale[0] ? (LINE_ONE << staleb_line_0) :
-      {LINES{1'b0}};
-  wire [ LINES-1:0] staleb_1 = p1b_live_reg && p1b_stale[1] ? (LINE_ONE << staleb_line_1) :
-      {LINES{1'b0}};
-
-  assign chg_vec = killed | cleared | tag_onehot | stale_0 | stale_1 | staleb_0 | staleb_1;
+  assign chg_vec = killed | cleared | tag_onehot | stale_lines | staleb_lines;
 
   // The fetch read tests the tag write's line apart from the rest of the vector, because the
   // writer's way choice settles late and would otherwise wait for the 512-line select.
-  wire [ LINES-1:0] chg_early = killed | cleared | stale_0 | stale_1 | staleb_0 | staleb_1;
+  wire [LINES-1:0] chg_early = killed | cleared | stale_lines | staleb_lines;
 
   // VALID BITS
   // A tag write invalidates its way until the data write sets it again. A clear wins over
@@ -555,75 +461,16 @@ module lfe_tcache (
     end
   endfunction
 
-  // A hit touches the tree one cycle after its first P1 cycle, to keep the selection off the
-  // path into the 64 trees.
-  reg             touch_valid_reg;
-  reg             touch_partial_reg;
-  reg [SET_W-1:0] touch_set_reg;
-  reg [WAY_W-1:0] touch_way_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      touch_valid_reg <= 1'b0;
-    end else begin
-      touch_valid_reg <= p1_first && p1_hit;
-    end
-  end
-
-  // Both candidates are kept for the disagreement counts.
-  reg             touch_cand_0_reg;
-  reg             touch_cand_1_reg;
-  reg [WAY_W-1:0] touch_way_0_reg;
-  reg [WAY_W-1:0] touch_way_1_reg;
-
-  always @(posedge clk) begin
-    touch_partial_reg <= p1_partial;
-    touch_set_reg     <= p1_set;
-    touch_way_reg     <= p1_way;
-    touch_cand_0_reg  <= p1_cand_0[`LFE_TCC_VALID_BIT];
-    touch_cand_1_reg  <= p1_cand_1[`LFE_TCC_VALID_BIT];
-    touch_way_0_reg   <= p1_cand_0[`LFE_TCC_WAY_LSB+:WAY_W];
-    touch_way_1_reg   <= p1_cand_1[`LFE_TCC_WAY_LSB+:WAY_W];
-  end
-
-  // The second lookup touches in the same way. Its block is the older of the two in P1, so
-  // its touch is applied first.
-  reg             touchb_valid_reg;
-  reg             touchb_partial_reg;
-  reg             touchb_cand_0_reg;
-  reg             touchb_cand_1_reg;
-  reg [SET_W-1:0] touchb_set_reg;
-  reg [WAY_W-1:0] touchb_way_reg;
-  reg [WAY_W-1:0] touchb_way_0_reg;
-  reg [WAY_W-1:0] touchb_way_1_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      touchb_valid_reg <= 1'b0;
-    end else begin
-      touchb_valid_reg <= p1b_first && p1b_hit;
-    end
-  end
-
-  always @(posedge clk) begin
-    touchb_partial_reg <= p1b_partial;
-    touchb_set_reg     <= p1b_set;
-    touchb_way_reg     <= p1b_way;
-    touchb_cand_0_reg  <= p1b_cand_0[`LFE_TCC_VALID_BIT];
-    touchb_cand_1_reg  <= p1b_cand_1[`LFE_TCC_VALID_BIT];
-    touchb_way_0_reg   <= p1b_cand_0[`LFE_TCC_WAY_LSB+:WAY_W];
-    touchb_way_1_reg   <= p1b_cand_1[`LFE_TCC_WAY_LSB+:WAY_W];
-  end
-
+  // The second lookup's block is the older of the two in P1, so its touch is applied first.
   always @* begin
     plru_next = plru_reg;
-    if (touchb_valid_reg) begin
-      plru_next[touchb_set_reg*PLRU_W+:PLRU_W] =
-          plru_touch(plru_next[touchb_set_reg*PLRU_W+:PLRU_W], touchb_way_reg);
+    if (touchb_valid) begin
+      plru_next[touchb_set*PLRU_W+:PLRU_W] =
+          plru_touch(plru_next[touchb_set*PLRU_W+:PLRU_W], touchb_way);
     end
-    if (touch_valid_reg) begin
-      plru_next[touch_set_reg*PLRU_W+:PLRU_W] =
-          plru_touch(plru_next[touch_set_reg*PLRU_W+:PLRU_W], touch_way_reg);
+    if (touch_valid) begin
+      plru_next[touch_set*PLRU_W+:PLRU_W] =
+          plru_touch(plru_next[touch_set*PLRU_W+:PLRU_W], touch_way);
     end
     if (tag_we) begin
       plru_next[tag_set*PLRU_W+:PLRU_W] = plru_touch(plru_next[tag_set*PLRU_W+:PLRU_W], tag_way);
@@ -635,37 +482,37 @@ module lfe_tcache (
   // candidates, so that a start whose other line is selected as a partial hit at some of its
   // lookups, for example at a loop exit, never starts a miss run. A new tag or a compare that
   // started a run clears the count of its line.
-  wire [ LINE_W-1:0] touch_line = {touch_set_reg, touch_way_reg};
-  wire [ LINE_W-1:0] touch_line_0 = {touch_set_reg, touch_way_0_reg};
-  wire [ LINE_W-1:0] touch_line_1 = {touch_set_reg, touch_way_1_reg};
-  wire [ LINE_W-1:0] touchb_line = {touchb_set_reg, touchb_way_reg};
-  wire [ LINE_W-1:0] touchb_line_0 = {touchb_set_reg, touchb_way_0_reg};
-  wire [ LINE_W-1:0] touchb_line_1 = {touchb_set_reg, touchb_way_1_reg};
+  wire [ LINE_W-1:0] touch_line = {touch_set, touch_way};
+  wire [ LINE_W-1:0] touch_line_0 = {touch_set, touch_way_0};
+  wire [ LINE_W-1:0] touch_line_1 = {touch_set, touch_way_1};
+  wire [ LINE_W-1:0] touchb_line = {touchb_set, touchb_way};
+  wire [ LINE_W-1:0] touchb_line_0 = {touchb_set, touchb_way_0};
+  wire [ LINE_W-1:0] touchb_line_1 = {touchb_set, touchb_way_1};
   wire [DISAGREE_W-1:0] touchb_count = disagree_reg[touchb_line*DISAGREE_W+:DISAGREE_W];
   reg  [DISAGREE_W-1:0] touch_count;
   integer drop_index;
 
   always @* begin
     disagree_next = disagree_reg;
-    if (touchb_valid_reg && touchb_partial_reg) begin
+    if (touchb_valid && touchb_partial) begin
       disagree_next[touchb_line*DISAGREE_W+:DISAGREE_W] =
           (touchb_count == DISAGREE_MAX) ? DISAGREE_MAX : touchb_count + DISAGREE_ONE;
     end
-    if (touchb_valid_reg && !touchb_partial_reg && touchb_cand_0_reg) begin
+    if (touchb_valid && !touchb_partial && touchb_cand_0) begin
       disagree_next[touchb_line_0*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
     end
-    if (touchb_valid_reg && !touchb_partial_reg && touchb_cand_1_reg) begin
+    if (touchb_valid && !touchb_partial && touchb_cand_1) begin
       disagree_next[touchb_line_1*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
     end
     touch_count = disagree_next[touch_line*DISAGREE_W+:DISAGREE_W];
-    if (touch_valid_reg && touch_partial_reg) begin
+    if (touch_valid && touch_partial) begin
       disagree_next[touch_line*DISAGREE_W+:DISAGREE_W] =
           (touch_count == DISAGREE_MAX) ? DISAGREE_MAX : touch_count + DISAGREE_ONE;
     end
-    if (touch_valid_reg && !touch_partial_reg && touch_cand_0_reg) begin
+    if (touch_valid && !touch_partial && touch_cand_0) begin
       disagree_next[touch_line_0*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
     end
-    if (touch_valid_reg && !touch_partial_reg && touch_cand_1_reg) begin
+    if (touch_valid && !touch_partial && touch_cand_1) begin
       disagree_next[touch_line_1*DISAGREE_W+:DISAGREE_W] = {DISAGREE_W{1'b0}};
     end
     for (drop_index = 0; drop_index < WAYS; drop_index = drop_index + 1) begin
@@ -701,13 +548,13 @@ module lfe_tcache (
         end
       end
       // A full hit makes its line the younger of the two, so the writer replaces the other.
-      if (touchb_valid_reg && !touchb_partial_reg && touchb_cand_0_reg && touchb_cand_1_reg) begin
-        young_reg[touchb_line_0] <= (touchb_way_0_reg == touchb_way_reg);
-        young_reg[touchb_line_1] <= (touchb_way_1_reg == touchb_way_reg);
+      if (touchb_valid && !touchb_partial && touchb_cand_0 && touchb_cand_1) begin
+        young_reg[touchb_line_0] <= (touchb_way_0 == touchb_way);
+        young_reg[touchb_line_1] <= (touchb_way_1 == touchb_way);
       end
-      if (touch_valid_reg && !touch_partial_reg && touch_cand_0_reg && touch_cand_1_reg) begin
-        young_reg[touch_line_0] <= (touch_way_0_reg == touch_way_reg);
-        young_reg[touch_line_1] <= (touch_way_1_reg == touch_way_reg);
+      if (touch_valid && !touch_partial && touch_cand_0 && touch_cand_1) begin
+        young_reg[touch_line_0] <= (touch_way_0 == touch_way);
+        young_reg[touch_line_1] <= (touch_way_1 == touch_way);
       end
     end
   end
