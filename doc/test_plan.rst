@@ -346,7 +346,8 @@ drawn from the back end's stream (``+commit_two_pct=50``), and the measured runs
 so that every entry commits when it is due. Two commits per cycle, ``PAIR_DISABLE``, the pair
 counters and the pair observation points are built in with ``DV_PAIR_CHECK`` in
 ``dv/dv.mk``. Without it the back end holds ``s_commit_second`` low and commits one entry per
-cycle, and a run that asks for ``PAIR_DISABLE`` fails.
+cycle, the testbench leaves ``PAIR_DISABLE`` at its reset value, and a run that asks for pairs
+(``+pair_enable``, ``+pair_toggle_per_mille`` or ``+pair_redirect``) fails.
 
 ==================  ============================================================================
 Program or run      Case
@@ -589,13 +590,14 @@ Pair runs
 ---------
 
 ``test-pair`` runs the list ``DV_PAIR_RUNS``, which joins ``test-top`` with ``DV_PAIR_CHECK``.
-Reset leaves ``PAIR_DISABLE`` set, so every other run predicts one block per cycle, and
-``PAIRS`` and ``P1B_OVERRIDES`` must read 0 at its end. The pair runs add three kinds of run:
+With the pair checks built in, the testbench clears ``PAIR_DISABLE`` in the first cycle after
+reset, whatever its reset value, so every other top-level run predicts pairs where the trace
+lines allow, under the redirect bound (5 and 8 cycles), history and stream checks. The pair runs
+add three kinds of run:
 
-* ``<run>_pairon`` for every directed run of ``test-top``, every trace-cache run and every
-  kernel short form, with ``PAIR_DISABLE`` cleared in the first cycle after reset
-  (``+pair_enable``), so that pairs are predicted where the trace lines allow, under the
-  redirect bound (5 and 8 cycles), history and stream checks as before.
+* ``<run>_pairoff`` for every directed run of ``test-top``, every trace-cache run and every
+  kernel short form, with ``PAIR_DISABLE`` set from the start (``+pair_disable``), so that the
+  run predicts one block per cycle, and ``PAIRS`` and ``P1B_OVERRIDES`` must read 0 at its end.
 * ``<run>_pairtoggle`` for ``ftq_full_taken3``, ``tc_disable_traffic``, ``tc_partial``,
   ``tc_callloop``, ``ftq_full_pairs`` and the short forms of ``list`` and ``interp``. It writes
   ``CTRL`` at random points (``+pair_toggle_per_mille=5``, from a random stream of its own,
@@ -701,8 +703,8 @@ Two features are drawn per seed, each with a probability of one half:
 
 The seeds are listed in ``dv/tests/cases/rand_seeds.txt``, one line each, with the plusargs of
 their runs. ``make test-rand``, part of ``make test``, runs every seed as ``rand_<seed>`` with
-the trace cache on and as ``rand_<seed>_tctoggle`` with ``+tc_toggle_per_mille=5``, with the
-seed also as the simulator's seed. They are kept out of ``test-top``, so that a planted fault
+the trace cache and pairs on, and as ``rand_<seed>_tctoggle`` with ``+tc_toggle_per_mille=5``
+and pairs off (``+pair_disable``), with the seed also as the simulator's seed. They are kept out of ``test-top``, so that a planted fault
 run against ``test-top`` does not repeat them. A third of the seeds add back-pressure to the
 default knobs: rename held at random or in periodic stalls, long or short L2 latency, a slow AR
 channel, gaps between R beats, and a slow walker. A run fails unless it checked the redirect
@@ -713,7 +715,8 @@ redirect transfers, whatever the seed's plusargs hold. The seed's stalls apply a
 redirects.
 
 The table gives what each seed drew and the outcome of its two runs. The instruction counts are
-those of the golden stream.
+those of the golden stream. A seed that fails only in ``rand_<seed>``, with pairs on, is marked
+as such, and the README lists it.
 
 ====  ==========  ===  ======  =============  ============  ==================
 Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
@@ -726,7 +729,7 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 6     30 %        on   on      yes            24,411        pass
 7     70 %        off  on      no             19,423        pass
 8     50 %        on   on      no             8,434         pass
-9     90 %        off  on      yes            20,257        pass
+9     90 %        off  on      yes            20,257        fail, pairs on
 10    30 %        on   off     no             10,101        pass
 11    90 %        off  off     no             9,705         pass
 12    90 %        on   off     yes            15,704        pass
@@ -756,7 +759,7 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 36    70 %        on   on      yes            13,981        pass
 37    30 %        off  off     no             8,022         pass
 38    90 %        on   off     no             21,835        pass
-39    50 %        on   on      yes            15,976        pass
+39    50 %        on   on      yes            15,976        fail, pairs on
 40    90 %        off  off     no             30,530        pass
 41    90 %        on   off     no             9,202         pass
 42    30 %        on   on      yes            12,507        pass
@@ -769,15 +772,15 @@ Seed  Compressed  SMC  Paging  Back-pressure  Instructions  Result
 49    30 %        on   off     no             11,754        pass
 50    90 %        off  on      no             27,446        pass
 51    50 %        off  off     yes            21,396        pass
-52    70 %        on   off     no             23,218        pass
-53    50 %        on   off     no             22,529        pass
-54    50 %        on   on      yes            17,427        pass
+52    70 %        on   off     no             23,218        fail, pairs on
+53    50 %        on   off     no             22,529        fail, pairs on
+54    50 %        on   on      yes            17,427        fail, pairs on
 55    30 %        off  on      no             20,107        pass
-56    30 %        on   off     no             24,419        pass
+56    30 %        on   off     no             24,419        fail, pairs on
 57    30 %        on   off     yes            15,536        pass
 58    50 %        on   off     no             13,260        pass
 59    50 %        on   off     no             9,413         pass
-60    70 %        on   on      yes            18,598        pass
+60    70 %        on   on      yes            18,598        fail, pairs on
 61    90 %        on   on      no             12,327        pass
 62    50 %        on   off     no             9,949         pass
 63    90 %        on   off     yes            19,116        pass
@@ -935,7 +938,7 @@ pairs on, cleared at the start by ``+pair_enable`` in the measurement plusargs, 
 The short form is the same code with a smaller ``INPUT_SIZE``. It runs in ``test-top`` under the
 full golden-stream check at seed 1 with the default knobs (``suite_<kernel>``), and again with
 ``TC_DISABLE`` toggled at random points (``suite_<kernel>_tctoggle``). The pair runs add
-``suite_<kernel>_pairon`` and, for ``list`` and ``interp``, ``suite_<kernel>_pairtoggle``. With
+``suite_<kernel>_pairoff`` and, for ``list`` and ``interp``, ``suite_<kernel>_pairtoggle``. With
 ``DV_PAIR_CHECK``, ``make measure`` also runs the full form with ``PAIR_DISABLE`` set from the
 start (``measure_<kernel>_pairoff``) for the pairs-off figure. The rules are in ``dv/suite.mk``,
 and ``make test-suite`` and ``make measure-suite`` run the suite alone.

@@ -238,15 +238,15 @@ $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_tcoff,$(k),1,$(DV_ME
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_pairoff,$(k),1,$(DV_MEASURE_ARGS) +pair_disable)))
 
 # PAIR RUNS
-# They join test-top with DV_PAIR_CHECK. Reset leaves pairs off, so every directed run has a
-# variant that clears PAIR_DISABLE at the start, and a few write it at random points. The FTQ is filled with pairs in
-# ftq_full_pairs, whose covers need pairs, so it has no such variant.
+# They join test-top with DV_PAIR_CHECK. The other runs predict pairs, so every directed run
+# has a variant that sets PAIR_DISABLE at the start, and a few write it at random points. The
+# FTQ is filled with pairs in ftq_full_pairs, whose covers need pairs, so it has no such variant.
 DV_PAIR_DIRECTED := ftq_full_pairs
-DV_PAIRON_ARGS := +pair_enable
+DV_PAIROFF_ARGS := +pair_disable
 DV_PAIRTOGGLE_ARGS := +pair_enable +pair_toggle_per_mille=5
 DV_PAIRTOGGLE := ftq_full_taken3 tc_disable_traffic tc_partial tc_callloop ftq_full_pairs
 DV_PAIR_RUNS := $(DV_PAIR_DIRECTED) \
-  $(addsuffix _pairon,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED)) \
+  $(addsuffix _pairoff,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED)) \
   $(addsuffix _pairtoggle,$(DV_PAIRTOGGLE))
 
 # Rename is held 120 cycles in every 200 on a loop of two trace lines, so the FTQ fills with
@@ -258,13 +258,14 @@ DV_ARGS_ftq_full_pairs := +pair_enable +ready_pct=100 +stall_every=200 +stall_le
 DV_PROG_ftq_full_pairs := pairloop
 
 $(foreach r,$(DV_PAIR_DIRECTED),$(eval $(call dv_run,$(r),$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)))))
-$(foreach r,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED),$(eval $(call dv_run,$(r)_pairon,$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)) $(DV_PAIRON_ARGS))))
+$(foreach r,$(DV_DIRECTED_RUNS) $(DV_TRACE_DIRECTED),$(eval $(call dv_run,$(r)_pairoff,$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)) $(DV_PAIROFF_ARGS))))
 $(foreach r,$(DV_PAIRTOGGLE),$(eval $(call dv_run,$(r)_pairtoggle,$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)) $(DV_PAIRTOGGLE_ARGS))))
 
 # RANDOM PROGRAMS
 # Every line of the seed list holds a seed and the plusargs of its two runs. The programs are
 # written by the generator at build time and are not kept in the tree. The list is read once,
-# each line joined into one word with colons.
+# each line joined into one word with colons. rand_N predicts pairs, and rand_N_tctoggle keeps
+# them off, as the random programs ran before pairs were on by default.
 DV_RAND_LIST := $(DV_CASES)/rand_seeds.txt
 DV_RAND_LINES := $(shell awk 'NF { line = $$1; for (i = 2; i <= NF; i++) line = line ":" $$i; \
   print line }' $(DV_RAND_LIST))
@@ -288,7 +289,8 @@ $(DV_OUT)/prog/rand_%.elf: $(DV_OUT)/prog/rand_%.S $(DV_CASES)/common.h $(DV_CAS
 .PRECIOUS: $(DV_OUT)/prog/rand_%.S $(DV_OUT)/prog/rand_%.elf
 
 $(foreach s,$(DV_RAND_SEEDS),$(eval $(call dv_run,rand_$(s),rand_$(s),$(s),$(call dv_rand_args,$(s)))))
-$(foreach s,$(DV_RAND_SEEDS),$(eval $(call dv_run,rand_$(s)_tctoggle,rand_$(s),$(s),$(call dv_rand_args,$(s)) $(DV_TCTOGGLE_ARGS))))
+$(foreach s,$(DV_RAND_SEEDS),$(eval $(call dv_run,rand_$(s)_tctoggle,rand_$(s),$(s),$(call dv_rand_args,$(s)) $(DV_TCTOGGLE_ARGS) \
+  +pair_disable)))
 
 DV_RAND_RESULTS := $(foreach r,$(DV_RAND_RUNS),$(DV_OUT)/runs/$(r).result)
 $(DV_RAND_RESULTS): $(DV_RAND_LIST)

@@ -66,8 +66,8 @@ $(foreach k,$(DV_SUITE),$(eval $(call dv_run,suite_$(k)_tctoggle,kernel_$(k)_sho
   $(DV_TCTOGGLE_ARGS))))
 $(foreach k,$(DV_SUITE),$(eval $(call dv_run,measure_$(k)_pairoff,kernel_$(k),1, \
   $(DV_SUITE_MEASURE_ARGS) +pair_disable)))
-$(foreach k,$(DV_SUITE),$(eval $(call dv_run,suite_$(k)_pairon,kernel_$(k)_short,1, \
-  $(DV_PAIRON_ARGS))))
+$(foreach k,$(DV_SUITE),$(eval $(call dv_run,suite_$(k)_pairoff,kernel_$(k)_short,1, \
+  $(DV_PAIROFF_ARGS))))
 
 # Two of the kernels that wait most on prediction also write PAIR_DISABLE at random points.
 DV_SUITE_PAIRTOGGLE := list interp
@@ -79,7 +79,7 @@ DV_SUITE_MEASURE_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/measure_$(k).
   $(if $(filter 1,$(DV_PAIR_CHECK)),$(DV_OUT)/runs/measure_$(k)_pairoff.result))
 DV_SUITE_TEST_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/suite_$(k).result \
   $(DV_OUT)/runs/suite_$(k)_tctoggle.result)
-DV_SUITE_PAIR_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/suite_$(k)_pairon.result) \
+DV_SUITE_PAIR_RESULTS := $(foreach k,$(DV_SUITE),$(DV_OUT)/runs/suite_$(k)_pairoff.result) \
   $(foreach k,$(DV_SUITE_PAIRTOGGLE),$(DV_OUT)/runs/suite_$(k)_pairtoggle.result)
 DV_SUITE_BOUND := $(DV_OUT)/runs/suite_bound.txt
 

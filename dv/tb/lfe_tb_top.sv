@@ -131,7 +131,13 @@ module lfe_tb_top;
   string stream_file;
   string image_file;
   bit tc_disable = 0;
+  // Pairs are on unless a run sets PAIR_DISABLE. A build without the pair checks keeps the
+  // reset value, one block per cycle.
+`ifdef LFE_TB_PAIRS
+  bit pair_disable = 0;
+`else
   bit pair_disable = 1;
+`endif
   bit first_cycle_access = 1;
   bit measure_run = 0;
   bit require_ras_checks = 0;

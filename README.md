@@ -107,8 +107,8 @@ It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the u
 of the FTQ, next-PC select, return stack, I-cache, predecode, predictor and trace cache, a
 compile of `sw/lfe_regs.h` against the register map and the specification's register table, and
 the top-level golden-stream tests in Verilator, with the trace-cache runs, a `TC_DISABLE` toggle
-variant of every directed run, a variant with pairs on (`_pairon`) of every directed run,
-trace-cache run and kernel short form, runs that write `PAIR_DISABLE` at random, a back end
+variant of every directed run, pairs on except in a variant with pairs off (`_pairoff`) of every
+directed run, trace-cache run and kernel short form, runs that write `PAIR_DISABLE` at random, a back end
 that commits up to two entries per cycle, and the short forms of the integer kernel suite, 64 seeds of
 constrained-random programs each run twice (`test-rand`), and the programs and directed runs
 again in the second simulator), `elab` (the whole design read by synthesis, refusing latches,
@@ -260,7 +260,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
 - `hash-loop-exits`: hash mispredicts about 2,400 more conditional branches than the model predictor (13.88 against 11.34 per 1,000 micro-ops, `make measure`), earlier found nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe`, `0x800000ec`, `0x80000374`); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
 - `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (3,686 on list); an update that starts from the newest queued write of its entry was built and took `measure_list` from 247,103 to 203,283 cycles with crc unchanged, but the predictor testbench's TAGE write monitor still expects one step from the prediction-time counters, so it is not in the design.
-- `rand_9`: the redirect bound is missed once in 139 checks, at cycle 9643 to `0x40000000`, where the first micro-op came after 61 cycles against the bound of 58; the run passed on the tree before the last predictor and timing changes and failed in the final clean-clone run, and the cause is not found.
+- `rand_9`: with pairs on, next-PC select's own checker finds a block written at `0x800003e0` that does not start at the previous block's next PC `0x800003dc` (`a_chain_start`, at 23,155 ns); with pairs off, before pairs were on by default, the run missed the redirect bound once in 139 checks (cycle 9643, 61 cycles against 58), and that cause is not found either.
 - `return-empty-stack`: found while tracing the redirect-bound runs, not a failing check: next-PC select predicts a return from an empty return stack (depth 0, top 0), so the wrong path fetches address 0 and starts walks and fills of page 0 (54 such blocks in `straddle_fault`, 80 in `rand_12`), which cost walker and fill-buffer time that later redirects wait for.
 - `btb-after-taken-cond`: found by reading, not seen failing: a block committed after an After at a branch that was predicted taken drops that branch from the BTB, as before, so it is missed on its next taken pass (performance only).
 - `ftq-stale-exit-record`: found by reading, not seen failing: a record that the BTB wrote for a call, return or co-routine at an instruction that resolves as a non-transfer stays at the exit when an After names that instruction, and would give its return-stack action to repair and commit; predecode's check of every predicted transfer drops such records at a decode redirect first, so no run has reached it.
@@ -271,8 +271,13 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-timing`: after two rounds of changes on the present RTL `make synth` misses 2.5 ns by 16.5 ps on the netlist (one endpoint, the BTB's training update from its set register into its write buffer), and the estimate with layout wires meets it by 74.8 ps; the same RTL without the fill unit's prefix adder missed by 16.7 ps at 132 endpoints (the ITT's training update into its write buffer), so these training updates, which no lookup waits for, are the paths to pipeline next.
 - `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 3,909 nets stay over it and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
-- `pairs-reset-off`: reset leaves `PAIR_DISABLE` set, where the plan leaves pairs on, so every run and the random programs predict one block per cycle unless they clear it; the pair runs (`_pairon`, `_pairtoggle`, `ftq_full_pairs`) clear it, and pairs stay off after reset until the random programs have run clean with pairs on (`rand-pairs-on`).
-- `rand-pairs-on`: found while checking, not in a run list: with pairs on from reset, about a fifth of the random programs missed the redirect bound (`rand_6`: 118 cycles against 74 at cycle 24301), on the RTL before the second lookup's stale trace lines were cleared at the next advance; they were not rerun with pairs on since.
+- `pairs-reset-off`: reset leaves `PAIR_DISABLE` set, where the plan leaves pairs on; the testbench clears it in the first cycle of every top-level run, so only the `_pairoff` runs, `rand_<seed>_tctoggle` and the `measure_<kernel>_pairoff` column run with the reset value, and the reset value itself is not checked against the plan.
+- `rand_39`: with pairs on, next-PC select's own checker finds a block written at `0x8000042c` that does not start at the previous block's next PC `0x80000414` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
+- `rand_52`: with pairs on, next-PC select's own checker finds a block written at `0x80000466` that does not start at the previous block's next PC `0x8000044c` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
+- `rand_53`: with pairs on, next-PC select's own checker finds a block written at `0x800001ba` that does not start at the previous block's next PC `0x800001b2` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
+- `rand_54`: with pairs on, next-PC select's own checker finds a block written at `0x80000504` that does not start at the previous block's next PC `0x800004e6` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
+- `rand_56`: with pairs on, next-PC select's own checker finds a block written at `0x80001fea` that does not start at the previous block's next PC `0x80001fd2` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
+- `rand_60`: with pairs on, next-PC select's own checker finds a block written at `0x80003fde` that does not start at the previous block's next PC `0x80003fca` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
 - `ftq_full_pairs_pairtoggle`: the loop of two trace lines in `pairloop` rarely forms a pair (6 pairs in 36,215 instructions in `ftq_full_pairs`), so with `PAIR_DISABLE` written at random the run issues none and misses its cover `pair_issued`; the cause is not found.
 - `tc_sfence_f0_tctoggle`: the back end now draws its two-commit choices from its random stream, so this run's stimulus changed and it no longer reaches its required cover `sfence_then_fill`; no check fails.
