@@ -335,7 +335,9 @@ lines. The testbench samples them at the redirect edge, after that edge's own ha
 
 A held request that is still open when the first micro-op transfers counts with the cycles it
 has reached. A request that becomes valid after the redirect earns nothing, because the front
-end makes no new request for a squashed block. Any other delay fails the check.
+end makes no new request for a squashed block. Any other delay fails the check. When the first
+micro-op is written from the trace cache (``u_obs.trace_wr``), the same sum is checked on a base
+of 5 cycles instead of 8, and every run prints how many of its bound checks were trace hits.
 Every run also prints cover counts, taken from the ports, of the situations that the directed
 runs aim at, and a run can require some of them to be non-zero.
 

@@ -306,6 +306,20 @@ module lfe_tb_check #(
                  allowance
                  ));
     end
+
+    // Trace hits keep every term of the allowance, on a base of 5 cycles instead of 8.
+    if (source_known && from_trace) begin
+      board.trace_bound_checked++;
+      if (latency + 3 > allowance) begin
+        board.fail($sformatf(
+                   "redirect at %0d to %h: first micro-op from the trace cache after %0d cycles, bound %0d",
+                   redirect_edge,
+                   target,
+                   latency,
+                   allowance - 3
+                   ));
+      end
+    end
     if (quiet && !straddle) begin
       if (source_known && from_trace && latency <= 5) board.reach("trace_hit_redirect_bound");
       if (source_known && from_trace) board.trace_latency.push_back(int'(latency));

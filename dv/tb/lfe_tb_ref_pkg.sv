@@ -798,6 +798,7 @@ package lfe_tb_ref_pkg;
     int                     hit_latency           [$             ];
     int                     trace_latency         [$             ];
     int                     bound_checked                                    = 0;
+    int                     trace_bound_checked                              = 0;
     int                     hist_checked                                     = 0;
     int                     fresh_checked                                    = 0;
     int                     tlb_checked                                      = 0;

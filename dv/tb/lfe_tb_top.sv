@@ -1007,8 +1007,9 @@ module lfe_tb_top;
         name, board.uops_checked, board.uops_committed, board.redirect_count[`LFE_RDR_BRANCH],
         board.redirect_count[`LFE_RDR_AFTER], board.redirect_count[`LFE_RDR_AT], board.replays);
     $display(
-        "%s: %0d bound checks, %0d history checks, %0d fresh-line checks, %0d fresh-translation checks",
-        name, board.bound_checked, board.hist_checked, board.fresh_checked, board.tlb_checked);
+        "%s: %0d bound checks (%0d on trace hits), %0d history checks, %0d fresh-line checks, %0d fresh-translation checks",
+        name, board.bound_checked, board.trace_bound_checked, board.hist_checked, board.fresh_checked,
+        board.tlb_checked);
     $display("%s: %0d fence.i during a fill, %0d ASID sfence.vma during a walk", name,
              board.fencei_during_fill, board.sfence_during_walk);
     $display("%s: %0d AR reads, %0d of their lines later delivered on the correct path", name,
