@@ -566,6 +566,25 @@ module lfe_tb_top;
   end
 `endif
 
+  // OBSERVATION DUMP
+  // +obs_from and +obs_to print the observation points of every cycle in that window.
+  longint unsigned obs_from = 0;
+  longint unsigned obs_to = 0;
+`ifdef LFE_TB_PAIR_OBS
+  always @(posedge clk) begin
+    if (rst_n && cycle >= obs_from && cycle < obs_to) begin
+      $display(
+          "@%0d obs pair %0d p1b_override %0d override %0d decode_redirect %0d name_restart %0d trace_hit %0d/%0d trace_wr %0d:%0d/%0d:%0d decode_wr %0d:%0d taken %0d/%0d redirect %0d:%0d commit %0d/%0d ftq_full %0d",
+          cycle, dut.u_obs.pair, dut.u_obs.p1b_override, dut.u_obs.override,
+          dut.u_obs.decode_redirect, dut.u_obs.name_restart, dut.u_obs.trace_hit,
+          dut.u_obs.trace_hit2, dut.u_obs.trace_wr, dut.u_obs.trace_ftq_idx, dut.u_obs.trace_wr2,
+          dut.u_obs.trace_ftq_idx2, dut.u_obs.decode_wr, dut.u_obs.decode_ftq_idx,
+          dut.u_obs.block_taken, dut.u_obs.block_taken2, s_redirect_valid, s_redirect_ftq_idx,
+          s_commit_valid, s_commit_second, dut.u_obs.ftq_full);
+    end
+  end
+`endif
+
   lfe_tb_counters counters (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -881,6 +900,8 @@ module lfe_tb_top;
     if ($value$plusargs("pair_toggle_per_mille=%d", value)) pair_toggle_per_mille = value;
     if ($test$plusargs("pair_redirect")) backend.pair_redirect = 1;
     if ($test$plusargs("trace")) backend.trace = 1;
+    if ($value$plusargs("obs_from=%d", value)) obs_from = longint'(value);
+    if ($value$plusargs("obs_to=%d", value)) obs_to = longint'(value);
     if ($test$plusargs("no_direction_check")) backend.direction_check = 0;
     if ($test$plusargs("no_first_cycle_access")) first_cycle_access = 0;
     if ($test$plusargs("measure")) measure_run = 1;
