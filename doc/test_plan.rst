@@ -542,8 +542,9 @@ Run                   Program        What it drives                          Req
 ``tc_inval_remote``   ``tcremote``   the same store handed to the L2 model   a patch, and the same
                                      as another core's write, with no        invalidation cover
                                      fence.i
-``tc_sfence_f0``      ``sv39``       dense random sfence.vma and             an AR within 4 cycles of
-                                     invalidations of hot lines, so that     an accepted sfence.vma
+``tc_sfence_f0``      ``sv39``       dense random sfence.vma, each held      an AR within 4 cycles of
+                                     until a fill is in flight, and          an accepted sfence.vma
+                                     invalidations of hot lines, so that
                                      fetch misses around each sfence.vma
 ``tc_way_rewrite``    ``tcalias``    sixteen callees at one 4 KB page        block starts sharing their
                                      offset, rename held 80 cycles in every  page offset within 16

@@ -186,7 +186,8 @@ DV_ARGS_tc_inval_smc := +inval_per_mille=40 +inval_cold_pct=0 \
   +require_cover=inval_of_delivering_line
 DV_ARGS_tc_inval_remote := +remote_patch +inval_per_mille=20 +inval_cold_pct=0 \
   +require_cover=remote_patch,inval_of_delivering_line
-DV_ARGS_tc_sfence_f0 := +fence_per_mille=120 +fence_kind=2 +inval_per_mille=40 \
+# Each sfence.vma waits for a fill in flight, so that fetch is still missing when it is taken.
+DV_ARGS_tc_sfence_f0 := +fence_per_mille=120 +fence_kind=2 +sfence_on_fill +inval_per_mille=40 \
   +inval_cold_pct=0 +require_cover=sfence_then_fill
 DV_ARGS_tc_way_rewrite := +ready_pct=100 +stall_every=200 +stall_length=80 \
   +require_cover=alias_start

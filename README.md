@@ -280,7 +280,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `rand_60`: with pairs on, next-PC select's own checker finds a block written at `0x80003fde` that does not start at the previous block's next PC `0x80003fca` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
 - `ftq_full_pairs_pairtoggle`: the loop of two trace lines in `pairloop` rarely forms a pair (6 pairs in 36,215 instructions in `ftq_full_pairs`), so with `PAIR_DISABLE` written at random the run issues none and misses its cover `pair_issued`; the cause is not found.
-- `tc_sfence_f0_tctoggle`: the back end now draws its two-commit choices from its random stream, so this run's stimulus changed and it no longer reaches its required cover `sfence_then_fill`; no check fails.
 - `two-ahead-closure`: `make measure` with pairs on, `make synth`, `make pnr`, `make eqcheck` and `make gate-sim` were not run on the two-ahead RTL, so both bandwidth targets, the specification's 3 % limit on lookup conflicts, data-array conflicts and training yields, and timing are not judged for it; the figures and the accounting table below are of the RTL before it.
 - `npc-size`: `rtl/lfe_npc.v` holds about 1,270 lines, past the house limit of about 600 lines of logic for one file, and is not split yet.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: After repairs at slots 5 to 7 and an At repair at slot 4 of a pair's first block were not reached.
