@@ -348,7 +348,7 @@ drawn from the back end's stream (``+commit_two_pct=50``), and the measured runs
 so that every entry commits when it is due. Two commits per cycle, ``PAIR_DISABLE``, the pair
 counters and the pair observation points are built in with ``DV_PAIR_CHECK`` in
 ``dv/dv.mk``. Without it the back end holds ``s_commit_second`` low and commits one entry per
-cycle, the testbench leaves ``PAIR_DISABLE`` at its reset value, and a run that asks for pairs
+cycle, the testbench sets ``PAIR_DISABLE``, and a run that asks for pairs
 (``+pair_enable``, ``+pair_toggle_per_mille`` or ``+pair_redirect``) fails.
 
 ==================  ============================================================================
@@ -593,13 +593,15 @@ Pair runs
 ---------
 
 ``test-pair`` runs the list ``DV_PAIR_RUNS``, which joins ``test-top`` with ``DV_PAIR_CHECK``.
-With the pair checks built in, the testbench clears ``PAIR_DISABLE`` in the first cycle after
-reset, whatever its reset value, so every other top-level run predicts pairs where the trace
-lines allow, under the redirect bound (5 and 8 cycles), history and stream checks. The pair runs
-add three kinds of run:
+Every run writes ``CTRL`` after reset, in the first cycle when it sets ``TC_DISABLE`` and
+otherwise right behind the ``HART_ID`` read of the first cycle, so that no run depends on the
+reset value of ``PAIR_DISABLE``. With the pair checks built in, that write clears
+``PAIR_DISABLE``, so every other top-level run predicts pairs where the trace lines allow, under
+the redirect bound (5 and 8 cycles), history and stream checks. The pair runs add three kinds of
+run:
 
 * ``<run>_pairoff`` for every directed run of ``test-top``, every trace-cache run and every
-  kernel short form, with ``PAIR_DISABLE`` set from the start (``+pair_disable``), so that the
+  kernel short form, with ``PAIR_DISABLE`` set by that write (``+pair_disable``), so that the
   run predicts one block per cycle, and ``PAIRS`` and ``P1B_OVERRIDES`` must read 0 at its end.
 * ``<run>_pairtoggle`` for ``ftq_full_taken3``, ``tc_disable_traffic``, ``tc_partial``,
   ``tc_callloop``, ``ftq_full_pairs`` and the short forms of ``list`` and ``interp``. It writes

@@ -131,8 +131,8 @@ module lfe_tb_top;
   string stream_file;
   string image_file;
   bit tc_disable = 0;
-  // Pairs are on unless a run sets PAIR_DISABLE. A build without the pair checks keeps the
-  // reset value, one block per cycle.
+  // Pairs are on unless a run sets PAIR_DISABLE. A build without the pair checks keeps them
+  // off, one block per cycle.
 `ifdef LFE_TB_PAIRS
   bit pair_disable = 0;
 `else
@@ -704,12 +704,15 @@ module lfe_tb_top;
       s_reg_wdata <= '0;
       if (rst_release) begin
         release_edge = cycle + 1;
-        if (tc_disable || !pair_disable) begin
+        // CTRL is written in every run, right behind the first read unless TC_DISABLE must hold
+        // from the first cycle, so that no run depends on the reset value of PAIR_DISABLE.
+        if (tc_disable) begin
           reg_drive('{write: 1, addr: `LFE_REG_CTRL, wdata: ctrl_value(), kind: EXPECT_VALUE,
                     value: 0, what: "CTRL write"});
         end else begin
           reg_drive('{write: 0, addr: `LFE_REG_HART_ID, wdata: 0, kind: EXPECT_VALUE,
                     value: 64'(hart_id), what: "HART_ID"});
+          reg_push(1, `LFE_REG_CTRL, ctrl_value(), EXPECT_VALUE, 0, "CTRL write");
         end
         first_reg = 1;
       end

@@ -271,7 +271,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-timing`: after two rounds of changes on the present RTL `make synth` misses 2.5 ns by 16.5 ps on the netlist (one endpoint, the BTB's training update from its set register into its write buffer), and the estimate with layout wires meets it by 74.8 ps; the same RTL without the fill unit's prefix adder missed by 16.7 ps at 132 endpoints (the ITT's training update into its write buffer), so these training updates, which no lookup waits for, are the paths to pipeline next.
 - `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 3,909 nets stay over it and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
-- `pairs-reset-off`: reset leaves `PAIR_DISABLE` set, where the plan leaves pairs on; the testbench clears it in the first cycle of every top-level run, so only the `_pairoff` runs, `rand_<seed>_tctoggle` and the `measure_<kernel>_pairoff` column run with the reset value, and the reset value itself is not checked against the plan.
+- `pairs-reset-off`: reset leaves `PAIR_DISABLE` set, where the plan leaves pairs on; the testbench writes `CTRL` after reset in every top-level run and clears the bit in all but the `_pairoff` runs and `rand_<seed>_tctoggle`, so the reset value itself is not checked against the plan.
 - `rand_39`: with pairs on, next-PC select's own checker finds a block written at `0x8000042c` that does not start at the previous block's next PC `0x80000414` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
 - `rand_52`: with pairs on, next-PC select's own checker finds a block written at `0x80000466` that does not start at the previous block's next PC `0x8000044c` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
 - `rand_53`: with pairs on, next-PC select's own checker finds a block written at `0x800001ba` that does not start at the previous block's next PC `0x800001b2` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
