@@ -131,7 +131,13 @@ module lfe_tb_top;
   string stream_file;
   string image_file;
   bit tc_disable = 0;
+  // Pairs are on unless a run sets PAIR_DISABLE. A build without the pair checks keeps them
+  // off, one block per cycle.
+`ifdef LFE_TB_PAIRS
+  bit pair_disable = 0;
+`else
   bit pair_disable = 1;
+`endif
   bit first_cycle_access = 1;
   bit measure_run = 0;
   bit require_ras_checks = 0;
@@ -560,6 +566,25 @@ module lfe_tb_top;
   end
 `endif
 
+  // OBSERVATION DUMP
+  // +obs_from and +obs_to print the observation points of every cycle in that window.
+  longint unsigned obs_from = 0;
+  longint unsigned obs_to = 0;
+`ifdef LFE_TB_PAIR_OBS
+  always @(posedge clk) begin
+    if (rst_n && cycle >= obs_from && cycle < obs_to) begin
+      $display(
+          "@%0d obs pair %0d p1b_override %0d override %0d decode_redirect %0d name_restart %0d trace_hit %0d/%0d trace_wr %0d:%0d/%0d:%0d decode_wr %0d:%0d taken %0d/%0d redirect %0d:%0d commit %0d/%0d ftq_full %0d",
+          cycle, dut.u_obs.pair, dut.u_obs.p1b_override, dut.u_obs.override,
+          dut.u_obs.decode_redirect, dut.u_obs.name_restart, dut.u_obs.trace_hit,
+          dut.u_obs.trace_hit2, dut.u_obs.trace_wr, dut.u_obs.trace_ftq_idx, dut.u_obs.trace_wr2,
+          dut.u_obs.trace_ftq_idx2, dut.u_obs.decode_wr, dut.u_obs.decode_ftq_idx,
+          dut.u_obs.block_taken, dut.u_obs.block_taken2, s_redirect_valid, s_redirect_ftq_idx,
+          s_commit_valid, s_commit_second, dut.u_obs.ftq_full);
+    end
+  end
+`endif
+
   lfe_tb_counters counters (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -679,12 +704,15 @@ module lfe_tb_top;
       s_reg_wdata <= '0;
       if (rst_release) begin
         release_edge = cycle + 1;
-        if (tc_disable || !pair_disable) begin
+        // CTRL is written in every run, right behind the first read unless TC_DISABLE must hold
+        // from the first cycle, so that no run depends on the reset value of PAIR_DISABLE.
+        if (tc_disable) begin
           reg_drive('{write: 1, addr: `LFE_REG_CTRL, wdata: ctrl_value(), kind: EXPECT_VALUE,
                     value: 0, what: "CTRL write"});
         end else begin
           reg_drive('{write: 0, addr: `LFE_REG_HART_ID, wdata: 0, kind: EXPECT_VALUE,
                     value: 64'(hart_id), what: "HART_ID"});
+          reg_push(1, `LFE_REG_CTRL, ctrl_value(), EXPECT_VALUE, 0, "CTRL write");
         end
         first_reg = 1;
       end
@@ -875,6 +903,8 @@ module lfe_tb_top;
     if ($value$plusargs("pair_toggle_per_mille=%d", value)) pair_toggle_per_mille = value;
     if ($test$plusargs("pair_redirect")) backend.pair_redirect = 1;
     if ($test$plusargs("trace")) backend.trace = 1;
+    if ($value$plusargs("obs_from=%d", value)) obs_from = longint'(value);
+    if ($value$plusargs("obs_to=%d", value)) obs_to = longint'(value);
     if ($test$plusargs("no_direction_check")) backend.direction_check = 0;
     if ($test$plusargs("no_first_cycle_access")) first_cycle_access = 0;
     if ($test$plusargs("measure")) measure_run = 1;
@@ -1001,8 +1031,9 @@ module lfe_tb_top;
         name, board.uops_checked, board.uops_committed, board.redirect_count[`LFE_RDR_BRANCH],
         board.redirect_count[`LFE_RDR_AFTER], board.redirect_count[`LFE_RDR_AT], board.replays);
     $display(
-        "%s: %0d bound checks, %0d history checks, %0d fresh-line checks, %0d fresh-translation checks",
-        name, board.bound_checked, board.hist_checked, board.fresh_checked, board.tlb_checked);
+        "%s: %0d bound checks (%0d on trace hits), %0d history checks, %0d fresh-line checks, %0d fresh-translation checks",
+        name, board.bound_checked, board.trace_bound_checked, board.hist_checked, board.fresh_checked,
+        board.tlb_checked);
     $display("%s: %0d fence.i during a fill, %0d ASID sfence.vma during a walk", name,
              board.fencei_during_fill, board.sfence_during_walk);
     $display("%s: %0d AR reads, %0d of their lines later delivered on the correct path", name,
