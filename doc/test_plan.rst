@@ -1715,7 +1715,7 @@ target for which ``make print-<target>-runs`` names the runs) is not run as a wh
 makes the list's runs by name, three at a time through ``DV_ONLY`` or one at a time through
 ``BPU_RUNS``, and stops at the first run in which a check fires that passes on the unmutated
 copy. The order is fixed: each program once at seed 1, then the directed and trace-cache runs,
-the other seeds, the ``_tctoggle``, ``_tcoff``, ``_pairon``, ``_pairtoggle`` and ``_nopairs``
+the other seeds, the ``_tctoggle``, ``_tcoff``, ``_pairoff``, ``_pairtoggle`` and ``_nopairs``
 variants, and the kernel suite last. The unmutated copy makes each run once, when the first row
 reaches it, so a row that survives still meets every run of its list on both copies. Every make
 takes a slot from make's job server, the one of ``make ci`` or, when the script runs alone, one

@@ -328,7 +328,7 @@ LIST_KINDS = {
 
 # Early runs are the ones most likely to kill: each program once, the directed runs, the other
 # seeds, then the variants of all of them, and the long suite and measurement runs last.
-VARIANT = re.compile(r"_(tctoggle|tcoff|pairon|pairtoggle|nopairs)(:|$)")
+VARIANT = re.compile(r"_(tctoggle|tcoff|pairoff|pairtoggle|nopairs)(:|$)")
 
 
 def run_rank(name):
