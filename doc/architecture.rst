@@ -1451,7 +1451,7 @@ Training
 
 Training never reads the tables. The committed block is registered on entry, because the
 training inputs come late from the FTQ's read-out. In the next cycle its writes are formed from
-the metadata, queued, and written when the bank is free.
+the metadata and the waiting writes, queued, and written when the bank is free.
 
 Slot k of a block is trained with the k-th conditional branch of the block's own path, counted
 from the start A in program order. For a window block these are the branches in address order
@@ -1477,8 +1477,29 @@ selection for a trace block. The rules, for slots with ``trn_cond_valid`` set, a
 
 The allocation register is a 16-bit Galois LFSR (x^16 + x^14 + x^13 + x^11 + 1), 1 after
 reset, that steps on every ``trn_valid``. An update that changes no counter, useful bit or
-entry is not queued. Because the writes start from the metadata, two copies of a block in
-flight at once can overwrite each other's counter step. This costs accuracy only.
+entry is not queued.
+
+Newest counters
+^^^^^^^^^^^^^^^
+
+The metadata holds the counters that the lookup read, and writes of the same entry may still
+wait in the queue at commit. The provider's step therefore starts from the newest write of the
+provider's entry that is still queued, including the head that is written in this cycle, and
+from the metadata only when there is none.
+
+* A tagged provider's entry is the row of its table in the block's bank. A provider write or an
+  allocation both count.
+* The base entry is the base row in the block's bank.
+* The older block of the same cycle counts as newer than every queued write, so the younger
+  block steps from the older one's result.
+* When the newest waiting write of the provider's row holds another tag, an allocation has
+  replaced the entry, and the block writes neither the provider's counters nor its useful bit.
+
+The useful bit, the alternate and the allocation still use the metadata. Writes that have
+already left the queue are not searched, so a block whose lookup came before such a write still
+steps from older counters. The search compares the provider's row with the eight queue slots
+and the older block, on the path from the request register to the queue, and it has not been
+timed.
 
 Write queue and lookup priority
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

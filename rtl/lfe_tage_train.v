@@ -110,6 +110,34 @@ module lfe_tage_train #(
   wire [LFSR_W-1:0] lfsr_two = (lfsr_one >> 1) ^ (lfsr_one[0] ? LFSR_TAPS : {LFSR_W{1'b0}});
   wire [REQS-1:0] in_coin = {trn_valid ? lfsr_one[0] : lfsr_reg[0], lfsr_reg[0]};
 
+  // QUEUE STATE
+  reg [PTR_W-1:0] head_reg;
+  reg [PTR_W-1:0] tail_reg;
+  reg [COUNT_W-1:0] count_reg;
+
+  reg q_bank[0:DEPTH-1];
+  reg [TABLES*ROW_W-1:0] q_row[0:DEPTH-1];
+  reg [BASE_ROW_W-1:0] q_base_row[0:DEPTH-1];
+  reg [TABLES-1:0] q_entry_we[0:DEPTH-1];
+  reg [TABLES-1:0] q_useful_we[0:DEPTH-1];
+  reg [TABLES-1:0] q_useful_data[0:DEPTH-1];
+  reg q_base_we[0:DEPTH-1];
+  reg [BASE_W-1:0] q_base_data[0:DEPTH-1];
+  reg [TABLES-1:0] q_provider_hot[0:DEPTH-1];
+  reg [ENTRY_W-1:0] q_provider_entry[0:DEPTH-1];
+  reg [ENTRY_W-1:0] q_alloc_entry[0:DEPTH-1];
+
+  wire push;
+  wire [31:0] head_index = {{(32 - PTR_W) {1'b0}}, head_reg};
+
+  // The older request's write set, which the younger one of the same cycle starts from.
+  wire [TABLES-1:0] older_entry_we;
+  wire [TABLES-1:0] older_provider_hot;
+  wire [ENTRY_W-1:0] older_provider_entry;
+  wire [ENTRY_W-1:0] older_alloc_entry;
+  wire older_base_we;
+  wire [BASE_W-1:0] older_base_next;
+
   // UPDATE OF EACH REQUEST
   wire [REQS-1:0] up_need;
   wire [REQS*TABLES-1:0] up_entry_we;
@@ -130,6 +158,9 @@ module lfe_tage_train #(
   generate
     for (q = 0; q < REQS; q = q + 1) begin : g_update
       wire                        valid = in_valid[q];
+      wire                        bank = in_bank[q];
+      wire [    TABLES*ROW_W-1:0] rows = in_row[q*TABLES*ROW_W+:TABLES*ROW_W];
+      wire [      BASE_ROW_W-1:0] base_row = in_base_row[q*BASE_ROW_W+:BASE_ROW_W];
       wire [           SLOTS-1:0] cond_valid = in_cond_valid[q*SLOTS+:SLOTS];
       wire [           SLOTS-1:0] cond_taken = in_cond_taken[q*SLOTS+:SLOTS];
       wire [           SLOTS-1:0] cond_pred = in_cond_pred[q*SLOTS+:SLOTS];
@@ -178,8 +209,60 @@ module lfe_tage_train #(
         base_now[m*BASE_CTR_W+:BASE_CTR_W] = provider_ctr[m*CTR_W+:BASE_CTR_W];
       end
 
-      wire [CTRS_W-1:0] start_ctr = provider_ctr;
-      wire [BASE_W-1:0] base_start = base_now;
+      // NEWEST COUNTERS
+      // A write still in the queue is newer than the metadata, so the step starts from the
+      // newest queued write of the provider's entry, and the older block of the same cycle is
+      // newer than anything queued. When that write put another tag in the provider's row, the
+      // entry was replaced and the provider is left alone.
+      reg [CTRS_W-1:0] start_ctr;
+      reg [BASE_W-1:0] base_start;
+      reg provider_gone;
+      reg [TABLES-1:0] row_same;
+      reg [TABLES-1:0] older_row_same;
+      reg [ENTRY_W-1:0] newer_entry;
+      integer age;
+      integer slot;
+      integer r;
+
+      always @* begin
+        start_ctr = provider_ctr;
+        base_start = base_now;
+        provider_gone = 1'b0;
+        newer_entry = {ENTRY_W{1'b0}};
+
+        for (age = 0; age < DEPTH; age = age + 1) begin
+          slot = head_index + age;
+          if (slot >= DEPTH) slot = slot - DEPTH;
+          for (r = 0; r < TABLES; r = r + 1)
+          row_same[r] = (q_row[slot][r*ROW_W+:ROW_W] == rows[r*ROW_W+:ROW_W]);
+          if ((age < count_reg) && (q_bank[slot] == bank)) begin
+            if (|(provider_hot & q_entry_we[slot] & row_same)) begin
+              newer_entry = |(provider_hot & q_provider_hot[slot]) ? q_provider_entry[slot] :
+                  q_alloc_entry[slot];
+              start_ctr = newer_entry[0+:CTRS_W];
+              provider_gone = (newer_entry[CTRS_W+:TAG_W] != provider_tag);
+            end
+            if (base_provider && q_base_we[slot] && (q_base_row[slot] == base_row)) begin
+              base_start = q_base_data[slot];
+            end
+          end
+        end
+
+        for (r = 0; r < TABLES; r = r + 1)
+        older_row_same[r] = (in_row[r*ROW_W+:ROW_W] == rows[r*ROW_W+:ROW_W]);
+        if ((q != 0) && push && (in_bank[0] == bank)) begin
+          if (|(provider_hot & older_entry_we & older_row_same)) begin
+            newer_entry = |(provider_hot & older_provider_hot) ? older_provider_entry :
+                older_alloc_entry;
+            start_ctr = newer_entry[0+:CTRS_W];
+            provider_gone = (newer_entry[CTRS_W+:TAG_W] != provider_tag);
+          end
+          if (base_provider && older_base_we && (in_base_row[0+:BASE_ROW_W] == base_row)) begin
+            base_start = older_base_next;
+          end
+        end
+      end
+
       wire [CTRS_W-1:0] provider_next = step_next[q*CTRS_W+:CTRS_W];
       wire [BASE_W-1:0] base_next = step_base_next[q*BASE_W+:BASE_W];
 
@@ -215,8 +298,8 @@ module lfe_tage_train #(
       end
 
       // WRITE SET
-      wire provider_change = (provider_next != start_ctr);
-      wire useful_change = (useful_next != provider_useful);
+      wire provider_change = !provider_gone && (provider_next != start_ctr);
+      wire useful_change = !provider_gone && (useful_next != provider_useful);
       wire [TABLES-1:0] alloc_we = {TABLES{alloc_ok}} & alloc_hot;
       wire [TABLES-1:0] entry_we = ({TABLES{provider_change}} & provider_hot) | alloc_we;
       wire [TABLES-1:0] useful_we = ({TABLES{useful_change}} & provider_hot) | alloc_we |
@@ -298,33 +381,18 @@ module lfe_tage_train #(
   assign step_next = {provider2_next, provider_next};
   assign step_base_next = {base2_next, base_next};
 
-  // the older request's write set under the names that the checkers use
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [TABLES-1:0] entry_we = up_entry_we[0+:TABLES];
-  wire base_we = up_base_we[0];
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign older_entry_we = up_entry_we[0+:TABLES];
+  assign older_provider_hot = up_provider_hot[0+:TABLES];
+  assign older_provider_entry = up_provider_entry[0+:ENTRY_W];
+  assign older_alloc_entry = up_alloc_entry[0+:ENTRY_W];
+  assign older_base_we = up_base_we[0];
+  assign older_base_next = up_base_next[0+:BASE_W];
 
   // QUEUE
-  reg [PTR_W-1:0] head_reg;
-  reg [PTR_W-1:0] tail_reg;
-  reg [COUNT_W-1:0] count_reg;
-
-  reg q_bank[0:DEPTH-1];
-  reg [TABLES*ROW_W-1:0] q_row[0:DEPTH-1];
-  reg [BASE_ROW_W-1:0] q_base_row[0:DEPTH-1];
-  reg [TABLES-1:0] q_entry_we[0:DEPTH-1];
-  reg [TABLES-1:0] q_useful_we[0:DEPTH-1];
-  reg [TABLES-1:0] q_useful_data[0:DEPTH-1];
-  reg q_base_we[0:DEPTH-1];
-  reg [BASE_W-1:0] q_base_data[0:DEPTH-1];
-  reg [TABLES-1:0] q_provider_hot[0:DEPTH-1];
-  reg [ENTRY_W-1:0] q_provider_entry[0:DEPTH-1];
-  reg [ENTRY_W-1:0] q_alloc_entry[0:DEPTH-1];
-
   // The younger request takes the slot after the older one's when both are queued.
   wire full = (count_reg == COUNT_FULL);
   wire full_after_one = (count_reg >= COUNT_FULL - COUNT_ONE);
-  wire push = up_need[0] && !full;
+  assign push = up_need[0] && !full;
   wire push2 = up_need[1] && (push ? !full_after_one : !full);
   wire pop = head_pop && head_valid;
   wire [PTR_W-1:0] tail_next = (tail_reg == PTR_LAST) ? {PTR_W{1'b0}} : tail_reg + PTR_ONE;
