@@ -131,11 +131,17 @@ The checks are these:
 * Every block written after a reset and up to the first commit carries TAGE metadata with
   every useful bit clear, because reset clears them and only training can set one. The first
   reset of every run starts from random flop values.
-* Every TAGE update moves each slot's provider counter of its metadata one step toward the
-  resolved direction, saturating as the tables do. A monitor bound into ``lfe_tage`` checks that
-  an update whose step changes a counter is queued or dropped, that a queued update writes the
-  provider exactly when a counter changes, and that the written counters are the stepped ones.
-  ``learn_biased`` must queue at least one such step.
+* A monitor bound into ``lfe_tage`` models the training of both committed blocks of a cycle
+  from their metadata and resolved directions, by the rules of *Larawag-IFU
+  microarchitecture*, "lfe_tage", with its own copy of the write queue and its own allocation
+  register. From the design it takes only the hashed rows and tags and the cycles of push, drop
+  and write. It checks that a block with a write is queued, or dropped when the queue holds
+  eight, that every queued write set (counters, useful bits, allocation, base) equals the
+  model's, and that the write leaving the queue equals the model's oldest one. The provider's
+  step starts from the newest waiting write of the same entry (same table, bank, row and tag,
+  or the same base row and bank), and the older block of the same cycle counts as newer than
+  any queued write. A newer waiting write with another tag in the provider's row means no
+  provider write. ``learn_biased`` must queue at least one step.
 * TAGE, the BTB and the ITT never hold ``lk_ready`` low in two cycles running or with
   ``lk_prio``, as seen by a monitor bound into each unit. The BTB, ITT and return-stack
   checkers are bound as well. The TAGE checker takes internal names and runs only in the full

@@ -2593,6 +2593,8 @@ module lfe_bpu_tb;
     end
     $display("  TAGE updates checked %0d, queued with a provider step %0d, without one %0d",
              tage_checked, tage_stepped, tage_unchanged);
+    $display("  TAGE updates from a queued write %0d, with the provider replaced %0d", tage_newer,
+             tage_gone);
     if (tage_errors != 0) begin
       fail("TAGE provider write", $sformatf("%0d updates differ from the model", tage_errors));
     end
