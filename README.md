@@ -259,7 +259,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `lexer-miss-run`: `measure_lexer` takes 449,813 cycles (1.453 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
 - `hash-loop-exits`: hash mispredicts about 2,400 more conditional branches than the model predictor (13.88 against 11.34 per 1,000 micro-ops, `make measure`), earlier found nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe`, `0x800000ec`, `0x80000374`); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
-- `tage-training-lag`: TAGE trains each update from the counters read at prediction, so updates queued behind one another on the same row start from stale counters and some are dropped (3,686 on list); an update that starts from the newest queued write of its entry was built and took `measure_list` from 247,103 to 203,283 cycles with crc unchanged, but the predictor testbench's TAGE write monitor still expects one step from the prediction-time counters, so it is not in the design.
 - `rand_9`: the redirect bound is missed once in 139 checks, at cycle 9643 to `0x40000000`, where the first micro-op came after 61 cycles against the bound of 58; the run passed on the tree before the last predictor and timing changes and failed in the final clean-clone run, and the cause is not found.
 - `return-empty-stack`: found while tracing the redirect-bound runs, not a failing check: next-PC select predicts a return from an empty return stack (depth 0, top 0), so the wrong path fetches address 0 and starts walks and fills of page 0 (54 such blocks in `straddle_fault`, 80 in `rand_12`), which cost walker and fill-buffer time that later redirects wait for.
 - `btb-after-taken-cond`: found by reading, not seen failing: a block committed after an After at a branch that was predicted taken drops that branch from the BTB, as before, so it is missed on its next taken pass (performance only).
@@ -279,8 +278,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `two-ahead-closure`: `make measure` with pairs on, `make synth`, `make pnr`, `make eqcheck` and `make gate-sim` were not run on the two-ahead RTL, so both bandwidth targets, the specification's 3 % limit on lookup conflicts, data-array conflicts and training yields, and timing are not judged for it; the figures and the accounting table below are of the RTL before it.
 - `npc-size`: `rtl/lfe_npc.v` holds about 1,270 lines, past the house limit of about 600 lines of logic for one file, and is not split yet.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: After repairs at slots 5 to 7 and an At repair at slot 4 of a pair's first block were not reached.
-- `bpu-learn_phases-1`: fails since the predictor testbench commits up to two entries per cycle: 570 mispredicted blocks of 7,805 (73.0 per thousand against the limit of 10), all at the conditional branch at `0x8007e018`, which TAGE keeps predicting taken; with one commit per cycle the same run gives 0.0, the BTB keeps both branches of the window, and TAGE's training of the younger committed block is the suspect, not proven (the testbench's TAGE update check reads only the older one).
-- `bpu-learn_phases_nopairs-1`: the same run with pairs off, the same 570 mispredictions, for the reason of `bpu-learn_phases-1`.
 - `bpu-pair_loops-1`: stimulus only, no mismatch: the loop program never sends a decode Branch, and no line was seen paired with itself (676 pairs, 419 P1B overrides).
 - `bpu-train_full-1`: stimulus only, no mismatch: no redirect naming nothing met two commits, and no TAGE or BTB training update was dropped, so the training queues were never seen full.
 - `bpu-leaf_sites-1`: stimulus only, no mismatch: the fixed program never sends a back-end or decode Branch, which every run requires.
