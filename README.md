@@ -283,6 +283,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `bpu-leaf_sites-1`: stimulus only, no mismatch: the fixed program never sends a back-end or decode Branch, which every run requires.
 - `bpu-nested_calls-1`: stimulus only, no mismatch: no decode Branch, and no return to an address that a pair's second block pushed.
 - `bpu-pair_slots-1`: stimulus only, no mismatch: After repairs at slots 3 and 4 of both blocks of a pair were not reached.
+- `bpu-pairs-1`: fails since TAGE updates start from the newest queued counters: at cycle 51,684 the next-PC checker `a_chain_start` fires on a trace block at `0x8007e62e` that follows a next PC of `0x8007e61a`. The TAGE update check raised no error up to that point, so the changed predictions are thought to reach a case of the pair logic that the run did not meet before, but the cause is not found.
+- `bpu-pair_cut-1`: fails since the same change: the return-stack checker `a_override_first` fires at 291,255 ns (an override after the block's first P1 cycle). The TAGE update check raised no error up to that point, and the cause is not found.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle).
 - `risk-strings`: the parser's byte loops over random keys and values mispredict 19.0 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.64 + 15 x 19.0 + 0.6 = 416 cycles (at most 2.40 per cycle).
