@@ -98,6 +98,11 @@ the testbench also builds on a design without it. Lines never change, so fetch n
 name mismatch. A trace block is delivered as the line's first ``TLEN`` micro-ops, each leading
 to the next on the recorded path and the last carrying the block's exit.
 
+In ``pair_loops``, ``leaf_sites`` and ``nested_calls`` the stand-in allocates a line only once
+the correct path has fetched its start, and the lookup decides whether it is there. Their
+programs are fixed, so the first pass runs on window blocks against a cold BTB and gives the
+decode and back-end Branches that every run needs. The later passes are trace blocks as before.
+
 The program is generated from the seed. It has functions of compressed and 32-bit
 instructions, biased, patterned and counted branches, calls, indirect calls, jump tables,
 returns, coroutine returns, and a recursive function whose depth is drawn again at each

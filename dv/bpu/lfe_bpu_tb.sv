@@ -52,6 +52,9 @@ module lfe_bpu_tb;
     int pair_steer_per_mille;  // At or After at a slot of a pair still missing its cover
     int p1_limit;  // P1 overrides per thousand blocks after warm-up, -1 when not checked
     int p1b_limit;  // P1B overrides per thousand blocks after warm-up, -1 when not checked
+    bit lines_after_use;  // a start shows its line once the correct path has fetched it
+    bit self_loops;  // counted loops whose bodies fill exactly one line
+    bit nested_sections;  // a call-free line ahead of a line with two nested calls
   } test_cfg_t;
 
   typedef struct {
@@ -496,6 +499,13 @@ module lfe_bpu_tb;
   tline_t selb_line;
   bit cut_valid;  // P1B was shown a miss for this start
   va_t cut_pc;
+
+  // line allocation on first use, decided at each lookup
+  bit used_start[va_t];
+  bit p0_shown;
+  bit p1_shown;
+  bit p0b_shown;
+  bit p1b_shown;
 
   // pairs, second commits and the pair bit
   bit commit2_now;
@@ -1082,6 +1092,7 @@ module lfe_bpu_tb;
         wrong_path = 1'b1;
         return;
       end
+      if (cfg.lines_after_use) used_start[op.pc] = 1'b1;
       if (!cur_valid || cur_seq != seq) begin
         if (cur_valid) close_entry(cur_seq);
         cur_valid = 1'b1;
@@ -1456,11 +1467,17 @@ module lfe_bpu_tb;
     drive_trace_cache();
   endfunction
 
+  // A line is allocated when its start is first fetched on the correct path. Whether it is
+  // there is fixed at the lookup, so the selection stays put while the block waits in P1.
+  function automatic bit line_shown(va_t start);
+    return !cfg.lines_after_use || used_start.exists(start);
+  endfunction
+
   // The stand-in presents the stored line of the block in P1, selected by TAGE's predictions.
   function automatic void drive_trace_cache();
     sel_now  = '{default: 0};
     sel_line = '{default: 0};
-    if (cfg.prog.line_pct > 0 && p1_known && prog.line_at(p1_pc, sel_line)) begin
+    if (cfg.prog.line_pct > 0 && p1_known && p1_shown && prog.line_at(p1_pc, sel_line)) begin
       sel_now = select_line(sel_line, tc_pred);
     end
     tc_hit = sel_now.hit;
@@ -1480,7 +1497,7 @@ module lfe_bpu_tb;
     // second tag copy, the same lines
     selb_now  = '{default: 0};
     selb_line = '{default: 0};
-    if (cfg.prog.line_pct > 0 && p1b_known && prog.line_at(p1b_pc, selb_line)) begin
+    if (cfg.prog.line_pct > 0 && p1b_known && p1b_shown && prog.line_at(p1b_pc, selb_line)) begin
       selb_now = select_line(selb_line, tc_p1b_pred);
     end
     tc_p1b_hit = selb_now.hit;
@@ -1559,6 +1576,7 @@ module lfe_bpu_tb;
     p0b_known = 1'b0;
     p1b_known = 1'b0;
     cut_valid = 1'b0;
+    used_start.delete();
     commit2_now = 1'b0;
     trn2_expected = 1'b0;
     useful_check = 1'b1;
@@ -1844,19 +1862,23 @@ module lfe_bpu_tb;
     if (tc_adv) begin
       p1_known = p0_known;
       p1_pc = p0_pc;
+      p1_shown = p0_shown;
     end
     if (tc_lk_valid) begin
       p0_known = 1'b1;
       p0_pc = tc_lk_pc;
+      p0_shown = line_shown(tc_lk_pc);
     end
     if (tc_advb) begin
       p1b_known = p0b_known;
       p1b_pc = p0b_pc;
+      p1b_shown = p0b_shown;
       p0b_known = 1'b0;
     end
     if (tc_lkb_valid) begin
       p0b_known = 1'b1;
       p0b_pc = tc_lkb_pc;
+      p0b_shown = line_shown(tc_lkb_pc);
     end
 
     // COMMIT
@@ -2118,6 +2140,9 @@ module lfe_bpu_tb;
     cfg.pair_steer_per_mille = 0;
     cfg.p1_limit = -1;
     cfg.p1b_limit = -1;
+    cfg.lines_after_use = 1'b0;
+    cfg.self_loops = 1'b0;
+    cfg.nested_sections = 1'b0;
     cfg.prog.shape = ShapeRandom;
     cfg.prog.sections = 0;
     cfg.prog.line_pct = 0;
@@ -2319,8 +2344,10 @@ module lfe_bpu_tb;
       end
       "pair_loops": begin
         cfg.prog.shape = ShapeLoops;
-        cfg.prog.sections = 3;
+        cfg.prog.sections = 4;
         cfg.prog.line_pct = 100;
+        cfg.self_loops = 1'b1;
+        cfg.lines_after_use = 1'b1;
         cfg.at_per_mille = 1;
         cfg.after_per_mille = 1;
         cfg.none_per_10k = 1;
@@ -2370,6 +2397,7 @@ module lfe_bpu_tb;
       "leaf_sites": begin
         cfg.prog.shape = ShapeSites;
         cfg.prog.line_pct = 100;
+        cfg.lines_after_use = 1'b1;
         cfg.prog.pad_max = 0;
         cfg.at_per_mille = 0;
         cfg.after_per_mille = 0;
@@ -2379,24 +2407,14 @@ module lfe_bpu_tb;
         cfg.p1b_limit = 10;
       end
       "nested_calls": begin
-        // calls within calls in a loop, every branch fixed, every start a line, and bodies
-        // long enough for lines without a call, which can start pairs
-        cfg.prog.funcs = 6;
-        cfg.prog.body_min = 10;
-        cfg.prog.body_max = 20;
-        cfg.prog.w_cond_back = 0;
-        cfg.prog.w_jal = 0;
-        cfg.prog.w_call = 12;
-        cfg.prog.w_icall = 0;
-        cfg.prog.w_jalr = 0;
-        cfg.prog.w_coret = 0;
-        cfg.prog.w_ret_mid = 0;
-        cfg.prog.w_cond_fwd = 5;
-        cfg.prog.biased_pct = 100;
-        cfg.prog.bias_per_mille = 1000;
+        // calls within calls in a loop, every start a line, and each call pair placed so
+        // that both calls sit in the second block of a pair
         cfg.prog.recursion = 1'b0;
         cfg.prog.rec_calls = 0;
+        cfg.prog.sections = 3;
         cfg.prog.line_pct = 100;
+        cfg.nested_sections = 1'b1;
+        cfg.lines_after_use = 1'b1;
         cfg.at_per_mille = 0;
         cfg.after_per_mille = 0;
         cfg.none_per_10k = 0;
@@ -2656,6 +2674,88 @@ module lfe_bpu_tb;
     $finish;
   endfunction
 
+  // Counted loops in main, then a fill and a jump back. A body of seven fills and its back
+  // edge is exactly one line with one pair, so the line can pair with itself. A one-fill body
+  // gives a line of three passes and three pairs, which never pairs.
+  function automatic void build_self_loops();
+    proto_t list[$];
+    int first[$];
+    int count[$];
+    prog.conds.delete();
+    prog.lines.delete();
+    first.push_back(0);
+    for (int s = 0; s < cfg.prog.sections; s++) begin
+      int top = list.size();
+      cond_beh_t counted = prog.blank_cond();
+      counted.kind = BehLoop;
+      counted.trip = rnd(20, 40);
+      prog.conds.push_back(counted);
+      for (int k = s % 2 == 0 ? 7 : 1; k > 0; k--)
+        prog.add(list, 0, prog.pick_len(cfg.prog), `LFE_XFER_NONE, 0, 0, -1);
+      prog.add(list, 0, 4, `LFE_XFER_COND, 1, top, prog.conds.size() - 1);
+    end
+    prog.add(list, 0, prog.pick_len(cfg.prog), `LFE_XFER_NONE, 0, 0, -1);
+    prog.add(list, 0, prog.pick_len(cfg.prog), `LFE_XFER_JAL, 1, 0, -1);
+    count.push_back(list.size());
+    prog.layout(cfg.prog, list, first, count);
+  endfunction
+
+  // Each section of main calls a short leaf, whose return ends a line, so that the next line
+  // starts after the call. That line is seven fills and a jump to the next instruction, with no
+  // return-stack action, and it pairs with the line after it. The second line holds the call
+  // of an outer function and the outer function's call of an inner one, and ends inside the
+  // inner function. The two lines after it return to the two addresses that it pushed.
+  function automatic void build_nested_sections();
+    proto_t list[$];
+    int first[$];
+    int count[$];
+    int sections = cfg.prog.sections;
+    int ahead[$];  // main fills ahead of the outer call
+    int outer_fills[$];  // outer fills ahead of the inner call
+    prog.conds.delete();
+    prog.inds.delete();
+    prog.lines.delete();
+
+    // main
+    first.push_back(0);
+    for (int s = 0; s < sections; s++) begin
+      ahead.push_back(rnd(0, 2));
+      outer_fills.push_back(rnd(1, 3));
+      prog.add(list, 0, prog.pick_len(cfg.prog), `LFE_XFER_CALL, 2, 1, -1);
+      for (int k = 0; k < 7; k++) prog.add(list, 0, prog.pick_len(cfg.prog), `LFE_XFER_NONE, 0, 0, -1);
+      prog.add(list, 0, prog.pick_len(cfg.prog), `LFE_XFER_JAL, 1, list.size() + 1, -1);
+      for (int k = 0; k < ahead[s]; k++) prog.add(list, 0, prog.pick_len(cfg.prog), `LFE_XFER_NONE, 0, 0, -1);
+      prog.add(list, 0, prog.pick_len(cfg.prog), `LFE_XFER_CALL, 2, 2 + 2 * s, -1);
+      prog.add(list, 0, prog.pick_len(cfg.prog), `LFE_XFER_NONE, 0, 0, -1);
+    end
+    prog.add(list, 0, prog.pick_len(cfg.prog), `LFE_XFER_JAL, 1, 0, -1);
+    count.push_back(list.size());
+
+    // leaf
+    first.push_back(list.size());
+    for (int k = 0; k < 2; k++) prog.add(list, 1, prog.pick_len(cfg.prog), `LFE_XFER_NONE, 0, 0, -1);
+    prog.add(list, 1, prog.pick_len(cfg.prog), `LFE_XFER_RET, 0, 0, -1);
+    count.push_back(3);
+
+    // outer and inner function of each section
+    for (int s = 0; s < sections; s++) begin
+      int outer = 2 + 2 * s;
+      int inner_in_line = 6 - ahead[s] - outer_fills[s];  // inner fills inside the second line
+      first.push_back(list.size());
+      for (int k = 0; k < outer_fills[s]; k++) prog.add(list, outer, prog.pick_len(cfg.prog), `LFE_XFER_NONE, 0, 0, -1);
+      prog.add(list, outer, prog.pick_len(cfg.prog), `LFE_XFER_CALL, 2, outer + 1, -1);
+      for (int k = 0; k < 2; k++) prog.add(list, outer, prog.pick_len(cfg.prog), `LFE_XFER_NONE, 0, 0, -1);
+      prog.add(list, outer, prog.pick_len(cfg.prog), `LFE_XFER_RET, 0, 0, -1);
+      count.push_back(outer_fills[s] + 4);
+      first.push_back(list.size());
+      for (int k = inner_in_line + rnd(1, 3); k > 0; k--)
+        prog.add(list, outer + 1, prog.pick_len(cfg.prog), `LFE_XFER_NONE, 0, 0, -1);
+      prog.add(list, outer + 1, prog.pick_len(cfg.prog), `LFE_XFER_RET, 0, 0, -1);
+      count.push_back(list.size() - first[$]);
+    end
+    prog.layout(cfg.prog, list, first, count);
+  endfunction
+
   // The stand-in drops the line of a start on the correct path ahead, or brings one back.
   function automatic void evict_or_refill();
     va_t starts[$];
@@ -2701,6 +2801,8 @@ module lfe_bpu_tb;
     p1b_overrides_after_warm = 0;
     prog = new();
     prog.build(cfg.prog);
+    if (cfg.self_loops) build_self_loops();
+    if (cfg.nested_sections) build_nested_sections();
     fe = new();
     arch = new();
     committed = new();
