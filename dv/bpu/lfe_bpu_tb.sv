@@ -53,6 +53,7 @@ module lfe_bpu_tb;
     int p1_limit;  // P1 overrides per thousand blocks after warm-up, -1 when not checked
     int p1b_limit;  // P1B overrides per thousand blocks after warm-up, -1 when not checked
     bit lines_after_use;  // a start shows its line once the correct path has fetched it
+    bit none_with_two_commits;  // redirects naming nothing are drawn in two-commit cycles only
     bit self_loops;  // counted loops whose bodies fill exactly one line
     bit nested_sections;  // a call-free line ahead of a line with two nested calls
   } test_cfg_t;
@@ -1346,7 +1347,7 @@ module lfe_bpu_tb;
     end else if (pending.valid && cycle >= pending.due) begin
       send_now = 1'b1;
       send = pending;
-    end else if (!pending.valid && rnd(0, 9999) < cfg.none_per_10k) begin
+    end else if (!pending.valid && !cfg.none_with_two_commits && rnd(0, 9999) < cfg.none_per_10k) begin
       send_now = 1'b1;
       send = '{default: 0};
       send.none = 1'b1;
@@ -1407,6 +1408,14 @@ module lfe_bpu_tb;
         if (send_now && !send.none && send.seq == second)
           reach("commit of the second entry while it is redirected");
       end
+    end
+
+    if (cfg.none_with_two_commits && started && commit2_now && !send_now && !pending.valid &&
+        rnd(0, 9999) < cfg.none_per_10k) begin
+      send_now = 1'b1;
+      send = '{default: 0};
+      send.none = 1'b1;
+      reach("redirect naming nothing with two commits");
     end
 
     // a redirect naming nothing restarts after the committed path
@@ -2141,6 +2150,7 @@ module lfe_bpu_tb;
     cfg.p1_limit = -1;
     cfg.p1b_limit = -1;
     cfg.lines_after_use = 1'b0;
+    cfg.none_with_two_commits = 1'b0;
     cfg.self_loops = 1'b0;
     cfg.nested_sections = 1'b0;
     cfg.prog.shape = ShapeRandom;
@@ -2389,10 +2399,13 @@ module lfe_bpu_tb;
         cfg.commit_max = 0;
         cfg.commit_pct = 100;
         cfg.commit2_pct = 100;
-        cfg.commit_stall_per_10k = 0;
+        cfg.commit_stall_per_10k = 20;
+        cfg.commit_stall_min = 40;
+        cfg.commit_stall_max = 120;
         cfg.at_per_mille = 1;
         cfg.after_per_mille = 1;
-        cfg.none_per_10k = 40;
+        cfg.none_per_10k = 200;
+        cfg.none_with_two_commits = 1'b1;
       end
       "leaf_sites": begin
         cfg.prog.shape = ShapeSites;
