@@ -2377,7 +2377,7 @@ module lfe_bpu_tb;
         cfg.at_per_mille = 5;
         cfg.after_per_mille = 5;
         cfg.handler_pct = 0;
-        cfg.pair_steer_per_mille = 100;
+        cfg.pair_steer_per_mille = 1000;
       end
       "train_full": begin
         // two commits in every cycle that allows them, short blocks full of calls, and
