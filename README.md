@@ -278,14 +278,11 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `tc_sfence_f0_tctoggle`: the back end now draws its two-commit choices from its random stream, so this run's stimulus changed and it no longer reaches its required cover `sfence_then_fill`; no check fails.
 - `two-ahead-closure`: `make measure` with pairs on, `make synth`, `make pnr`, `make eqcheck` and `make gate-sim` were not run on the two-ahead RTL, so both bandwidth targets, the specification's 3 % limit on lookup conflicts, data-array conflicts and training yields, and timing are not judged for it; the figures and the accounting table below are of the RTL before it.
 - `npc-size`: `rtl/lfe_npc.v` holds about 1,270 lines, past the house limit of about 600 lines of logic for one file, and is not split yet.
-- `bpu-pair_slots-2`: stimulus only, no mismatch: After repairs at slots 5 to 7 and an At repair at slot 4 of a pair's first block were not reached.
+- `bpu-pair_slots-2`: stimulus only, no mismatch: no After or At repair at slots 5 to 7 of a pair's first block is reached (1,133 pairs written, 269 second blocks on the correct path), with an After or At steered at every pair slot that still misses its repair.
 - `bpu-learn_phases-1`: fails since the predictor testbench commits up to two entries per cycle: 570 mispredicted blocks of 7,805 (73.0 per thousand against the limit of 10), all at the conditional branch at `0x8007e018`, which TAGE keeps predicting taken; with one commit per cycle the same run gives 0.0, the BTB keeps both branches of the window, and TAGE's training of the younger committed block is the suspect, not proven (the testbench's TAGE update check reads only the older one).
 - `bpu-learn_phases_nopairs-1`: the same run with pairs off, the same 570 mispredictions, for the reason of `bpu-learn_phases-1`.
-- `bpu-pair_loops-1`: stimulus only, no mismatch: the loop program never sends a decode Branch, and no line was seen paired with itself (676 pairs, 419 P1B overrides).
-- `bpu-train_full-1`: stimulus only, no mismatch: no redirect naming nothing met two commits, and no TAGE or BTB training update was dropped, so the training queues were never seen full.
-- `bpu-leaf_sites-1`: stimulus only, no mismatch: the fixed program never sends a back-end or decode Branch, which every run requires.
-- `bpu-nested_calls-1`: stimulus only, no mismatch: no decode Branch, and no return to an address that a pair's second block pushed.
-- `bpu-pair_slots-1`: stimulus only, no mismatch: After repairs at slots 3 and 4 of both blocks of a pair were not reached.
+- `bpu-train_full-1`: stimulus only, no mismatch: no TAGE or BTB training update was dropped, so the training queues were never seen full, although the back end now stalls commit for 40 to 120 cycles at a time and then commits two entries per cycle (2,485 cycles with two commits, TAGE queued a counter step for 4,988 of 29,740 updates).
+- `bpu-pair_slots-1`: stimulus only, no mismatch: 18 pair-slot covers are not reached, every After and At repair at slots 4 to 7 of either block of a pair, the After at slot 3 of a first block and the Branch repair of a second block with embedded calls, because the call-heavy program forms few pairs (264 written, 103 second blocks on the correct path) and their blocks are short.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle).
 - `risk-strings`: the parser's byte loops over random keys and values mispredict 19.0 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.64 + 15 x 19.0 + 0.6 = 416 cycles (at most 2.40 per cycle).
