@@ -229,7 +229,7 @@ def model_table(kernels, runs, accounts, bound):
     print(f"{'kernel':<20} {'cond':>8} {'model':>6} {'indirect':>8} {'model':>6} {'return':>8} "
           f"{'other':>8} {'bound':>6} {'ratio <=':>8}")
     for kernel in kernels:
-        run, model = accounts[(kernel, False)], bound[kernel]
+        run, model = accounts[(kernel, "on")], bound[kernel]
         rates = {k: 1000.0 * run["mispredicts"][k] / run["uops"] if run["uops"] else 0.0
                  for k in KINDS}
         upc_off = runs[(kernel, "tcoff")]["upc"]
@@ -317,9 +317,12 @@ def measurements(directory, results, features, known, counts, pairs):
         judge_target("limit-conflicts", False, "not measured, the pair observation points are "
                      f"not built in for {' '.join(unobserved)}", known, counts)
     else:
-        judge_target("limit-conflicts", bool(shares) and max(shares) <= LIMIT_CONFLICT_PCT,
-                     f"max {max(shares, default=0.0):.2f} % <= {LIMIT_CONFLICT_PCT:.0f} %",
-                     known, counts)
+        over = [f"{k} {share:.2f} %" for k, share in zip(complete, shares)
+                if share > LIMIT_CONFLICT_PCT]
+        text = f"max {max(shares, default=0.0):.2f} % <= {LIMIT_CONFLICT_PCT:.0f} %"
+        if over:
+            text += f", over on {', '.join(over)}"
+        judge_target("limit-conflicts", bool(shares) and not over, text, known, counts)
 
 
 def judge_target(name, ok, text, known, counts):
