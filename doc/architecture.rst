@@ -783,8 +783,7 @@ the second entry from the second copy (``tc_rdb_*``), so the two reads never mee
 array. Both groups are formed in the next cycle and written into the micro-op queue together,
 the head's micro-ops first.
 
-The second entry is taken for a second trace read (``fetch2_ready`` with ``tc_rdb_valid``)
-when all of the following hold:
+The second entry is taken (``fetch2_ready``) when all of the following hold:
 
 * The head is taken for a trace read in the same cycle, by the rules of `Trace delivery`_.
   The bypass of a block that P1 writes in this cycle never pairs.
@@ -794,9 +793,7 @@ when all of the following hold:
 * ``PAIR_DISABLE`` and ``TC_DISABLE`` are both clear.
 
 The two entries need not have been predicted as a pair. Any two trace blocks that are
-consecutive in the FTQ go together, which also lets fetch catch up after a stall. When the
-entry after the head is a window block, F0 may take it instead (`Trace delivery`_, early
-window start), whatever ``PAIR_DISABLE`` holds.
+consecutive in the FTQ go together, which also lets fetch catch up after a stall.
 
 **Packing.** Each read keeps its own index, lane masks, exit and ``TPARTIAL`` for cycle R+1, and
 forms its lanes exactly as a single read does. The second block's lanes are placed behind the
@@ -819,14 +816,13 @@ New ports of ``lfe_fseq``:
 Port                                Dir     Meaning
 ==================================  ======  ===============================================
 ``fetch2_valid/idx/blk``            in      entry after the FTQ head
-``fetch2_ready``                    out     that entry is taken with the head, as a trace
-                                            read or into F0
-``pair_disable``                    in      ``PAIR_DISABLE`` or ``TC_DISABLE``, no second read
+``fetch2_ready``                    out     that entry is taken with the head
+``pair_disable``                    in      ``PAIR_DISABLE`` or ``TC_DISABLE``, one block per cycle
 ``tc_rdb_valid/set/way/name/mark``  out     second trace data read, on the second copy
 ``tc_rdb_ok``, ``tc_rdb_uops``      in      its result, one cycle later
 ``trace_pd_valid/lane``             out     trace group of up to sixteen lanes, both blocks
 ``trace2_valid``, ``trace2_idx``    out     the second block is written into the queue
-``block2_event``                    out     ``block_event`` for the entry after the head
+``block2_event``                    out     ``block_event`` for the second block
 ``tc_hit2_event``                   out     ``tc_hit_event`` for the second block
 ``tc_partial2_event``               out     ``tc_partial_event`` for the second block
 ==================================  ======  ===============================================
@@ -1003,19 +999,8 @@ access. The fetch sequencer takes it from the FTQ head when the following all ho
 * No flush (``be_flush`` or ``rep_valid``) is active.
 
 Micro-ops therefore enter the queue in FTQ order, and a decoded group and a trace group never
-arrive in the same cycle.
-
-**Early window start.** When the entry after the head is a window block and the head is read
-from the trace cache in cycle R, F0 takes that window block in R as well (``fetch2_ready``),
-by the usual rules of F0. Its group reaches F3 in R+3 at the earliest and is written two cycles
-after the trace group, which the queue writes at the end of R+1. Without the early start the
-window block would wait for the next cycle at the head and lose one more cycle. We take it
-only beside a single trace read, never beside a pair or a bypass.
-
-A failed trace read raises its name-mismatch repair in R+2, when the early window block can
-already be at the head of the fetch buffer. The fetch buffer shows no bundle to predecode in
-the cycle of ``trc_rdr_valid``, because predecode's output register is cleared only by
-``be_flush`` and would otherwise pass the block to the queue behind the repair.
+arrive in the same cycle. A window block behind a trace block goes to F0 as usual and reaches
+the queue at least three cycles after the trace group.
 
 **Bypass.** When fetch holds no block and the FTQ has no unfetched entry, the trace block that
 P1 writes in this cycle is read at once, and ``bpu_wr_take`` tells the FTQ that fetch took it.

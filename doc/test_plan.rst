@@ -1185,8 +1185,7 @@ group written in the cycle before, and we classify the cycle by that write. The 
   behind it, a window block at its taken exit or window end, or the tail of a window block of
   more than eight) leaves the other lanes empty.
 * ``switch`` is a window block on its way through F0 to F3 behind a trace block. It reaches the
-  queue at least two cycles after the trace group when F0 takes it beside the trace read, and
-  three otherwise, and the empty cycles between go here.
+  queue at least three cycles after the trace group, and the empty cycles between go here.
 * ``wgap`` is a cycle in which the I-cache path wrote nothing after a decoded group. The
   testbench cannot see why, which can be a block held at F0 or F1 or a second request.
 * ``wait`` is a cycle in which fetch took no block after a trace group although the FTQ held

@@ -195,20 +195,13 @@ module lfe_fseq (
   reg gap_reg;
 
   // BLOCK FIELDS
-  // F0 takes the entry after the head when the head is a trace block, which it can only do
-  // in the cycle that the head's trace read issues.
-  wire head_trace = fetch_blk[`LFE_BLK_TRACE_BIT];
-  wire next_trace = fetch2_blk[`LFE_BLK_TRACE_BIT];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`LFE_BLK_W-1:0] window_blk = head_trace ? fetch2_blk : fetch_blk;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  wire [`LFE_VA_W-1:0] blk_start = window_blk[`LFE_BLK_START_LSB+:`LFE_VA_W];
-  wire [`LFE_VA_W-1:0] blk_next = window_blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
-  wire [`LFE_HOFF_W-1:0] blk_end = window_blk[`LFE_BLK_END_LSB+:`LFE_HOFF_W];
-  wire blk_taken = window_blk[`LFE_BLK_TAKEN_BIT];
-  wire [`LFE_XFER_W-1:0] blk_kind = window_blk[`LFE_BLK_KIND_LSB+:`LFE_XFER_W];
+  wire [`LFE_VA_W-1:0] blk_start = fetch_blk[`LFE_BLK_START_LSB+:`LFE_VA_W];
+  wire [`LFE_VA_W-1:0] blk_next = fetch_blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
+  wire [`LFE_HOFF_W-1:0] blk_end = fetch_blk[`LFE_BLK_END_LSB+:`LFE_HOFF_W];
+  wire blk_taken = fetch_blk[`LFE_BLK_TAKEN_BIT];
+  wire [`LFE_XFER_W-1:0] blk_kind = fetch_blk[`LFE_BLK_KIND_LSB+:`LFE_XFER_W];
   wire blk_straddle = blk_end == `LFE_HOFF_STRADDLE;
+  wire blk_trace = fetch_blk[`LFE_BLK_TRACE_BIT];
   wire [WIN_W-1:0] blk_win = blk_start[`LFE_VA_W-1:`LFE_WIN_OFF_W];
 
   wire flush = be_flush | rep_valid;
@@ -221,15 +214,14 @@ module lfe_fseq (
   wire [WIN_W-1:0] f0_win = retry_reg ? f1_win_reg : cont_reg ? cont_win_reg : blk_win;
   wire f0_cont = retry_reg ? f1_cont_reg : cont_reg;
   wire f0_last = retry_reg ? f1_last_reg : cont_reg | ~blk_straddle;
-  wire [`LFE_FTQ_IDX_W-1:0] f0_idx = f0_held ? f1_idx_reg : head_trace ? fetch2_idx : fetch_idx;
+  wire [`LFE_FTQ_IDX_W-1:0] f0_idx = f0_held ? f1_idx_reg : fetch_idx;
   wire [`LFE_VA_W-1:0] f0_start = f0_held ? f1_start_reg : blk_start;
   wire [`LFE_HOFF_W-1:0] f0_end = f0_held ? f1_end_reg : blk_end;
   wire f0_taken = f0_held ? f1_taken_reg : blk_taken;
   wire [`LFE_XFER_W-1:0] f0_kind = f0_held ? f1_kind_reg : blk_kind;
   wire [`LFE_VA_W-1:0] f0_next = f0_held ? f1_next_reg : blk_next;
 
-  wire early_offer;  // window block behind a trace read of this cycle
-  wire f0_want = ~flush & ~stop_reg & (f0_held | fetch_valid & ~head_trace | early_offer);
+  wire f0_want = ~flush & ~stop_reg & (f0_held | fetch_valid & ~blk_trace);
 
   // buffer credit
   wire fb_do_pop = fb_pop & fb_valid;
@@ -283,27 +275,21 @@ module lfe_fseq (
       (fb_count_reg == {FB_CNT_W{1'b0}}) & trc_room;
 
   // With nothing left to fetch, the block P1 writes now is read in the same cycle.
-  wire trc_head = fetch_valid & head_trace & trc_ready;
+  wire trc_head = fetch_valid & blk_trace & trc_ready;
   wire trc_bypass = ~fetch_valid & bpu_wr_valid & bpu_wr_ready & bpu_wr_blk[`LFE_BLK_TRACE_BIT] &
       trc_ready;
   wire trc_issue = trc_head | trc_bypass;
 
   // The entry after the head goes with it when it is a trace block too. It reads the second
   // copy of the data array, so the two reads never meet.
-  wire trc_pair = trc_head & fetch2_valid & next_trace & trc_room2 & ~pair_disable;
-
-  // EARLY WINDOW START
-  // A window block behind a trace block starts F0 beside the trace read, so its group reaches
-  // the queue two cycles after the trace group and not three. The trace group is still
-  // written first, because F0 to F3 take at least three cycles.
-  assign early_offer = trc_head & fetch2_valid & ~next_trace;
-  wire early_take = ftq_take & head_trace;
+  wire trc_pair = trc_head & fetch2_valid & fetch2_blk[`LFE_BLK_TRACE_BIT] & trc_room2 &
+      ~pair_disable;
 
   assign fetch_ready = ftq_take | trc_head;
-  assign fetch2_ready = trc_pair | early_take;
+  assign fetch2_ready = trc_pair;
   assign bpu_wr_take = trc_bypass;
   assign block_event = ftq_take | trc_issue;
-  assign block2_event = trc_pair | early_take;
+  assign block2_event = trc_pair;
 
   // FETCH BUFFER WRITE
   wire [`LFE_EXC_W-1:0] push_exc = f1_fault_reg ? f1_exc_reg :
@@ -437,10 +423,7 @@ module lfe_fseq (
   // HEAD BUNDLE
   wire [BUN_W-1:0] head = fb_entry_reg[fb_rd_ptr_reg];
 
-  // A block started beside a trace read can reach the head in the cycle that the read's
-  // name-mismatch repair is applied. It is hidden then, because predecode would otherwise
-  // emit it past the repair.
-  assign fb_valid     = (fb_count_reg != {FB_CNT_W{1'b0}}) & ~trc_rdr_valid_reg;
+  assign fb_valid     = fb_count_reg != {FB_CNT_W{1'b0}};
   assign fb_ftq_idx   = head[BUN_IDX_LSB+:`LFE_FTQ_IDX_W];
   assign fb_start_pc  = head[BUN_START_LSB+:`LFE_VA_W];
   assign fb_end_hoff  = head[BUN_END_LSB+:`LFE_HOFF_W];

@@ -125,10 +125,6 @@ module lfe_top (
   wire [            `LFE_FTQ_IDX_W-1:0] fetch2_idx;
   wire [                `LFE_BLK_W-1:0] fetch2_blk;
 
-  // A window block taken beside a trace read is the entry after the head, and prefetch must
-  // see it pass.
-  wire [            `LFE_FTQ_IDX_W-1:0] fetch_last_idx = fetch2_ready ? fetch2_idx : fetch_idx;
-
   wire                                  pf_valid;
   wire [            `LFE_FTQ_IDX_W-1:0] pf_idx;
   wire [                `LFE_BLK_W-1:0] pf_blk;
@@ -625,7 +621,7 @@ module lfe_top (
       .pf_idx        (pf_idx),
       .pf_blk        (pf_blk),
       .fetch_take    (fetch_valid & fetch_ready),
-      .fetch_idx     (fetch_last_idx),
+      .fetch_idx     (fetch_idx),
       .pf_tlb_valid  (pf_tlb_valid),
       .pf_tlb_va     (pf_tlb_va),
       .pf_tlb_hit    (pf_tlb_hit),

@@ -76,11 +76,9 @@ module lfe_fseq_chk (
   assign pop      = fb_pop & fb_valid;
   assign ftq_take = fetch_valid & fetch_ready | bpu_wr_take;
 
-  // newest entry taken in this cycle, and the newest trace block read
+  // newest entry taken in this cycle
   logic [`LFE_FTQ_IDX_W-1:0] take_last_idx;
-  logic [`LFE_FTQ_IDX_W-1:0] trace_last_idx;
-  assign take_last_idx  = fetch2_ready ? fetch2_idx : fetch_idx;
-  assign trace_last_idx = tc_rdb_valid ? fetch2_idx : fetch_idx;
+  assign take_last_idx = fetch2_ready ? fetch2_idx : fetch_idx;
 
   function automatic logic [`LFE_FTQ_IDX_W-1:0] idx_inc(input logic [`LFE_FTQ_IDX_W-1:0] idx);
     return (idx == `LFE_FTQ_DEPTH - 1) ? '0 : idx + 1'b1;
@@ -141,7 +139,7 @@ module lfe_fseq_chk (
     end else if (tc_rd_valid) begin
       // a trace block takes its place in the order of window blocks
       last_push_valid_reg <= 1'b1;
-      last_push_idx_reg   <= trace_last_idx;
+      last_push_idx_reg   <= take_last_idx;
       last_push_last_reg  <= 1'b1;
     end
   end
@@ -191,8 +189,7 @@ module lfe_fseq_chk (
   else $error("fetch buffer count out of range");
 
   a_fb_valid_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fb_valid == (fb_count_reg != 0 && !trc_rdr_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) fb_valid == (fb_count_reg != 0))
   else $error("fetch buffer valid disagrees with its count");
 
   a_fb_shadow_count :
@@ -247,8 +244,7 @@ module lfe_fseq_chk (
 
   // TRACE DELIVERY
   // A trace read takes exactly one FTQ entry, from the head or from the P1 write, and the
-  // entry after the head goes with it either as a second read or as a window block in F0.
-  // Every read in flight holds a line of room.
+  // second read takes the entry after the head. Every read in flight holds a line of room.
   int trace_need;
 
   assign trace_need = `LFE_TC_UOPS * (1 + int'(tc_rdb_valid) + int'(f3_valid) +
@@ -267,28 +263,22 @@ module lfe_fseq_chk (
   a_trace_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       tc_rd_valid |-> !flush && !stop_reg && !cont_reg && !retry_reg && !f1_valid_reg &&
-      fb_count_reg == 0 &&
-      (!tlb_lk_valid || fetch2_valid && !tc_rdb_valid && !bpu_wr_take))
+      fb_count_reg == 0 && !ic_req_valid)
   else $error("trace read while an older window block is in F0 to F2");
 
   a_pair_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch2_ready |-> fetch_valid && fetch_ready && fetch2_valid && tc_rd_valid && !bpu_wr_take &&
-      fetch2_idx == idx_inc(fetch_idx))
+      fetch2_ready |-> fetch_valid && fetch_ready && fetch2_valid && tc_rd_valid && tc_rdb_valid &&
+      !bpu_wr_take && fetch2_idx == idx_inc(fetch_idx))
   else $error("second entry taken without the head");
-
-  a_early_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fetch2_ready && !tc_rdb_valid |-> tlb_lk_valid)
-  else $error("entry after a trace read taken without a window request");
 
   a_pair_read :
   assert property (@(posedge clk) disable iff (!rst_n) tc_rdb_valid |-> fetch2_ready)
   else $error("second trace read without a second take");
 
   a_pair_disable :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_disable |-> !tc_rdb_valid)
-  else $error("second trace read with pairs off");
+  assert property (@(posedge clk) disable iff (!rst_n) pair_disable |-> !fetch2_ready)
+  else $error("second entry taken with pairs off");
 
   a_pair_pend :
   assert property (@(posedge clk) disable iff (!rst_n) trc2_pend_reg |-> trc_pend_reg)
