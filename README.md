@@ -44,10 +44,11 @@ and made an After that names a transfer act as a Branch that trains nothing. Two
 prediction is built: pairs of trace blocks predicted in one cycle and checked in P1 and P1B on
 second read copies of TAGE, the ITT and the trace tags, two FTQ writes, two trace blocks per
 cycle into a 48-entry micro-op queue, and two commits per cycle. Reset leaves pairs off
-(`PAIR_DISABLE`), and the pair runs that still fail with them on are listed below; its
-bandwidth, synthesis, layout and equivalence have not been run. The layout table
-below says on which RTL each row was measured. The bandwidth targets are still missed
-on eight kernels of the suite; these and the other known issues are listed below.
+(`PAIR_DISABLE`), and the pair runs that still fail with them on are listed below. Its
+bandwidth has been measured with pairs on, but its synthesis, layout and equivalence have not
+been run. The layout table below says on which RTL each row was measured. The bandwidth
+targets are still missed on seven kernels of the suite, and training yields exceed the
+specification's conflict limit on five. These and the other known issues are listed below.
 
 ## Features
 
@@ -146,10 +147,9 @@ Spike also needs Debian's `device-tree-compiler`.
 ## Measured results
 
 Measured by `make measure` under the specification's measurement conditions (rename always
-ready, branch resolution 10 cycles and commit 20 cycles after delivery, L2 and walk latency 20). The
-figures below were measured on the RTL before two-ahead prediction, one block per cycle; `make
-measure` now runs the kernels with pairs on and a pairs-off column, and has not been run on the
-present RTL.
+ready, branch resolution 10 cycles and commit 20 cycles after delivery, L2 and walk latency 20). Each
+kernel runs with pairs on (`PAIR_DISABLE` cleared at the start), again with `TC_DISABLE` set,
+and again with pairs off. The figures below are of the present RTL.
 Bandwidth is committed correct-path micro-ops over the cycles from the first redirect to the
 last commit, over the whole run. A redirect counts as a trace hit when its first micro-op is
 written from the trace cache.
@@ -157,35 +157,58 @@ written from the trace cache.
 The integer kernel suite (the test plan's "Integer kernel suite", 0.6 to 1.0 million
 instructions each):
 
-| Kernel | Micro-ops per cycle | With `TC_DISABLE` | Ratio | Back-end recovery, % of cycles | Partial-hit truncation, % of cycles |
-| --- | --- | --- | --- | --- | --- |
-| bits | 3.446 | 2.471 | 1.39 | 38.6 | 0.1 |
-| crc | 5.683 | 2.814 | 2.02 | 1.1 | 0.0 |
-| hash | 1.941 | 1.858 | 1.04 | 44.2 | 0.7 |
-| interp | 3.441 | 2.904 | 1.18 | 15.2 | 0.1 |
-| lexer | 1.453 | 1.267 | 1.15 | 62.4 | 0.5 |
-| list | 3.645 | 3.040 | 1.20 | 23.7 | 0.1 |
-| matmul | 5.018 | 2.975 | 1.69 | 25.6 | 0.9 |
-| sort | 1.097 | 0.885 | 1.24 | 84.8 | 0.5 |
-| strings | 1.862 | 1.361 | 1.37 | 65.3 | 0.4 |
-| tree | 1.132 | 0.910 | 1.24 | 78.2 | 0.5 |
-| suite total | 2.148 | 1.699 | 1.26 | | |
+| Kernel | Micro-ops per cycle | With `TC_DISABLE` | Ratio | Pairs off |
+| --- | --- | --- | --- | --- |
+| bits | 3.709 | 2.478 | 1.50 | 3.557 |
+| crc | 5.280 | 2.815 | 1.88 | 4.790 |
+| hash | 2.044 | 1.858 | 1.10 | 1.985 |
+| interp | 3.831 | 2.909 | 1.32 | 3.420 |
+| lexer | 1.529 | 1.267 | 1.21 | 1.459 |
+| list | 4.931 | 3.052 | 1.62 | 4.316 |
+| matmul | 5.454 | 2.975 | 1.83 | 5.467 |
+| sort | 1.107 | 0.882 | 1.26 | 1.110 |
+| strings | 1.920 | 1.356 | 1.42 | 1.823 |
+| tree | 1.134 | 0.906 | 1.25 | 1.113 |
+| suite total | 2.257 | 1.697 | 1.33 | 2.167 |
 
 The feature programs, short tests rather than kernels:
 
-| Program | Micro-ops per cycle | With `TC_DISABLE` | Ratio |
-| --- | --- | --- | --- |
-| callloop | 1.726 | 1.545 | 1.12 |
-| loops | 1.178 | 1.018 | 1.16 |
-| recursion | 2.135 | 1.836 | 1.16 |
-| rvc | 1.415 | 1.611 | 0.88 |
-| switch | 0.514 | 0.444 | 1.16 |
+| Program | Micro-ops per cycle | With `TC_DISABLE` | Ratio | Pairs off |
+| --- | --- | --- | --- | --- |
+| callloop | 1.691 | 1.532 | 1.10 | 1.650 |
+| loops | 1.109 | 1.052 | 1.05 | 0.989 |
+| recursion | 1.969 | 1.709 | 1.15 | 1.926 |
+| rvc | 1.369 | 1.690 | 0.81 | 1.351 |
+| switch | 0.535 | 0.458 | 1.17 | 0.529 |
 
-`make measure` prints the full accounting of every run. Over the suite, no trace tag lookup is
-refused, the BTB drops no training update, TAGE drops at most 3,686 (on list), and P1 overrides cost 0 to
-14 % of the cycles. Over the suite and the feature programs,
-every redirect served from the I-cache delivered its first micro-op within 8 cycles, and every
-one of the 117,058 served from the trace cache within 5.
+`make measure` prints the full accounting of every run. Over the suite with pairs on, no trace
+tag lookup is refused, the BTB drops no training update, TAGE drops at most 829 (on list), and
+P1 overrides cost 0 to 7.6 % of the cycles. Over the suite and the feature programs, every
+redirect served from the I-cache delivered its first micro-op within 8 cycles, and every one of
+the 117,857 served from the trace cache within 5.
+
+The pairs issued with pairs on and the specification's conflict limit follow. The last column
+gives the cycles with a lookup conflict, a training yield or a data-array conflict, which must
+stay at or below 3 % of every kernel's cycles. No lookup or data-array conflict was seen, so
+every cycle counted is a training yield.
+
+| Run | Pairs | P1B overrides | Lookup conflicts | Training yields | Data conflicts | Conflict cycles, % |
+| --- | --- | --- | --- | --- | --- | --- |
+| bits | 36,217 | 3,993 | 0 | 7,097 | 0 | 3.27 |
+| crc | 35,793 | 45 | 0 | 202 | 0 | 0.15 |
+| hash | 102,567 | 15,240 | 0 | 12,413 | 0 | 2.67 |
+| interp | 60,957 | 30,489 | 0 | 15,099 | 0 | 6.44 |
+| lexer | 140,682 | 14,305 | 0 | 10,255 | 0 | 2.40 |
+| list | 88,003 | 1,151 | 0 | 25,301 | 0 | 13.85 |
+| matmul | 76,738 | 983 | 0 | 2,454 | 0 | 1.91 |
+| sort | 156,783 | 25,407 | 0 | 24,225 | 0 | 4.44 |
+| strings | 158,354 | 13,257 | 0 | 17,356 | 0 | 4.53 |
+| tree | 98,483 | 13,746 | 0 | 19,964 | 0 | 2.71 |
+| callloop | 39 | 0 | 0 | 57 | 0 | 3.08 |
+| loops | 98 | 22 | 0 | 114 | 0 | 4.42 |
+| recursion | 21 | 1 | 0 | 139 | 0 | 9.70 |
+| rvc | 72 | 3 | 0 | 15 | 0 | 1.65 |
+| switch | 110 | 22 | 0 | 51 | 0 | 0.89 |
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
@@ -240,8 +263,9 @@ known 64 cycles after its release). It was not run again on the present RTL.
 | --- | --- | --- | --- |
 | Redirect to first micro-op, I-cache hit | at most 8 cycles | met, 8 at most | `make measure` |
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
-| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.097 at worst, suite total 2.148) | `make measure` |
-| Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc and matmul, missed on eight kernels (1.04 at worst, suite total 1.26) | `make measure` |
+| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc, list and matmul, missed on seven kernels (1.107 at worst, suite total 2.257) | `make measure` |
+| Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on bits, crc, list, matmul and strings, missed on five kernels (1.10 at worst, suite total 1.33) | `make measure` |
+| Lookup, data-array and training conflicts | at most 3 % of the cycles of every kernel | missed on five kernels and three feature programs (13.85 % at worst, on list) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed by 16.5 ps on the netlist with an ideal clock (one endpoint), met by 74.8 ps in synthesis's estimate with layout wires | `make synth` |
 | Layout at 2.5 ns | every unit | met on every unit and part laid out (mostly on release 1.0 RTL, see above), worst setup slack 147.2 ps (`lfe_ras`) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
@@ -254,8 +278,8 @@ below).
 
 Each line names the test, run or target that shows the issue, then the reason.
 
-- `target-bandwidth`: after two rounds of changes on the suite the 4.5 micro-ops per cycle target is met on crc (5.683) and matmul (5.018) and missed on the other eight kernels (worst 1.097 on sort, suite total 2.148); back-end misprediction recovery takes 15 to 85 % of the cycles of seven of them, and list (3.645) loses 62 % of its cycles to an empty FTQ, because prediction delivers fewer than one block per cycle while its trace blocks hit in full (`make measure`, accounting table below, and `list-fill-drop`).
-- `target-ratio`: after two rounds of changes the 1.4 times bandwidth over `TC_DISABLE` is met on crc (2.02) and matmul (1.69) and missed on the other eight kernels (worst 1.04 on hash, suite total 1.26), because both modes lose the same misprediction cycles; partial-hit truncation takes at most 0.9 % of the cycles of any kernel (`make measure`, accounting table below).
+- `target-bandwidth`: with pairs on, the 4.5 micro-ops per cycle target is met on crc (5.280), list (4.931) and matmul (5.454) and missed on the other seven kernels (worst 1.107 on sort, suite total 2.257, `make measure`); back-end misprediction recovery takes 16 to 86 % of the cycles of the seven, and the cycles in which a window block behind a trace block is still on its way through F0 to F3 take up to 15.8 % (hash), see the accounting table below.
+- `target-ratio`: with pairs on, the 1.4 times bandwidth over `TC_DISABLE` is met on bits (1.50), crc (1.88), list (1.62), matmul (1.83) and strings (1.42) and missed on hash (1.10), interp (1.32), lexer (1.21), sort (1.26) and tree (1.25), suite total 1.33 (`make measure`), because both modes lose the same misprediction cycles (46 to 86 % of the cycles of hash, lexer, sort and tree with pairs on), and interp loses another 24.8 % to an empty FTQ (`prediction-throughput`).
 - `lexer-miss-run`: `measure_lexer` takes 449,813 cycles (1.453 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
 - `hash-loop-exits`: hash mispredicts about 2,400 more conditional branches than the model predictor (13.88 against 11.34 per 1,000 micro-ops, `make measure`), earlier found nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe`, `0x800000ec`, `0x80000374`); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
@@ -265,7 +289,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `btb-after-taken-cond`: found by reading, not seen failing: a block committed after an After at a branch that was predicted taken drops that branch from the BTB, as before, so it is missed on its next taken pass (performance only).
 - `ftq-stale-exit-record`: found by reading, not seen failing: a record that the BTB wrote for a call, return or co-routine at an instruction that resolves as a non-transfer stays at the exit when an After names that instruction, and would give its return-stack action to repair and commit; predecode's check of every predicted transfer drops such records at a decode redirect first, so no run has reached it.
 - `list-fill-drop`: `measure_list` takes 247,103 cycles (3.645 micro-ops per cycle, 1.20 times `TC_DISABLE`) against 208,341 (4.323, 1.45) before the I-cache began dropping the fills not yet on AR and the demand miss of the squashed F1 block at a back-end redirect; the same program on the testbench builds just before and after that change gives 208,341 and 246,971 cycles, the extra cycles show as an empty FTQ (62.3 % against 55.4 %) and TAGE drops rose from 165 to 3,686, and the cause is not found.
-- `prediction-throughput`: crc, interp and list spend 34 to 62 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (`make measure`).
+- `switch-gap`: a window block behind a trace block enters F0 only after the trace block has left the FTQ head, so its group reaches the queue three cycles after the trace group, and these cycles are the largest loss of the delivery path with pairs on (15.8 % of the cycles of hash, 10.6 % of lexer, 6.3 % of bits, `make measure`). Taking that window block into F0 in the cycle of the trace read was built and took hash from 465,646 to 442,789 cycles, with crc at 95,495 against 135,943 cycles because the fill unit built longer lines and strings at 389,288 against 383,159 because of more back-end redirects, but `measure_lexer` then stopped on the next-PC select's chain check (a block at `0x80000254` written after one whose next PC is `0x8000023a`, with no repair between them), whose cause was not found, so it is not in the design.
+- `prediction-throughput`: with pairs on, crc and interp still spend 30.1 and 24.8 % of their cycles with no unfetched FTQ entry (list 5.2 %), because P1 overrides cost 7.6 and 7.3 % of their cycles, P1B overrides another 9.2 % on interp, and crc pairs only 35,793 of its 146,081 blocks (`make measure`).
 - `gate-sim-memory`: the random-start run of `make gate-sim` needs about 11 GB, and the out-of-memory killer ended it twice while other jobs shared the machine, so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
 - `target-timing`: after two rounds of changes on the present RTL `make synth` misses 2.5 ns by 16.5 ps on the netlist (one endpoint, the BTB's training update from its set register into its write buffer), and the estimate with layout wires meets it by 74.8 ps; the same RTL without the fill unit's prefix adder missed by 16.7 ps at 132 endpoints (the ITT's training update into its write buffer), so these training updates, which no lookup waits for, are the paths to pipeline next.
@@ -276,7 +301,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
 - `ftq_full_pairs_pairtoggle`: the loop of two trace lines in `pairloop` rarely forms a pair (6 pairs in 36,215 instructions in `ftq_full_pairs`), so with `PAIR_DISABLE` written at random the run issues none and misses its cover `pair_issued`; the cause is not found.
 - `tc_sfence_f0_tctoggle`: the back end now draws its two-commit choices from its random stream, so this run's stimulus changed and it no longer reaches its required cover `sfence_then_fill`; no check fails.
-- `two-ahead-closure`: `make measure` with pairs on, `make synth`, `make pnr`, `make eqcheck` and `make gate-sim` were not run on the two-ahead RTL, so both bandwidth targets, the specification's 3 % limit on lookup conflicts, data-array conflicts and training yields, and timing are not judged for it; the figures and the accounting table below are of the RTL before it.
+- `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on bits (3.27 %), interp (6.44 %), list (13.85 %), sort (4.44 %) and strings (4.53 %), and on the feature programs callloop, loops and recursion (9.70 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above).
+- `two-ahead-closure`: `make synth`, `make pnr`, `make eqcheck` and `make gate-sim` were not run on the two-ahead RTL, so its timing is not judged; the layout table above is of the RTL before it.
 - `npc-size`: `rtl/lfe_npc.v` holds about 1,270 lines, past the house limit of about 600 lines of logic for one file, and is not split yet.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: After repairs at slots 5 to 7 and an At repair at slot 4 of a pair's first block were not reached.
 - `bpu-learn_phases-1`: fails since the predictor testbench commits up to two entries per cycle: 570 mispredicted blocks of 7,805 (73.0 per thousand against the limit of 10), all at the conditional branch at `0x8007e018`, which TAGE keeps predicting taken; with one commit per cycle the same run gives 0.0, the BTB keeps both branches of the window, and TAGE's training of the younger committed block is the suspect, not proven (the testbench's TAGE update check reads only the older one).
@@ -292,27 +318,20 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `risk-hash`: hashing and comparing random words mispredicts 11.3 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.70 + 15 x 11.3 + 0.4 = 300 cycles (at most 3.33 per cycle).
 - `risk-tree`: walks of a random search tree mispredict 35.9 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 6.63 + 15 x 35.9 + 1.4 = 690 cycles (at most 1.45 per cycle).
 
-### Accounting of the kernels that miss
+### Accounting with pairs on
 
-Every cycle of each run that misses a bandwidth target, given to one cause at the rename interface,
-in % of the run's cycles (`make measure`, the test plan's "Cycle accounting"). A `_tcoff` row is
-the same kernel with `TC_DISABLE` set.
+Every cycle of each kernel's run with pairs on, given to one cause at the rename interface, in %
+of the run's cycles (`make measure`, the test plan's "Cycle accounting").
 
-| Run | Cycles | 8 micro-ops | Back-end | Miss | Decode | Mismatch | Override | Refusal | Partial | FTQ | Short trace | Short window | Switch | Window gap | Wait |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| bits | 233,573 | 32.8 | 38.6 | 0.0 | 0.9 | 0.0 | 1.9 | 0.0 | 0.1 | 6.2 | 9.1 | 2.4 | 7.8 | 0.0 | 0.2 |
-| bits_tcoff | 325,770 | 9.3 | 35.6 | 0.0 | 0.4 | 0.0 | 2.4 | 0.0 | 0.0 | 4.6 | 0.0 | 46.8 | 0.0 | 0.9 | 0.0 |
-| hash | 490,391 | 13.5 | 44.2 | 0.0 | 0.3 | 0.0 | 5.1 | 0.0 | 0.7 | 7.7 | 8.5 | 4.0 | 15.9 | 0.0 | 0.0 |
-| hash_tcoff | 512,228 | 6.2 | 52.8 | 0.0 | 0.2 | 0.0 | 4.9 | 0.0 | 0.0 | 3.3 | 0.0 | 31.3 | 0.0 | 1.3 | 0.0 |
-| interp | 260,928 | 30.6 | 15.2 | 0.1 | 0.1 | 0.0 | 13.6 | 0.0 | 0.1 | 34.4 | 2.2 | 0.8 | 2.6 | 0.0 | 0.4 |
-| interp_tcoff | 309,136 | 1.9 | 14.1 | 0.1 | 0.1 | 0.0 | 19.3 | 0.0 | 0.0 | 23.0 | 0.0 | 32.2 | 0.0 | 9.5 | 0.0 |
-| lexer | 449,813 | 11.6 | 62.4 | 0.0 | 1.0 | 0.0 | 2.2 | 0.0 | 0.5 | 4.5 | 3.9 | 2.8 | 10.8 | 0.0 | 0.1 |
-| lexer_tcoff | 515,905 | 5.1 | 69.0 | 0.0 | 0.1 | 0.0 | 2.4 | 0.0 | 0.0 | 1.4 | 0.0 | 20.7 | 0.0 | 1.4 | 0.0 |
-| list | 247,103 | 13.6 | 23.7 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 0.1 | 62.3 | 0.1 | 0.0 | 0.0 | 0.0 | 0.0 |
-| list_tcoff | 296,305 | 1.2 | 22.3 | 0.0 | 0.0 | 0.0 | 0.2 | 0.0 | 0.0 | 18.4 | 0.0 | 56.4 | 0.0 | 1.6 | 0.0 |
-| sort | 550,493 | 9.0 | 84.8 | 0.0 | 0.3 | 0.0 | 1.0 | 0.0 | 0.5 | 4.0 | 0.1 | 0.1 | 0.3 | 0.0 | 0.1 |
-| sort_tcoff | 682,182 | 2.9 | 83.0 | 0.0 | 0.0 | 0.0 | 1.4 | 0.0 | 0.0 | 1.6 | 0.0 | 9.8 | 0.0 | 1.2 | 0.0 |
-| strings | 395,244 | 15.3 | 65.3 | 0.0 | 0.2 | 0.0 | 2.0 | 0.0 | 0.4 | 8.2 | 1.6 | 1.5 | 5.3 | 0.1 | 0.1 |
-| strings_tcoff | 540,802 | 3.0 | 62.2 | 0.0 | 0.0 | 0.0 | 2.3 | 0.0 | 0.0 | 2.4 | 0.0 | 28.0 | 0.0 | 2.2 | 0.0 |
-| tree | 739,364 | 5.8 | 78.2 | 0.0 | 0.2 | 0.0 | 2.4 | 0.0 | 0.5 | 9.5 | 0.9 | 0.4 | 1.9 | 0.0 | 0.1 |
-| tree_tcoff | 919,418 | 1.7 | 75.2 | 0.0 | 0.3 | 0.0 | 3.0 | 0.0 | 0.0 | 3.3 | 0.0 | 14.8 | 0.0 | 1.7 | 0.0 |
+| Run | Cycles | 8 micro-ops | Back-end | Miss | Decode | Mismatch | Override | Refusal | P1B | Lookup | Yield | Data | Partial | FTQ | Short trace | Short window | Switch | Window gap | Wait |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| bits | 217,022 | 39.6 | 42.0 | 0.0 | 0.7 | 0.0 | 1.2 | 0.0 | 0.5 | 0.0 | 0.6 | 0.0 | 0.4 | 5.0 | 1.2 | 2.4 | 6.3 | 0.0 | 0.1 |
+| crc | 135,943 | 38.7 | 0.9 | 0.0 | 0.0 | 0.0 | 7.6 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 7.5 | 30.1 | 15.1 | 0.0 | 0.0 | 0.0 | 0.0 |
+| hash | 465,646 | 18.3 | 46.3 | 0.0 | 0.4 | 0.0 | 4.0 | 0.0 | 1.2 | 0.0 | 0.5 | 0.0 | 0.7 | 2.9 | 5.6 | 4.2 | 15.8 | 0.0 | 0.0 |
+| interp | 234,378 | 34.4 | 16.3 | 0.1 | 0.1 | 0.0 | 7.3 | 0.0 | 9.2 | 0.0 | 3.2 | 0.0 | 0.0 | 24.8 | 1.6 | 0.9 | 1.9 | 0.0 | 0.2 |
+| lexer | 427,531 | 13.1 | 65.0 | 0.0 | 1.2 | 0.0 | 1.7 | 0.0 | 0.6 | 0.0 | 0.6 | 0.0 | 0.5 | 2.2 | 1.7 | 2.6 | 10.6 | 0.0 | 0.1 |
+| list | 182,650 | 55.5 | 33.3 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 0.1 | 0.0 | 3.8 | 0.0 | 0.0 | 5.2 | 1.8 | 0.0 | 0.0 | 0.0 | 0.0 |
+| matmul | 128,438 | 65.5 | 32.6 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.5 | 0.0 | 0.0 | 0.7 | 0.3 | 0.1 | 0.2 | 0.0 | 0.0 |
+| sort | 545,387 | 9.2 | 85.5 | 0.0 | 0.3 | 0.0 | 1.0 | 0.0 | 0.4 | 0.0 | 0.1 | 0.0 | 0.3 | 1.8 | 0.8 | 0.1 | 0.3 | 0.0 | 0.0 |
+| strings | 383,159 | 18.7 | 67.3 | 0.0 | 0.1 | 0.0 | 1.4 | 0.0 | 0.9 | 0.0 | 0.5 | 0.0 | 0.2 | 2.0 | 2.8 | 1.4 | 4.7 | 0.0 | 0.1 |
+| tree | 737,566 | 5.7 | 80.0 | 0.0 | 0.2 | 0.0 | 2.3 | 0.0 | 0.4 | 0.0 | 0.4 | 0.0 | 0.3 | 4.9 | 3.8 | 0.4 | 1.6 | 0.0 | 0.1 |
