@@ -30,7 +30,9 @@ Units
      - ``rtl/lfe_top.v``
      - ports and wiring
    * - ``lfe_npc``
-     - ``rtl/lfe_npc.v``, ``rtl/lfe_npc_p1.v``, ``rtl/lfe_npc_trn.v``, ``rtl/lfe_ras_acts.v``
+     - ``rtl/lfe_npc.v``, ``rtl/lfe_npc_p0.v``, ``rtl/lfe_npc_p1.v``, ``rtl/lfe_npc_learn.v``,
+       ``rtl/lfe_npc_ring.v``, ``rtl/lfe_npc_acts.v``, ``rtl/lfe_npc_ftq.v``,
+       ``rtl/lfe_npc_trn.v``, ``rtl/lfe_ras_acts.v``
      - P0 and P1: next-PC select, taken-path history ring, P1 block formation and override,
        repair, training fan-out of a committed entry, return-stack actions of an FTQ entry
    * - ``lfe_ubtb``
@@ -106,8 +108,8 @@ Units
 ``lfe_npc`` instantiates ``lfe_ubtb``, ``lfe_hist``, ``lfe_btb``, ``lfe_itt``, ``lfe_tage`` and
 ``lfe_ras``, and ``lfe_icache`` instantiates the prefetcher. Every other unit is instantiated by
 ``lfe_top``. ``lfe_ras_acts`` works out the pushes and exit action of an FTQ entry, once for a
-repair and once for a committed entry in ``lfe_npc``, and once for the trace selection in
-``lfe_npc_p1``. The files are read in the order of ``rtl/lfe.f``.
+repair and once for each committed entry in ``lfe_npc_acts``, and once for the trace selection
+in ``lfe_npc_p1``. The files are read in the order of ``rtl/lfe.f``.
 
 Macro simulation models live in ``rtl/sim/`` and are listed only in the simulation file lists.
 Bound checkers live in ``rtl/chk/`` (one per unit, ``lfe_<unit>_chk.sv``, bound from
@@ -1081,7 +1083,12 @@ lfe_npc
 ``lfe_npc`` holds P0 and P1. It owns the micro-BTB, the history ring, the folded histories and
 the block formation of P1 (``lfe_npc_p1``), and it instantiates ``lfe_btb``, ``lfe_itt``,
 ``lfe_tage`` and ``lfe_ras``. The micro-BTB is kept in ``lfe_ubtb``, the folds in ``lfe_hist``
-and the commit fan-out in ``lfe_npc_trn``.
+and the commit fan-out in ``lfe_npc_trn``. The pipeline control and the stage registers stay in
+``lfe_npc``, while its glue logic is split into ``lfe_npc_p0`` (P0 prediction and pair issue),
+``lfe_npc_learn`` (pair learning and the micro-BTB pair writes), ``lfe_npc_ring`` (next history
+ring and pointer), ``lfe_npc_acts`` (return-stack actions of a repair and of commits) and
+``lfe_npc_ftq`` (the two FTQ write ports). The predictor parts stay direct children of
+``lfe_npc``, because layout by parts takes them from there.
 
 =====================  =====  ===================================================================
 Port                   Dir    Meaning

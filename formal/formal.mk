@@ -30,7 +30,8 @@ FORMAL_RAM_FREE := $(addprefix $(FORMAL_DIR)/,free_value.sv ram_free.sv)
 FORMAL_FILES_npc_redirect := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_fold.vh \
   lfe_tage_hash.v lfe_tage_train.v lfe_tage.v lfe_bank_arb.v lfe_itt.v lfe_btb_update.v \
   lfe_btb.v lfe_ras_find.v lfe_ras_acts.v lfe_ras_apply.v lfe_ras.v lfe_hist.v lfe_npc_p1.v \
-  lfe_npc_trn.v lfe_ubtb.v lfe_npc.v) $(FORMAL_RAM_FREE)
+  lfe_npc_trn.v lfe_npc_p0.v lfe_npc_learn.v lfe_npc_ring.v lfe_npc_acts.v lfe_npc_ftq.v \
+  lfe_ubtb.v lfe_npc.v) $(FORMAL_RAM_FREE)
 FORMAL_FILES_fetch_redirect := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_fseq.v lfe_itlb.v \
   lfe_pfetch.v lfe_icache_fill.v lfe_icache.v) $(FORMAL_RAM_FREE)
 

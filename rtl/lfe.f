@@ -14,6 +14,11 @@ lfe_ras.v
 lfe_hist.v
 lfe_npc_p1.v
 lfe_npc_trn.v
+lfe_npc_p0.v
+lfe_npc_learn.v
+lfe_npc_ring.v
+lfe_npc_acts.v
+lfe_npc_ftq.v
 lfe_ubtb.v
 lfe_npc.v
 lfe_ftq.v

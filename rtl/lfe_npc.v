@@ -124,48 +124,20 @@ module lfe_npc (
   localparam integer XREC_W = `LFE_XREC_W;
   localparam integer SLOTS = `LFE_TAGE_SLOTS;
 
-  localparam [WIN_W-1:0] WIN_ONE = {{(WIN_W - 1) {1'b0}}, 1'b1};
-  localparam [PCNT_W-1:0] PAIRS_MAX = 2'd3;
-  localparam [PCNT_W:0] PAIR_BITS_MAX = 3'd3;
-
   localparam [1:0] RAS_NONE = 2'd0;
-  localparam [1:0] RAS_PUSH = 2'd1;
-  localparam [1:0] RAS_POP = 2'd2;
-  localparam [1:0] RAS_POP_PUSH = 2'd3;
-
-  `include "lfe_hist_hash.vh"
 
   function [1:0] ras_action;
     input [XFER_W-1:0] kind;
     begin
       case (kind)
-        `LFE_XFER_CALL, `LFE_XFER_ICALL: ras_action = RAS_PUSH;
-        `LFE_XFER_RET: ras_action = RAS_POP;
-        `LFE_XFER_CORET: ras_action = RAS_POP_PUSH;
+        `LFE_XFER_CALL, `LFE_XFER_ICALL: ras_action = 2'd1;
+        `LFE_XFER_RET: ras_action = 2'd2;
+        `LFE_XFER_CORET: ras_action = 2'd3;
         default: ras_action = RAS_NONE;
       endcase
     end
   endfunction
 
-  function is_return;
-    input [XFER_W-1:0] kind;
-    begin
-      is_return = (kind == `LFE_XFER_RET) || (kind == `LFE_XFER_CORET);
-    end
-  endfunction
-
-  // Pairs past the count read zero.
-  function [PAIRS_W-1:0] pairs_mask;
-    input [PCNT_W-1:0] count;
-    begin
-      case (count)
-        2'd0: pairs_mask = 6'b000000;
-        2'd1: pairs_mask = 6'b000011;
-        2'd2: pairs_mask = 6'b001111;
-        default: pairs_mask = 6'b111111;
-      endcase
-    end
-  endfunction
 
   // P0 STATE
   reg p0_valid_reg;
@@ -299,63 +271,66 @@ module lfe_npc (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // P0 PREDICTION
-  // A return takes the return-stack top, which already holds every older block's action.
-  wire p0_hit = |ubtb_hit;
-  wire [HOFF_W-1:0] p0_end = p0_hit ? hit_end : `LFE_HOFF_WIN_END;
-  wire [XFER_W-1:0] p0_kind = p0_hit ? hit_kind : `LFE_XFER_NONE;
-  wire p0_taken = p0_hit && ((hit_kind == `LFE_XFER_COND) ? hit_ctr_taken : hit_taken);
-  wire p0_trace = p0_hit && hit_trace;
-  wire [`LFE_RAS_PCNT_W-1:0] p0_pcnt = p0_hit ? hit_pcnt : {`LFE_RAS_PCNT_W{1'b0}};
+  wire p0_hit;
+  wire [HOFF_W-1:0] p0_end;
+  wire [XFER_W-1:0] p0_kind;
+  wire p0_taken;
+  wire p0_trace;
+  wire [`LFE_RAS_PCNT_W-1:0] p0_pcnt;
+  wire [WIN_W-1:0] p0_win_next;
+  wire [VA_W-1:0] p0_fall;
+  wire [VA_W-1:0] p0_next;
+  wire [PCNT_W-1:0] p0_count;
+  wire [PAIRS_W-1:0] p0_bits;
+  wire [1:0] p0_ras_op;
+  wire pair_want;
+  wire [PCNT_W-1:0] pair_count;
+  wire [PAIRS_W-1:0] pair_bits;
+  wire [VA_W-1:0] b_fall;
+  wire [1:0] b_ras_op;
 
-  // A return to the block's own push takes the stored next PC and pair, not the stack top.
-  wire p0_return = p0_taken && ((hit_kind == `LFE_XFER_RET) || (hit_kind == `LFE_XFER_CORET)) &&
-                   (p0_pcnt == {`LFE_RAS_PCNT_W{1'b0}});
-
-  wire [WIN_W-1:0] p0_win = pc_reg[VA_W-1:WIN_OFF_W];
-  wire [WIN_W-1:0] p0_win_next = p0_win + WIN_ONE;
-  wire [VA_W-1:0] p0_fall = p0_hit ? {hit_fall, 1'b0} : {p0_win_next, {WIN_OFF_W{1'b0}}};
-
-  wire [VA_W-1:0] p0_next = p0_return ? ras_top : ((p0_taken || p0_trace) ? hit_next : p0_fall);
-  wire [HBITS_W-1:0] p0_exit_pair = p0_return ? hist_hash(hit_xend, ras_top[4:1]) : hit_xbits;
-  wire [PCNT_W-1:0] p0_pre_cnt = p0_hit ? hit_pre_cnt : {PCNT_W{1'b0}};
-  wire [PCNT_W-1:0] p0_count = (p0_taken && (p0_pre_cnt != PAIRS_MAX)) ?
-                               p0_pre_cnt + 2'd1 : p0_pre_cnt;
-
-  reg [PAIRS_W-1:0] p0_bits;
-  always @* begin
-    p0_bits = p0_hit ? hit_pre_bits & pairs_mask(p0_pre_cnt) : {PAIRS_W{1'b0}};
-    case (p0_pre_cnt)
-      2'd0: p0_bits[1:0] = p0_bits[1:0] | ({HBITS_W{p0_taken}} & p0_exit_pair);
-      2'd1: p0_bits[3:2] = p0_bits[3:2] | ({HBITS_W{p0_taken}} & p0_exit_pair);
-      2'd2: p0_bits[5:4] = p0_bits[5:4] | ({HBITS_W{p0_taken}} & p0_exit_pair);
-      default: p0_bits = p0_bits;
-    endcase
-  end
-
-  wire [1:0] p0_ras_op = p0_taken ? ras_action(p0_kind) : RAS_NONE;
-
-  // P0 PAIR
-  // Only a trace block without any return-stack action starts a pair, and the two blocks
-  // together take at most three history pairs, so that P0 applies B's return-stack summary and
-  // one history update of today's width. The micro-BTB learns only such pairs, and the checks
-  // here keep a stale entry from breaking the rule.
-  wire [PCNT_W:0] pair_total = {1'b0, p0_count} + {1'b0, hit_b_count};
-  wire pair_want = p0_hit && hit_pair && hit_trace && !pair_disable && !p0_suppress_reg &&
-                   (ras_action(
-      hit_kind
-  ) == RAS_NONE) && (hit_pcnt == {`LFE_RAS_PCNT_W{1'b0}}) && (pair_total <= PAIR_BITS_MAX);
-  wire [PCNT_W-1:0] pair_count = pair_total[PCNT_W-1:0];
-  reg [PAIRS_W-1:0] pair_bits;
-  always @* begin
-    case (p0_count)
-      2'd0: pair_bits = hit_b_bits;
-      2'd1: pair_bits = {hit_b_bits[3:0], p0_bits[1:0]};
-      2'd2: pair_bits = {hit_b_bits[1:0], p0_bits[3:0]};
-      default: pair_bits = p0_bits;
-    endcase
-  end
-  wire [VA_W-1:0] b_fall = {hit_b_fall, 1'b0};
-  wire [1:0] b_ras_op = hit_b_taken ? ras_action(hit_b_kind) : RAS_NONE;
+  lfe_npc_p0 u_p0 (
+      .window       (pc_reg[VA_W-1:WIN_OFF_W]),
+      .suppress     (p0_suppress_reg),
+      .pair_disable (pair_disable),
+      .ras_top      (ras_top),
+      .hit          (ubtb_hit),
+      .hit_end      (hit_end),
+      .hit_kind     (hit_kind),
+      .hit_next     (hit_next),
+      .hit_fall     (hit_fall),
+      .hit_xend     (hit_xend),
+      .hit_xbits    (hit_xbits),
+      .hit_pre_cnt  (hit_pre_cnt),
+      .hit_pre_bits (hit_pre_bits),
+      .hit_ctr_taken(hit_ctr_taken),
+      .hit_taken    (hit_taken),
+      .hit_trace    (hit_trace),
+      .hit_pcnt     (hit_pcnt),
+      .hit_pair     (hit_pair),
+      .hit_b_kind   (hit_b_kind),
+      .hit_b_taken  (hit_b_taken),
+      .hit_b_fall   (hit_b_fall),
+      .hit_b_count  (hit_b_count),
+      .hit_b_bits   (hit_b_bits),
+      .p0_hit       (p0_hit),
+      .p0_end       (p0_end),
+      .p0_kind      (p0_kind),
+      .p0_taken     (p0_taken),
+      .p0_trace     (p0_trace),
+      .p0_pcnt      (p0_pcnt),
+      .p0_win_next  (p0_win_next),
+      .p0_fall      (p0_fall),
+      .p0_next      (p0_next),
+      .p0_count     (p0_count),
+      .p0_bits      (p0_bits),
+      .p0_ras_op    (p0_ras_op),
+      .pair_want    (pair_want),
+      .pair_count   (pair_count),
+      .pair_bits    (pair_bits),
+      .b_fall       (b_fall),
+      .b_ras_op     (b_ras_op)
+  );
 
   // P1 FORMATION
   wire blk_trace;
@@ -706,104 +681,116 @@ module lfe_npc (
     end
   end
 
-  // FTQ ENTRIES
-  wire [`LFE_BLK_W-1:0] p1_entry;
-  wire [`LFE_BLK_W-1:0] p1b_entry;
+  // FTQ WRITE SIDE
+  lfe_npc_ftq u_ftq (
+      .p1_start      (p1_start_reg),
+      .p1_hptr       (p1_hptr_reg),
+      .p1_fold       (p1_fold_reg),
+      .p1_ras_ckpt   (p1_ras_ckpt_reg),
+      .p1_uhit       (p1_uhit_reg),
+      .p1_uidx       (p1_uidx_reg),
+      .blk_trace     (blk_trace),
+      .blk_next      (blk_next),
+      .blk_end       (blk_end),
+      .blk_taken     (blk_taken),
+      .blk_kind      (blk_kind),
+      .blk_bits      (blk_bits),
+      .blk_count     (blk_count),
+      .blk_xrec      (blk_xrec),
+      .blk_meta      (blk_meta),
+      .blk_fall      (blk_fall),
+      .tc_partial    (tc_partial),
+      .tc_way        (tc_way),
+      .tc_set        (tc_set),
+      .tc_len        (tc_len),
+      .tc_path       (tc_path),
+      .p1b_write     (p1b_write),
+      .p1b_start     (p1b_start_reg),
+      .p1b_hptr      (p1b_hptr_reg),
+      .p1b_fold      (p1b_fold_reg),
+      .p1b_ras_ckpt  (p1b_ras_ckpt_reg),
+      .blkb_trace    (blkb_trace),
+      .blkb_next     (blkb_next),
+      .blkb_end      (blkb_end),
+      .blkb_taken    (blkb_taken),
+      .blkb_kind     (blkb_kind),
+      .blkb_bits     (blkb_bits),
+      .blkb_count    (blkb_count),
+      .blkb_xrec     (blkb_xrec),
+      .blkb_meta     (blkb_meta),
+      .blkb_fall     (blkb_fall),
+      .tc_p1b_partial(tc_p1b_partial),
+      .tc_p1b_way    (tc_p1b_way),
+      .tc_p1b_set    (tc_p1b_set),
+      .tc_p1b_len    (tc_p1b_len),
+      .tc_p1b_path   (tc_p1b_path),
+      .wr_blk        (ftq_wr_blk),
+      .wr_fall       (ftq_wr_fall),
+      .wr2_blk       (ftq_wr2_blk),
+      .wr2_fall      (ftq_wr2_fall)
+  );
 
-  assign p1_entry[`LFE_BLK_START_LSB+:VA_W] = p1_start_reg;
-  assign p1_entry[`LFE_BLK_NEXT_LSB+:VA_W] = blk_next;
-  assign p1_entry[`LFE_BLK_END_LSB+:HOFF_W] = blk_end;
-  assign p1_entry[`LFE_BLK_TAKEN_BIT] = blk_taken;
-  assign p1_entry[`LFE_BLK_KIND_LSB+:XFER_W] = blk_kind;
-  assign p1_entry[`LFE_BLK_HPTR_LSB+:HPTR_W] = p1_hptr_reg;
-  assign p1_entry[`LFE_BLK_HBITS_LSB+:PAIRS_W] = blk_bits;
-  assign p1_entry[`LFE_BLK_HCNT_LSB+:PCNT_W] = blk_count;
-  assign p1_entry[`LFE_BLK_FOLD_LSB+:FOLD_W] = p1_fold_reg;
-  assign p1_entry[`LFE_BLK_RAS_LSB+:CKPT_W] = p1_ras_ckpt_reg;
-  assign p1_entry[`LFE_BLK_UHIT_BIT] = p1_uhit_reg;
-  assign p1_entry[`LFE_BLK_UIDX_LSB+:UIDX_W] = p1_uidx_reg;
-  assign p1_entry[`LFE_BLK_XREC_LSB+:XRECS*XREC_W] = blk_xrec;
-  assign p1_entry[`LFE_BLK_META_LSB+:`LFE_META_W] = blk_meta;
-  assign p1_entry[`LFE_BLK_TRACE_BIT] = blk_trace;
-  assign p1_entry[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W] = blk_trace ? tc_set : {`LFE_TC_SET_W{1'b0}};
-  assign p1_entry[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W] = blk_trace ? tc_way : {`LFE_TC_WAY_W{1'b0}};
-  assign p1_entry[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W] = blk_trace ? tc_len : {`LFE_TC_LEN_W{1'b0}};
-  assign p1_entry[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W] =
-      blk_trace ? tc_path : {`LFE_TC_PATH_W{1'b0}};
-  assign p1_entry[`LFE_BLK_TPARTIAL_BIT] = blk_trace && tc_partial;
-  assign p1_entry[`LFE_BLK_TMARK_BIT] = 1'b0;
-
-  // B is written only on a trace hit, and has no micro-BTB entry of its own.
-  assign p1b_entry[`LFE_BLK_START_LSB+:VA_W] = p1b_start_reg;
-  assign p1b_entry[`LFE_BLK_NEXT_LSB+:VA_W] = blkb_next;
-  assign p1b_entry[`LFE_BLK_END_LSB+:HOFF_W] = blkb_end;
-  assign p1b_entry[`LFE_BLK_TAKEN_BIT] = blkb_taken;
-  assign p1b_entry[`LFE_BLK_KIND_LSB+:XFER_W] = blkb_kind;
-  assign p1b_entry[`LFE_BLK_HPTR_LSB+:HPTR_W] = p1b_hptr_reg;
-  assign p1b_entry[`LFE_BLK_HBITS_LSB+:PAIRS_W] = blkb_bits;
-  assign p1b_entry[`LFE_BLK_HCNT_LSB+:PCNT_W] = blkb_count;
-  assign p1b_entry[`LFE_BLK_FOLD_LSB+:FOLD_W] = p1b_fold_reg;
-  assign p1b_entry[`LFE_BLK_RAS_LSB+:CKPT_W] = p1b_ras_ckpt_reg;
-  assign p1b_entry[`LFE_BLK_UHIT_BIT] = 1'b0;
-  assign p1b_entry[`LFE_BLK_UIDX_LSB+:UIDX_W] = {UIDX_W{1'b0}};
-  assign p1b_entry[`LFE_BLK_XREC_LSB+:XRECS*XREC_W] = blkb_xrec;
-  assign p1b_entry[`LFE_BLK_META_LSB+:`LFE_META_W] = blkb_meta;
-  assign p1b_entry[`LFE_BLK_TRACE_BIT] = blkb_trace;
-  assign p1b_entry[`LFE_BLK_TSET_LSB+:`LFE_TC_SET_W] = tc_p1b_set;
-  assign p1b_entry[`LFE_BLK_TWAY_LSB+:`LFE_TC_WAY_W] = tc_p1b_way;
-  assign p1b_entry[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W] = tc_p1b_len;
-  assign p1b_entry[`LFE_BLK_TPATH_LSB+:`LFE_TC_PATH_W] = tc_p1b_path;
-  assign p1b_entry[`LFE_BLK_TPARTIAL_BIT] = tc_p1b_partial;
-  assign p1b_entry[`LFE_BLK_TMARK_BIT] = 1'b0;
-
-  assign ftq_wr_blk = p1b_write ? p1b_entry : p1_entry;
-  assign ftq_wr_fall = p1b_write ? blkb_fall : blk_fall;
-  assign ftq_wr2_blk = p1_entry;
-  assign ftq_wr2_fall = blk_fall;
 
   // HISTORY UPDATE
   // One update per cycle: a repair restores a snapshot and reapplies the pairs up to the
   // redirect point, an override restores the P1 or P1B block's start and applies its final
   // pairs, and an advance applies the P0 prediction, both blocks' pairs for a pair, to the
-  // current state. A repair that names no entry takes the oldest uncommitted block's
-  // snapshot, from the FTQ, P1B or P1, or keeps the current state when no block is in flight.
-  // The overrides' folds are formed apart from the other two and picked last, because their
-  // pairs come out of P1 and P1B late. A cut restores B's start with no pairs.
-  reg [HPTR_W-1:0] early_ptr;
-  reg [FOLD_W-1:0] early_fold;
-  reg [PCNT_W-1:0] early_count;
-  reg [PAIRS_W-1:0] early_bits;
+  // current state. The overrides' folds are formed apart from the other two and picked last,
+  // because their pairs come out of P1 and P1B late.
+  wire [HPTR_W-1:0] early_ptr;
+  wire [FOLD_W-1:0] early_fold;
+  wire [PCNT_W-1:0] early_count;
+  wire [PAIRS_W-1:0] early_bits;
+  wire [PCNT_W-1:0] ovrb_count;
+  wire [PAIRS_W-1:0] ovrb_bits;
+  wire [FOLD_W-1:0] ovrb_fold;
+  wire [HIST_LEN-1:0] ring_next;
+  wire [HPTR_W-1:0] ptr_next;
   wire early_valid = rep_valid || adv_ready;
   wire b_empty = late_cut || p1b_miss;
-  wire [PCNT_W-1:0] ovrb_count = b_empty ? {PCNT_W{1'b0}} : blkb_count;
-  wire [PAIRS_W-1:0] ovrb_bits = b_empty ? {PAIRS_W{1'b0}} : blkb_bits;
-  wire [HPTR_W-1:0] ovrb_hptr = late_cut ? br_hptr_reg : p1b_hptr_reg;
-  wire [FOLD_W-1:0] ovrb_fold = late_cut ? br_fold_reg : p1b_fold_reg;
 
-  always @* begin
-    if (rep_valid) begin
-      if (rep_snap_valid) begin
-        early_ptr  = rep_hist_ptr;
-        early_fold = rep_blk[`LFE_BLK_FOLD_LSB+:FOLD_W];
-      end else if (p1b_valid_reg) begin
-        early_ptr  = p1b_hptr_reg;
-        early_fold = p1b_fold_reg;
-      end else if (p1_valid_reg) begin
-        early_ptr  = p1_hptr_reg;
-        early_fold = p1_fold_reg;
-      end else begin
-        early_ptr  = ghist_ptr_reg;
-        early_fold = fold_now;
-      end
-      early_count = rep_hist_cnt;
-      early_bits  = rep_hist_bits;
-    end else begin
-      early_ptr   = ghist_ptr_reg;
-      early_fold  = fold_now;
-      early_count = p0_count;
-      early_bits  = p0_bits;
-    end
-  end
+  lfe_npc_ring u_ring (
+      .ring          (ghist_ring_reg),
+      .ptr           (ghist_ptr_reg),
+      .fold_now      (fold_now),
+      .rep_valid     (rep_valid),
+      .rep_snap_valid(rep_snap_valid),
+      .rep_hist_ptr  (rep_hist_ptr),
+      .rep_fold      (rep_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
+      .rep_hist_cnt  (rep_hist_cnt),
+      .rep_hist_bits (rep_hist_bits),
+      .adv           (adv),
+      .p0_count      (p0_count),
+      .p0_bits       (p0_bits),
+      .pair_go       (pair_go),
+      .pair_count    (pair_count),
+      .pair_bits     (pair_bits),
+      .p1_valid      (p1_valid_reg),
+      .p1_hptr       (p1_hptr_reg),
+      .p1_fold       (p1_fold_reg),
+      .override      (override),
+      .blk_count     (blk_count),
+      .blk_bits      (blk_bits),
+      .p1b_valid     (p1b_valid_reg),
+      .p1b_hptr      (p1b_hptr_reg),
+      .p1b_fold      (p1b_fold_reg),
+      .b_ovr         (b_ovr),
+      .b_empty       (b_empty),
+      .late_cut      (late_cut),
+      .br_hptr       (br_hptr_reg),
+      .br_fold       (br_fold_reg),
+      .blkb_count    (blkb_count),
+      .blkb_bits     (blkb_bits),
+      .early_ptr     (early_ptr),
+      .early_fold    (early_fold),
+      .early_count   (early_count),
+      .early_bits    (early_bits),
+      .ovrb_count    (ovrb_count),
+      .ovrb_bits     (ovrb_bits),
+      .ovrb_fold     (ovrb_fold),
+      .ring_next     (ring_next),
+      .ptr_next      (ptr_next)
+  );
 
   lfe_hist u_hist (
       .clk       (clk),
@@ -835,130 +822,46 @@ module lfe_npc (
       .fold_next (fold_next)
   );
 
-  // The ring length is a power of two, so the pointer wraps by itself. Every position matches
-  // its offset from the override's start and from the early update's start apart, so that the
-  // late override picks between two written values instead of steering the position decode.
-  function pair_bit;
-    input [PAIRS_W-1:0] bits;
-    input [HPTR_W-1:0] offset;
-    integer k;
-    begin
-      pair_bit = 1'b0;
-      for (k = 0; k < PAIRS_W; k = k + 1) begin
-        if (offset == k[HPTR_W-1:0]) pair_bit = bits[k];
-      end
-    end
-  endfunction
-
-  wire early_write = rep_valid || adv;
-  wire [PCNT_W-1:0] write_count = pair_go ? pair_count : early_count;
-  wire [PAIRS_W-1:0] write_bits = pair_go ? pair_bits : early_bits;
-  wire [HPTR_W-1:0] ovrb_span = {{(HPTR_W - PCNT_W - 1) {1'b0}}, ovrb_count, 1'b0};
-  wire [HPTR_W-1:0] ovr_span = {{(HPTR_W - PCNT_W - 1) {1'b0}}, blk_count, 1'b0};
-  wire [HPTR_W-1:0] early_span = {{(HPTR_W - PCNT_W - 1) {1'b0}}, write_count, 1'b0};
-  integer position;
-  reg [HPTR_W-1:0] ovrb_offset;
-  reg [HPTR_W-1:0] ovr_offset;
-  reg [HPTR_W-1:0] early_offset;
-  reg [HIST_LEN-1:0] ring_next;
-
-  always @* begin
-    ring_next = ghist_ring_reg;
-    for (position = 0; position < HIST_LEN; position = position + 1) begin
-      ovrb_offset  = position[HPTR_W-1:0] - ovrb_hptr;
-      ovr_offset   = position[HPTR_W-1:0] - p1_hptr_reg;
-      early_offset = position[HPTR_W-1:0] - early_ptr;
-      if (b_ovr) begin
-        if (ovrb_offset < ovrb_span) ring_next[position] = pair_bit(ovrb_bits, ovrb_offset);
-      end else if (override) begin
-        if (ovr_offset < ovr_span) ring_next[position] = pair_bit(blk_bits, ovr_offset);
-      end else if (early_write) begin
-        if (early_offset < early_span) ring_next[position] = pair_bit(write_bits, early_offset);
-      end
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       ghist_ring_reg <= {HIST_LEN{1'b0}};
       ghist_ptr_reg  <= {HPTR_W{1'b0}};
     end else begin
       ghist_ring_reg <= ring_next;
-      if (b_ovr) ghist_ptr_reg <= ovrb_hptr + ovrb_span;
-      else if (override) ghist_ptr_reg <= p1_hptr_reg + ovr_span;
-      else if (early_write) ghist_ptr_reg <= early_ptr + early_span;
+      ghist_ptr_reg  <= ptr_next;
     end
   end
 
   // RETURN STACK
-  // A repair that names no entry only restores the oldest uncommitted state, like the history.
-  wire [CKPT_W-1:0] rep_ckpt = rep_snap_valid ? rep_blk[`LFE_BLK_RAS_LSB+:CKPT_W] :
-                               (p1b_valid_reg ? p1b_ras_ckpt_reg :
-                               (p1_valid_reg ? p1_ras_ckpt_reg : ras_ckpt));
+  wire [CKPT_W-1:0] rep_ckpt;
+  wire [`LFE_RAS_PCNT_W-1:0] rep_pcnt;
+  wire [1:0] rep_op;
+  wire rep_addr_own;
+  wire commit_valid;
+  wire commit2_valid;
 
-  wire [`LFE_RAS_PCNT_W-1:0] rep_acts_pcnt;
-  wire [1:0] rep_acts_op;
-  wire rep_acts_own;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [XRECS-1:0] rep_acts_rec;
-  wire [XRECS-1:0] trn_acts_rec;
-  wire trn_acts_own;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  lfe_ras_acts u_rep_acts (
-      .trace        (rep_blk[`LFE_BLK_TRACE_BIT]),
-      .len          (rep_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]),
-      .end_hoff     (rep_blk[`LFE_BLK_END_LSB+:HOFF_W]),
-      .kind         (rep_blk[`LFE_BLK_KIND_LSB+:XFER_W]),
-      .taken        (rep_blk[`LFE_BLK_TAKEN_BIT]),
-      .xrec         (rep_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W]),
-      .push_rec     (rep_acts_rec),
-      .pcnt         (rep_acts_pcnt),
-      .exit_op      (rep_acts_op),
-      .exit_from_rec(rep_acts_own)
+  lfe_npc_acts u_acts (
+      .rep_none      (rep_none),
+      .rep_snap_valid(rep_snap_valid),
+      .rep_blk       (rep_blk),
+      .rep_ras_op    (rep_ras_op),
+      .p1b_valid     (p1b_valid_reg),
+      .p1b_ras_ckpt  (p1b_ras_ckpt_reg),
+      .p1_valid      (p1_valid_reg),
+      .p1_ras_ckpt   (p1_ras_ckpt_reg),
+      .ras_ckpt      (ras_ckpt),
+      .trn_valid     (trn_valid),
+      .trn_blk       (trn_blk),
+      .trn2_valid    (trn2_valid),
+      .trn2_blk      (trn2_blk),
+      .rep_ckpt      (rep_ckpt),
+      .rep_pcnt      (rep_pcnt),
+      .rep_op        (rep_op),
+      .rep_addr_own  (rep_addr_own),
+      .commit_valid  (commit_valid),
+      .commit2_valid (commit2_valid)
   );
 
-  wire [`LFE_RAS_PCNT_W-1:0] trn_acts_pcnt;
-  wire [1:0] trn_acts_op;
-
-  lfe_ras_acts u_trn_acts (
-      .trace        (trn_blk[`LFE_BLK_TRACE_BIT]),
-      .len          (trn_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]),
-      .end_hoff     (trn_blk[`LFE_BLK_END_LSB+:HOFF_W]),
-      .kind         (trn_blk[`LFE_BLK_KIND_LSB+:XFER_W]),
-      .taken        (trn_blk[`LFE_BLK_TAKEN_BIT]),
-      .xrec         (trn_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W]),
-      .push_rec     (trn_acts_rec),
-      .pcnt         (trn_acts_pcnt),
-      .exit_op      (trn_acts_op),
-      .exit_from_rec(trn_acts_own)
-  );
-
-  wire trn_pushes = (trn_acts_pcnt != {`LFE_RAS_PCNT_W{1'b0}}) || (trn_acts_op == RAS_PUSH) ||
-                    (trn_acts_op == RAS_POP_PUSH);
-
-  wire [`LFE_RAS_PCNT_W-1:0] trn2_acts_pcnt;
-  wire [1:0] trn2_acts_op;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [XRECS-1:0] trn2_acts_rec;
-  wire trn2_acts_own;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  lfe_ras_acts u_trn2_acts (
-      .trace        (trn2_blk[`LFE_BLK_TRACE_BIT]),
-      .len          (trn2_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W]),
-      .end_hoff     (trn2_blk[`LFE_BLK_END_LSB+:HOFF_W]),
-      .kind         (trn2_blk[`LFE_BLK_KIND_LSB+:XFER_W]),
-      .taken        (trn2_blk[`LFE_BLK_TAKEN_BIT]),
-      .xrec         (trn2_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W]),
-      .push_rec     (trn2_acts_rec),
-      .pcnt         (trn2_acts_pcnt),
-      .exit_op      (trn2_acts_op),
-      .exit_from_rec(trn2_acts_own)
-  );
-
-  wire trn2_pushes = (trn2_acts_pcnt != {`LFE_RAS_PCNT_W{1'b0}}) || (trn2_acts_op == RAS_PUSH) ||
-                     (trn2_acts_op == RAS_POP_PUSH);
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the observation checker reads the depth
@@ -966,83 +869,107 @@ module lfe_npc (
   /* verilator lint_on UNUSEDSIGNAL */
 
   lfe_ras u_ras (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .top_addr    (ras_top),
-      .top_depth   (ras_depth),
-      .ckpt        (ras_ckpt),
-      .adv_valid   (adv),
-      .adv_pair    (pair_go),
-      .adv_pcnt    (pair_go ? hit_b_pcnt : p0_pcnt),
-      .adv_ptop    (pair_go ? hit_b_ptop : hit_ptop),
-      .adv_op      (pair_go ? b_ras_op : p0_ras_op),
-      .adv_addr    (pair_go ? b_fall : p0_fall),
-      .p1_pcnt     (blk_pcnt),
-      .p1_push     (blk_push),
-      .p1_op       (blk_ras_op),
-      .p1_addr     (blk_fall),
-      .p1_ptop     (blk_ptop),
-      .p1_differs  (ras_p1_differs),
-      .ovr_valid   (override),
-      .p1b_pcnt    (b_empty ? {`LFE_RAS_PCNT_W{1'b0}} : blkb_pcnt),
-      .p1b_push    (blkb_push),
-      .p1b_op      (b_empty ? RAS_NONE : blkb_ras_op),
-      .p1b_addr    (blkb_fall),
-      .p1b_ptop    (blkb_ptop),
-      .p1b_differs (ras_p1b_differs),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .top_addr     (ras_top),
+      .top_depth    (ras_depth),
+      .ckpt         (ras_ckpt),
+      .adv_valid    (adv),
+      .adv_pair     (pair_go),
+      .adv_pcnt     (pair_go ? hit_b_pcnt : p0_pcnt),
+      .adv_ptop     (pair_go ? hit_b_ptop : hit_ptop),
+      .adv_op       (pair_go ? b_ras_op : p0_ras_op),
+      .adv_addr     (pair_go ? b_fall : p0_fall),
+      .p1_pcnt      (blk_pcnt),
+      .p1_push      (blk_push),
+      .p1_op        (blk_ras_op),
+      .p1_addr      (blk_fall),
+      .p1_ptop      (blk_ptop),
+      .p1_differs   (ras_p1_differs),
+      .ovr_valid    (override),
+      .p1b_pcnt     (b_empty ? {`LFE_RAS_PCNT_W{1'b0}} : blkb_pcnt),
+      .p1b_push     (blkb_push),
+      .p1b_op       (b_empty ? RAS_NONE : blkb_ras_op),
+      .p1b_addr     (blkb_fall),
+      .p1b_ptop     (blkb_ptop),
+      .p1b_differs  (ras_p1b_differs),
       .p1b_ovr_valid(b_ovr),
-      .rep_valid   (rep_valid),
-      .rep_ckpt    (rep_ckpt),
-      .rep_pcnt    (rep_none ? {`LFE_RAS_PCNT_W{1'b0}} : rep_acts_pcnt),
-      .rep_op      (rep_none ? RAS_NONE : (rep_acts_own ? rep_acts_op : rep_ras_op)),
-      .rep_addr_own(rep_acts_own),
-      .rep_addr    (rep_ras_addr),
-      .commit_valid(trn_valid && trn_pushes),
-      .commit2_valid(trn2_valid && trn2_pushes)
+      .rep_valid    (rep_valid),
+      .rep_ckpt     (rep_ckpt),
+      .rep_pcnt     (rep_pcnt),
+      .rep_op       (rep_op),
+      .rep_addr_own (rep_addr_own),
+      .rep_addr     (rep_ras_addr),
+      .commit_valid (commit_valid),
+      .commit2_valid(commit2_valid)
   );
 
   // PAIR LEARNING
-  // The last block written from P1 is remembered while it can start a pair: a trace block
-  // issued alone from a trace entry of the micro-BTB, with no return-stack action. The next
-  // block written from P1 then becomes its B when it is a trace block that does not exit by a
-  // return and the two fit one history update. A write of B from P1B ends the chance.
-  reg last_ok_reg;
-  reg [UIDX_W-1:0] last_idx_reg;
-  reg [VA_W-1:0] last_start_reg;
-  reg [PCNT_W-1:0] last_count_reg;
+  wire ubtb_pair_write;
+  wire [UIDX_W-1:0] ubtb_pair_idx;
+  wire [VA_W-1:0] ubtb_pair_start;
+  wire [HOFF_W-1:0] ubtb_pair_end;
+  wire [XFER_W-1:0] ubtb_pair_kind;
+  wire ubtb_pair_taken;
+  wire [VA_W-1:0] ubtb_pair_next;
+  wire [VA_W-1:0] ubtb_pair_fall;
+  wire [PCNT_W-1:0] ubtb_pair_count;
+  wire [PAIRS_W-1:0] ubtb_pair_bits;
+  wire [`LFE_RAS_PCNT_W-1:0] ubtb_pair_pcnt;
+  wire [VA_W-1:0] ubtb_pair_ptop;
+  wire ubtb_pair_cut;
 
-  wire p1_no_ras = (blk_pcnt == {`LFE_RAS_PCNT_W{1'b0}}) && (ras_action(blk_kind) == RAS_NONE);
-  wire p1_can_start = !p1_pair_reg && p1_uhit_reg && p1_utrace_reg && blk_trace && p1_no_ras;
-  wire [PCNT_W:0] learn_total = {1'b0, last_count_reg} + {1'b0, blk_count};
-  wire learn = p1_fire && !p1b_write && last_ok_reg && blk_trace && !is_return(
-      blk_kind
-  ) && (learn_total <= PAIR_BITS_MAX);
+  lfe_npc_learn u_learn (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rep_valid (rep_valid),
+      .p1_fire   (p1_fire),
+      .p1_pair   (p1_pair_reg),
+      .p1_uhit   (p1_uhit_reg),
+      .p1_utrace (p1_utrace_reg),
+      .p1_uidx   (p1_uidx_reg),
+      .p1_start  (p1_start_reg),
+      .blk_trace (blk_trace),
+      .blk_end   (blk_end),
+      .blk_kind  (blk_kind),
+      .blk_taken (blk_taken),
+      .blk_next  (blk_next),
+      .blk_fall  (blk_fall),
+      .blk_count (blk_count),
+      .blk_bits  (blk_bits),
+      .blk_pcnt  (blk_pcnt),
+      .blk_ptop  (blk_ptop),
+      .p1b_write (p1b_write),
+      .p1b_fire  (p1b_fire),
+      .p1b_fix   (p1b_fix),
+      .p1b_cut   (p1b_cut),
+      .p1b_aidx  (p1b_aidx_reg),
+      .p1b_astart(p1b_astart_reg),
+      .p1b_acount(p1b_acount_reg),
+      .blkb_end  (blkb_end),
+      .blkb_kind (blkb_kind),
+      .blkb_taken(blkb_taken),
+      .blkb_next (blkb_next),
+      .blkb_fall (blkb_fall),
+      .blkb_count(blkb_count),
+      .blkb_bits (blkb_bits),
+      .blkb_pcnt (blkb_pcnt),
+      .blkb_ptop (blkb_ptop),
+      .pair_write(ubtb_pair_write),
+      .pair_idx  (ubtb_pair_idx),
+      .pair_start(ubtb_pair_start),
+      .pair_end  (ubtb_pair_end),
+      .pair_kind (ubtb_pair_kind),
+      .pair_taken(ubtb_pair_taken),
+      .pair_next (ubtb_pair_next),
+      .pair_fall (ubtb_pair_fall),
+      .pair_count(ubtb_pair_count),
+      .pair_bits (ubtb_pair_bits),
+      .pair_pcnt (ubtb_pair_pcnt),
+      .pair_ptop (ubtb_pair_ptop),
+      .pair_cut  (ubtb_pair_cut)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n || rep_valid) begin
-      last_ok_reg <= 1'b0;
-    end else if (p1_fire) begin
-      last_ok_reg <= p1_can_start;
-    end else if (p1b_fire) begin
-      last_ok_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (p1_fire) begin
-      last_idx_reg   <= p1_uidx_reg;
-      last_start_reg <= p1_start_reg;
-      last_count_reg <= blk_count;
-    end
-  end
-
-  // A P1B override writes the corrected B into A's entry when it still fits a pair, and cuts
-  // the pair otherwise.
-  wire [PCNT_W:0] fix_total = {1'b0, p1b_acount_reg} + {1'b0, blkb_count};
-  wire fix_fits = !is_return(blkb_kind) && (fix_total <= PAIR_BITS_MAX);
-  wire fix_write = p1b_fix && fix_fits;
-  wire pair_write = fix_write || learn;
-  wire pair_cut = p1b_cut || (p1b_fix && !fix_fits);
 
   // MICRO-BTB
   // P1 writes the block it overrides with, and a repair trains the corrected window block.
@@ -1095,19 +1022,19 @@ module lfe_npc (
       .pre_bits     (blk_pre_bits),
       .blk_pcnt     (blk_pcnt),
       .blk_ptop     (blk_ptop),
-      .pair_write   (pair_write),
-      .pair_idx     (fix_write ? p1b_aidx_reg : last_idx_reg),
-      .pair_start   (fix_write ? p1b_astart_reg : last_start_reg),
-      .pair_end     (fix_write ? blkb_end : blk_end),
-      .pair_kind    (fix_write ? blkb_kind : blk_kind),
-      .pair_taken   (fix_write ? blkb_taken : blk_taken),
-      .pair_next    (fix_write ? blkb_next : blk_next),
-      .pair_fall    (fix_write ? blkb_fall : blk_fall),
-      .pair_count   (fix_write ? blkb_count : blk_count),
-      .pair_bits    (fix_write ? blkb_bits : blk_bits),
-      .pair_pcnt    (fix_write ? blkb_pcnt : blk_pcnt),
-      .pair_ptop    (fix_write ? blkb_ptop : blk_ptop),
-      .cut_valid    (pair_cut),
+      .pair_write   (ubtb_pair_write),
+      .pair_idx     (ubtb_pair_idx),
+      .pair_start   (ubtb_pair_start),
+      .pair_end     (ubtb_pair_end),
+      .pair_kind    (ubtb_pair_kind),
+      .pair_taken   (ubtb_pair_taken),
+      .pair_next    (ubtb_pair_next),
+      .pair_fall    (ubtb_pair_fall),
+      .pair_count   (ubtb_pair_count),
+      .pair_bits    (ubtb_pair_bits),
+      .pair_pcnt    (ubtb_pair_pcnt),
+      .pair_ptop    (ubtb_pair_ptop),
+      .cut_valid    (ubtb_pair_cut),
       .cut_idx      (p1b_aidx_reg)
   );
 
@@ -1148,30 +1075,30 @@ module lfe_npc (
   /* verilator lint_on UNUSEDSIGNAL */
 
   lfe_tage u_tage (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lk_valid      (lk_valid),
-      .lk_prio       (lk_prio),
-      .lk_pc         (lk_pc),
-      .lk_fold       (fold_next),
-      .lk_ready      (tage_lk_ready),
-      .adv           (adv),
-      .p1_pred       (tage_pred),
-      .p1_meta       (tage_meta),
-      .lkb_valid     (lkb_valid),
-      .lkb_pc        (lkb_pc),
-      .lkb_fold      (fold_first),
-      .advb          (advb),
-      .p1b_pred      (tage_p1b_pred),
-      .p1b_meta      (tage_p1b_meta),
-      .trn_valid     (trn_valid),
-      .trn_pc        (trn_blk[`LFE_BLK_START_LSB+:VA_W]),
-      .trn_fold      (trn_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
-      .trn_cond_valid(tage_cond_valid),
-      .trn_cond_taken(tage_cond_taken),
-      .trn_cond_pred (tage_cond_pred),
-      .trn_meta      (trn_blk[`LFE_BLK_META_LSB+`LFE_META_TAGE_LSB+:`LFE_TAGE_META_W]),
-      .trn_drop_event(tage_drop_event),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lk_valid       (lk_valid),
+      .lk_prio        (lk_prio),
+      .lk_pc          (lk_pc),
+      .lk_fold        (fold_next),
+      .lk_ready       (tage_lk_ready),
+      .adv            (adv),
+      .p1_pred        (tage_pred),
+      .p1_meta        (tage_meta),
+      .lkb_valid      (lkb_valid),
+      .lkb_pc         (lkb_pc),
+      .lkb_fold       (fold_first),
+      .advb           (advb),
+      .p1b_pred       (tage_p1b_pred),
+      .p1b_meta       (tage_p1b_meta),
+      .trn_valid      (trn_valid),
+      .trn_pc         (trn_blk[`LFE_BLK_START_LSB+:VA_W]),
+      .trn_fold       (trn_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
+      .trn_cond_valid (tage_cond_valid),
+      .trn_cond_taken (tage_cond_taken),
+      .trn_cond_pred  (tage_cond_pred),
+      .trn_meta       (trn_blk[`LFE_BLK_META_LSB+`LFE_META_TAGE_LSB+:`LFE_TAGE_META_W]),
+      .trn_drop_event (tage_drop_event),
       .trn2_valid     (trn2_valid),
       .trn2_pc        (trn2_blk[`LFE_BLK_START_LSB+:VA_W]),
       .trn2_fold      (trn2_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
@@ -1184,32 +1111,32 @@ module lfe_npc (
 
   // ITT
   lfe_itt u_itt (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .lk_valid  (lk_valid),
-      .lk_prio   (lk_prio),
-      .lk_pc     (lk_pc),
-      .lk_fold   (fold_next),
-      .lk_ready  (itt_lk_ready),
-      .adv       (adv),
-      .flush     (rep_valid),
-      .p1_kill   (override || b_ovr),
-      .p1_hit    (itt_hit),
-      .p1_target (itt_target),
-      .p1_meta   (itt_meta),
-      .lkb_valid (lkb_valid),
-      .lkb_pc    (lkb_pc),
-      .lkb_fold  (fold_first),
-      .advb      (advb),
-      .p1b_kill  (override || b_ovr),
-      .p1b_hit   (itt_p1b_hit),
-      .p1b_target(itt_p1b_target),
-      .p1b_meta  (itt_p1b_meta),
-      .trn_valid (itt_trn_valid),
-      .trn_pc    (trn_blk[`LFE_BLK_START_LSB+:VA_W]),
-      .trn_fold  (trn_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
-      .trn_target(trn_blk[`LFE_BLK_NEXT_LSB+:VA_W]),
-      .trn_meta  (trn_blk[`LFE_BLK_META_LSB+`LFE_META_ITT_LSB+:`LFE_ITT_META_W]),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lk_valid   (lk_valid),
+      .lk_prio    (lk_prio),
+      .lk_pc      (lk_pc),
+      .lk_fold    (fold_next),
+      .lk_ready   (itt_lk_ready),
+      .adv        (adv),
+      .flush      (rep_valid),
+      .p1_kill    (override || b_ovr),
+      .p1_hit     (itt_hit),
+      .p1_target  (itt_target),
+      .p1_meta    (itt_meta),
+      .lkb_valid  (lkb_valid),
+      .lkb_pc     (lkb_pc),
+      .lkb_fold   (fold_first),
+      .advb       (advb),
+      .p1b_kill   (override || b_ovr),
+      .p1b_hit    (itt_p1b_hit),
+      .p1b_target (itt_p1b_target),
+      .p1b_meta   (itt_p1b_meta),
+      .trn_valid  (itt_trn_valid),
+      .trn_pc     (trn_blk[`LFE_BLK_START_LSB+:VA_W]),
+      .trn_fold   (trn_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),
+      .trn_target (trn_blk[`LFE_BLK_NEXT_LSB+:VA_W]),
+      .trn_meta   (trn_blk[`LFE_BLK_META_LSB+`LFE_META_ITT_LSB+:`LFE_ITT_META_W]),
       .trn2_valid (itt_trn2_valid),
       .trn2_pc    (trn2_blk[`LFE_BLK_START_LSB+:VA_W]),
       .trn2_fold  (trn2_blk[`LFE_BLK_FOLD_LSB+:FOLD_W]),

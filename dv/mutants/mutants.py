@@ -23,7 +23,8 @@ MAX_WAIVED = 2
 
 # Planned size of every unit in lines of logic, and its files.
 UNITS = {
-    "npc": (700, ["lfe_npc.v", "lfe_npc_p1.v", "lfe_npc_trn.v", "lfe_hist.v", "lfe_ubtb.v"]),
+    "npc": (700, ["lfe_npc.v", "lfe_npc_p0.v", "lfe_npc_p1.v", "lfe_npc_learn.v", "lfe_npc_ring.v",
+                  "lfe_npc_acts.v", "lfe_npc_ftq.v", "lfe_npc_trn.v", "lfe_hist.v", "lfe_ubtb.v"]),
     "btb": (900, ["lfe_btb.v", "lfe_btb_update.v", "lfe_itt.v", "lfe_bank_arb.v"]),
     "tage": (1200, ["lfe_tage.v", "lfe_tage_hash.v", "lfe_tage_train.v"]),
     "ras": (500, ["lfe_ras.v", "lfe_ras_find.v", "lfe_ras_acts.v", "lfe_ras_apply.v"]),

@@ -14,8 +14,8 @@ NPC_RUNS := $(addsuffix :1,$(NPC_DIRECTED)) reset_traffic:1 reset_traffic:2 \
   random:1 random:2 random:3 random:4 random:5 random:6
 NPC_RTL := $(addprefix $(RTL_DIR)/,lfe_ram_1rw.v lfe_tage_hash.v lfe_tage_train.v lfe_tage.v \
   lfe_bank_arb.v lfe_itt.v lfe_btb_update.v lfe_btb.v lfe_ras_find.v lfe_ras_acts.v \
-  lfe_ras_apply.v lfe_ras.v lfe_hist.v lfe_npc_p1.v lfe_npc_trn.v lfe_ubtb.v lfe_npc.v \
-  chk/lfe_npc_chk.sv)
+  lfe_ras_apply.v lfe_ras.v lfe_hist.v lfe_npc_p1.v lfe_npc_trn.v lfe_npc_p0.v lfe_npc_learn.v \
+  lfe_npc_ring.v lfe_npc_acts.v lfe_npc_ftq.v lfe_ubtb.v lfe_npc.v chk/lfe_npc_chk.sv)
 NPC_MACROS := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_DIR)/lfe_macros_sim.f 2>/dev/null))
 NPC_TB := $(NPC_DIR)/lfe_npc_model.sv $(NPC_DIR)/lfe_npc_tb.sv
 

@@ -277,7 +277,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `ftq_full_pairs_pairtoggle`: the loop of two trace lines in `pairloop` rarely forms a pair (6 pairs in 36,215 instructions in `ftq_full_pairs`), so with `PAIR_DISABLE` written at random the run issues none and misses its cover `pair_issued`; the cause is not found.
 - `tc_sfence_f0_tctoggle`: the back end now draws its two-commit choices from its random stream, so this run's stimulus changed and it no longer reaches its required cover `sfence_then_fill`; no check fails.
 - `two-ahead-closure`: `make measure` with pairs on, `make synth`, `make pnr`, `make eqcheck` and `make gate-sim` were not run on the two-ahead RTL, so both bandwidth targets, the specification's 3 % limit on lookup conflicts, data-array conflicts and training yields, and timing are not judged for it; the figures and the accounting table below are of the RTL before it.
-- `npc-size`: `rtl/lfe_npc.v` holds about 1,270 lines, past the house limit of about 600 lines of logic for one file, and is not split yet.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: After repairs at slots 5 to 7 and an At repair at slot 4 of a pair's first block were not reached.
 - `bpu-learn_phases-1`: fails since the predictor testbench commits up to two entries per cycle: 570 mispredicted blocks of 7,805 (73.0 per thousand against the limit of 10), all at the conditional branch at `0x8007e018`, which TAGE keeps predicting taken; with one commit per cycle the same run gives 0.0, the BTB keeps both branches of the window, and TAGE's training of the younger committed block is the suspect, not proven (the testbench's TAGE update check reads only the older one).
 - `bpu-learn_phases_nopairs-1`: the same run with pairs off, the same 570 mispredictions, for the reason of `bpu-learn_phases-1`.
