@@ -10,7 +10,7 @@ PNR_ALL_UNITS := lfe_regs lfe_uopq lfe_predecode lfe_itlb lfe_decode lfe_fseq lf
   lfe_tcache lfe_icache lfe_ftq lfe_npc
 # Next-PC select and the trace cache are laid out by their sub-units (the predictor tables, the
 # return stack and the P1 logic, and the trace lookup, selection and write logic). The glue of
-# next-PC select, with lfe_hist, lfe_npc_trn and the two lfe_ras_acts, is laid out as
+# next-PC select, with lfe_hist and every lfe_npc_ module but lfe_npc_p1, is laid out as
 # lfe_npc_glue. The whole trace cache is laid out too, for its macros.
 PNR_NPC_PARTS := lfe_btb lfe_tage lfe_itt lfe_ubtb lfe_ras lfe_npc_p1
 PNR_TCACHE_PARTS := lfe_tcache_lookup lfe_tcache_select lfe_tcache_write
