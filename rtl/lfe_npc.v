@@ -188,7 +188,7 @@ module lfe_npc (
   reg [PAIRS_W-1:0] br_p0_bits_reg;
 
   reg p1b_valid_reg;
-  reg p1b_done_reg;  // the override of the block in P1B has been applied
+  reg p1b_checked_reg;  // the block in P1B has had its check cycle
   reg [VA_W-1:0] p1b_start_reg;
   reg [VA_W-1:0] p1b_astart_reg;
   reg [UIDX_W-1:0] p1b_aidx_reg;
@@ -512,8 +512,12 @@ module lfe_npc (
   // starts again at B. This costs cycles only while the FTQ is full.
   wire lk_ready_all = btb_lk_ready && tage_lk_ready && itt_lk_ready && tc_lk_ready;
 
+  // B is checked only in its first cycle in P1B, which is the return stack's check cycle. A B
+  // that waits there for the FTQ must not take the return stack's check of the next pair, or
+  // that pair's late cut would meet B's override and restart behind the squashed A.
   wire p1b_miss = !tc_p1b_hit;
-  wire p1b_pending = p1b_valid_reg && !p1b_done_reg && (p1b_miss || blkb_differs || ras_p1b_differs);
+  wire p1b_pending = p1b_valid_reg && !p1b_checked_reg &&
+      (p1b_miss || blkb_differs || ras_p1b_differs);
   wire p1b_ovr = !rep_valid && p1b_pending;
   wire p1b_cut = p1b_ovr && p1b_miss;
   wire p1b_fix = p1b_ovr && !p1b_miss;
@@ -569,7 +573,7 @@ module lfe_npc (
       br_valid_reg    <= 1'b0;
       br_late_reg     <= 1'b0;
       p1b_valid_reg   <= 1'b0;
-      p1b_done_reg    <= 1'b0;
+      p1b_checked_reg <= 1'b0;
     end else if (rep_valid) begin
       p0_valid_reg    <= 1'b1;
       p0_read_reg     <= 1'b1;
@@ -606,12 +610,12 @@ module lfe_npc (
       br_late_reg <= br_valid_reg && !advb && !pair_go;
 
       if (advb) begin
-        p1b_valid_reg <= 1'b1;
-        p1b_done_reg  <= 1'b0;
+        p1b_valid_reg   <= 1'b1;
+        p1b_checked_reg <= 1'b0;
       end else if (p1b_cut || p1b_fire) begin
         p1b_valid_reg <= 1'b0;
-      end else if (p1b_fix) begin
-        p1b_done_reg <= 1'b1;
+      end else begin
+        p1b_checked_reg <= 1'b1;
       end
     end
   end

@@ -17,6 +17,7 @@ module lfe_npc_chk (
     input wire                         br_valid_reg,
     input wire                         p1b_ovr,
     input wire                         p1b_cut,
+    input wire                         late_cut,
     input wire                         pair_go,
     input wire                         advb,
     input wire                         p0_valid_reg,
@@ -192,6 +193,16 @@ module lfe_npc_chk (
   a_pair_b_older :
   assert property (@(posedge clk) disable iff (!rst_n) p1_fire && p1b_valid_reg && !p1b_cut |-> p1b_fire)
   else $error("npc: P1 block written ahead of the older block in P1B");
+
+  // B is checked once, in the cycle after it enters P1B, and its override never meets the
+  // late cut of the pair behind it.
+  a_p1b_check_once :
+  assert property (@(posedge clk) disable iff (!rst_n) p1b_ovr |-> $past(advb))
+  else $error("npc: P1B override after the second block's check cycle");
+
+  a_p1b_ovr_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(p1b_ovr && late_cut))
+  else $error("npc: P1B override and late cut in one cycle");
 
   a_pair_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) pair_go |-> adv && lk_valid && !lk_prio)
