@@ -183,9 +183,8 @@ entry, and the fetch sequencer can take two consecutive trace blocks in one cycl
 micro-op queue that takes sixteen micro-ops per cycle. The I-cache path keeps its one 32-byte
 window per cycle. The FTQ commits up to two entries per cycle, and training takes both.
 ``PAIR_DISABLE`` (``CTRL`` bit 1) or ``TC_DISABLE`` turns pairs and the double take off, and
-the front end then runs one block per cycle as in release 1.0. Reset sets ``PAIR_DISABLE``, so software turns pairs
-on by clearing it. The plan leaves pairs on after reset; we keep them off until the pair runs
-listed in the README's known issues pass.
+the front end then runs one block per cycle as in release 1.0. Reset clears ``PAIR_DISABLE``,
+so pairs are on after reset.
 
 The sections below give the design of each unit's part. The narrowing of the pair rule against
 the plan is the fix of *Design review*, row 18.
@@ -850,7 +849,7 @@ counts.
 Registers
 ~~~~~~~~~
 
-``lfe_regs`` gives ``pair_disable`` (``CTRL`` bit 1, reset 1) beside ``tc_disable``. The top
+``lfe_regs`` gives ``pair_disable`` (``CTRL`` bit 1, reset 0) beside ``tc_disable``. The top
 drives the pair input of next-PC select and of the fetch sequencer with ``PAIR_DISABLE`` or
 ``TC_DISABLE``, since only trace blocks pair.
 

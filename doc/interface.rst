@@ -693,7 +693,7 @@ the same map.
      - ``CTRL``
      - RW
      - bit 0 ``TC_DISABLE``, the trace-cache chicken bit (reset 0); bit 1 ``PAIR_DISABLE``,
-       which turns pairs and two-block delivery off (reset 1, so pairs are off after reset);
+       which turns pairs and two-block delivery off (reset 0, so pairs are on after reset);
        other bits read 0
    * - 0x08
      - ``HART_ID``

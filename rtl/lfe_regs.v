@@ -70,7 +70,7 @@ module lfe_regs #(
   always @(posedge clk) begin
     if (!rst_n) begin
       tc_disable_reg   <= 1'b0;
-      pair_disable_reg <= 1'b1;
+      pair_disable_reg <= 1'b0;
     end else if (reg_write && (s_reg_addr == `LFE_REG_CTRL)) begin
       tc_disable_reg   <= s_reg_wdata[`LFE_CTRL_TC_DISABLE];
       pair_disable_reg <= s_reg_wdata[`LFE_CTRL_PAIR_DISABLE];

@@ -679,7 +679,7 @@ module lfe_tb_top;
       s_reg_wdata <= '0;
       if (rst_release) begin
         release_edge = cycle + 1;
-        if (tc_disable || !pair_disable) begin
+        if (tc_disable || pair_disable) begin
           reg_drive('{write: 1, addr: `LFE_REG_CTRL, wdata: ctrl_value(), kind: EXPECT_VALUE,
                     value: 0, what: "CTRL write"});
         end else begin

@@ -43,8 +43,8 @@ not-taken branch at a window's end in the BTB, dropped unissued fills at a back-
 and made an After that names a transfer act as a Branch that trains nothing. Two-ahead
 prediction is built: pairs of trace blocks predicted in one cycle and checked in P1 and P1B on
 second read copies of TAGE, the ITT and the trace tags, two FTQ writes, two trace blocks per
-cycle into a 48-entry micro-op queue, and two commits per cycle. Reset leaves pairs off
-(`PAIR_DISABLE`), and the pair runs that still fail with them on are listed below; its
+cycle into a 48-entry micro-op queue, and two commits per cycle. Pairs are on after reset
+and are turned off by `PAIR_DISABLE`, and the pair runs that still fail are listed below; its
 bandwidth, synthesis, layout and equivalence have not been run. The layout table
 below says on which RTL each row was measured. The bandwidth targets are still missed
 on eight kernels of the suite; these and the other known issues are listed below.
@@ -65,7 +65,7 @@ These work and are tested:
   return-stack summary, and history folds and the return stack are repaired exactly at every
   slot on every redirect. TAGE, the ITT, the BTB and the return stack's commit stack take two
   committed blocks per cycle.
-- Two-ahead prediction, off after reset and turned on by clearing `PAIR_DISABLE`: the
+- Two-ahead prediction, on after reset and turned off by setting `PAIR_DISABLE`: the
   micro-BTB holds pairs of trace blocks, P0 issues both in one cycle, P1 checks the first and
   P1B the second one cycle later on second read copies of TAGE, the ITT and the trace tags, and
   each block has its own FTQ entry, history snapshot and return-stack checkpoint. A pair forms
@@ -271,7 +271,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-timing`: after two rounds of changes on the present RTL `make synth` misses 2.5 ns by 16.5 ps on the netlist (one endpoint, the BTB's training update from its set register into its write buffer), and the estimate with layout wires meets it by 74.8 ps; the same RTL without the fill unit's prefix adder missed by 16.7 ps at 132 endpoints (the ITT's training update into its write buffer), so these training updates, which no lookup waits for, are the paths to pipeline next.
 - `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 3,909 nets stay over it and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
-- `pairs-reset-off`: reset leaves `PAIR_DISABLE` set, where the plan leaves pairs on, so every run and the random programs predict one block per cycle unless they clear it; the pair runs (`_pairon`, `_pairtoggle`, `ftq_full_pairs`) clear it, and pairs stay off after reset until the random programs have run clean with pairs on (`rand-pairs-on`).
 - `rand-pairs-on`: found while checking, not in a run list: with pairs on from reset, about a fifth of the random programs missed the redirect bound (`rand_6`: 118 cycles against 74 at cycle 24301), on the RTL before the second lookup's stale trace lines were cleared at the next advance; they were not rerun with pairs on since.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
 - `ftq_full_pairs_pairtoggle`: the first loop of `pairloop` forms no pair (all 84 pairs of `ftq_full_pairs` come from its second loop), so with `PAIR_DISABLE` written at random the run issues none and misses its cover `pair_issued`. The loop starts at an address ending in 0x1e, so its trace lines start at 0x1e and 0x42 with a window block at 0x3e between them, and the line at 0x42, the only trace block followed by a trace block, keeps the window entry that first predicted it in the micro-BTB, because P1 agrees with its next PC and pairs and never overrides it, and a pair starts only from a trace entry.
