@@ -977,6 +977,10 @@ module lfe_npc (
 
   // MICRO-BTB
   // P1 writes the block it overrides with, and a repair trains the corrected window block.
+  // A trace block that P1 confirms from a window entry is written too, without an override,
+  // because only a trace entry can start a pair and such an entry would never be overridden.
+  wire p1_promote = p1_fire && !p1_pending && !p1_done_reg && p1_uhit_reg && !p1_utrace_reg &&
+      blk_trace;
   lfe_ubtb u_ubtb (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -1010,7 +1014,7 @@ module lfe_npc (
       .train_blk    (rep_blk),
       .train_en     (train_en),
       .train_hit    (train_hit),
-      .p1_write     (override),
+      .p1_write     (override || p1_promote),
       .p1_hit       (p1_uhit_reg),
       .p1_idx       (p1_uidx_reg),
       .p1_start     (p1_start_reg),

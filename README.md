@@ -273,7 +273,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `rand-pairs-on`: found while checking, not in a run list: with pairs on from reset, about a fifth of the random programs missed the redirect bound (`rand_6`: 118 cycles against 74 at cycle 24301), on the RTL before the second lookup's stale trace lines were cleared at the next advance; they were not rerun with pairs on since.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
-- `ftq_full_pairs_pairtoggle`: the first loop of `pairloop` forms no pair (all 84 pairs of `ftq_full_pairs` come from its second loop), so with `PAIR_DISABLE` written at random the run issues none and misses its cover `pair_issued`. The loop starts at an address ending in 0x1e, so its trace lines start at 0x1e and 0x42 with a window block at 0x3e between them, and the line at 0x42, the only trace block followed by a trace block, keeps the window entry that first predicted it in the micro-BTB, because P1 agrees with its next PC and pairs and never overrides it, and a pair starts only from a trace entry.
 - `tc_sfence_f0_tctoggle`: the back end now draws its two-commit choices from its random stream, so this run's stimulus changed and it no longer reaches its required cover `sfence_then_fill`; no check fails.
 - `two-ahead-closure`: `make measure` with pairs on, `make synth`, `make pnr`, `make eqcheck` and `make gate-sim` were not run on the two-ahead RTL, so both bandwidth targets, the specification's 3 % limit on lookup conflicts, data-array conflicts and training yields, and timing are not judged for it; the figures and the accounting table below are of the RTL before it.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: After repairs at slots 5 to 7 and an At repair at slot 4 of a pair's first block were not reached.
