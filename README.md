@@ -43,8 +43,8 @@ not-taken branch at a window's end in the BTB, dropped unissued fills at a back-
 and made an After that names a transfer act as a Branch that trains nothing. Two-ahead
 prediction is built: pairs of trace blocks predicted in one cycle and checked in P1 and P1B on
 second read copies of TAGE, the ITT and the trace tags, two FTQ writes, two trace blocks per
-cycle into a 48-entry micro-op queue, and two commits per cycle. Reset leaves pairs off
-(`PAIR_DISABLE`), and the pair runs that still fail with them on are listed below. Its
+cycle into a 48-entry micro-op queue, and two commits per cycle. Pairs are on after reset
+and are turned off by `PAIR_DISABLE`; the pair runs that still fail are listed below. Its
 bandwidth has been measured with pairs on, but its synthesis, layout and equivalence have not
 been run. The layout table below says on which RTL each row was measured. The bandwidth
 targets are still missed on seven kernels of the suite, and training yields exceed the
@@ -66,7 +66,7 @@ These work and are tested:
   return-stack summary, and history folds and the return stack are repaired exactly at every
   slot on every redirect. TAGE, the ITT, the BTB and the return stack's commit stack take two
   committed blocks per cycle.
-- Two-ahead prediction, off after reset and turned on by clearing `PAIR_DISABLE`: the
+- Two-ahead prediction, on after reset and turned off by setting `PAIR_DISABLE`: the
   micro-BTB holds pairs of trace blocks, P0 issues both in one cycle, P1 checks the first and
   P1B the second one cycle later on second read copies of TAGE, the ITT and the trace tags, and
   each block has its own FTQ entry, history snapshot and return-stack checkpoint. A pair forms
@@ -283,7 +283,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `lexer-miss-run`: `measure_lexer` takes 449,813 cycles (1.453 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
 - `hash-loop-exits`: hash mispredicts about 2,400 more conditional branches than the model predictor (13.88 against 11.34 per 1,000 micro-ops, `make measure`), earlier found nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe`, `0x800000ec`, `0x80000374`); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
-- `rand_9`: with pairs on, next-PC select's own checker finds a block written at `0x800003e0` that does not start at the previous block's next PC `0x800003dc` (`a_chain_start`, at 23,155 ns); with pairs off, before pairs were on by default, the run missed the redirect bound once in 139 checks (cycle 9643, 61 cycles against 58), and that cause is not found either.
 - `return-empty-stack`: found while tracing the redirect-bound runs, not a failing check: next-PC select predicts a return from an empty return stack (depth 0, top 0), so the wrong path fetches address 0 and starts walks and fills of page 0 (54 such blocks in `straddle_fault`, 80 in `rand_12`), which cost walker and fill-buffer time that later redirects wait for.
 - `btb-after-taken-cond`: found by reading, not seen failing: a block committed after an After at a branch that was predicted taken drops that branch from the BTB, as before, so it is missed on its next taken pass (performance only).
 - `ftq-stale-exit-record`: found by reading, not seen failing: a record that the BTB wrote for a call, return or co-routine at an instruction that resolves as a non-transfer stays at the exit when an After names that instruction, and would give its return-stack action to repair and commit; predecode's check of every predicted transfer drops such records at a decode redirect first, so no run has reached it.
@@ -295,18 +294,9 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `target-timing`: after two rounds of changes on the present RTL `make synth` misses 2.5 ns by 16.5 ps on the netlist (one endpoint, the BTB's training update from its set register into its write buffer), and the estimate with layout wires meets it by 74.8 ps; the same RTL without the fill unit's prefix adder missed by 16.7 ps at 132 endpoints (the ITT's training update into its write buffer), so these training updates, which no lookup waits for, are the paths to pipeline next.
 - `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 3,909 nets stay over it and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
-- `pairs-reset-off`: reset leaves `PAIR_DISABLE` set, where the plan leaves pairs on; the testbench writes `CTRL` after reset in every top-level run and clears the bit in all but the `_pairoff` runs and `rand_<seed>_tctoggle`, so the reset value itself is not checked against the plan.
-- `rand_39`: with pairs on, next-PC select's own checker finds a block written at `0x8000042c` that does not start at the previous block's next PC `0x80000414` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
-- `rand_52`: with pairs on, next-PC select's own checker finds a block written at `0x80000466` that does not start at the previous block's next PC `0x8000044c` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
-- `rand_53`: with pairs on, next-PC select's own checker finds a block written at `0x800001ba` that does not start at the previous block's next PC `0x800001b2` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
-- `rand_54`: with pairs on, next-PC select's own checker finds a block written at `0x80000504` that does not start at the previous block's next PC `0x800004e6` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
-- `rand_56`: with pairs on, next-PC select's own checker finds a block written at `0x80001fea` that does not start at the previous block's next PC `0x80001fd2` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
-- `rand_60`: with pairs on, next-PC select's own checker finds a block written at `0x80003fde` that does not start at the previous block's next PC `0x80003fca` (`a_chain_start`); where the observation points were dumped, a P1B override came while the FTQ was full and the first pair after the stall broke the chain, and the cause is not found.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
-- `ftq_full_pairs_pairtoggle`: the loop of two trace lines in `pairloop` rarely forms a pair (6 pairs in 36,215 instructions in `ftq_full_pairs`), so with `PAIR_DISABLE` written at random the run issues none and misses its cover `pair_issued`; the cause is not found.
 - `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on bits (3.27 %), interp (6.44 %), list (13.85 %), sort (4.44 %) and strings (4.53 %), and on the feature programs callloop, loops and recursion (9.70 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above).
 - `two-ahead-closure`: `make synth`, `make pnr`, `make eqcheck` and `make gate-sim` were not run on the two-ahead RTL, so its timing is not judged; the layout table above is of the RTL before it.
-- `npc-size`: `rtl/lfe_npc.v` holds about 1,270 lines, past the house limit of about 600 lines of logic for one file, and is not split yet.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: no After or At repair at slots 5 to 7 of a pair's first block is reached (1,133 pairs written, 269 second blocks on the correct path), with an After or At steered at every pair slot that still misses its repair.
 - `bpu-train_full-1`: stimulus only, no mismatch: no TAGE or BTB training update was dropped, so the training queues were never seen full, although the back end now stalls commit for 40 to 120 cycles at a time and then commits two entries per cycle (2,485 cycles with two commits, TAGE queued a counter step for 4,988 of 29,740 updates).
 - `bpu-pair_slots-1`: stimulus only, no mismatch: 18 pair-slot covers are not reached, every After and At repair at slots 4 to 7 of either block of a pair, the After at slot 3 of a first block and the Branch repair of a second block with embedded calls, because the call-heavy program forms few pairs (264 written, 103 second blocks on the correct path) and their blocks are short.
