@@ -70,7 +70,8 @@ SYNTH_THREADS ?= 4
 SYNTH_MAX_SLEW ?= 320
 # Another seed draws another gate order from the same RTL.
 SYNTH_SEED ?= 0
-SYNTH_TIMEOUT ?= 1800
+# The two-ahead RTL ran past 1,800 s on two threads of a loaded machine.
+SYNTH_TIMEOUT ?= 5400
 # The FTQ's entries (48 x 417 bits) are flops by design and lie over the flow's 4,096-bit
 # memory limit, so this run raises the limit to build them.
 SYNTH_MEMORY_MAX_BITS ?= 32768
