@@ -190,51 +190,69 @@ one of the 117,058 served from the trace cache within 5.
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
 (`syn/lfe_top.sdc`), and holds the netlist to the cell libraries' 320 ps slew limit. On the
-present RTL it gives 801,821 cells (131,992 registers) and 208,944 um2 with the macros, and
-misses 2.5 ns on the netlist with an ideal clock by 16.5 ps at one endpoint (the BTB's training
-update into its write buffer), while synthesis's estimate with layout wires meets it by 74.8 ps.
-The same RTL gives the same netlist and figure on every run, but a small change anywhere in the
-RTL moves paths elsewhere by up to about 100 ps (`tools/README.rst`).
+present RTL with two-ahead prediction (commit 8d6f881) it gives 1,026,986 cells (152,853
+registers) and 291,401 um2 with the macros. It misses 2.5 ns on the netlist with an ideal clock
+by 145.4 ps at 1,199 endpoints (total negative slack 111.1 ns), and by 97.7 ps in synthesis's
+estimate with layout wires. The failing endpoints fall in three groups:
+
+- BTB training (1,046 endpoints, worst 145.4 ps short): from the read register of a BTB bank's
+  RAM, through the merge of a training update into the read set, to the write buffer
+  (`wbuf_row_reg`, `wbuf_set_reg`, `wbuf_valid_reg`).
+- Return stack (145 endpoints, worst 125.5 ps short): from the BTB's P1 transfer record
+  (`p1_xfers_reg`) to the return stack's `top_reg`, `below_reg` and `depth_reg`. The same
+  registers end the worst paths from the FTQ's commit pointer (56.8 ps short), from the trace
+  cache's second lookup (`u_lookup_b`, 14.6 ps short) and, in the estimate, from predecode's
+  redirect valid.
+- Predecode (8 endpoints, worst 8.8 ps short): from the fetch sequencer's buffer read pointer
+  (`fb_rd_ptr_reg`) into lane 7 of `pd_lane_reg`.
+
+The netlist keeps no cell names inside next-PC select, so the reports give only the start and
+end of its paths. The same RTL gives the same netlist and figure on every run, but a small
+change anywhere in the RTL moves paths elsewhere by up to about 100 ps (`tools/README.rst`).
 
 `make pnr` lays out each unit alone with its ports given a fifth of the period
 (`syn/lfe_unit.sdc`, one config `syn/config.mk`). Next-PC select is laid out by its parts (the
 BTB, TAGE, ITT, micro-BTB, return stack and P1 logic) and its glue, the trace cache whole and
 by its lookup, selection and write parts, and the FTQ at half its depth, as the floorplan
-section of `doc/architecture.rst` says. Each row was measured by `make pnr-UNIT`: `lfe_itt` on
-its present RTL, `lfe_btb` on its RTL with the window spill but before its two later changes (the
-stored conditional at a window's end and the registered written bit), and the others on the RTL
-of release 1.0. Since release 1.0, `lfe_ras`, `lfe_ftq`, `lfe_tfill`, `lfe_icache`, the trace
-cache's writer and the next-PC glue have changed and were not laid out again. Every layout is routed with no DRC or antenna violation and meets 2.5 ns at the
-slow corner and hold at the fast corner. `make eqcheck` proved the synthesized and the routed
-netlist of every row equal to the RTL it was laid out from, and on release 1.0 also the FTQ at
-full depth and the top with its units as black boxes.
+section of `doc/architecture.rst` says. Each row was measured by `make pnr-UNIT` on the RTL
+that its last column names, where commit 8d6f881 is the present RTL with two-ahead prediction.
+Of the rows on release 1.0, only `lfe_itlb`, `lfe_predecode`, `lfe_decode`, `lfe_npc_p1` and
+`lfe_tcache_select` have no change in their own RTL files since, and the others are stale.
+Every layout is routed with no DRC or antenna violation and meets
+2.5 ns at the slow corner and hold at the fast corner. `make eqcheck` proved the synthesized
+and the routed netlist of every row equal to the RTL it was laid out from, and on release 1.0
+also the FTQ at full depth and the top with its units as black boxes. On 8d6f881 the first
+check of the synthesized 24-entry FTQ was left undecided at its 1,800 s budget while the machine
+ran at a load average of about 30, and the same check then passed in 11 minutes. The full-depth
+FTQ and the top were not checked on 8d6f881.
 
-| Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros |
-| --- | --- | --- | --- | --- | --- | --- |
-| lfe_ubtb (next-PC part) | 75,529 | 561.8 | 16.2 | 24,287 | 49.9 % | 0 |
-| lfe_ras (next-PC part) | 118,143 | 147.2 | 41.9 | 36,048 | 51.7 % | 0 |
-| lfe_btb (next-PC part) | 19,687 | 241.0 | 29.9 | 55,623 | 46.2 % | 8 |
-| lfe_itt (next-PC part) | 10,566 | 828.2 | 25.4 | 10,056 | 46.5 % | 2 |
-| lfe_tage (next-PC part) | 42,647 | 803.5 | 12.5 | 23,868 | 47.7 % | 28 |
-| lfe_npc_p1 (next-PC part) | 1,675 | 160.2 | 70.0 | 448 | 72.3 % | 0 |
-| lfe_npc_glue (next-PC glue) | 62,494 | 201.1 | 32.2 | 20,416 | 38.2 % | 0 |
-| lfe_ftq (24 entries) | 64,050 | 226.2 | 22.2 | 20,439 | 51.3 % | 0 |
-| lfe_tcache | 146,254 | 212.7 | 9.4 | 149,825 | 47.8 % | 24 |
-| lfe_tcache_lookup (trace-cache part) | 7,931 | 685.3 | 13.7 | 2,615 | 61.9 % | 0 |
-| lfe_tcache_select (trace-cache part) | 959 | 876.1 | 101.5 | 257 | 75.4 % | 0 |
-| lfe_tcache_write (trace-cache part) | 6,271 | 858.2 | 18.8 | 1,825 | 66.4 % | 0 |
-| lfe_tfill | 41,129 | 266.4 | 24.2 | 13,681 | 55.7 % | 0 |
-| lfe_icache | 32,776 | 573.5 | 28.3 | 66,014 | 46.6 % | 16 |
-| lfe_itlb | 28,260 | 291.2 | 31.1 | 8,587 | 48.9 % | 0 |
-| lfe_fseq | 9,754 | 430.9 | 21.5 | 4,458 | 37.2 % | 0 |
-| lfe_predecode | 16,435 | 216.5 | 26.3 | 4,287 | 50.0 % | 0 |
-| lfe_decode | 3,420 | 374.1 | 70.0 | 1,855 | 13.9 % | 0 |
-| lfe_uopq | 53,316 | 1005.9 | 17.6 | 16,538 | 54.4 % | 0 |
-| lfe_regs | 6,281 | 986.8 | 36.4 | 1,923 | 47.3 % | 0 |
+| Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros | RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| lfe_ubtb (next-PC part) | 75,529 | 561.8 | 16.2 | 24,287 | 49.9 % | 0 | release 1.0 |
+| lfe_ras (next-PC part) | 118,143 | 147.2 | 41.9 | 36,048 | 51.7 % | 0 | release 1.0 |
+| lfe_btb (next-PC part) | 20,488 | 263.6 | 22.1 | 55,865 | 46.9 % | 8 | 8d6f881 |
+| lfe_itt (next-PC part) | 12,007 | 772.9 | 31.6 | 17,453 | 46.8 % | 4 | 8d6f881 |
+| lfe_tage (next-PC part) | 59,047 | 583.0 | 24.7 | 37,928 | 49.2 % | 56 | 8d6f881 |
+| lfe_npc_p1 (next-PC part) | 1,675 | 160.2 | 70.0 | 448 | 72.3 % | 0 | release 1.0 |
+| lfe_npc_glue (next-PC glue) | 62,494 | 201.1 | 32.2 | 20,416 | 38.2 % | 0 | release 1.0 |
+| lfe_ftq (24 entries) | 75,624 | 251.6 | 21.3 | 25,059 | 54.3 % | 0 | 8d6f881 |
+| lfe_tcache | 146,254 | 212.7 | 9.4 | 149,825 | 47.8 % | 24 | release 1.0 |
+| lfe_tcache_lookup (trace-cache part) | 7,931 | 685.3 | 13.7 | 2,615 | 61.9 % | 0 | release 1.0 |
+| lfe_tcache_select (trace-cache part) | 959 | 876.1 | 101.5 | 257 | 75.4 % | 0 | release 1.0 |
+| lfe_tcache_write (trace-cache part) | 6,271 | 858.2 | 18.8 | 1,825 | 66.4 % | 0 | release 1.0 |
+| lfe_tfill | 41,129 | 266.4 | 24.2 | 13,681 | 55.7 % | 0 | release 1.0 |
+| lfe_icache | 32,776 | 573.5 | 28.3 | 66,014 | 46.6 % | 16 | release 1.0 |
+| lfe_itlb | 28,260 | 291.2 | 31.1 | 8,587 | 48.9 % | 0 | release 1.0 |
+| lfe_fseq | 9,754 | 430.9 | 21.5 | 4,458 | 37.2 % | 0 | release 1.0 |
+| lfe_predecode | 16,435 | 216.5 | 26.3 | 4,287 | 50.0 % | 0 | release 1.0 |
+| lfe_decode | 3,420 | 374.1 | 70.0 | 1,855 | 13.9 % | 0 | release 1.0 |
+| lfe_uopq | 53,316 | 1005.9 | 17.6 | 16,538 | 54.4 % | 0 | release 1.0 |
+| lfe_regs | 6,281 | 986.8 | 36.4 | 1,923 | 47.3 % | 0 | release 1.0 |
 
 `make gate-sim` passed both its runs on the RTL of release 1.0 (the `loops` program on the
 synthesized netlist from a random two-state start, and reset from X with every control output
-known 64 cycles after its release). It was not run again on the present RTL.
+known 64 cycles after its release). It was not run on the two-ahead RTL, because its whole-design
+synthesis and the 11 GB run did not fit beside the layouts on the shared machine.
 
 | Target (specification) | Figure | Result | Measured by |
 | --- | --- | --- | --- |
@@ -242,8 +260,8 @@ known 64 cycles after its release). It was not run again on the present RTL.
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
 | Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.097 at worst, suite total 2.148) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc and matmul, missed on eight kernels (1.04 at worst, suite total 1.26) | `make measure` |
-| Stage logic at the slow corner | 2.5 ns | missed by 16.5 ps on the netlist with an ideal clock (one endpoint), met by 74.8 ps in synthesis's estimate with layout wires | `make synth` |
-| Layout at 2.5 ns | every unit | met on every unit and part laid out (mostly on release 1.0 RTL, see above), worst setup slack 147.2 ps (`lfe_ras`) | `make pnr` |
+| Stage logic at the slow corner | 2.5 ns | missed by 145.4 ps on the netlist with an ideal clock (1,199 endpoints), and by 97.7 ps in synthesis's estimate with layout wires | `make synth` |
+| Layout at 2.5 ns | every unit | met on every unit and part laid out (the FTQ, BTB, TAGE and ITT on the present RTL, the rest on older RTL, see above), worst setup slack 147.2 ps (`lfe_ras`, release 1.0) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
@@ -268,8 +286,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `prediction-throughput`: crc, interp and list spend 34 to 62 % of their cycles with no unfetched FTQ entry, because next-PC select gives at most one block per cycle and every P1 override costs a bubble (`make measure`).
 - `gate-sim-memory`: the random-start run of `make gate-sim` needs about 11 GB, and the out-of-memory killer ended it twice while other jobs shared the machine, so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
-- `target-timing`: after two rounds of changes on the present RTL `make synth` misses 2.5 ns by 16.5 ps on the netlist (one endpoint, the BTB's training update from its set register into its write buffer), and the estimate with layout wires meets it by 74.8 ps; the same RTL without the fill unit's prefix adder missed by 16.7 ps at 132 endpoints (the ITT's training update into its write buffer), so these training updates, which no lookup waits for, are the paths to pipeline next.
-- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 3,909 nets stay over it and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
+- `target-timing`: with two-ahead prediction `make synth` misses 2.5 ns by 145.4 ps on the netlist at 1,199 endpoints (total negative slack 111.1 ns) and by 97.7 ps in the estimate with layout wires, where the RTL before it missed by 16.5 ps at one endpoint; 1,046 endpoints are the BTB's training update from a bank's RAM read register into its write buffer, 145 are the return stack's top, below and depth registers reached from the BTB's P1 transfer record (125.5 ps short), and 8 are predecode lane 7 reached from the fetch sequencer's read pointer (8.8 ps short).
+- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 5,500 nets stay over it (2,252 in next-PC select and 1,591 in the trace cache) and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `pairs-reset-off`: reset leaves `PAIR_DISABLE` set, where the plan leaves pairs on, so every run and the random programs predict one block per cycle unless they clear it; the pair runs (`_pairon`, `_pairtoggle`, `ftq_full_pairs`) clear it, and pairs stay off after reset until the random programs have run clean with pairs on (`rand-pairs-on`).
 - `rand-pairs-on`: found while checking, not in a run list: with pairs on from reset, about a fifth of the random programs missed the redirect bound (`rand_6`: 118 cycles against 74 at cycle 24301), on the RTL before the second lookup's stale trace lines were cleared at the next advance; they were not rerun with pairs on since.
