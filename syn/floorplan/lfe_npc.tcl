@@ -6,5 +6,5 @@ source [file join [file dirname [info script]] macros.tcl]
 # nearest the logic, where their many small reads gain most.
 foreach bank {0 1} side {left right} {
   set next [lfe_place_columns [lfe_macros [list u_btb.g_bank?$bank?.*]] $side]
-  lfe_place_columns [lfe_macros [list u_tage.g_bank?$bank?.* u_itt.g_bank?$bank?.*]] $side $next
+  lfe_place_columns [lfe_macros [list u_tage.g_copy*.g_bank?$bank?.* u_itt.g_bank?$bank?.*]] $side $next
 }
