@@ -229,7 +229,7 @@ FTQ and the top were not checked on 8d6f881.
 | Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | lfe_ubtb (next-PC part) | 75,529 | 561.8 | 16.2 | 24,287 | 49.9 % | 0 | release 1.0 |
-| lfe_ras (next-PC part) | 118,143 | 147.2 | 41.9 | 36,048 | 51.7 % | 0 | release 1.0 |
+| lfe_ras (next-PC part) | 138,890 | 199.3 | 18.6 | 41,819 | 53.8 % | 0 | 8d6f881 |
 | lfe_btb (next-PC part) | 20,488 | 263.6 | 22.1 | 55,865 | 46.9 % | 8 | 8d6f881 |
 | lfe_itt (next-PC part) | 12,007 | 772.9 | 31.6 | 17,453 | 46.8 % | 4 | 8d6f881 |
 | lfe_tage (next-PC part) | 59,047 | 583.0 | 24.7 | 37,928 | 49.2 % | 56 | 8d6f881 |
@@ -261,7 +261,7 @@ synthesis and the 11 GB run did not fit beside the layouts on the shared machine
 | Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc and matmul, missed on eight kernels (1.097 at worst, suite total 2.148) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on crc and matmul, missed on eight kernels (1.04 at worst, suite total 1.26) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed by 145.4 ps on the netlist with an ideal clock (1,199 endpoints), and by 97.7 ps in synthesis's estimate with layout wires | `make synth` |
-| Layout at 2.5 ns | every unit | met on every unit and part laid out (the FTQ, BTB, TAGE and ITT on the present RTL, the rest on older RTL, see above), worst setup slack 147.2 ps (`lfe_ras`, release 1.0) | `make pnr` |
+| Layout at 2.5 ns | every unit | met on every unit and part laid out (the FTQ, BTB, TAGE, ITT and return stack on the present RTL, the rest on older RTL, see above), worst setup slack 160.2 ps (`lfe_npc_p1`, release 1.0) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
