@@ -11,7 +11,8 @@ FORMAL_TIMEOUT ?= 1200
 FORMAL_PROOFS := ftq_order tfill_kill tcache_inval predecode_first uopq_first ras_repair \
   npc_redirect fetch_redirect ras_buffer
 
-FORMAL_FILES_ftq_order := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_ftq.v)
+FORMAL_FILES_ftq_order := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_ras_action.vh \
+  lfe_ftq.v)
 FORMAL_FILES_tfill_kill := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh \
   lfe_tfill_lane.v lfe_tfill_queue.v lfe_tfill.v)
 FORMAL_FILES_tcache_inval := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_tcache_desc.vh \
@@ -29,6 +30,7 @@ FORMAL_FILES_ras_buffer := $(FORMAL_FILES_ras_repair)
 # The redirect-bound proofs take the RAM wrapper's stand-in with free read data.
 FORMAL_RAM_FREE := $(addprefix $(FORMAL_DIR)/,free_value.sv ram_free.sv)
 FORMAL_FILES_npc_redirect := $(addprefix $(RTL_DIR)/,lfe_defs.vh lfe_hist_hash.vh lfe_fold.vh \
+  lfe_ras_action.vh \
   lfe_tage_hash.v lfe_tage_train.v lfe_tage.v lfe_bank_arb.v lfe_itt.v lfe_btb_update.v \
   lfe_btb.v lfe_ras_find.v lfe_ras_acts.v lfe_ras_apply.v lfe_ras.v lfe_hist.v lfe_npc_p1.v \
   lfe_npc_trn.v lfe_npc_p0.v lfe_npc_learn.v lfe_npc_ring.v lfe_npc_acts.v lfe_npc_ftq.v \

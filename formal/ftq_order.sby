@@ -11,5 +11,6 @@ prep -top ftq_order
 [files]
 lfe_defs.vh
 lfe_hist_hash.vh
+lfe_ras_action.vh
 lfe_ftq.v
 ftq_order.sv

@@ -21,6 +21,7 @@ opt_clean
 [files]
 lfe_defs.vh
 lfe_hist_hash.vh
+lfe_ras_action.vh
 lfe_fold.vh
 free_value.sv
 ram_free.sv

@@ -138,9 +138,6 @@ module lfe_ftq #(
 
   // return-stack actions
   localparam [1:0] RAS_NONE = 2'd0;
-  localparam [1:0] RAS_PUSH = 2'd1;
-  localparam [1:0] RAS_POP = 2'd2;
-  localparam [1:0] RAS_POP_PUSH = 2'd3;
 
   function [PTR_W-1:0] ptr_inc;
     input [PTR_W-1:0] ptr;
@@ -168,17 +165,7 @@ module lfe_ftq #(
     end
   endfunction
 
-  function [1:0] ras_action;
-    input [XFER_W-1:0] kind;
-    begin
-      case (kind)
-        `LFE_XFER_CALL, `LFE_XFER_ICALL: ras_action = RAS_PUSH;
-        `LFE_XFER_RET: ras_action = RAS_POP;
-        `LFE_XFER_CORET: ras_action = RAS_POP_PUSH;
-        default: ras_action = RAS_NONE;
-      endcase
-    end
-  endfunction
+  `include "lfe_ras_action.vh"
 
   `include "lfe_hist_hash.vh"
 

@@ -67,17 +67,7 @@ module lfe_npc_learn (
   localparam [PCNT_W:0] PAIR_BITS_MAX = 3'd3;
   localparam [1:0] RAS_NONE = 2'd0;
 
-  function [1:0] ras_action;
-    input [XFER_W-1:0] kind;
-    begin
-      case (kind)
-        `LFE_XFER_CALL, `LFE_XFER_ICALL: ras_action = 2'd1;
-        `LFE_XFER_RET: ras_action = 2'd2;
-        `LFE_XFER_CORET: ras_action = 2'd3;
-        default: ras_action = RAS_NONE;
-      endcase
-    end
-  endfunction
+  `include "lfe_ras_action.vh"
 
   function is_return;
     input [XFER_W-1:0] kind;

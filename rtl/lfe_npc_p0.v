@@ -52,7 +52,6 @@ module lfe_npc_p0 (
 
   // WIDTHS
   localparam integer VA_W = `LFE_VA_W;
-  localparam integer XFER_W = `LFE_XFER_W;
   localparam integer HBITS_W = `LFE_GHIST_BITS;
   localparam integer PAIRS_W = `LFE_BLK_HBITS_W;
   localparam integer PCNT_W = `LFE_BLK_HCNT_W;
@@ -64,23 +63,10 @@ module lfe_npc_p0 (
   localparam [PCNT_W:0] PAIR_BITS_MAX = 3'd3;
 
   localparam [1:0] RAS_NONE = 2'd0;
-  localparam [1:0] RAS_PUSH = 2'd1;
-  localparam [1:0] RAS_POP = 2'd2;
-  localparam [1:0] RAS_POP_PUSH = 2'd3;
 
   `include "lfe_hist_hash.vh"
 
-  function [1:0] ras_action;
-    input [XFER_W-1:0] kind;
-    begin
-      case (kind)
-        `LFE_XFER_CALL, `LFE_XFER_ICALL: ras_action = RAS_PUSH;
-        `LFE_XFER_RET: ras_action = RAS_POP;
-        `LFE_XFER_CORET: ras_action = RAS_POP_PUSH;
-        default: ras_action = RAS_NONE;
-      endcase
-    end
-  endfunction
+  `include "lfe_ras_action.vh"
 
   // Pairs past the count read zero.
   function [PAIRS_W-1:0] pairs_mask;

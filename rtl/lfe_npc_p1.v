@@ -103,17 +103,7 @@ module lfe_npc_p1 #(
 
   `include "lfe_hist_hash.vh"
 
-  function [1:0] ras_action;
-    input [XFER_W-1:0] kind;
-    begin
-      case (kind)
-        `LFE_XFER_CALL, `LFE_XFER_ICALL: ras_action = RAS_PUSH;
-        `LFE_XFER_RET: ras_action = RAS_POP;
-        `LFE_XFER_CORET: ras_action = RAS_POP_PUSH;
-        default: ras_action = RAS_NONE;
-      endcase
-    end
-  endfunction
+  `include "lfe_ras_action.vh"
 
   function is_indirect;
     input [XFER_W-1:0] kind;
