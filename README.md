@@ -45,10 +45,12 @@ prediction is built: pairs of trace blocks predicted in one cycle and checked in
 second read copies of TAGE, the ITT and the trace tags, two FTQ writes, two trace blocks per
 cycle into a 48-entry micro-op queue, and two commits per cycle. Pairs are on after reset
 and are turned off by `PAIR_DISABLE`; the pair runs that still fail are listed below. Its
-bandwidth has been measured with pairs on, but its synthesis, layout and equivalence have not
-been run. The layout table below says on which RTL each row was measured. The bandwidth
-targets are still missed on seven kernels of the suite, and training yields exceed the
-specification's conflict limit on five. These and the other known issues are listed below.
+bandwidth has been measured with pairs on and the whole design synthesized, but only the FTQ,
+BTB, TAGE, ITT and return stack have been laid out again, and the gate-level runs were not
+repeated. The layout table below says on which RTL each row was measured. The bandwidth
+targets are still missed on several kernels of the suite, training yields exceed the
+specification's conflict limit on several, and synthesis misses 2.5 ns. These and the other
+known issues are listed below.
 
 ## Features
 
@@ -309,12 +311,12 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `prediction-throughput`: with pairs on, crc and interp still spend 30.1 and 24.8 % of their cycles with no unfetched FTQ entry (list 5.2 %), because P1 overrides cost 7.6 and 7.3 % of their cycles, P1B overrides another 9.2 % on interp, and crc pairs only 35,793 of its 146,081 blocks (`make measure`).
 - `gate-sim-memory`: the random-start run of `make gate-sim` needs about 11 GB, and the out-of-memory killer ended it twice while other jobs shared the machine, so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
-- `target-timing`: with two-ahead prediction `make synth` misses 2.5 ns by 145.4 ps on the netlist at 1,199 endpoints (total negative slack 111.1 ns) and by 97.7 ps in the estimate with layout wires, where the RTL before it missed by 16.5 ps at one endpoint; 1,046 endpoints are the BTB's training update from a bank's RAM read register into its write buffer, 145 are the return stack's top, below and depth registers reached from the BTB's P1 transfer record (125.5 ps short), and 8 are predecode lane 7 reached from the fetch sequencer's read pointer (8.8 ps short).
+- `target-timing`: with two-ahead prediction, on the RTL before the last changes to TAGE training and next-PC select, `make synth` misses 2.5 ns by 145.4 ps on the netlist at 1,199 endpoints (total negative slack 111.1 ns) and by 97.7 ps in the estimate with layout wires, where the RTL before it missed by 16.5 ps at one endpoint; 1,046 endpoints are the BTB's training update from a bank's RAM read register into its write buffer, 145 are the return stack's top, below and depth registers reached from the BTB's P1 transfer record (125.5 ps short), and 8 are predecode lane 7 reached from the fetch sequencer's read pointer (8.8 ps short).
 - `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 5,500 nets stay over it (2,252 in next-PC select and 1,591 in the trace cache) and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
 - `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on bits (3.27 %), interp (6.44 %), list (13.85 %), sort (4.44 %) and strings (4.53 %), and on the feature programs callloop, loops and recursion (9.70 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above).
-- `two-ahead-closure`: `make synth`, `make pnr`, `make eqcheck` and `make gate-sim` were not run on the two-ahead RTL, so its timing is not judged; the layout table above is of the RTL before it.
+- `two-ahead-closure`: `make synth` misses 2.5 ns (`target-timing`); `make pnr` and `make eqcheck` were run on the two-ahead RTL for the FTQ, BTB, TAGE, ITT and return stack only, before the last changes to TAGE training and next-PC select; the micro-BTB, P1, the next-PC glue, the micro-op queue, the fetch sequencer, the fill unit and the trace cache were not laid out again, the full-depth FTQ and the top with its units as black boxes were not checked again, and `make gate-sim` was not run.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: no After or At repair at slots 5 to 7 of a pair's first block is reached (1,133 pairs written, 269 second blocks on the correct path), with an After or At steered at every pair slot that still misses its repair.
 - `bpu-train_full-1`: stimulus only, no mismatch: no TAGE or BTB training update was dropped, so the training queues were never seen full, although the back end now stalls commit for 40 to 120 cycles at a time and then commits two entries per cycle (2,485 cycles with two commits, TAGE queued a counter step for 4,988 of 29,740 updates).
 - `bpu-pair_slots-1`: stimulus only, no mismatch: 18 pair-slot covers are not reached, every After and At repair at slots 4 to 7 of either block of a pair, the After at slot 3 of a first block and the Branch repair of a second block with embedded calls, because the call-heavy program forms few pairs (264 written, 103 second blocks on the correct path) and their blocks are short.
