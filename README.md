@@ -318,6 +318,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on bits (3.27 %), interp (6.44 %), list (13.85 %), sort (4.44 %) and strings (4.53 %), and on the feature programs callloop, loops and recursion (9.70 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above).
 - `ftq-tb-gaps`: found by reading the FTQ's unit testbench against the specification, not seen failing: its model has no prefetch pointer (a stuck or lagging prefetch passes), it accepts a training read-out latency of 0 to 2 cycles and does not require both read-outs of a commit cycle together (the bound checker requires 1), its stimulus delivers at most one entry per cycle so two-commit cycles rarely follow one another, and nothing counts two commits while the FTQ is full, a pair write or double commit across the index wrap, or a redirect in a cycle of two writes.
 - `ftq-at-commit`: found by reading, not seen failing: the specification does not settle an At redirect at slot 0 that names an entry committing in the same cycle; the FTQ's unit model removes it, the ordering proof's harness keeps it, and the testbench never drives it.
+- `tage-train-check-gaps`: found by reading the predictor testbench's TAGE training check, not seen failing: the check keeps its own write queue but takes the bank, rows and tags from the unit's hash, the directions and metadata from its request registers and the pop from the unit, so a fault in those passes; no run is required to reach an update that starts from a queued write, from the older block of its cycle, or finds its provider's entry replaced (replaced is seen in 2 of 52 runs), and no planted-fault row lies on that logic.
 - `two-ahead-closure`: `make synth` misses 2.5 ns (`target-timing`); `make pnr` and `make eqcheck` were run on the two-ahead RTL for the FTQ, BTB, TAGE, ITT and return stack only, before the last changes to TAGE training and next-PC select; the micro-BTB, P1, the next-PC glue, the micro-op queue, the fetch sequencer, the fill unit and the trace cache were not laid out again, the full-depth FTQ and the top with its units as black boxes were not checked again, and `make gate-sim` was not run.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: no After or At repair at slots 5 to 7 of a pair's first block is reached (1,133 pairs written, 269 second blocks on the correct path), with an After or At steered at every pair slot that still misses its repair.
 - `bpu-train_full-1`: stimulus only, no mismatch: no TAGE or BTB training update was dropped, so the training queues were never seen full, although the back end now stalls commit for 40 to 120 cycles at a time and then commits two entries per cycle (2,485 cycles with two commits, TAGE queued a counter step for 4,988 of 29,740 updates).
