@@ -161,33 +161,33 @@ instructions each):
 
 | Kernel | Micro-ops per cycle | With `TC_DISABLE` | Ratio | Pairs off |
 | --- | --- | --- | --- | --- |
-| bits | 3.709 | 2.478 | 1.50 | 3.557 |
-| crc | 5.280 | 2.815 | 1.88 | 4.790 |
-| hash | 2.044 | 1.858 | 1.10 | 1.985 |
-| interp | 3.831 | 2.909 | 1.32 | 3.420 |
-| lexer | 1.529 | 1.267 | 1.21 | 1.459 |
-| list | 4.931 | 3.052 | 1.62 | 4.316 |
-| matmul | 5.454 | 2.975 | 1.83 | 5.467 |
-| sort | 1.107 | 0.882 | 1.26 | 1.110 |
-| strings | 1.920 | 1.356 | 1.42 | 1.823 |
-| tree | 1.134 | 0.906 | 1.25 | 1.113 |
-| suite total | 2.257 | 1.697 | 1.33 | 2.167 |
+| bits | 3.787 | 2.557 | 1.48 | 3.603 |
+| crc | 5.011 | 2.815 | 1.78 | 4.791 |
+| hash | 2.056 | 1.871 | 1.10 | 1.903 |
+| interp | 4.044 | 2.908 | 1.39 | 3.421 |
+| lexer | 1.532 | 1.279 | 1.20 | 1.461 |
+| list | 4.920 | 3.213 | 1.53 | 3.757 |
+| matmul | 5.475 | 2.975 | 1.84 | 5.436 |
+| sort | 1.114 | 0.904 | 1.23 | 1.088 |
+| strings | 1.915 | 1.409 | 1.36 | 1.846 |
+| tree | 1.133 | 0.906 | 1.25 | 1.119 |
+| suite total | 2.266 | 1.724 | 1.31 | 2.136 |
 
 The feature programs, short tests rather than kernels:
 
 | Program | Micro-ops per cycle | With `TC_DISABLE` | Ratio | Pairs off |
 | --- | --- | --- | --- | --- |
-| callloop | 1.691 | 1.532 | 1.10 | 1.650 |
-| loops | 1.109 | 1.052 | 1.05 | 0.989 |
-| recursion | 1.969 | 1.709 | 1.15 | 1.926 |
-| rvc | 1.369 | 1.690 | 0.81 | 1.351 |
-| switch | 0.535 | 0.458 | 1.17 | 0.529 |
+| callloop | 1.709 | 1.532 | 1.12 | 1.650 |
+| loops | 1.189 | 1.067 | 1.11 | 1.072 |
+| recursion | 1.986 | 1.709 | 1.16 | 1.942 |
+| rvc | 1.397 | 1.690 | 0.83 | 1.377 |
+| switch | 0.537 | 0.458 | 1.17 | 0.529 |
 
 `make measure` prints the full accounting of every run. Over the suite with pairs on, no trace
-tag lookup is refused, the BTB drops no training update, TAGE drops at most 829 (on list), and
-P1 overrides cost 0 to 7.6 % of the cycles. Over the suite and the feature programs, every
+tag lookup is refused, the BTB drops no training update, TAGE drops at most 1 (on bits), and
+P1 overrides cost 0 to 12.1 % of the cycles. Over the suite and the feature programs, every
 redirect served from the I-cache delivered its first micro-op within 8 cycles, and every one of
-the 117,857 served from the trace cache within 5.
+the 118,799 served from the trace cache within 5.
 
 The pairs issued with pairs on and the specification's conflict limit follow. The last column
 gives the cycles with a lookup conflict, a training yield or a data-array conflict, which must
@@ -196,26 +196,27 @@ every cycle counted is a training yield.
 
 | Run | Pairs | P1B overrides | Lookup conflicts | Training yields | Data conflicts | Conflict cycles, % |
 | --- | --- | --- | --- | --- | --- | --- |
-| bits | 36,217 | 3,993 | 0 | 7,097 | 0 | 3.27 |
-| crc | 35,793 | 45 | 0 | 202 | 0 | 0.15 |
-| hash | 102,567 | 15,240 | 0 | 12,413 | 0 | 2.67 |
-| interp | 60,957 | 30,489 | 0 | 15,099 | 0 | 6.44 |
-| lexer | 140,682 | 14,305 | 0 | 10,255 | 0 | 2.40 |
-| list | 88,003 | 1,151 | 0 | 25,301 | 0 | 13.85 |
-| matmul | 76,738 | 983 | 0 | 2,454 | 0 | 1.91 |
-| sort | 156,783 | 25,407 | 0 | 24,225 | 0 | 4.44 |
-| strings | 158,354 | 13,257 | 0 | 17,356 | 0 | 4.53 |
-| tree | 98,483 | 13,746 | 0 | 19,964 | 0 | 2.71 |
-| callloop | 39 | 0 | 0 | 57 | 0 | 3.08 |
-| loops | 98 | 22 | 0 | 114 | 0 | 4.42 |
-| recursion | 21 | 1 | 0 | 139 | 0 | 9.70 |
-| rvc | 72 | 3 | 0 | 15 | 0 | 1.65 |
-| switch | 110 | 22 | 0 | 51 | 0 | 0.89 |
+| bits | 43,470 | 4,834 | 0 | 6,056 | 0 | 2.85 |
+| crc | 58,046 | 9,139 | 0 | 3,082 | 0 | 2.15 |
+| hash | 119,781 | 14,990 | 0 | 11,178 | 0 | 2.41 |
+| interp | 64,824 | 17,737 | 0 | 18,471 | 0 | 8.32 |
+| lexer | 144,932 | 16,373 | 0 | 9,019 | 0 | 2.11 |
+| list | 112,338 | 940 | 0 | 15,552 | 0 | 8.50 |
+| matmul | 76,780 | 962 | 0 | 1,997 | 0 | 1.56 |
+| sort | 172,965 | 24,301 | 0 | 24,157 | 0 | 4.46 |
+| strings | 167,046 | 13,032 | 0 | 16,594 | 0 | 4.32 |
+| tree | 85,767 | 13,792 | 0 | 25,152 | 0 | 3.41 |
+| callloop | 43 | 0 | 0 | 59 | 0 | 3.23 |
+| loops | 141 | 24 | 0 | 99 | 0 | 4.11 |
+| recursion | 21 | 1 | 0 | 135 | 0 | 9.50 |
+| rvc | 72 | 3 | 0 | 14 | 0 | 1.57 |
+| switch | 198 | 60 | 0 | 52 | 0 | 0.91 |
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every port given a fifth of the period
 (`syn/lfe_top.sdc`), and holds the netlist to the cell libraries' 320 ps slew limit. On the
-present RTL with two-ahead prediction (commit 8d6f881) it gives 1,026,986 cells (152,853
+two-ahead RTL of commit 8d6f881, before the last changes to TAGE training and next-PC
+select, it gives 1,026,986 cells (152,853
 registers) and 291,401 um2 with the macros. It misses 2.5 ns on the netlist with an ideal clock
 by 145.4 ps at 1,199 endpoints (total negative slack 111.1 ns), and by 97.7 ps in synthesis's
 estimate with layout wires. The failing endpoints fall in three groups:
@@ -240,7 +241,8 @@ change anywhere in the RTL moves paths elsewhere by up to about 100 ps (`tools/R
 BTB, TAGE, ITT, micro-BTB, return stack and P1 logic) and its glue, the trace cache whole and
 by its lookup, selection and write parts, and the FTQ at half its depth, as the floorplan
 section of `doc/architecture.rst` says. Each row was measured by `make pnr-UNIT` on the RTL
-that its last column names, where commit 8d6f881 is the present RTL with two-ahead prediction.
+that its last column names, where commit 8d6f881 is the two-ahead RTL before the last changes to TAGE training, next-PC
+select and the trace cache's read ports.
 Of the rows on release 1.0, only `lfe_itlb`, `lfe_predecode`, `lfe_decode`, `lfe_npc_p1` and
 `lfe_tcache_select` have no change in their own RTL files since, and the others are stale.
 Every layout is routed with no DRC or antenna violation and meets
@@ -283,11 +285,11 @@ synthesis and the 11 GB run did not fit beside the layouts on the shared machine
 | --- | --- | --- | --- |
 | Redirect to first micro-op, I-cache hit | at most 8 cycles | met, 8 at most | `make measure` |
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
-| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc, list and matmul, missed on seven kernels (1.107 at worst, suite total 2.257) | `make measure` |
-| Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on bits, crc, list, matmul and strings, missed on five kernels (1.10 at worst, suite total 1.33) | `make measure` |
-| Lookup, data-array and training conflicts | at most 3 % of the cycles of every kernel | missed on five kernels and three feature programs (13.85 % at worst, on list) | `make measure` |
+| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc, list and matmul, missed on seven kernels (1.114 at worst, suite total 2.266) | `make measure` |
+| Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on bits, crc, list and matmul, missed on six kernels (1.10 at worst, suite total 1.31) | `make measure` |
+| Lookup, data-array and training conflicts | at most 3 % of the cycles of every kernel | missed on five kernels and three feature programs (9.50 % at worst, on recursion) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed by 145.4 ps on the netlist with an ideal clock (1,199 endpoints), and by 97.7 ps in synthesis's estimate with layout wires | `make synth` |
-| Layout at 2.5 ns | every unit | met on every unit and part laid out (the FTQ, BTB, TAGE, ITT and return stack on the present RTL, the rest on older RTL, see above), worst setup slack 160.2 ps (`lfe_npc_p1`, release 1.0) | `make pnr` |
+| Layout at 2.5 ns | every unit | met on every unit and part laid out (the FTQ, BTB, TAGE, ITT and return stack on commit 8d6f881, the rest on older RTL, see above), worst setup slack 160.2 ps (`lfe_npc_p1`, release 1.0) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
@@ -298,27 +300,28 @@ below).
 
 Each line names the test, run or target that shows the issue, then the reason.
 
-- `target-bandwidth`: with pairs on, the 4.5 micro-ops per cycle target is met on crc (5.280), list (4.931) and matmul (5.454) and missed on the other seven kernels (worst 1.107 on sort, suite total 2.257, `make measure`); back-end misprediction recovery takes 16 to 86 % of the cycles of the seven, and the cycles in which a window block behind a trace block is still on its way through F0 to F3 take up to 15.8 % (hash), see the accounting table below.
-- `target-ratio`: with pairs on, the 1.4 times bandwidth over `TC_DISABLE` is met on bits (1.50), crc (1.88), list (1.62), matmul (1.83) and strings (1.42) and missed on hash (1.10), interp (1.32), lexer (1.21), sort (1.26) and tree (1.25), suite total 1.33 (`make measure`), because both modes lose the same misprediction cycles (46 to 86 % of the cycles of hash, lexer, sort and tree with pairs on), and interp loses another 24.8 % to an empty FTQ (`prediction-throughput`).
-- `lexer-miss-run`: `measure_lexer` takes 449,813 cycles (1.453 micro-ops per cycle) against 445,629 (1.467) before the miss run of the second-path rule; its decode-redirect share rose from 0.6 to 1.0 % of the cycles, and the cause is not found.
+- `target-bandwidth`: after two rounds of changes with pairs on, the 4.5 micro-ops per cycle target is met on crc (5.011), list (4.920) and matmul (5.475) and missed on the other seven kernels (worst 1.114 on sort, suite total 2.266, `make measure`; the first round, before the last changes to TAGE training and next-PC select, gave the same seven misses with 1.107 at worst and a suite total of 2.257); back-end misprediction recovery takes 17 to 86 % of the cycles of the seven, and the cycles in which a window block behind a trace block is still on its way through F0 to F3 take up to 15.5 % (hash, `switch-gap`), see the accounting table below.
+- `target-ratio`: after two rounds of changes with pairs on, the 1.4 times bandwidth over `TC_DISABLE` is met on bits (1.48), crc (1.78), list (1.53) and matmul (1.84) and missed on hash (1.10), interp (1.39), lexer (1.20), sort (1.23), strings (1.36) and tree (1.25), suite total 1.31 (`make measure`); the first round met it on strings too (1.42), and its best figures on the others were hash 1.10, interp 1.32, lexer 1.21, sort 1.26 and tree 1.25. Both modes lose the same misprediction cycles (47 to 86 % of the cycles of hash, lexer, sort, strings and tree with pairs on), and interp loses another 19.3 % to an empty FTQ (`prediction-throughput`).
+- `lexer-miss-run`: `measure_lexer_pairoff` takes 447,421 cycles (1.461 micro-ops per cycle) against 445,629 (1.467) one block per cycle before the miss run of the second-path rule, whose decode-redirect share rose from 0.6 to 1.0 % of the cycles; the cause is not found.
 - `switch-dispatch-return`: 160 of the 309 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
-- `hash-loop-exits`: hash mispredicts about 2,400 more conditional branches than the model predictor (13.88 against 11.34 per 1,000 micro-ops, `make measure`), earlier found nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe`, `0x800000ec`, `0x80000374`); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
+- `hash-loop-exits`: hash mispredicts about 2,400 more conditional branches than the model predictor (13.82 against 11.34 per 1,000 micro-ops, `make measure`), earlier found nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe`, `0x800000ec`, `0x80000374`); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
 - `return-empty-stack`: found while tracing the redirect-bound runs, not a failing check: next-PC select predicts a return from an empty return stack (depth 0, top 0), so the wrong path fetches address 0 and starts walks and fills of page 0 (54 such blocks in `straddle_fault`, 80 in `rand_12`), which cost walker and fill-buffer time that later redirects wait for.
 - `btb-after-taken-cond`: found by reading, not seen failing: a block committed after an After at a branch that was predicted taken drops that branch from the BTB, as before, so it is missed on its next taken pass (performance only).
 - `ftq-stale-exit-record`: found by reading, not seen failing: a record that the BTB wrote for a call, return or co-routine at an instruction that resolves as a non-transfer stays at the exit when an After names that instruction, and would give its return-stack action to repair and commit; predecode's check of every predicted transfer drops such records at a decode redirect first, so no run has reached it.
-- `list-fill-drop`: `measure_list` takes 247,103 cycles (3.645 micro-ops per cycle, 1.20 times `TC_DISABLE`) against 208,341 (4.323, 1.45) before the I-cache began dropping the fills not yet on AR and the demand miss of the squashed F1 block at a back-end redirect; the same program on the testbench builds just before and after that change gives 208,341 and 246,971 cycles, the extra cycles show as an empty FTQ (62.3 % against 55.4 %) and TAGE drops rose from 165 to 3,686, and the cause is not found.
-- `switch-gap`: a window block behind a trace block enters F0 only after the trace block has left the FTQ head, so its group reaches the queue three cycles after the trace group, and these cycles are the largest loss of the delivery path with pairs on (15.8 % of the cycles of hash, 10.6 % of lexer, 6.3 % of bits, `make measure`). Taking that window block into F0 in the cycle of the trace read was built and took hash from 465,646 to 442,789 cycles, with crc at 95,495 against 135,943 cycles because the fill unit built longer lines and strings at 389,288 against 383,159 because of more back-end redirects, but `measure_lexer` then stopped on the next-PC select's chain check (a block at `0x80000254` written after one whose next PC is `0x8000023a`, with no repair between them), whose cause was not found, so it is not in the design.
-- `prediction-throughput`: with pairs on, crc and interp still spend 30.1 and 24.8 % of their cycles with no unfetched FTQ entry (list 5.2 %), because P1 overrides cost 7.6 and 7.3 % of their cycles, P1B overrides another 9.2 % on interp, and crc pairs only 35,793 of its 146,081 blocks (`make measure`).
+- `list-fill-drop`: `measure_list_pairoff` takes 239,768 cycles (3.757 micro-ops per cycle) against 208,341 (4.323) one block per cycle before the I-cache began dropping the fills not yet on AR and the demand miss of the squashed F1 block at a back-end redirect; builds just before and after that change gave 208,341 and 246,971 cycles, the extra cycles showed as an empty FTQ (55.4 % of the cycles of the pairs-off run now), and the cause is not found. TAGE drops no update on list any more.
+- `switch-gap`: a window block behind a trace block enters F0 only after the trace block has left the FTQ head, so its group reaches the queue three cycles after the trace group, and these cycles are the largest loss of the delivery path with pairs on (15.5 % of the cycles of hash, 10.6 % of lexer, 6.4 % of bits, `make measure`). Taking that window block into F0 in the cycle of the trace read was built and took hash from 465,646 to 442,789 cycles, with crc at 95,495 against 135,943 cycles because the fill unit built longer lines and strings at 389,288 against 383,159 because of more back-end redirects, but `measure_lexer` then stopped on the next-PC select's chain check (a block at `0x80000254` written after one whose next PC is `0x8000023a`, with no repair between them), whose cause was not found, so it is not in the design.
+- `prediction-throughput`: with pairs on, crc and interp still spend 16.4 and 19.3 % of their cycles with no unfetched FTQ entry, because P1 overrides cost 3.2 and 12.1 % of their cycles and P1B overrides another 3.6 and 5.0 % (`make measure`).
 - `gate-sim-memory`: the random-start run of `make gate-sim` needs about 11 GB, and the out-of-memory killer ended it twice while other jobs shared the machine, so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
 - `target-timing`: with two-ahead prediction, on the RTL before the last changes to TAGE training and next-PC select, `make synth` misses 2.5 ns by 145.4 ps on the netlist at 1,199 endpoints (total negative slack 111.1 ns) and by 97.7 ps in the estimate with layout wires, where the RTL before it missed by 16.5 ps at one endpoint; 1,046 endpoints are the BTB's training update from a bank's RAM read register into its write buffer, 145 are the return stack's top, below and depth registers reached from the BTB's P1 transfer record (125.5 ps short), and 8 are predecode lane 7 reached from the fetch sequencer's read pointer (8.8 ps short).
 - `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 5,500 nets stay over it (2,252 in next-PC select and 1,591 in the trace cache) and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
-- `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on bits (3.27 %), interp (6.44 %), list (13.85 %), sort (4.44 %) and strings (4.53 %), and on the feature programs callloop, loops and recursion (9.70 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above).
+- `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on interp (8.32 %), list (8.50 %), sort (4.46 %), strings (4.32 %) and tree (3.41 %), and on the feature programs callloop (3.23 %), loops (4.11 %) and recursion (9.50 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above). The first round, before the last changes to TAGE training and next-PC select, missed it on bits, interp, list (13.85 %), sort and strings.
 - `ftq-tb-gaps`: found by reading the FTQ's unit testbench against the specification, not seen failing: its model has no prefetch pointer (a stuck or lagging prefetch passes), it accepts a training read-out latency of 0 to 2 cycles and does not require both read-outs of a commit cycle together (the bound checker requires 1), its stimulus delivers at most one entry per cycle so two-commit cycles rarely follow one another, and nothing counts two commits while the FTQ is full, a pair write or double commit across the index wrap, or a redirect in a cycle of two writes.
 - `ftq-at-commit`: found by reading, not seen failing: the specification does not settle an At redirect at slot 0 that names an entry committing in the same cycle; the FTQ's unit model removes it, the ordering proof's harness keeps it, and the testbench never drives it.
 - `tage-train-check-gaps`: found by reading the predictor testbench's TAGE training check, not seen failing: the check keeps its own write queue but takes the bank, rows and tags from the unit's hash, the directions and metadata from its request registers and the pop from the unit, so a fault in those passes; no run is required to reach an update that starts from a queued write, from the older block of its cycle, or finds its provider's entry replaced (replaced is seen in 2 of 52 runs), and no planted-fault row lies on that logic.
+- `crc-pair-mispredicts`: with pairs on crc mispredicts 1.72 conditional branches per 1,000 micro-ops against 0.11 with pairs off and 0.04 for the model predictor, and back-end recovery takes 13.9 % of its cycles against 0.9 % in the first round; the first round (before the last changes to next-PC select and TAGE training) gave 5.280 micro-ops per cycle against 5.011 now, and the change that checks a pair's second block only in its first P1B cycle, which leaves a second block held in P1B by a full FTQ unchecked, is the suspect, not proven (matmul shows the same, 3.58 against 3.02).
 - `two-ahead-closure`: `make synth` misses 2.5 ns (`target-timing`); `make pnr` and `make eqcheck` were run on the two-ahead RTL for the FTQ, BTB, TAGE, ITT and return stack only, before the last changes to TAGE training and next-PC select; the micro-BTB, P1, the next-PC glue, the micro-op queue, the fetch sequencer, the fill unit and the trace cache were not laid out again, the full-depth FTQ and the top with its units as black boxes were not checked again, and `make gate-sim` was not run.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: no After or At repair at slots 5 to 7 of a pair's first block is reached (1,133 pairs written, 269 second blocks on the correct path), with an After or At steered at every pair slot that still misses its repair.
 - `bpu-train_full-1`: stimulus only, no mismatch: no TAGE or BTB training update was dropped, so the training queues were never seen full, although the back end now stalls commit for 40 to 120 cycles at a time and then commits two entries per cycle (2,485 cycles with two commits, TAGE queued a counter step for 4,988 of 29,740 updates).
@@ -338,13 +341,13 @@ of the run's cycles (`make measure`, the test plan's "Cycle accounting").
 
 | Run | Cycles | 8 micro-ops | Back-end | Miss | Decode | Mismatch | Override | Refusal | P1B | Lookup | Yield | Data | Partial | FTQ | Short trace | Short window | Switch | Window gap | Wait |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| bits | 217,022 | 39.6 | 42.0 | 0.0 | 0.7 | 0.0 | 1.2 | 0.0 | 0.5 | 0.0 | 0.6 | 0.0 | 0.4 | 5.0 | 1.2 | 2.4 | 6.3 | 0.0 | 0.1 |
-| crc | 135,943 | 38.7 | 0.9 | 0.0 | 0.0 | 0.0 | 7.6 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 7.5 | 30.1 | 15.1 | 0.0 | 0.0 | 0.0 | 0.0 |
-| hash | 465,646 | 18.3 | 46.3 | 0.0 | 0.4 | 0.0 | 4.0 | 0.0 | 1.2 | 0.0 | 0.5 | 0.0 | 0.7 | 2.9 | 5.6 | 4.2 | 15.8 | 0.0 | 0.0 |
-| interp | 234,378 | 34.4 | 16.3 | 0.1 | 0.1 | 0.0 | 7.3 | 0.0 | 9.2 | 0.0 | 3.2 | 0.0 | 0.0 | 24.8 | 1.6 | 0.9 | 1.9 | 0.0 | 0.2 |
-| lexer | 427,531 | 13.1 | 65.0 | 0.0 | 1.2 | 0.0 | 1.7 | 0.0 | 0.6 | 0.0 | 0.6 | 0.0 | 0.5 | 2.2 | 1.7 | 2.6 | 10.6 | 0.0 | 0.1 |
-| list | 182,650 | 55.5 | 33.3 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 0.1 | 0.0 | 3.8 | 0.0 | 0.0 | 5.2 | 1.8 | 0.0 | 0.0 | 0.0 | 0.0 |
-| matmul | 128,438 | 65.5 | 32.6 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.5 | 0.0 | 0.0 | 0.7 | 0.3 | 0.1 | 0.2 | 0.0 | 0.0 |
-| sort | 545,387 | 9.2 | 85.5 | 0.0 | 0.3 | 0.0 | 1.0 | 0.0 | 0.4 | 0.0 | 0.1 | 0.0 | 0.3 | 1.8 | 0.8 | 0.1 | 0.3 | 0.0 | 0.0 |
-| strings | 383,159 | 18.7 | 67.3 | 0.0 | 0.1 | 0.0 | 1.4 | 0.0 | 0.9 | 0.0 | 0.5 | 0.0 | 0.2 | 2.0 | 2.8 | 1.4 | 4.7 | 0.0 | 0.1 |
-| tree | 737,566 | 5.7 | 80.0 | 0.0 | 0.2 | 0.0 | 2.3 | 0.0 | 0.4 | 0.0 | 0.4 | 0.0 | 0.3 | 4.9 | 3.8 | 0.4 | 1.6 | 0.0 | 0.1 |
+| bits | 212,541 | 40.9 | 41.0 | 0.0 | 0.5 | 0.0 | 1.2 | 0.0 | 0.6 | 0.0 | 0.5 | 0.0 | 0.2 | 4.4 | 1.6 | 2.4 | 6.4 | 0.0 | 0.2 |
+| crc | 143,217 | 39.9 | 13.9 | 0.0 | 0.0 | 0.0 | 3.2 | 0.0 | 3.6 | 0.0 | 0.5 | 0.0 | 3.2 | 16.4 | 19.4 | 0.0 | 0.0 | 0.0 | 0.0 |
+| hash | 462,872 | 19.0 | 46.7 | 0.0 | 0.3 | 0.0 | 3.9 | 0.0 | 1.6 | 0.0 | 0.3 | 0.0 | 0.8 | 2.7 | 5.0 | 4.2 | 15.5 | 0.0 | 0.0 |
+| interp | 222,033 | 36.9 | 17.2 | 0.1 | 0.1 | 0.0 | 12.1 | 0.0 | 5.0 | 0.0 | 2.5 | 0.0 | 0.0 | 19.3 | 3.7 | 0.6 | 2.2 | 0.0 | 0.3 |
+| lexer | 426,807 | 13.3 | 65.1 | 0.0 | 1.2 | 0.0 | 1.7 | 0.0 | 0.7 | 0.0 | 0.5 | 0.0 | 0.5 | 2.2 | 1.7 | 2.5 | 10.6 | 0.0 | 0.1 |
+| list | 183,066 | 53.1 | 32.3 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 0.1 | 0.0 | 2.5 | 0.0 | 0.0 | 4.8 | 6.9 | 0.0 | 0.0 | 0.0 | 0.0 |
+| matmul | 127,927 | 65.8 | 32.7 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 0.0 | 0.3 | 0.7 | 0.1 | 0.2 | 0.0 | 0.0 |
+| sort | 542,144 | 9.8 | 85.6 | 0.0 | 0.2 | 0.0 | 0.8 | 0.0 | 0.4 | 0.0 | 0.1 | 0.0 | 0.3 | 1.5 | 0.8 | 0.1 | 0.3 | 0.0 | 0.0 |
+| strings | 384,211 | 18.6 | 67.1 | 0.0 | 0.2 | 0.0 | 1.5 | 0.0 | 0.9 | 0.0 | 0.5 | 0.0 | 0.2 | 2.1 | 2.9 | 1.3 | 4.6 | 0.0 | 0.1 |
+| tree | 738,246 | 6.4 | 79.8 | 0.0 | 0.2 | 0.0 | 2.2 | 0.0 | 0.3 | 0.0 | 0.4 | 0.0 | 0.3 | 4.5 | 3.9 | 0.3 | 1.5 | 0.0 | 0.1 |
