@@ -16,10 +16,12 @@ level. ``test-tb`` checks the testbench's own return-stack model against hand-wo
 ==================  ==================  ============================================================
 Target              Unit                What it drives
 ==================  ==================  ============================================================
-``test-ftq``        ``lfe_ftq``         random BPU writes, fetch takes and ordered commits, all
-                                        three redirect kinds (also on the committing entry and
-                                        naming no entry), decode redirects, full and empty, reset in
-                                        mid-traffic and every input in the first cycle after reset
+``test-ftq``        ``lfe_ftq``         random single and paired BPU writes, single and double
+                                        fetch takes and one or two ordered commits a cycle, all
+                                        three redirect kinds (also on the older or younger
+                                        committing entry and naming no entry), decode redirects,
+                                        full and empty, reset in mid-traffic and every input in the
+                                        first cycle after reset
 ``test-npc``        ``lfe_npc``         micro-BTB allocation, counters and replacement, no-bubble
                                         taken exits, FTQ-full stalls, history ring writes and
                                         repair, reset in mid-traffic
