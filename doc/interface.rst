@@ -4,16 +4,17 @@ Larawag-IFU interface specification
 Larawag-IFU is the instruction fetch unit of one RV64GC hart. It predicts fetch blocks,
 fetches and decodes them, and hands up to eight micro-ops per cycle to rename. This note
 specifies what is seen at the ports of ``lfe_top`` and at the register port, fully enough to
-verify from. Widths and encodings are named by their ``LFE_*`` macros in ``rtl/lfe_defs.vh``.
+verify from. Widths and encodings are named by their ``LFE_*`` macros in ``rtl/lfe_defs.vh``,
+and the values of the encodings are listed under `Encodings`_.
 How the RTL meets this is described in *Larawag-IFU microarchitecture*.
 
 Clock and reset
 ---------------
 
 There is one clock, ``clk``, and one reset domain. ``rst_n`` is a synchronous active-low reset
-of the whole block. The L2 read port, the page walker and the back end share this reset,
-because a fill or walk response in flight across a reset would otherwise be matched with a new
-request carrying the same ID.
+of the whole block, and one cycle with ``rst_n`` low resets all of it. The L2 read port, the
+page walker and the back end share this reset, because a fill or walk response in flight across
+a reset would otherwise be matched with a new request carrying the same ID.
 
 While ``rst_n`` is low:
 
@@ -145,7 +146,8 @@ Ports
    * - ``m_axi_arcache``, ``m_axi_arprot``
      - out
      - 4, 3
-     - ``4'b0010``; {instruction, non-secure, privileged}
+     - ``4'b0010``, and ``{1, 1, p}`` (instruction, non-secure), where ``p`` is 0 for a fill
+       made while fetch runs in U-mode and 1 otherwise
    * - ``m_axi_rvalid``, ``m_axi_rready``
      - in, out
      - 1
@@ -207,6 +209,33 @@ Ports
      - 1, 64
      - response, one cycle after the request is accepted
 
+Encodings
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Field
+     - Values
+   * - ``s_redirect_kind``
+     - Branch 0, After 1, At 2
+   * - ``xfer``, ``s_redirect_xfer``
+     - ``NONE`` 0, ``COND`` 1, ``JAL`` 2, ``CALL`` 3, ``JALR`` 4, ``ICALL`` 5, ``RET`` 6,
+       ``CORET`` 7
+   * - ``exc``
+     - ``NONE`` 0, ``ACCESS`` 1, ``PAGE`` 2, ``ILLEGAL`` 3
+   * - ``fu``
+     - ``ALU`` 0, ``BRANCH`` 1, ``JUMP`` 2, ``MUL`` 3, ``DIV`` 4, ``LOAD`` 5, ``STORE`` 6,
+       ``AMO`` 7, ``FPU`` 8, ``FDIV`` 9, ``FLOAD`` 10, ``FSTORE`` 11, ``CSR`` 12, ``FENCE`` 13,
+       ``SYSTEM`` 14, ``NONE`` 15
+   * - bits of ``reg_valid`` and ``reg_fp``
+     - ``RD`` 0, ``RS1`` 1, ``RS2`` 2, ``RS3`` 3
+   * - ``s_ptw_resp_level``
+     - 4 KB 0, 2 MB 1, 1 GB 2, 512 GB 3
+   * - ``s_ptw_resp_status``
+     - OK 0, page fault 1, access fault 2
+
 Micro-op output
 ---------------
 
@@ -253,7 +282,7 @@ those micro-ops, which are younger than the redirect point.
    * - ``exc_upper``
      - 1
      - the fetch fault belongs to the second half of a 32-bit instruction that straddles a
-       page (fault address ``pc + 2``)
+       32-byte boundary, such as a page or a line (fault address ``pc + 2``)
    * - ``fu``
      - 4
      - functional-unit class (``LFE_FU_*``)
@@ -478,25 +507,27 @@ appended with ``s_redirect_target`` as the next PC. Unlike a Branch, an After tr
 An After at a non-transfer has ``s_redirect_xfer = NONE`` and ``s_redirect_taken = 0``. An At at
 a transfer squashes it, so neither its action nor its pair is applied.
 
-A redirect that names nothing drops every uncommitted FTQ entry and restores the history and
-the return stack of the last committed entry, where the entries committed up to the cycle in
-which the redirect is sampled count as committed. It is used after reset, and by a back end that
-has discarded everything it received, which then commits nothing until it has received
-micro-ops of the new path.
+A redirect that names nothing drops every uncommitted FTQ entry and restores the history and the
+return stack of the last committed entry, where the entries committed up to the cycle in which
+the redirect is sampled count as committed. Its kind is ignored. The first block after it takes
+the FTQ index after that of the last committed entry, or 0 after reset (indices count from 0 to
+47 and wrap). It is used after reset, and by a back end that has discarded everything it
+received, which then commits nothing until it has received micro-ops of the new path.
 
 Every micro-op in the front end is younger than every micro-op it has delivered, so a redirect
 removes all of them. From the cycle after the redirect is sampled, ``m_uop_valid`` is low until
 the first micro-op of the new path, whose ``pc`` is ``s_redirect_target``. An At redirect at
 slot 0 removes the named FTQ entry, which is then never committed, and its index is given to a
-later block. Every other named entry stays, truncated after the named slot (Branch, After) or
-before it (At).
+later block. A named entry that commits in the cycle of the redirect is not removed. It stays
+committed and empty, and its index is not given to a later block. Every other named entry stays,
+truncated after the named slot (Branch, After) or before it (At).
 
 ``s_ctx_priv`` and ``s_ctx_satp`` are sampled with every redirect and apply to every fetch
 after it. A redirect that changes ``satp.MODE`` flushes the ITLB. A change of privilege, ASID
 or root PPN needs no flush (entries are tagged with their ASID, and permission checks use the
 current privilege), but software follows a root PPN change with ``sfence.vma`` as the
 privileged specification requires. In M-mode, and whenever ``satp.MODE`` is Bare, there is no
-translation.
+translation, and a fetch from an address with any of bits 63 to 48 set is an access fault.
 
 Redirect bound
 ~~~~~~~~~~~~~~
@@ -590,7 +621,9 @@ redirect.
 The ITLB's remaining rules, which a testbench can observe on the walker port:
 
 * A walk is not started in a cycle with a redirect or an accepted sfence.vma, and the lookup
-  retried in the next cycle starts it.
+  retried in the next cycle starts it. ``m_ptw_req_valid`` rises in the cycle after the walk
+  starts, so it may be high in a redirect cycle but never rises in the cycle after a redirect
+  or an accepted sfence.vma.
 * An sfence.vma with an address marks a walk in flight stale when the address and the walk agree
   on the bits of the largest page of the walk's mode (``VA[47:39]`` for Sv48, ``VA[38:30]`` for
   Sv39), because the leaf level is not known yet. A redirect that changes ``satp.MODE`` also
@@ -611,8 +644,9 @@ holding the fetch arrives first. ``ARID`` is the number of the fill buffer (0 to
 is reused before its last beat. ``ARVALID`` and the AR fields stay stable until ``ARREADY``.
 Beats of different IDs may interleave in any order. ``RREADY`` is high in every cycle outside
 reset, because every buffer owns its storage. ``RLAST`` must be set on the second beat of each
-burst. A beat with ``RRESP`` of ``SLVERR`` or ``DECERR`` makes the whole fill an error: nothing
-is installed, and the instruction that waited for the line becomes an access fault.
+burst. A beat with ``RRESP`` of ``SLVERR`` or ``DECERR`` makes the whole fill an error. Nothing
+is installed, and the instruction that waited for the line becomes an access fault, unless its
+half arrived in an ``OKAY`` beat before the error beat and was forwarded.
 
 There are four fill buffers. A miss on a line that a live fill already holds waits for that
 fill, and the needed half is forwarded as soon as it arrives. A fill that ended in error answers
@@ -801,10 +835,10 @@ the same map.
      - cycles in which a trace block ready for delivery waited because a trace-fill write took
        the data-array copy that it reads
 
-Writes to read-only registers and reads of undefined offsets are ignored and return zero. A
-write to a counter leaves its count unchanged. Counters are 64 bits, count from reset and wrap,
-and count in every cycle outside reset (``UOPQ_EMPTY`` included). Events in reset cycles are
-not counted.
+Writes to read-only registers are ignored. An offset that the table does not list, including one
+that is not a multiple of 8, reads as zero, and a write to it is ignored. A write to a counter
+leaves its count unchanged. Counters are 64 bits, count from reset and wrap, and count in every
+cycle outside reset (``UOPQ_EMPTY`` included). Events in reset cycles are not counted.
 
 Every event is registered for one cycle before it is added to its counter. A read adds the
 registered events back in, so the lag is not visible at the port:
