@@ -319,7 +319,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
 - `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on interp (8.32 %), list (8.50 %), sort (4.46 %), strings (4.32 %) and tree (3.41 %), and on the feature programs callloop (3.23 %), loops (4.11 %) and recursion (9.50 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above). The first round, before the last changes to TAGE training and next-PC select, missed it on bits, interp, list (13.85 %), sort and strings.
 - `ftq-tb-gaps`: found by reading the FTQ's unit testbench against the specification, not seen failing: its model has no prefetch pointer (a stuck or lagging prefetch passes), it accepts a training read-out latency of 0 to 2 cycles and does not require both read-outs of a commit cycle together (the bound checker requires 1), its stimulus delivers at most one entry per cycle so two-commit cycles rarely follow one another, and nothing counts two commits while the FTQ is full, a pair write or double commit across the index wrap, or a redirect in a cycle of two writes.
-- `ftq-at-commit`: found by reading, not seen failing: the specification does not settle an At redirect at slot 0 that names an entry committing in the same cycle; the FTQ's unit model removes it, the ordering proof's harness keeps it, and the testbench never drives it.
+- `ftq-at-commit`: found by reading, not seen failing: the FTQ's unit model treats an At redirect at slot 0 that names an entry committing in the same cycle as a removal, so it expects that entry's training read-out without the cut, where the specification leaves the entry committed and empty. The unit stimulus turns such an At into a Branch and the top-level back end never commits an entry with no surviving micro-op, so the case is never driven.
 - `tage-train-check-gaps`: found by reading the predictor testbench's TAGE training check, not seen failing: the check keeps its own write queue but takes the bank, rows and tags from the unit's hash, the directions and metadata from its request registers and the pop from the unit, so a fault in those passes; no run is required to reach an update that starts from a queued write, from the older block of its cycle, or finds its provider's entry replaced (replaced is seen in 2 of 52 runs), and no planted-fault row lies on that logic.
 - `crc-pair-mispredicts`: with pairs on crc mispredicts 1.72 conditional branches per 1,000 micro-ops against 0.11 with pairs off and 0.04 for the model predictor, and back-end recovery takes 13.9 % of its cycles (5.011 micro-ops per cycle; the first round, before P1 began writing a confirmed trace block back to the micro-BTB and before a pair's second block was checked only in its first P1B cycle, gave 5.280). Nearly all of it is one branch, the inner loop exit at `0x8000012a`, predicted taken in a pair's first block that P1 confirms on TAGE's first copy, in a steady pattern of two mispredictions every 96 cycles from cycle 85,700 on; P1B's overrides of second blocks are right. The rate depends on back-end timing only with pairs on (commit latency 12, 20 and 40 give 83, 1,238 and 2,659 redirects, against 80 to 84 with pairs off), and one commit per cycle does not remove it; the cause is not found. matmul shows a related excess (`0x800001c6`, 413 against 21), where a P1 override of the block behind a pair turns a correct taken into not taken.
 - `history-fold-check`: found by reading, not seen failing: the testbench's history check compares only the 64 newest bits of the history ring after a redirect, and nothing compares TAGE's folded histories, or the fold held for a pair's second block, with the ring, so a drift of the folds would pass every check.
