@@ -404,11 +404,13 @@ Directed cases
 ~~~~~~~~~~~~~~
 
 Seven directed runs drive cases of the design review that need the trace cache, the return
-stack with its buffer, or a full FTQ, one drives a case that the random programs found, and two
-the repair of the return stack at transfers that predecode or the back end found. Each has a
-program that runs only in the directed runs (``ras_cold_site`` and ``ras_after_site`` share
-theirs), their ``_tctoggle`` variants and their runs in the second simulator, and each fails
-unless it reached the cover named in the last column, where one is named.
+stack with its buffer, or a full FTQ, one drives a case that the random programs found, two the
+repair of the return stack at transfers that predecode or the back end found, and two a block
+at window offset 30 whose first instruction changes length while the predictors still hold its
+old form. Each has a program that runs only in the directed runs (``ras_cold_site`` and
+``ras_after_site`` share theirs), their ``_tctoggle`` variants and their runs in the second
+simulator, and each fails unless it reached the cover named in the last column, where one is
+named.
 
 =======================  ==============  ==========================================  ===========================
 Run                      Program         Case and check                              Required cover
@@ -489,12 +491,42 @@ Run                      Program         Case and check                         
                                          stack must equal the correct path's, so
                                          they include the transfer's own action
                                          and, when taken, its history pair.
+``smc_straddle``         ``smclength``   A function at window offset 30 holds a      none
+                                         16-bit return and a ``c.nop``. After six
+                                         calls by ``jal`` the four bytes are
+                                         rewritten, with fence.i, into a 32-bit
+                                         return that straddles into the next
+                                         window, and back, three times each way.
+                                         The same is done at offset 30 in the upper
+                                         half of a line, where the 32-bit form also
+                                         straddles the line, and at a return at
+                                         offset 30 of a block that starts at offset
+                                         24. Rename is always ready and nothing
+                                         interrupts. Every call must be delivered
+                                         with the encoding that Spike executed.
+``asid_straddle``        ``asidlength``  One Sv39 code page is mapped to two         none
+                                         physical pages under ASIDs 1 and 2, with
+                                         the same three sites as ``smc_straddle``.
+                                         Each site holds a 16-bit return on the
+                                         first page and a 32-bit instruction from
+                                         the same offset on the second (a return,
+                                         or an ``addi`` before a 16-bit return).
+                                         S-mode calls every site six times per
+                                         round and switches ``satp`` between rounds
+                                         with no sfence.vma, because the tables
+                                         never change, for seven rounds. Rename is
+                                         always ready and nothing interrupts.
 =======================  ==============  ==========================================  ===========================
 
 ``nt_branch_end`` cannot see the fill unit's open line from the ports, so its cover takes the
 nearest situation that is visible: a Branch redirect, taken, at a conditional branch predicted
 not taken that is the last micro-op of a window block, whose next block was delivered from the
 trace cache before the redirect.
+
+``smc_straddle`` and ``asid_straddle`` have no cover, because the ports do not show which
+form of a block the predictors hold. The golden stream holds every call of the rewritten or
+remapped sites in the encoding that Spike executed, so a run that passes has delivered each
+form after each change.
 
 ``ras_cold_site`` cannot see which unit found a transfer either. It takes the first
 correct-path delivery of a call, return or co-routine as one that predecode found, and its

@@ -92,7 +92,8 @@ $(DV_SIM): $(DV_TB_FILES) $(DV_DEFINES_STAMP) $(wildcard $(RTL_DIR)/*.v $(RTL_DI
 DV_RANDOM_RUNS := $(foreach p,$(DV_PROGRAMS),$(foreach s,$(DV_SEEDS),$(p)_s$(s)))
 DV_DIRECTED_RUNS := straddle_fault fencei_fill sfence_walk axi_error inval_race reset_traffic \
   sfence_giant sfence_remap sfence_remap48 nt_branch_end fence_queued ras_commit_wrap \
-  deep_bound ftq_full_taken3 tc_disable_traffic ret_patch ras_cold_site ras_after_site
+  deep_bound ftq_full_taken3 tc_disable_traffic ret_patch ras_cold_site ras_after_site \
+  smc_straddle asid_straddle
 DV_MEASURE_RUNS := $(foreach k,$(DV_KERNELS),measure_$(k) measure_$(k)_tcoff \
   $(if $(filter 1,$(DV_PAIR_CHECK)),measure_$(k)_pairoff))
 
@@ -143,6 +144,11 @@ DV_ARGS_ftq_full_taken3 := +ready_pct=100 +stall_every=200 +stall_length=120 \
   +interrupt_per_mille=40 +fence_per_mille=0 +require_cover=oldest_repair_full_taken3
 DV_ARGS_tc_disable_traffic := +tc_toggle_per_mille=3 +fence_per_mille=0 \
   +require_cover=tc_disable_hot
+# A block at window offset 30 whose first instruction changes length between calls, by a store
+# and fence.i or by a switch of address space. Rename stays ready, so that each first call after
+# the change is held to the redirect bound.
+DV_ARGS_smc_straddle := +ready_pct=100 +interrupt_per_mille=0
+DV_ARGS_asid_straddle := +ready_pct=100 +interrupt_per_mille=0
 DV_PROG_nt_branch_end := ntbranch
 DV_PROG_fence_queued := fencequeue
 DV_PROG_ras_commit_wrap := raswrap
@@ -151,6 +157,8 @@ DV_PROG_ret_patch := retpatch
 DV_PROG_ras_cold_site := rascold
 DV_PROG_ras_after_site := rascold
 DV_PROG_ftq_full_taken3 := taken3
+DV_PROG_smc_straddle := smclength
+DV_PROG_asid_straddle := asidlength
 DV_PROG_tc_disable_traffic := chicken
 DV_PROG_straddle_fault := sv39
 DV_PROG_fencei_fill := smc
