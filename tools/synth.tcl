@@ -115,15 +115,6 @@ foreach clock [all_clocks] {
 }
 close $clock_file
 
-# ports that no timed path reaches, such as a port that the constraints leave out
-set untimed_file [open $out/untimed_ports.txt w]
-foreach port [concat [all_inputs] [all_outputs]] {
-  if {[get_property $port slack_max] >= 1e29} {
-    puts $untimed_file "port [get_full_name $port]"
-  }
-}
-close $untimed_file
-
 set registers_in [all_registers -data_pins]
 set registers_out [all_registers -clock_pins]
 report_checks -from $registers_out -to $registers_in > $out/paths/reg2reg.txt
@@ -151,3 +142,58 @@ foreach instance $unit_instances {
   report_checks -through $cells > $out/paths/${instance}_through.txt
 }
 close $unit_file
+
+# PORTS
+# Every port bit is classed as clock, timed, false_path, unread (an input that no cell reads),
+# constant (an output that no register or input drives) or untimed. A port that is untimed
+# only through an exception is found by taking the exceptions off it and timing it again, so
+# this step comes last.
+set port_class {}
+set suspect_in {}
+set suspect_out {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  set direction [get_property $port direction]
+  if {[get_property $port is_clock]} {
+    set class clock
+  } elseif {[get_property $port slack_max] < 1e29} {
+    set class timed
+  } elseif {$direction eq "input"} {
+    set net [get_nets -quiet -of_objects $port]
+    if {[llength $net] == 0 || [get_property [lindex $net 0] fanout] == 0} {
+      set class unread
+    } else {
+      set class untimed
+      lappend suspect_in $port
+    }
+  } elseif {[llength [get_fanin -to $port -startpoints_only]] == 0} {
+    set class constant
+  } else {
+    set class untimed
+    lappend suspect_out $port
+  }
+  lappend port_class [list [get_full_name $port] $direction $class]
+}
+
+if {[llength $suspect_in] > 0} {
+  unset_path_exceptions -from $suspect_in
+}
+if {[llength $suspect_out] > 0} {
+  unset_path_exceptions -to $suspect_out
+}
+set excepted {}
+foreach port [concat $suspect_in $suspect_out] {
+  if {[get_property $port slack_max] < 1e29} {
+    lappend excepted [get_full_name $port]
+  }
+}
+
+set port_file [open $out/ports.txt w]
+foreach entry $port_class {
+  lassign $entry name direction class
+  if {$class eq "untimed" && [lsearch -exact $excepted $name] >= 0} {
+    set class false_path
+  }
+  puts $port_file "port $name $direction $class"
+}
+puts $port_file "ports [llength $port_class]"
+close $port_file

@@ -109,17 +109,31 @@ def parse_units(path):
     return units
 
 
-# UNTIMED PORTS
-def parse_untimed(path):
-    if not os.path.isfile(path):
-        raise ReportError(f"{path}: missing")
-    ports = []
-    with open(path) as report:
-        for number, line in enumerate(report.read().splitlines(), start=1):
-            match = re.match(r"^port (\S+)$", line)
-            if not match:
-                raise unparsed(path, number, line)
-            ports.append(match.group(1))
+# PORTS
+PORT_CLASSES = ("clock", "timed", "false_path", "unread", "constant", "untimed")
+
+
+def parse_ports(path):
+    """Port bits by class. The closing count shows that the report is whole."""
+    ports = {name: [] for name in PORT_CLASSES}
+    listed = 0
+    total = None
+    for number, line in enumerate(read_lines(path), start=1):
+        port = re.match(rf"^port (\S+) (input|output) ({'|'.join(PORT_CLASSES)})$", line)
+        count = re.match(r"^ports (\d+)$", line)
+        if port and total is None:
+            ports[port.group(3)].append(port.group(1))
+            listed += 1
+        elif count and total is None:
+            total = int(count.group(1))
+        else:
+            raise unparsed(path, number, line)
+    if total is None or total != listed:
+        raise ReportError(f"{path}: {listed} ports listed, and no closing count that agrees")
+    if not ports["clock"]:
+        raise ReportError(f"{path}: no clock port")
+    if not ports["timed"]:
+        raise ReportError(f"{path}: no timed port")
     return ports
 
 
@@ -239,16 +253,13 @@ FAILING_LINE = re.compile(rf"^Endpoint (\S+), slack ({NUMBER}), from (\S+)$")
 
 def parse_failing(path):
     """Endpoints with a negative slack, as (endpoint, slack, startpoint)."""
-    if not os.path.isfile(path):
-        raise ReportError(f"{path}: missing")
     failing = []
-    with open(path) as report:
-        for number, line in enumerate(report.read().splitlines(), start=1):
-            match = FAILING_LINE.match(line)
-            if match:
-                failing.append((match.group(1), float(match.group(2)), match.group(3)))
-            elif line.strip() and line.strip() != "no path is found":
-                raise unparsed(path, number, line)
+    for number, line in enumerate(read_lines(path), start=1):
+        match = FAILING_LINE.match(line)
+        if match:
+            failing.append((match.group(1), float(match.group(2)), match.group(3)))
+        elif line.strip() and line.strip() != "no path is found":
+            raise unparsed(path, number, line)
     return failing
 
 
@@ -285,7 +296,7 @@ def summarize(out, units):
     rules = parse_design_rules(os.path.join(out, "design_rules.txt"))
 
     check_log(os.path.join(out, "synth.log"))
-    untimed = parse_untimed(os.path.join(out, "untimed_ports.txt"))
+    ports = parse_ports(os.path.join(out, "ports.txt"))
     sizes = parse_units(os.path.join(out, "units.txt"))
     kinds = {kind: parse_path(os.path.join(out, "paths", f"{kind}.txt")) for kind in KINDS}
     failing = parse_failing(os.path.join(out, "paths", "failing.txt"))
@@ -321,7 +332,12 @@ def summarize(out, units):
         f"buffers ({estimate_start} -> {estimate_end})",
         f"design rules   nets over max_slew {rules['max_slew']}, max_capacitance "
         f"{rules['max_capacitance']}, max_fanout {rules['max_fanout']}",
-        f"untimed ports  {bus_text(untimed)} (constant, unread, or behind the reset)",
+        f"ports          {len(ports['timed'])} timed, clock {bus_text(ports['clock'])}, "
+        f"false path {bus_text(ports['false_path'])}",
+        f"               unread {bus_text(ports['unread'])}",
+        f"               constant {bus_text(ports['constant'])}",
+        f"untimed        {bus_text(ports['untimed'])} (read or driven by the netlist, "
+        "with no port delay)",
         f"failing        {len(failing)} endpoints with a negative slack (paths/failing.txt)",
         "",
         "Worst path of each unit (starting in, passing or ending in it), netlist timing, and the",
@@ -339,10 +355,13 @@ def summarize(out, units):
 
     met = results["worst"] >= 0 and estimate >= 0
     worst = min(results["worst"], estimate)
-    verdict = "PASS" if met else "FAIL"
-    lines += ["", f"result {verdict}: {period:.0f} ps "
-              + ("met" if met else f"missed by {-worst:.2f} ps")]
-    return "\n".join(lines) + "\n", met
+    timed = not ports["untimed"]
+    verdict = "PASS" if met and timed else "FAIL"
+    result = f"result {verdict}: {period:.0f} ps " + ("met" if met else f"missed by {-worst:.2f} ps")
+    if not timed:
+        result += f", {len(ports['untimed'])} port bits untimed"
+    lines += ["", result]
+    return "\n".join(lines) + "\n", met and timed
 
 
 def main():
