@@ -65,15 +65,109 @@ def parse_cells(path):
     raise ReportError(f"{path}: no cell count")
 
 
+# PORT BUDGETS
+# The flow writes the constraints it timed with back out, one port bit and one bound a line.
+SDC_DELAY = re.compile(
+    rf"^set_(input|output)_delay ({NUMBER}) (.*)\[get_ports \{{([^}}]+)\}}\]$")
+SDC_CLOCK = re.compile(r"^create_clock .*\[get_ports \{([^}]+)\}\]$")
+VERILOG_PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([^\s;]+)\s*;$")
+
+
+def sdc_commands(path):
+    commands = []
+    pending = ""
+    for line in read_lines(path):
+        if line.endswith("\\"):
+            pending += line[:-1]
+            continue
+        commands.append((pending + line).strip())
+        pending = ""
+    return commands
+
+
+def parse_port_delays(path):
+    """Clock ports, and every delay bound of each port bit as {(kind, bound): [values]}."""
+    clocks = set()
+    delays = {}
+    for command in sdc_commands(path):
+        clock = SDC_CLOCK.match(command)
+        delay = SDC_DELAY.match(command)
+        if clock:
+            clocks.update(clock.group(1).split())
+        elif delay:
+            options = delay.group(3).split()
+            bounds = [bound for bound in ("min", "max") if f"-{bound}" in options]
+            for port in delay.group(4).split():
+                for bound in bounds or ["min", "max"]:
+                    delays.setdefault(port, {}).setdefault((delay.group(1), bound), []).append(
+                        float(delay.group(2)))
+    return clocks, delays
+
+
+def parse_ports(path):
+    """Port bits of the top module of a flat netlist, as {name: direction}."""
+    ports = {}
+    for line in read_lines(path):
+        if line.startswith("endmodule"):
+            break
+        match = VERILOG_PORT.match(line)
+        if not match:
+            continue
+        direction, high, low, name = match.groups()
+        if high is None:
+            ports[name] = direction
+            continue
+        step = 1 if int(high) >= int(low) else -1
+        for bit in range(int(low), int(high) + step, step):
+            ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise ReportError(f"{path}: no port")
+    return ports
+
+
+# Units are laid out apart, so a wire between two of them meets hold only if the driver keeps its
+# output until the earliest arrival that the receiver's inputs assume.
+def check_port_budgets(sdc_path, netlist_path):
+    clocks, delays = parse_port_delays(sdc_path)
+    ports = parse_ports(netlist_path)
+    found = []
+    inputs = [port for port, direction in ports.items() if direction == "input"]
+    outputs = [port for port, direction in ports.items() if direction == "output"]
+    for kind, names in (("input", [port for port in inputs if port not in clocks]),
+                        ("output", outputs)):
+        for bound in ("min", "max"):
+            missing = [port for port in names if (kind, bound) not in delays.get(port, {})]
+            if missing:
+                found.append(f"{len(missing)} {kind}s with no {bound} delay ({missing[0]})")
+    input_min = [value for port in inputs
+                 for value in delays.get(port, {}).get(("input", "min"), [])]
+    if not input_min:
+        return found or ["no min input delay"]
+    assumed = max(input_min)
+    short = {}
+    for port in outputs:
+        values = delays.get(port, {}).get(("output", "min"))
+        if values and (max(values) >= 0 or max(values) > -assumed):
+            short[port] = max(values)
+    if short:
+        port = next(iter(short))
+        found.append(f"{len(short)} outputs with a min delay above {-assumed:+.1f} ps "
+                     f"({port} {short[port]:+.1f} ps)")
+    return found
+
+
 def summarize(out, unit):
     unit_dir = os.path.join(out, unit)
     report_dir = os.path.join(unit_dir, REPORT_DIR)
     figures = parse_signoff(os.path.join(report_dir, "lfe_signoff.rpt"))
     figures["drc_violations"] = parse_drc(os.path.join(report_dir, "5_route_drc.rpt"))
     figures["cells"] = parse_cells(os.path.join(unit_dir, "synth", "cells.txt"))
-    gds = os.path.join(unit_dir, "flow", "results", "asap7", "lfe", "base", "6_final.gds")
+    result_dir = os.path.join(unit_dir, "flow", "results", "asap7", "lfe", "base")
+    gds = os.path.join(result_dir, "6_final.gds")
     if not os.path.isfile(gds):
         raise ReportError(f"{gds}: missing")
+    figures["port_budgets"] = check_port_budgets(os.path.join(result_dir, "6_final.sdc"),
+                                                 os.path.join(result_dir, "6_final.v"))
     return figures
 
 
@@ -87,6 +181,7 @@ def violations(figures):
         found.append("DRC")
     if figures["antenna_violations"] > 0:
         found.append("antenna")
+    found += [f"port budgets, {problem}" for problem in figures["port_budgets"]]
     return found
 
 
