@@ -5,7 +5,11 @@
 set clock_period 2500
 set port_max_delay [expr {$clock_period * 0.2}]
 set input_min_delay 50
-set output_min_delay 20
+
+# An output must keep its old value until the earliest arrival that the neighbouring unit's
+# inputs assume (input_min_delay), because hold on a wire between units laid out apart is
+# checked only through these two budgets.
+set output_min_delay [expr {-$input_min_delay}]
 
 # A unit without a clock port (the decoders) is timed from a virtual clock at its ports.
 if {[llength [get_ports -quiet clk]] > 0} {
