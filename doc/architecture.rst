@@ -2856,6 +2856,12 @@ macros) is far larger than one layout run can take. Every unit uses the same flo
 configuration and the same unit constraints, which give the 2.5 ns clock and a fifth of the
 period at every port, as at the top. A unit without macros is placed freely in a square core.
 
+Hold on a wire between two units is met only through their port budgets, because each unit
+has a clock tree of its own and no run times the two together. Every input assumes that its
+data changes no earlier than 50 ps after the clock edge, so every output must keep its value
+for at least that long (a minimum output delay of -50 ps), and the layout adds delay to an
+output that would change sooner.
+
 Two units are laid out in parts and one at a reduced size, each part again alone with a fifth
 of the period at its ports:
 
