@@ -2,7 +2,7 @@
 # OpenROAD flow with syn/config.mk. The run is too long for CI, so ci does not depend on it.
 
 LAYPNR ?= /usr/local/bin/laypnr
-PNR_OUT := $(BUILD)/pnr
+PNR_OUT := $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 PNR_TIMEOUT ?= 5400
 PNR_CONFIG := $(abspath syn/config.mk)
