@@ -1704,6 +1704,7 @@ Port                                Dir     Meaning
 ``ic_req_valid/ready``,             out/in  F0 window request (``pa[47:5]``)
 ``ic_req_pa``
 ``ic_resp_*``                       in      F1 result (valid, hit, err, fwd, data, set, way)
+``ic_resp_cancel``                  out     the I-cache's F1 lookup is not held in F1 (cancelled in F0)
 ``kill_valid/set/way``              in      I-cache kill broadcast, marks matching bundles unfit
 ``fb_*``                            out     head bundle of the fetch buffer (see below)
 ``fb_pop``                          in      predecode consumed the head bundle
@@ -1736,8 +1737,9 @@ every retry after a miss, take the block fields from the copy held for F1, so th
 the entry as fetched as soon as any of its micro-ops can be delivered. An ITLB miss holds F0 and
 retries every cycle. An I-cache miss in F1 cancels the request in F0
 and re-issues the missed request from F0 until it hits or reports an error. The I-cache therefore
-sees repeated and cancelled lookups. A cancelled lookup can start a fill early, as a prefetch
-would, or take the one error answer of a failed fill, and then the real request misses, fetches
+sees repeated and cancelled lookups, and ``ic_resp_cancel`` marks the cancelled ones in F1, so
+that they allocate no fill buffer ahead of the block that fetch retries. A cancelled lookup can
+still take the one error answer of a failed fill, and then the real request misses, fetches
 again and gets the error itself. This costs time and never correctness. A faulting first
 window makes a bundle with ``exc`` set and no data, after which F0 issues nothing until the next
 flush. An error on a continuation window marks only the continuation.
@@ -1781,6 +1783,7 @@ Port                            Dir     Meaning
 ``resp_fwd``                    out     data came from a fill buffer (never a trace source)
 ``resp_data``                   out     32 bytes
 ``resp_set``, ``resp_way``      out     source location of a hit from the arrays
+``resp_cancel``                 in      fetch cancelled the request answered in this cycle
 ``kill_valid/set/way``          out     an install replaced a valid line, or an invalidation hit
 ``s_fencei_*``,                 in/out  fence.i, L2 invalidate, AXI4 read master
 ``s_inval_*``, ``m_axi_*``
@@ -1803,13 +1806,15 @@ Port                            Dir     Meaning
 Replacement uses a 3-bit tree per set. The victim, chosen when the buffer is allocated, is an
 invalid way, else the tree's choice, else any way, where a way that a live fill of the same set
 has already claimed is never taken and the lowest index wins among equals. A miss allocates a
-fill buffer if none holds the line and one is free, and reports a miss. The requester retries.
-A retry of a line whose critical half has arrived is a forwarded hit. A demand fill that ended
-in error answers the next lookup of its line with ``resp_err`` and is then freed (a flush also
-frees it). A miss in the cycle of a back-end redirect allocates nothing, because its block is
-squashed. The redirect also frees every buffer whose read is still waiting for the AR register,
-demand and prefetch alike, and no waiting read is loaded in that cycle. A read already valid on
-AR must stay there until accepted, so it completes and installs as usual.
+fill buffer if none holds the line and one is free, and reports a miss. The requester retries. A
+retry of a line whose critical half has arrived is a forwarded hit. A demand fill that ended in
+error answers the next lookup of its line with ``resp_err`` and is then freed (a flush also
+frees it). A miss allocates nothing when fetch has cancelled the request (``resp_cancel``) or in
+a flush or repair cycle, because fetch no longer waits for that block. Fetch then retries an
+older block, and a buffer freed in that cycle must go to it. The back-end redirect also frees
+every buffer whose read is still waiting for the AR register, demand and prefetch alike, and no
+waiting read is loaded in that cycle. A read already valid on AR must stay there until accepted,
+so it completes and installs as usual.
 
 An install writes the array through the port that F0 reads, and it comes first, so
 ``req_ready`` is low in an install cycle. After a back-end redirect (``be_flush``), installs
@@ -1903,11 +1908,12 @@ F1's miss path does, plus the gate on F1's own allocation. The decision also rea
 In ``make synth`` all three cycles meet 2.5 ns, and the worst path through the second ITLB
 port, from the take register to the held line's address, has 218 ps to spare.
 
-**Checks.** ``lfe_icache_chk`` asserts that no two live buffers hold one line, that a prefetch
-allocation leaves a buffer idle, names no line a busy buffer holds, and never meets a flush, a
-repair or a demand allocation, that ``resp_err`` always names a failed demand fill, and that
-``pf_issue_event`` is exactly the AR handshake of a prefetch buffer. ``lfe_itlb_chk`` asserts
-that the two ITLB ports agree on a page they look up together.
+**Checks.** ``lfe_icache_chk`` asserts that no two live buffers hold one line, that a cancelled
+or squashed lookup allocates nothing, that a prefetch allocation leaves a buffer idle, names no
+line a busy buffer holds, and never meets a flush, a repair or a demand allocation, that
+``resp_err`` always names a failed demand fill, and that ``pf_issue_event`` is exactly the AR
+handshake of a prefetch buffer. ``lfe_itlb_chk`` asserts that the two ITLB ports agree on a page
+they look up together.
 
 lfe_predecode
 ~~~~~~~~~~~~~

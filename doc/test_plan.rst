@@ -57,7 +57,8 @@ Target              Unit                What it drives
   ``install_after_inval``, ``inval_without_install``, ``fencei_install_cycle``,
   ``kill_f1_result``, ``valid_bits_f0``), and the prefetch tests ``pf_hit``, ``pf_join``,
   ``pf_inval_race``, ``pf_fencei_race``, ``pf_error``, ``pf_keep_demand``, ``pf_drop`` and
-  ``pf_reset``.
+  ``pf_reset``, then ``cancel_no_alloc`` (a lookup cancelled behind a miss allocates nothing
+  when a buffer frees, and the retried older block takes that buffer).
 * ``test-bpu`` and ``test-tcache``: the runs listed in their sections below.
 
 A run that fails stays in its list, and it does not fail the target when the README's known

@@ -81,6 +81,7 @@ module fetch_redirect (
   wire [        `LFE_IC_HALF_W-1:0] ic_resp_data;
   wire [         `LFE_IC_SET_W-1:0] ic_resp_set;
   wire [         `LFE_IC_WAY_W-1:0] ic_resp_way;
+  wire                              ic_resp_cancel;
   wire                              kill_valid;
   wire [         `LFE_IC_SET_W-1:0] kill_set;
   wire [         `LFE_IC_WAY_W-1:0] kill_way;
@@ -131,6 +132,7 @@ module fetch_redirect (
       .ic_resp_data    (ic_resp_data),
       .ic_resp_set     (ic_resp_set),
       .ic_resp_way     (ic_resp_way),
+      .ic_resp_cancel  (ic_resp_cancel),
       .kill_valid      (kill_valid),
       .kill_set        (kill_set),
       .kill_way        (kill_way),
@@ -240,6 +242,7 @@ module fetch_redirect (
       .resp_data      (ic_resp_data),
       .resp_set       (ic_resp_set),
       .resp_way       (ic_resp_way),
+      .resp_cancel    (ic_resp_cancel),
       .kill_valid     (kill_valid),
       .kill_set       (kill_set),
       .kill_way       (kill_way),

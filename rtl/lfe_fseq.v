@@ -57,6 +57,7 @@ module lfe_fseq (
     input  wire [        `LFE_IC_HALF_W-1:0] ic_resp_data,
     input  wire [         `LFE_IC_SET_W-1:0] ic_resp_set,
     input  wire [         `LFE_IC_WAY_W-1:0] ic_resp_way,
+    output wire                              ic_resp_cancel,
 
     // trace kill broadcast, fences and the chicken bit
     input  wire                     kill_valid,
@@ -244,6 +245,10 @@ module lfe_fseq (
   wire f1_hit = f1_lookup & ic_resp_valid & ic_resp_hit & ~ic_resp_err;
   wire f1_miss = f1_lookup & ~f1_err & ~f1_hit;
   wire f1_done = f1_valid_reg & ~f1_miss;
+
+  // A lookup that F1 does not hold was cancelled in F0, and must not start a fill ahead of the
+  // block that fetch retries.
+  assign ic_resp_cancel = ~f1_lookup;
 
   // F0 cancel
   // The I-cache request is sent before the F1 result is known, so a cancelled request is

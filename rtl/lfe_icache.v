@@ -20,6 +20,7 @@ module lfe_icache (
     output wire [`LFE_IC_HALF_W-1:0] resp_data,
     output wire [ `LFE_IC_SET_W-1:0] resp_set,
     output wire [ `LFE_IC_WAY_W-1:0] resp_way,
+    input  wire                      resp_cancel,  // fetch dropped the request answered now
 
     // kill broadcast
     output wire                     kill_valid,
@@ -372,8 +373,10 @@ module lfe_icache (
   endfunction
 
   // MISS ALLOCATION
-  // The F1 block is squashed by a back-end redirect in the same cycle, and so is its miss.
-  wire demand_alloc = f1_active && !array_hit && !lk_busy && lk_free && !be_flush;
+  // A miss allocates only for a request that fetch still holds. Fetch drops the request behind
+  // a miss (resp_cancel), and a flush or repair in the F1 cycle squashes its block.
+  wire demand_alloc = f1_active && !array_hit && !lk_busy && lk_free && !resp_cancel &&
+      !be_flush && !rep_valid;
   wire [WAY_W-1:0] demand_way = pick_victim(f1_valid_ways, f1_plru, lk_way_taken);
 
   assign err_ack = resp_err;

@@ -28,6 +28,7 @@ package lfe_icache_model_pkg;
     logic [255:0] resp_data;
     logic [7:0]   resp_set;
     logic [1:0]   resp_way;
+    logic         resp_cancel;
     logic         kill_valid;
     logic [7:0]   kill_set;
     logic [1:0]   kill_way;
@@ -1073,6 +1074,7 @@ package lfe_icache_model_pkg;
       bit holding = 0;
       bit stale_copy = 0;
       bit relaxed = prev_flush || o.be_flush === 1'b1;
+      bit dropped = o.resp_cancel === 1'b1 || o.be_flush === 1'b1 || o.rep_valid === 1'b1;
       int pending = 0;
       fill_c f;
 
@@ -1100,7 +1102,20 @@ package lfe_icache_model_pkg;
             if (cands[i].line == line) holding = 1;
           end
         end
-        if (!holding && !relaxed && !published_between(
+        // fetch cancelled the request, or a flush or repair squashes its block
+        if (dropped) begin
+          if (o.resp_cancel === 1'b1) bump("cancelled_misses");
+          check(o.miss_event !== 1'b1, $sformatf(
+                "%s: miss_event for a lookup that fetch cancelled (%b) or in a flush (%b) or repair (%b)",
+                window_name(
+                    prev_pa
+                ),
+                o.resp_cancel,
+                o.be_flush,
+                o.rep_valid
+                ));
+        end
+        if (!holding && !relaxed && !dropped && !published_between(
                 line, cycle - 2, cycle
             ) && !same_cycle_publish &&
             (busy_buffers() + pending < FillBuffers || any_error_buffer()))

@@ -23,6 +23,7 @@ module lfe_icache_tb;
   logic [ `LFE_IC_HALF_W-1:0] resp_data;
   logic [  `LFE_IC_SET_W-1:0] resp_set;
   logic [  `LFE_IC_WAY_W-1:0] resp_way;
+  logic                       resp_cancel = 1'b0;
   logic                       kill_valid;
   logic [  `LFE_IC_SET_W-1:0] kill_set;
   logic [  `LFE_IC_WAY_W-1:0] kill_way;
@@ -81,6 +82,7 @@ module lfe_icache_tb;
       .resp_data     (resp_data),
       .resp_set      (resp_set),
       .resp_way      (resp_way),
+      .resp_cancel   (resp_cancel),
       .kill_valid    (kill_valid),
       .kill_set      (kill_set),
       .kill_way      (kill_way),
@@ -430,6 +432,7 @@ module lfe_icache_tb;
       pf_blk <= block_of(any_window(), 4'(below(16)), 1'(below(2)));
       fetch_take <= 1'(below(2));
       fetch_idx <= 6'(below(64));
+      resp_cancel <= 1'(below(2));
       flush_last = 0;
     end else begin
       bit first;
@@ -511,6 +514,8 @@ module lfe_icache_tb;
   task automatic drive_requests(bit first);
     bit can_take = !flush_now && !repair_now;
     fetch_take <= 1'b0;
+    // the lookup of the request accepted at the last edge, dropped when it was cancelled
+    resp_cancel <= fetch_prev_accepted ? !fetch_prev_live : 1'(below(2));
     if (first) begin
       fetch_active  = 1;
       fetch_stopped = 0;
@@ -592,6 +597,7 @@ module lfe_icache_tb;
       o.resp_data = resp_data;
       o.resp_set = resp_set;
       o.resp_way = resp_way;
+      o.resp_cancel = resp_cancel;
       o.kill_valid = kill_valid;
       o.kill_set = kill_set;
       o.kill_way = kill_way;
@@ -795,7 +801,8 @@ module lfe_icache_tb;
         "pf_trace_skipped",
         "pf_passed_at_take",
         "pf_held_cycles",
-        "pf_reset_in_flight"
+        "pf_reset_in_flight",
+        "cancelled_misses"
     };
     foreach (needed[i]) begin
       model.check(model.seen(needed[i]) > 0, {"scenario never reached: ", needed[i]});
@@ -1696,6 +1703,70 @@ module lfe_icache_tb;
     quiesce();
   endtask
 
+  // CANCELLED LOOKUP BEHIND A MISS
+  // Four reads are in flight and the first is stale, so its buffer is free two cycles after its
+  // last beat. The older block misses with no buffer free, the request behind it is cancelled
+  // and misses as the buffer frees, and the older block's retry must get that buffer.
+  task automatic test_cancel_no_alloc();
+    line_t older = line_in(110, 'h900);
+    line_t younger = line_in(111, 'h901);
+    read_t rd[4];
+    read_t again;
+    longint t;
+
+    for (int k = 0; k < 4; k++) start_fill(line_in(112 + k, 'h910 + k), rd[k]);
+    s_inval_valid = 1'b1;
+    s_inval_addr  = line_address(rd[0].line);
+    tick();
+    verify(last.inval_ready === 1'b1, "case not reached: invalidation of a filling line refused");
+    s_inval_valid = 1'b0;
+    give_beat(rd[0], `LFE_AXI_RESP_OKAY);
+    tick();
+
+    // cycle t: older block looked up, last beat of the stale fill
+    req_valid = 1'b1;
+    req_pa = window_of(older, 0);
+    give_beat(rd[0], `LFE_AXI_RESP_OKAY);
+    tick();
+    t = model.cycle;
+    verify(last.req_ready === 1'b1, $sformatf("lookup of the older block in cycle %0d refused", t));
+
+    // t + 1: the older block misses, and the request behind it is accepted
+    req_pa = window_of(younger, 0);
+    tick();
+    verify(is_miss(last) && last.miss_event !== 1'b1, $sformatf(
+           "case not reached: older block in cycle %0d did not miss without a free buffer", t + 1));
+    verify(last.req_ready === 1'b1, $sformatf("younger lookup in cycle %0d refused", t + 1));
+
+    // t + 2: the younger lookup is cancelled, and the older block is retried
+    resp_cancel = 1'b1;
+    req_pa = window_of(older, 0);
+    tick();
+    resp_cancel = 1'b0;
+    req_valid = 1'b0;
+    verify(is_miss(last), $sformatf("cancelled lookup in cycle %0d did not miss", t + 2));
+    verify(last.miss_event !== 1'b1, $sformatf(
+           "cancelled lookup of line 0x%011h in cycle %0d allocated a fill buffer", younger, t + 2));
+
+    // t + 3: the retry takes the freed buffer
+    tick();
+    verify(is_miss(last) && last.miss_event === 1'b1, $sformatf(
+           "retry of the older block in cycle %0d found no buffer after the stale fill freed one",
+           t + 3));
+    wait_read(again, 1);
+    verify(again.line == older && !again.prefetch, $sformatf(
+           "first read after the buffer freed is for line 0x%011h, expected the older block 0x%011h",
+           again.line,
+           older
+           ));
+    for (int k = 1; k < 4; k++) reads.push_back(rd[k]);
+    reads.push_back(again);
+    quiesce();
+    expect_no_read(10, "after the cancelled lookup");
+    expect_hit(older, "older block");
+    expect_miss(younger, "line of the cancelled lookup");
+  endtask
+
   task automatic run_directed();
     tlb_hit_pm = 1000;
     tlb_salt = rand64();
@@ -1722,6 +1793,7 @@ module lfe_icache_tb;
       "pf_keep_demand": test_pf_keep_demand();
       "pf_drop": test_pf_drop();
       "pf_reset": test_pf_reset();
+      "cancel_no_alloc": test_cancel_no_alloc();
       default: verify(0, "unknown test");
     endcase
 

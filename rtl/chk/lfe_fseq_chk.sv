@@ -23,6 +23,9 @@ module lfe_fseq_chk (
     input logic ic_req_valid,
     input logic ic_req_ready,
     input logic ic_resp_valid,
+    input logic ic_resp_hit,
+    input logic ic_resp_err,
+    input logic ic_resp_cancel,
 
     input logic                     kill_valid,
     input logic [`LFE_IC_SET_W-1:0] kill_set,
@@ -332,6 +335,25 @@ module lfe_fseq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ic_req_valid && ic_req_ready |=> ic_resp_valid)
   else $error("accepted I-cache request got no response");
+
+  // Fetch holds exactly the lookups that it did not cancel. The request behind a miss is
+  // cancelled, and a retry of the missed block never is while F1 has not resolved it.
+  a_ic_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ic_resp_valid |-> ic_resp_cancel == !f1_valid_reg)
+  else $error("I-cache lookup cancelled although F1 holds it, or held although cancelled");
+
+  a_ic_cancel_behind_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !retry_reg && f1_valid_reg && ic_resp_valid && !ic_resp_hit && ic_req_valid && ic_req_ready
+      |=> ic_resp_cancel)
+  else $error("request behind a missed lookup not cancelled");
+
+  a_ic_retry_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_reg && ic_req_valid && ic_req_ready &&
+      !(f1_valid_reg && ic_resp_valid && (ic_resp_hit || ic_resp_err)) |=> !ic_resp_cancel)
+  else $error("retry of a missed block cancelled before it resolved");
 
   // STOP AFTER FAULT
   a_stop_quiet :

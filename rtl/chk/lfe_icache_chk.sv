@@ -18,6 +18,7 @@ module lfe_icache_chk (
     input wire                              resp_fwd,
     input wire [         `LFE_IC_SET_W-1:0] resp_set,
     input wire [         `LFE_IC_WAY_W-1:0] resp_way,
+    input wire                              resp_cancel,
     input wire                              kill_valid,
     input wire [         `LFE_IC_SET_W-1:0] kill_set,
     input wire [         `LFE_IC_WAY_W-1:0] kill_way,
@@ -396,6 +397,11 @@ module lfe_icache_chk (
   assert property (@(posedge clk) disable iff (!rst_n) miss_event |-> alloc_valid)
   else $error("icache: miss_event without an allocation");
 
+  a_cancel_no_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_valid && (resp_cancel || be_flush || rep_valid) |-> !miss_event)
+  else $error("icache: demand allocation for a cancelled or squashed lookup");
+
   // PREFETCH
   a_access_event :
   assert property (@(posedge clk) disable iff (!rst_n) access_event == req_fire)
@@ -464,5 +470,8 @@ module lfe_icache_chk (
   cover property (@(posedge clk) disable iff (!rst_n) $fell(fill_busy[0]) && $past(fill_stale[0]));
   c_all_busy :
   cover property (@(posedge clk) disable iff (!rst_n) &fill_busy);
+  c_cancel_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      resp_valid && resp_cancel && !resp_hit && !resp_err && !(&fill_busy));
 
 endmodule
