@@ -1817,12 +1817,20 @@ waiting read is loaded in that cycle. A read already valid on AR must stay there
 so it completes and installs as usual.
 
 An install writes the array through the port that F0 reads, and it comes first, so
-``req_ready`` is low in an install cycle. After a back-end redirect (``be_flush``), installs
-wait until F0 takes a request, for at most four cycles. The first block of the new path reaches
-F0 in cycle 4, so an unrelated install never refuses it. The limit keeps a long run of trace
-blocks from holding completed fills back, and with them the invalidations they block. A repair
-from inside the front end starts no wait, because the fill that its block needs may be the one
-waiting to install.
+``req_ready`` is low in an install cycle. Every restart of fetch (a back-end redirect, a decode
+redirect or a trace name-mismatch repair) is applied as a repair (``rep_valid``), which follows
+a back-end redirect (``be_flush``) by one cycle. A window block that starts the restart and hits
+in the ITLB sends its first request in the third cycle after the repair. Installs therefore wait
+in the third and fourth cycles after the last flush or repair, until F0 takes a request, and an
+unrelated install never refuses that first request.
+
+* In the first two cycles after a flush or repair F0 has nothing to send, and installs go
+  ahead. A run of restarts therefore holds no install back for more than two cycles in a row,
+  or three with the cycle after an accepted invalidation, and the invalidations that a waiting
+  install blocks wait no longer than that.
+* A block whose own fill waits to install is not delayed either, because its lookups are
+  forwarded from the buffer.
+* Later requests of the restart (a continuation, a retry after a miss) may meet an install.
 
 Prefetch
 ^^^^^^^^
@@ -1909,11 +1917,12 @@ In ``make synth`` all three cycles meet 2.5 ns, and the worst path through the s
 port, from the take register to the held line's address, has 218 ps to spare.
 
 **Checks.** ``lfe_icache_chk`` asserts that no two live buffers hold one line, that a cancelled
-or squashed lookup allocates nothing, that a prefetch allocation leaves a buffer idle, names no
-line a busy buffer holds, and never meets a flush, a repair or a demand allocation, that
-``resp_err`` always names a failed demand fill, and that ``pf_issue_event`` is exactly the AR
-handshake of a prefetch buffer. ``lfe_itlb_chk`` asserts that the two ITLB ports agree on a page
-they look up together.
+or squashed lookup allocates nothing, that a request in the third or fourth cycle after a flush
+or repair with none accepted since is accepted, that a completed fill waits at most three cycles
+in a row, that a prefetch allocation leaves a buffer idle, names no line a busy buffer holds,
+and never meets a flush, a repair or a demand allocation, that ``resp_err`` always names a
+failed demand fill, and that ``pf_issue_event`` is exactly the AR handshake of a prefetch
+buffer. ``lfe_itlb_chk`` asserts that the two ITLB ports agree on a page they look up together.
 
 lfe_predecode
 ~~~~~~~~~~~~~

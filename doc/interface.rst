@@ -648,17 +648,19 @@ buffer or read from the arrays after the install. Later hits on that line are no
 L2 invalidate port
 ------------------
 
-``s_inval_valid``/``s_inval_ready`` carry the PA of one 64-byte line. ``s_inval_ready`` is low in
-reset and while a completed fill waits to be installed: in its install cycle, and in the cycle
-before it when the previous cycle accepted an invalidation. An install is held for the cycle in
-which a probe result is used, because both need the one kill broadcast. Without the second rule
-back-to-back invalidations could hold an install back forever. After a back-end redirect, an
-install also waits until fetch sends a request, for at most four cycles, so that the first
-request of the new path is never refused, and ``s_inval_ready`` stays low through that wait. An accepted
-invalidation removes the line from the I-cache (every lookup that starts after the cycle of
-acceptance misses the old bytes), marks a fill in flight for the same line stale, and kills
-every trace line built from it. If the line is being filled, the fill ends with the line
-invalid. An invalidation of a line that is not cached has no effect.
+``s_inval_valid``/``s_inval_ready`` carry the PA of one 64-byte line. ``s_inval_ready`` is low
+in reset and while a completed fill waits to be installed: in its install cycle, and in the
+cycle before it when the previous cycle accepted an invalidation. An install is held for the
+cycle in which a probe result is used, because both need the one kill broadcast. Without the
+second rule back-to-back invalidations could hold an install back forever. An install also waits
+in the third and fourth cycles after fetch restarts (after a back-end redirect is repaired, or
+after a decode redirect or a failed trace read), until fetch sends a request, so that the first
+request of the restart is never refused, and ``s_inval_ready`` stays low through that wait. A
+completed fill therefore waits at most three cycles in a row. An accepted invalidation removes
+the line from the I-cache (every lookup that starts after the cycle of acceptance misses the old
+bytes), marks a fill in flight for the same line stale, and kills every trace line built from
+it. If the line is being filled, the fill ends with the line invalid. An invalidation of a line
+that is not cached has no effect.
 
 Page-walker port
 ----------------

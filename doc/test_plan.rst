@@ -58,7 +58,9 @@ Target              Unit                What it drives
   ``kill_f1_result``, ``valid_bits_f0``), and the prefetch tests ``pf_hit``, ``pf_join``,
   ``pf_inval_race``, ``pf_fencei_race``, ``pf_error``, ``pf_keep_demand``, ``pf_drop`` and
   ``pf_reset``, then ``cancel_no_alloc`` (a lookup cancelled behind a miss allocates nothing
-  when a buffer frees, and the retried older block takes that buffer).
+  when a buffer frees, and the retried older block takes that buffer) and ``restart_install``
+  (the first request after a redirect and its repairs, or after a repair alone, meets completed
+  fills and is accepted, and repairs every fourth cycle hold no install more than two cycles).
 * ``test-bpu`` and ``test-tcache``: the runs listed in their sections below.
 
 A run that fails stays in its list, and it does not fail the target when the README's known
@@ -1585,9 +1587,10 @@ entries and the I-cache valid bits, may hold any value in the first cycle. The p
 repair or flush and the few cycles after it, so a bounded run from a free state covers a repair
 or flush in every reachable state, and in states that cannot be reached as well. A failure must
 therefore be checked for reachability before it is taken as a design error. ``fetch_redirect``
-runs 7 cycles. It takes the first block offered at most four cycles after the last back-end
-redirect, which ``ftq_order`` and ``npc_redirect`` show for the I-cache path (the offer in
-cycle 4).
+runs 7 cycles. It takes the first block offered three or four cycles after the last flush or
+repair, which ``ftq_order`` and ``npc_redirect`` show for the I-cache path (the offer in the
+third cycle after the repair). Any flush or repair may come before it, so the proof covers the
+restarts after a decode redirect and a trace name mismatch as well.
 
 The hits are assumed where the unit decides them: the ITLB answers the block's F0 lookup with
 ``lk_hit``, the I-cache finds the window in F1 (a valid way whose tag matches), and the trace
@@ -1601,8 +1604,8 @@ prefetches, invalidations, fences, walks and kills.
 An I-cache install writes through the macro port that serves fetch, and ``req_ready`` is low in
 an install cycle. An earlier form of this proof found that a fill unrelated to the redirect (a
 wrong-path miss or a prefetch) could be installed in cycle 4 and hold F0 off, which a copy of
-the harness started from reset reached in the sixth cycle. The I-cache now holds installs after
-a back-end redirect until F0 takes a request, for at most four cycles, and the proof passes. The
+the harness started from reset reached in the sixth cycle. The I-cache now holds installs in the
+third and fourth cycles after a flush or repair until F0 takes a request, and the proof passes. The
 top-level check grants the miss allowance only to the fills of the first block's own lines, so
 it flags such a delay as well.
 

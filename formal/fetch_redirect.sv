@@ -335,32 +335,21 @@ module fetch_redirect (
     if (window_first) start_reg <= fetch_blk[`LFE_BLK_START_LSB+:VA_W];
   end
 
-  // The FTQ offers the repaired block in cycle 4 after a back-end redirect (ftq_order and
-  // npc_redirect), so the first window comes at most four cycles after the last one.
-  reg [2:0] since_redirect_reg;
+  // The FTQ offers a restart's block in the third cycle after its repair (ftq_order and
+  // npc_redirect), and the FTQ repairs a back-end redirect in the cycle after it, so the first
+  // window comes three or four cycles after the last flush or repair.
+  reg [2:0] since_flush_reg;
 
-  initial since_redirect_reg = 3'd0;
-
-  always @(posedge clk) begin
-    if (be_flush) since_redirect_reg <= 3'd1;
-    else if (since_redirect_reg != 3'd0 && since_redirect_reg != 3'd7)
-      since_redirect_reg <= since_redirect_reg + 3'd1;
-  end
-
-  // No further redirect or repair comes before the first block. The FTQ's own repair of the
-  // redirect comes in the cycle after it.
-  reg other_repair_reg;
-
-  initial other_repair_reg = 1'b0;
+  initial since_flush_reg = 3'd0;
 
   always @(posedge clk) begin
-    if (be_flush) other_repair_reg <= 1'b0;
-    else if (rep_valid && since_redirect_reg != 3'd1) other_repair_reg <= 1'b1;
+    if (flush) since_flush_reg <= 3'd1;
+    else if (since_flush_reg != 3'd0 && since_flush_reg != 3'd7)
+      since_flush_reg <= since_flush_reg + 3'd1;
   end
 
   always @* begin
-    if (window_first)
-      assume (since_redirect_reg != 3'd0 && since_redirect_reg <= 3'd4 && !other_repair_reg);
+    if (window_first) assume (since_flush_reg == 3'd3 || since_flush_reg == 3'd4);
   end
 
   // The ITLB holds the translation and the I-cache the window, and no redirect follows.

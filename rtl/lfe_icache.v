@@ -87,8 +87,9 @@ module lfe_icache (
   localparam HALF_BIT = `LFE_WIN_OFF_W;  // PA[5] picks the half
   localparam SET_LSB = `LFE_IC_LINE_OFF_W;
   localparam TAG_LSB = SET_LSB + SET_W;
-  localparam FLUSH_HOLD = 4;  // cycles after a back-end flush
-  localparam FLUSH_HOLD_W = 3;
+  localparam HOLD_FIRST = 3;  // held cycles after a flush or repair
+  localparam HOLD_LAST = 4;
+  localparam HOLD_W = 3;
   localparam PLRU_W = WAYS - 1;
   localparam [8*24-1:0] DATA_MACRO = "fakeram7_256x256";
   localparam [8*24-1:0] TAG_MACRO = "fakeram7_256x34";
@@ -128,27 +129,27 @@ module lfe_icache (
   assign req_ready = rst_n && !inst_valid;
   assign s_fencei_ready = rst_n && !inst_valid;
 
-  // INSTALL HOLD AFTER A FLUSH
-  // An install takes the port that F0 reads, so it would refuse the first request of the new
-  // path. Installs wait from a back-end flush until F0 takes a request, for at most FLUSH_HOLD
-  // cycles, which covers the cycle in which the FTQ offers the repaired block. The limit keeps a
-  // long run of trace blocks from holding completed fills back. A repair from inside the front
-  // end does not start a wait, because the fill that its block needs may be the one waiting.
-  reg [FLUSH_HOLD_W-1:0] flush_hold_reg;
+  // INSTALL HOLD AFTER A RESTART
+  // An install takes the port that F0 reads, so it would refuse the first request of a restart.
+  // That request reaches F0 in the third cycle after the last flush or repair, so installs wait
+  // in the third and fourth cycles until F0 takes a request. F0 has nothing to send before, and
+  // installs go ahead then, so a run of restarts cannot hold completed fills back, nor the
+  // invalidations that they block.
+  reg [HOLD_W-1:0] restart_age_reg;  // cycles since the last flush or repair, 0 once F0 sends
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      flush_hold_reg <= {FLUSH_HOLD_W{1'b0}};
-    end else if (be_flush) begin
-      flush_hold_reg <= FLUSH_HOLD[FLUSH_HOLD_W-1:0];
-    end else if (req_fire) begin
-      flush_hold_reg <= {FLUSH_HOLD_W{1'b0}};
-    end else if (flush_hold_reg != {FLUSH_HOLD_W{1'b0}}) begin
-      flush_hold_reg <= flush_hold_reg - 1'b1;
+      restart_age_reg <= {HOLD_W{1'b0}};
+    end else if (be_flush || rep_valid) begin
+      restart_age_reg <= {{(HOLD_W - 1) {1'b0}}, 1'b1};
+    end else if (req_fire || (restart_age_reg == HOLD_LAST[HOLD_W-1:0])) begin
+      restart_age_reg <= {HOLD_W{1'b0}};
+    end else if (restart_age_reg != {HOLD_W{1'b0}}) begin
+      restart_age_reg <= restart_age_reg + 1'b1;
     end
   end
 
-  wire flush_hold = flush_hold_reg != {FLUSH_HOLD_W{1'b0}};
+  wire restart_hold = restart_age_reg >= HOLD_FIRST[HOLD_W-1:0];
 
   // A completed fill blocks new invalidations until it is installed. Otherwise a stream of
   // invalidations would hold every install back, since an install waits for the probe ahead of
@@ -535,7 +536,7 @@ module lfe_icache (
       .probe_kill        (probe_kill),
       .probe_set         (probe_set),
       .probe_hits        (probe_hits),
-      .inst_hold         (probe_valid_reg || flush_hold),
+      .inst_hold         (probe_valid_reg || restart_hold),
       .inst_pending      (inst_pending),
       .inst_valid        (inst_valid),
       .inst_line         (inst_line),

@@ -260,7 +260,7 @@ package lfe_icache_model_pkg;
     logic [47:5] prev_pa;
     bit prev_flush;
     bit prev_inval_accepted;
-    int install_wait;  // cycles left in which an install waits after a back-end flush
+    int restart_age;  // cycles since the last flush or repair, 0 once a request is accepted
     bit prev_ar_wait;
     logic [47:0] prev_araddr;
     longint ar_since;  // first cycle of the request now on AR
@@ -406,7 +406,7 @@ package lfe_icache_model_pkg;
       prev_accepted = 0;
       prev_flush = 0;
       prev_inval_accepted = 0;
-      install_wait = 0;
+      restart_age = 0;
       prev_ar_wait = 0;
     endfunction
 
@@ -570,9 +570,7 @@ package lfe_icache_model_pkg;
       prev_pa = o.req_pa;
       prev_flush = o.be_flush;
       prev_inval_accepted = o.inval_valid && o.inval_ready;
-      if (o.be_flush === 1'b1) install_wait = 4;
-      else if (o.req_valid === 1'b1 && o.req_ready === 1'b1) install_wait = 0;
-      else if (install_wait > 0) install_wait--;
+      restart_age = next_restart_age(o);
       if (o.arvalid && !prev_ar_wait) ar_since = cycle;
       prev_ar_wait = o.arvalid && !o.arready;
       prev_araddr = o.araddr;
@@ -599,8 +597,19 @@ package lfe_icache_model_pkg;
     endfunction
 
     // READY RULES
+    // Installs wait in the third and fourth cycles after a flush or repair until a request is
+    // accepted, so that the first request of the restart is not refused.
+    function int next_restart_age(obs_t o);
+      int age = restart_age + 1;
+      if ((o.req_valid === 1'b1 && o.req_ready === 1'b1) || restart_age == 0 || restart_age == 4)
+        age = 0;
+      if (o.be_flush === 1'b1 || o.rep_valid === 1'b1) age = 1;
+      return age;
+    endfunction
+
     function void check_ready_rules(obs_t o);
       bit waiting = 0;
+      bit restart_hold = restart_age >= 3;
       check(o.rready === 1'b1, "m_axi_rready low outside reset");
       check(o.req_ready === o.fencei_ready, $sformatf(
             "req_ready (%b) and s_fencei_ready (%b) differ; both are low exactly in install cycles",
@@ -616,13 +625,13 @@ package lfe_icache_model_pkg;
               o.rlast === 1'b1)
             waiting = 1;
         end
-        check((prev_inval_accepted || install_wait > 0) && waiting, $sformatf(
-              "s_inval_ready low outside an install cycle (previous cycle accepted an invalidation: %0b, install wait after a flush: %0d, completed fill waiting: %0b)",
+        check((prev_inval_accepted || restart_hold) && waiting, $sformatf(
+              "s_inval_ready low outside an install cycle (previous cycle accepted an invalidation: %0b, cycles since a flush or repair: %0d, completed fill waiting: %0b)",
               prev_inval_accepted,
-              install_wait,
+              restart_age,
               waiting
               ));
-        if (!(o.fencei_valid && o.fencei_ready) && install_wait == 0 && o.be_flush !== 1'b1)
+        if (!(o.fencei_valid && o.fencei_ready) && next_restart_age(o) < 3)
           add_expect(
               ExpectInstall, 0, -1, cycle + 1,
               "s_inval_ready was low in the cycle before an install, but no install followed");

@@ -1767,6 +1767,88 @@ module lfe_icache_tb;
     expect_miss(younger, "line of the cancelled lookup");
   endtask
 
+  // FIRST REQUEST AFTER A RESTART MEETS COMPLETED FILLS
+  // Phase 0 is a back-end redirect, the FTQ's repair in the next cycle, and the repair of a
+  // failed trace read four cycles later. Phase 1 is a repair alone. Fills complete in the
+  // cycles up to the second after the last repair, and the request comes in the third. Phase 2
+  // repairs every fourth cycle while two fills complete, and no install may wait more than the
+  // two held cycles of a restart.
+  task automatic test_restart_install();
+    line_t hit_line = line_in(120, 'ha00);
+    int way;
+
+    cache_line(hit_line, way);
+    quiesce();
+    for (int phase = 0; phase < 3; phase++) begin
+      int fills = phase == 0 ? 3 : 2;
+      int beat_from = phase == 2 ? 2 : 3 - fills;  // loop cycle of the first last beat
+      read_t rd[3];
+      longint repaired = Never;
+      longint asked = Never;
+      int installs = 0;
+      int held = 0;
+      int held_most = 0;
+
+      for (int k = 0; k < fills; k++) start_fill(line_in(121 + 4 * phase + k, 'ha10 + k), rd[k]);
+      for (int k = 0; k < fills; k++) begin
+        give_beat(rd[k], `LFE_AXI_RESP_OKAY);
+        tick();
+      end
+
+      if (phase == 0) begin
+        be_flush = 1'b1;
+        tick();
+        be_flush = 1'b0;
+        rep_valid = 1'b1;
+        tick();
+        rep_valid = 1'b0;
+        repeat (3) tick();
+      end
+      for (int i = 0; i < 24 && asked == Never; i++) begin
+        if (phase < 2 ? i == 0 : i % 4 == 0) rep_valid = 1'b1;
+        if (i >= beat_from && i < beat_from + fills)
+          give_beat(rd[i-beat_from], `LFE_AXI_RESP_OKAY);
+        if (phase < 2 && i == 3) begin
+          req_valid = 1'b1;
+          req_pa = window_of(hit_line, 0);
+        end
+        tick();
+        rep_valid = 1'b0;
+        if (i == 0) repaired = model.cycle;
+        if (req_valid) asked = model.cycle;
+        req_valid = 1'b0;
+        if (last.fencei_ready === 1'b0) installs++;
+        if (last.inval_ready === 1'b0 && last.fencei_ready === 1'b1) held++;
+        else held = 0;
+        if (held > held_most) held_most = held;
+      end
+      if (phase < 2) begin
+        verify(last.req_ready === 1'b1, $sformatf(
+               "phase %0d: request in cycle %0d, the third after the repair in cycle %0d, refused by an install",
+               phase,
+               asked,
+               repaired
+               ));
+        tick();
+        verify(is_array_hit(last), $sformatf("phase %0d: request in cycle %0d did not hit", phase,
+                                             asked));
+        verify(installs == fills - 1, $sformatf(
+               "phase %0d: %0d installs before the request, expected %0d", phase, installs,
+               fills - 1));
+      end else begin
+        verify(installs == fills, $sformatf(
+               "phase 2: %0d of %0d fills installed while repairs came every fourth cycle",
+               installs,
+               fills
+               ));
+        verify(held_most <= 2, $sformatf(
+               "phase 2: a completed fill waited %0d cycles in a row", held_most));
+      end
+      quiesce();
+      for (int k = 0; k < fills; k++) expect_hit(rd[k].line, "line filled across the restart");
+    end
+  endtask
+
   task automatic run_directed();
     tlb_hit_pm = 1000;
     tlb_salt = rand64();
@@ -1794,6 +1876,7 @@ module lfe_icache_tb;
       "pf_drop": test_pf_drop();
       "pf_reset": test_pf_reset();
       "cancel_no_alloc": test_cancel_no_alloc();
+      "restart_install": test_restart_install();
       default: verify(0, "unknown test");
     endcase
 

@@ -241,6 +241,25 @@ module lfe_icache_chk (
     end
   end
 
+  // RESTART HOLD
+  // Cycles since the last flush or repair, 0 once a request is accepted or after the fourth,
+  // and cycles in a row in which a completed fill waited to install.
+  logic [2:0] restart_age;
+  logic [3:0] install_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_age  <= '0;
+      install_wait <= '0;
+    end else begin
+      if (be_flush || rep_valid) restart_age <= 3'd1;
+      else if (req_fire || restart_age == 3'd0 || restart_age == 3'd4) restart_age <= 3'd0;
+      else restart_age <= restart_age + 3'd1;
+      if (fill_inst_cand == '0 || inst_valid) install_wait <= '0;
+      else if (install_wait != 4'hf) install_wait <= install_wait + 4'd1;
+    end
+  end
+
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
@@ -402,6 +421,16 @@ module lfe_icache_chk (
       resp_valid && (resp_cancel || be_flush || rep_valid) |-> !miss_event)
   else $error("icache: demand allocation for a cancelled or squashed lookup");
 
+  // The first request of a restart comes in the third cycle after its flush or repair.
+  a_restart_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && (restart_age == 3'd3 || restart_age == 3'd4) |-> req_ready)
+  else $error("icache: install refused the first request after a flush or repair");
+
+  a_install_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) install_wait <= 4'd3)
+  else $error("icache: completed fill held back for %0d cycles in a row", install_wait);
+
   // PREFETCH
   a_access_event :
   assert property (@(posedge clk) disable iff (!rst_n) access_event == req_fire)
@@ -473,5 +502,8 @@ module lfe_icache_chk (
   c_cancel_miss :
   cover property (@(posedge clk) disable iff (!rst_n)
       resp_valid && resp_cancel && !resp_hit && !resp_err && !(&fill_busy));
+  c_restart_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_inst_cand != '0 && (restart_age == 3'd3 || restart_age == 3'd4));
 
 endmodule
