@@ -272,8 +272,10 @@ module lfe_tb_check #(
     end
     if (fill_in_flight || walk_open) quiet = 0;
     // A trace line cleared or killed between its selection and its read restarts the block
-    // through the name-mismatch repair, which the specification allows 4 more cycles.
-    if (board.trace_clear_edge >= longint'(redirect_edge)) begin
+    // through the name-mismatch repair, which the specification allows 4 more cycles. An event
+    // accepted at the edge of the first micro-op came too late to delay it.
+    if (board.trace_clear_edge >= longint'(redirect_edge) &&
+        board.trace_clear_edge < longint'(now)) begin
       allowance += 4;
       quiet = 0;
     end

@@ -729,7 +729,6 @@ module lfe_tb_top;
       if (s_reg_valid && s_reg_ready) begin
         if (reg_current.write && reg_current.addr == `LFE_REG_CTRL &&
             reg_current.wdata[`LFE_CTRL_TC_DISABLE]) begin
-          board.trace_clear_edge = longint'(cycle);
           if (longint'(cycle) - last_trace_hit_edge <= 16) board.reach("tc_disable_hot");
         end
         reg_answer = reg_current;
@@ -761,6 +760,20 @@ module lfe_tb_top;
       end
 
       if (!reg_busy && reg_queue.size() != 0) reg_drive(reg_queue.pop_front());
+    end
+  end
+
+  // TRACE CLEARS AT THE REGISTER PORT
+  // Only a write that turns TC_DISABLE on clears the trace cache. A write of 1 over 1 finds no
+  // line to clear, so it earns the redirect bound no allowance.
+  bit ctrl_tc_written = 0;
+  always @(posedge clk) begin
+    if (!rst_n || board == null) ctrl_tc_written = 0;
+    else if (s_reg_valid && s_reg_ready && s_reg_write && s_reg_addr == `LFE_REG_CTRL) begin
+      if (s_reg_wdata[`LFE_CTRL_TC_DISABLE] && !ctrl_tc_written) begin
+        board.trace_clear_edge = longint'(cycle);
+      end
+      ctrl_tc_written = s_reg_wdata[`LFE_CTRL_TC_DISABLE];
     end
   end
 
