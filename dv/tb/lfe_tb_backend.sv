@@ -8,6 +8,7 @@ module lfe_tb_backend (
     input  logic                                 hold,
     input  logic                                 fill_in_flight,
     input  logic                                 walk_in_flight,
+    input  logic [                          2:0] reads_in_flight,
     input  logic [               `LFE_LANES-1:0] s_uop_valid,
     output logic                                 s_uop_ready,
     input  logic [     `LFE_LANES*`LFE_VA_W-1:0] s_uop_pc,
@@ -129,6 +130,7 @@ module lfe_tb_backend (
   bit fencei_on_fill = 0;  // hold a random fence.i until a fill is in flight
   bit sfence_on_walk = 0;  // hold a random ASID sfence.vma until a walk is in flight
   bit sfence_on_fill = 0;  // hold a random sfence.vma until a fill is in flight
+  int unsigned fencei_on_reads = 0;  // hold a random fence.i until this many reads are in flight
   int unsigned fence_kind = 0;  // random fences: 0 either, 1 fence.i only, 2 sfence.vma only
   int unsigned redirect_meet_pct = 0;  // redirects that wait to meet a line-ending transfer
   bit remote_patch = 0;  // stores into fetched lines are another core's patch
@@ -186,6 +188,12 @@ module lfe_tb_backend (
   int pc_seen[bit [63:0]];
   bit next_seen = 0;
   bit next_trace = 0;
+
+  // starts of trace blocks delivered on the correct path, emptied by the top at a clear
+  bit trace_starts[bit [63:0]];
+
+  // reads in flight, as settled before the edge
+  int unsigned reads_seen = 0;
 
   // first deliveries of return-stack transfers
   int trace_seen[bit [63:0]];
@@ -491,6 +499,7 @@ module lfe_tb_backend (
     if (entries[pos].trace) begin
       if (!trace_seen.exists(u.pc)) trace_seen[u.pc] = 0;
       trace_seen[u.pc]++;
+      if (u.slot == 0) trace_starts[u.pc] = 1;
     end
     site_trace = entries[pos].trace;
     site_first = site_trace ? trace_seen[u.pc] == 1 : pc_seen[u.pc] == 1;
@@ -680,6 +689,10 @@ module lfe_tb_backend (
       if (!port_busy) begin
         if (pend.port == PORT_FENCEI && fencei_on_fill && !fill_in_flight &&
             cycle < fire_at + 200) begin
+          return;
+        end
+        if (pend.port == PORT_FENCEI && fencei_on_reads != 0 &&
+            reads_seen < fencei_on_reads && cycle < fire_at + 200) begin
           return;
         end
         if (pend.port == PORT_SFENCE && sfence_on_walk && !walk_in_flight &&
@@ -904,6 +917,14 @@ module lfe_tb_backend (
     m_sfence_asid_valid  <= 1'b0;
     m_sfence_asid        <= '0;
   endtask
+
+  // KNOBS OF THIS MODULE
+  initial begin
+    int value;
+    if ($value$plusargs("fencei_on_reads=%d", value)) fencei_on_reads = value;
+  end
+
+  always @(negedge clk) reads_seen = 32'(reads_in_flight);
 
   // MAIN LOOP
   always @(posedge clk) begin

@@ -51,7 +51,8 @@ module lfe_tb_check #(
     input  logic [                       5:0] ras_depth,
 `endif
     output logic                              fill_in_flight,
-    output logic                              walk_in_flight
+    output logic                              walk_in_flight,
+    output logic [                       2:0] reads_in_flight
 );
   import lfe_tb_pkg::*;
   import lfe_tb_ref_pkg::*;
@@ -134,7 +135,11 @@ module lfe_tb_check #(
 
   always_comb begin
     fill_in_flight = 0;
-    for (int i = 0; i < Ids; i++) fill_in_flight |= fill_open[i];
+    reads_in_flight = 3'(axi_arvalid);
+    for (int i = 0; i < Ids; i++) begin
+      fill_in_flight |= fill_open[i];
+      reads_in_flight += 3'(fill_open[i]);
+    end
     walk_in_flight = walk_open;
   end
 
@@ -184,6 +189,34 @@ module lfe_tb_check #(
 
   function automatic bit first_block_span(span_t s);
     return s.fill ? first_block_line(s.line) : first_block_page(s.vpn, s.mode);
+  endfunction
+
+  // A read of a first-block line that became valid after the redirect, so the block missed.
+  function automatic bit first_block_missed();
+    foreach (spans[i]) begin
+      if (spans[i].fill && spans[i].start > redirect_edge && first_block_line(spans[i].line)) return 1;
+    end
+    foreach (fill_open[i]) begin
+      if (fill_open[i] && fill_start[i] > redirect_edge && first_block_line(fill_line[i])) return 1;
+    end
+    return ar_waiting && ar_wait_start > redirect_edge &&
+        first_block_line(line_of(64'(axi_araddr)));
+  endfunction
+
+  // A fill of another line whose last beat came after the write that cleared TC_DISABLE
+  // again, and before the first micro-op.
+  function automatic bit beat_after_pulse(longint unsigned now);
+    if (board.tc_pulse_redirect != longint'(redirect_edge) ||
+        board.tc_pulse_clear_edge <= longint'(redirect_edge)) begin
+      return 0;
+    end
+    foreach (spans[i]) begin
+      if (spans[i].fill && !first_block_line(spans[i].line) &&
+          longint'(spans[i].done) > board.tc_pulse_clear_edge && spans[i].done < now) begin
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   // Latency of a fill or walk from its start, or from the redirect if that came later.
@@ -295,6 +328,10 @@ module lfe_tb_check #(
     if (!ready_throughout || older_entries >= `LFE_FTQ_DEPTH) return;
 
     board.bound_checked++;
+    if (allowance == 12 && beat_after_pulse(now)) board.reach("tc_clear_meets_install");
+    if (buffers_full && !first_block_read_in(full_lines) && first_block_missed()) begin
+      board.reach("redirect_four_reads_out");
+    end
     if (target_g >= 0 && target_g < board.gold.size() && board.ras_depth_before[target_g] >= 32 &&
         older_entries >= 16) begin
       board.reach("deep_redirect_bound");

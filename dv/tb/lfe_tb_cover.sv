@@ -49,6 +49,8 @@ module lfe_tb_cover (
     COLD_TRACE_AFTER,
     COLD_WINDOW_AFTER_SITE,
     COLD_TRACE_AFTER_SITE,
+    TC_CLEAR_MEETS_INSTALL,
+    REDIRECT_FOUR_READS_OUT,
     BOARD_COVERS
   } board_cover_t;
 
@@ -73,7 +75,9 @@ module lfe_tb_cover (
       "cold_trace_at_behind",
       "cold_trace_after",
       "cold_window_after_site",
-      "cold_trace_after_site"
+      "cold_trace_after_site",
+      "tc_clear_meets_install",
+      "redirect_four_reads_out"
   };
 
   lfe_tb_board                    board;
@@ -211,6 +215,13 @@ module lfe_tb_cover (
 
   cov_cold_trace_after_site :
   cover property (@(posedge clk) disable iff (!rst_n) rise[COLD_TRACE_AFTER_SITE]);
+
+  // redirect bound with a trace clear and with every fill buffer held
+  cov_tc_clear_meets_install :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[TC_CLEAR_MEETS_INSTALL]);
+
+  cov_redirect_four_reads_out :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[REDIRECT_FOUR_READS_OUT]);
 
   // TWO-AHEAD PREDICTION
   // Without the second commit port and the pair observation points these stay at zero.

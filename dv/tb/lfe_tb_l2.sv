@@ -120,6 +120,30 @@ module lfe_tb_l2 (
     foreach (bursts[i]) if (bursts[i].line == line_of(addr)) bursts[i].stale = 1;
   endfunction
 
+  // No beat of a read in flight is driven before the model's cycle at, so the next beat
+  // handshakes at at + 1 or later.
+  function automatic void hold_beats(input longint unsigned at);
+    foreach (bursts[i]) if (bursts[i].ready_cycle < at) bursts[i].ready_cycle = at;
+  endfunction
+
+  // The read whose next beat is due first drives its last beat by cycle at, and every other
+  // read waits until after it.
+  function automatic void land_first(input longint unsigned at);
+    int first = -1;
+    longint unsigned due;
+    foreach (bursts[i]) begin
+      if (first < 0 || bursts[i].ready_cycle < bursts[first].ready_cycle) first = i;
+    end
+    foreach (bursts[i]) begin
+      if (i == first) begin
+        due = at - 64'(bursts[i].beats_left - 1);
+        if (bursts[i].ready_cycle > due) bursts[i].ready_cycle = due;
+      end else if (bursts[i].ready_cycle <= at) begin
+        bursts[i].ready_cycle = at + 1;
+      end
+    end
+  endfunction
+
   // The next read of the line gets resp on beat (-1 for every beat).
   task automatic force_error(input pa_t addr, input logic [1:0] resp = `LFE_AXI_RESP_SLVERR,
                              input int beat = -1);

@@ -780,6 +780,9 @@ package lfe_tb_ref_pkg;
     longint                 inval_edge[bit                          [63:0]];
     longint                 fencei_edge                                      = -1;
     longint                 trace_clear_edge                                 = -1;
+    // redirect whose first block got a TC_DISABLE pulse, and the write that ended the pulse
+    longint                 tc_pulse_redirect                                = -1;
+    longint                 tc_pulse_clear_edge                              = -1;
     longint                 redirect_edges        [$             ];
     bit                     errored_line[bit                        [63:0]];
     sfence_t                sfences               [$             ];

@@ -146,6 +146,7 @@ module lfe_tb_top;
   bit first_reg = 0;
   logic fill_in_flight;
   logic walk_in_flight;
+  logic [2:0] reads_in_flight;
   int tc_toggle_per_mille = 0;
   bit tc_toggled = 0;
   int pair_toggle_per_mille = 0;
@@ -337,6 +338,7 @@ module lfe_tb_top;
       .m_sfence_asid       (s_sfence_asid),
       .fill_in_flight      (fill_in_flight),
       .walk_in_flight      (walk_in_flight),
+      .reads_in_flight     (reads_in_flight),
       .finished            (finished)
   );
 
@@ -420,7 +422,8 @@ module lfe_tb_top;
       .ras_depth(dut.u_obs.ras_depth),
 `endif
       .fill_in_flight(fill_in_flight),
-      .walk_in_flight(walk_in_flight)
+      .walk_in_flight(walk_in_flight),
+      .reads_in_flight(reads_in_flight)
   );
 
   lfe_tb_watchdog watchdog (
@@ -774,6 +777,103 @@ module lfe_tb_top;
         board.trace_clear_edge = longint'(cycle);
       end
       ctrl_tc_written = s_reg_wdata[`LFE_CTRL_TC_DISABLE];
+    end
+  end
+
+  // TC_DISABLE PULSES AFTER BRANCH REDIRECTS
+  // After a Branch redirect to the start of a trace block, TC_DISABLE is set and cleared again
+  // by writes accepted tc_pulse_set and tc_pulse_clear edges after the redirect, so that the
+  // selected line is cleared before it is read. With tc_pulse_beats the L2 model holds the
+  // beats of every fill in flight until that edge, so that their installs meet the restart.
+  int tc_pulse_set = 0;
+  int tc_pulse_clear = 6;
+  int tc_pulse_beats = 0;
+  int tc_pulse_pct = 100;
+  bit pulse_active = 0;
+  longint unsigned pulse_edge = 0;
+  lfe_tb_random pulse_stream;
+
+  initial begin
+    int knob;
+    if ($value$plusargs("tc_pulse_set=%d", knob)) tc_pulse_set = knob;
+    if ($value$plusargs("tc_pulse_clear=%d", knob)) tc_pulse_clear = knob;
+    if ($value$plusargs("tc_pulse_beats=%d", knob)) tc_pulse_beats = knob;
+    if ($value$plusargs("tc_pulse_pct=%d", knob)) tc_pulse_pct = knob;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || board == null) begin
+      pulse_active = 0;
+    end else begin
+      // drawn from the run's seed, which the test sequence has set by the first edge
+      if (pulse_stream == null) pulse_stream = new(seed, 6);
+      if (pulse_active && s_reg_valid && s_reg_ready && s_reg_write &&
+          s_reg_addr == `LFE_REG_CTRL && !s_reg_wdata[`LFE_CTRL_TC_DISABLE]) begin
+        board.tc_pulse_clear_edge = longint'(cycle);
+        pulse_active = 0;
+      end
+      if (tc_pulse_set >= 2 && !pulse_active && !hold && !finished && s_redirect_valid &&
+          s_redirect_ftq_valid && s_redirect_kind == `LFE_RDR_BRANCH &&
+          backend.trace_starts.exists(s_redirect_target) && reg_queue.size() == 0 &&
+          !reg_busy && pulse_stream.range(99) < tc_pulse_pct) begin
+        pulse_active = 1;
+        pulse_edge = cycle;
+        board.tc_pulse_redirect = longint'(cycle);
+        board.reach("tc_pulse");
+      end
+      // +trace lists the ports for 24 edges after each pulse's redirect
+      if (backend.trace && pulse_edge != 0 && cycle - pulse_edge <= 24) begin
+        $display("@%0d pulse +%0d ar %0d%0d %h r %0d id %0d last %0d ctrl %0d %h ready %0d%0d uop %0d%0d %h",
+                 cycle, cycle - pulse_edge, m_axi_arvalid, m_axi_arready, m_axi_araddr,
+                 m_axi_rvalid, m_axi_rid, m_axi_rlast, s_reg_valid && s_reg_ready, s_reg_wdata,
+                 s_fencei_ready, s_inval_ready, m_uop_valid[0], m_uop_ready,
+                 m_uop_pc[`LFE_VA_W-1:0]);
+      end
+    end
+  end
+
+  // A write queued at the falling edge before edge n is driven at n and accepted at n + 1.
+  always @(negedge clk) begin
+    if (pulse_active) begin
+      if (cycle - pulse_edge == 64'(tc_pulse_set - 1)) begin
+        tc_toggled = 1;
+        backend.trace_starts.delete();
+        reg_push(1, `LFE_REG_CTRL, ctrl_value() | (64'(1) << `LFE_CTRL_TC_DISABLE), EXPECT_VALUE, 0,
+                 "CTRL pulse set");
+      end
+      if (cycle - pulse_edge == 64'(tc_pulse_clear - 1)) begin
+        reg_push(1, `LFE_REG_CTRL, ctrl_value(), EXPECT_VALUE, 0, "CTRL pulse clear");
+      end
+      if (cycle - pulse_edge == 1 && tc_pulse_beats != 0) begin
+        l2.hold_beats(pulse_edge + 64'(tc_pulse_beats - 1));
+      end
+    end
+  end
+
+  // FENCE.I REDIRECTS WITH EVERY FILL BUFFER TAKEN
+  // When the After redirect of a fence.i finds four reads in flight, the L2 model drives the
+  // first last beat among them fence_beat_at edges after the redirect and holds the others
+  // behind it, so that one buffer is freed while the first block waits for it.
+  int fence_beat_at = 0;
+  longint unsigned fence_redirect_edge = 0;
+
+  initial begin
+    int knob;
+    if ($value$plusargs("fence_beat_at=%d", knob)) fence_beat_at = knob;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && board != null && s_redirect_valid && s_redirect_kind == `LFE_RDR_AFTER &&
+        board.fencei_edge >= 0 && longint'(cycle) - board.fencei_edge <= 2) begin
+      fence_redirect_edge = cycle;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (fence_beat_at >= 2 && fence_redirect_edge != 0 && cycle - fence_redirect_edge == 1 &&
+        reads_in_flight >= 3'(`LFE_IC_FILL_BUFS)) begin
+      l2.land_first(fence_redirect_edge + 64'(fence_beat_at - 1));
+      board.reach("fence_beat_placed");
     end
   end
 

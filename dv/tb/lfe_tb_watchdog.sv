@@ -10,10 +10,16 @@ module lfe_tb_watchdog (
   longint unsigned idle_limit = 20000;
   longint unsigned budget = 2000000;
   longint unsigned last_transfer = 0;
+  int error_limit = 0;  // +error_limit, 0 keeps the board's own
+
+  initial begin
+    if (!$value$plusargs("error_limit=%d", error_limit)) error_limit = 0;
+  end
 
   always @(posedge clk) begin
     if (!rst_n || transfer) last_transfer = cycle;
     if (board != null) begin
+      if (error_limit > 0) board.error_limit = error_limit;
       if (cycle - last_transfer > idle_limit) begin
         board.fail($sformatf("watchdog: no micro-op accepted for %0d cycles", idle_limit));
         $fatal(1, "%s: watchdog", board.name);
