@@ -346,6 +346,11 @@ lines. The testbench samples them at the redirect edge, after that edge's own ha
   first last beat among them are added, plus 3. A read is in flight from its first ``ARVALID``
   cycle up to and including its last beat.
 
+The 4 cycles of a kill or clear between a trace line's selection and its read are allowed when
+an invalidation, fence.i or sfence.vma, or a ``CTRL`` write that turns ``TC_DISABLE`` from 0 to
+1, is accepted at the redirect edge or later and before the edge at which the first micro-op
+transfers. A write of 1 over 1 clears nothing and earns nothing.
+
 A held request that is still open when the first micro-op transfers counts with the cycles it
 has reached. A request that becomes valid after the redirect earns nothing, because the front
 end makes no new request for a squashed block. Any other delay fails the check. When the first
@@ -518,6 +523,53 @@ They assert in every top-level run that:
 * a read with ``rd_ok`` names a line whose ``chg_vec`` bit was set since the last such clear,
   so that no line from before a clear is read;
 * ``wr_valid`` is low once ``tc_disable`` has been high for three cycles.
+
+Redirect-bound runs
+~~~~~~~~~~~~~~~~~~~
+
+Two runs of ``test-top`` drive the bound where a clear and the squashed path's fills meet the
+restarted block. Both run ``coldloops``, whose 384 short loops of three or four rounds, each
+followed by straight code, take 96 KB, more than the I-cache holds, so every pass misses and
+prefetches, while the loop tops hit in the trace cache from their second round on. Rename is
+always ready and the AXI read port always accepts. They have no ``_tctoggle`` or ``_pairoff``
+variants, because their register writes and beats are placed at fixed edges after a redirect.
+
+====================  =============  ============================================  ==========================
+Run                   Program        Case and check                                Required cover
+====================  =============  ============================================  ==========================
+``tc_clear_install``  ``coldloops``  A loop branch predicted to fall out a round   ``tc_clear_meets_install``
+                                     early sends fetch into the cold code behind
+                                     it, and the Branch redirect goes back to the
+                                     loop top, a trace block start. Writes
+                                     setting ``TC_DISABLE`` and clearing it are
+                                     accepted 2 and 6 cycles after the redirect
+                                     (``+tc_pulse_set``, ``+tc_pulse_clear``),
+                                     and the L2 model holds the beats of every
+                                     fill in flight until 6 cycles after it
+                                     (``+tc_pulse_beats``), so that their
+                                     installs come as fetch restarts the block.
+                                     The bound is 12 cycles.
+``fence_four_reads``  ``coldloops``  Random fence.i at non-transfers wait until    ``redirect_four_reads_out``
+                                     three reads are in flight
+                                     (``+fencei_on_reads=3``), so that the fetch
+                                     behind the fence takes the fourth buffer
+                                     after the I-cache is cleared. When the After
+                                     redirect finds four reads in flight, the L2
+                                     model gives the first last beat among them 4
+                                     cycles after it and holds the others behind
+                                     it (``+fence_beat_at=4``). The bound adds
+                                     the cycles to that beat plus 3, and the
+                                     first block's own miss.
+====================  =============  ============================================  ==========================
+
+``tc_clear_meets_install`` rises when the first micro-op of a redirect with such a pulse was
+waited for while a fill of another line got its last beat after the clearing write and before
+that micro-op, with nothing else in the bound but the 8 cycles and the clear's 4.
+``redirect_four_reads_out`` rises when four reads, none for a line of the first block, were in
+flight at a redirect and a read of a first-block line became valid after it, so that the first
+block missed. Both count only redirects whose bound was checked. On the present RTL both runs
+stop at the testbench's tenth error before printing their counts, so the hits in the cover table
+come from runs of the same stimulus with the error limit raised.
 
 Trace-cache runs
 ----------------
@@ -925,6 +977,8 @@ planned      ``cov_cold_trace_after_site``        *model*, as ``cov_cold_window_
 pairs        ``cov_full_pair_first``              *model*, an At names the older block of the       ``ftq_full_pairs``
                                                   oldest pair after the FTQ was full
 pairs        ``cov_full_pair_second``             *model*, the same for the younger block           ``ftq_full_pairs``
+bound        ``cov_tc_clear_meets_install``       *model*, the cover of ``tc_clear_install``        ``tc_clear_install``
+bound        ``cov_redirect_four_reads_out``      *model*, the cover of ``fence_four_reads``        ``fence_four_reads``
 ===========  ===================================  ================================================  ==============================
 
 The pair covers stay at zero without ``DV_PAIR_CHECK``. Their rows come from the cover counts

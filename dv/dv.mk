@@ -238,6 +238,26 @@ $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k),$(k),1,$(DV_MEASURE_
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_tcoff,$(k),1,$(DV_MEASURE_ARGS) +tc_disable)))
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_pairoff,$(k),1,$(DV_MEASURE_ARGS) +pair_disable)))
 
+# REDIRECT-BOUND RUNS
+# Two cases of the redirect bound on code larger than the I-cache, each required to reach its
+# cover. In tc_clear_install a Branch redirect to a trace block is followed by writes that set
+# TC_DISABLE at +2 and clear it at +6, and the beats of the fills in flight are held until +6,
+# so that their installs come as fetch restarts the block. In fence_four_reads fence.i waits
+# until three reads are out, so that the fetch behind it takes the fourth buffer before the
+# After redirect, and the first last beat among the four comes 4 cycles after it. They have no
+# toggle variants, because a random CTRL write would move the writes that they place.
+DV_BOUND_RUNS := tc_clear_install fence_four_reads
+DV_ARGS_tc_clear_install := +ready_pct=100 +interrupt_per_mille=0 +fence_per_mille=0 \
+  +resolve_min=2 +resolve_max=8 +l2_min=6 +l2_max=20 +ar_ready_pct=100 +beat_gap_pct=0 \
+  +tc_pulse_set=2 +tc_pulse_clear=6 +tc_pulse_beats=6 +require_cover=tc_clear_meets_install
+DV_ARGS_fence_four_reads := +ready_pct=100 +interrupt_per_mille=0 +fence_per_mille=20 \
+  +fence_kind=1 +fencei_on_reads=3 +l2_min=30 +l2_max=60 +ar_ready_pct=100 +beat_gap_pct=0 \
+  +fence_beat_at=4 +require_cover=redirect_four_reads_out
+DV_PROG_tc_clear_install := coldloops
+DV_PROG_fence_four_reads := coldloops
+
+$(foreach r,$(DV_BOUND_RUNS),$(eval $(call dv_run,$(r),$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)))))
+
 # PAIR RUNS
 # They join test-top with DV_PAIR_CHECK. The other runs predict pairs, so every directed run
 # has a variant that sets PAIR_DISABLE at the start, and a few write it at random points. The
@@ -296,7 +316,7 @@ $(foreach s,$(DV_RAND_SEEDS),$(eval $(call dv_run,rand_$(s)_tctoggle,rand_$(s),$
 DV_RAND_RESULTS := $(foreach r,$(DV_RAND_RUNS),$(DV_OUT)/runs/$(r).result)
 $(DV_RAND_RESULTS): $(DV_RAND_LIST)
 
-DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS) \
+DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS) $(DV_BOUND_RUNS) \
   $(if $(filter 1,$(DV_TRACE_IN_TOP)),$(DV_TRACE_RUNS)) \
   $(if $(filter 1,$(DV_PAIR_CHECK)),$(DV_PAIR_RUNS)),$(DV_OUT)/runs/$(r).result)
 DV_MEASURE_RESULTS := $(foreach r,$(DV_MEASURE_RUNS),$(DV_OUT)/runs/$(r).result)
