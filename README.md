@@ -326,8 +326,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `two-ahead-closure`: `make synth` misses 2.5 ns (`target-timing`); `make pnr` and `make eqcheck` were run on the two-ahead RTL for the FTQ, BTB, TAGE, ITT and return stack only, before the last changes to TAGE training and next-PC select; the micro-BTB, P1, the next-PC glue, the micro-op queue, the fetch sequencer, the fill unit and the trace cache were not laid out again, the full-depth FTQ and the top with its units as black boxes were not checked again, and `make gate-sim` was not run.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: no After or At repair at slots 5 to 7 of a pair's first block is reached (1,133 pairs written, 269 second blocks on the correct path), with an After or At steered at every pair slot that still misses its repair.
 - `bpu-train_full-1`: stimulus only, no mismatch: no TAGE or BTB training update was dropped, so the training queues were never seen full, although the back end now stalls commit for 40 to 120 cycles at a time and then commits two entries per cycle (2,485 cycles with two commits, TAGE queued a counter step for 4,988 of 29,740 updates).
-- `tc_clear_install`: the redirect bound is missed by 1 or 2 cycles when a Branch redirect to a trace block start is followed by a write that sets `TC_DISABLE` at +2 and one that clears it at +6, and fills of other lines in flight at the redirect get their last beats at +7 and +8 and install at +8 and +9 (`s_fencei_ready` low); the first micro-op transfers at +13 or +14 against 12 (66 of 315 pulses at seed 7, 64 to 85 at seeds 1 to 3).
-- `fence_four_reads`: the redirect bound is missed by 1 to 31 cycles at a fence.i After redirect with four reads in flight, none for the first block, whose first last beat comes at +4; the freed buffer reads the line of a later block (AR at +7), and the first block's read waits for the next buffer to free (first micro-op at +69 against 56 at the first miss of seed 7, 10 such misses at seed 7 and 9 to 12 at seeds 1 to 3).
 - `bpu-pair_slots-1`: stimulus only, no mismatch: 18 pair-slot covers are not reached, every After and At repair at slots 4 to 7 of either block of a pair, the After at slot 3 of a first block and the Branch repair of a second block with embedded calls, because the call-heavy program forms few pairs (264 written, 103 second blocks on the correct path) and their blocks are short.
 - `bpu-pairs-1`: fails since TAGE updates start from the newest queued counters: at cycle 51,684 the next-PC checker `a_chain_start` fires on a trace block at `0x8007e62e` that follows a next PC of `0x8007e61a`. The TAGE update check raised no error up to that point, so the changed predictions are thought to reach a case of the pair logic that the run did not meet before, but the cause is not found.
 - `bpu-pair_cut-1`: fails since the same change: the return-stack checker `a_override_first` fires at 291,255 ns (an override after the block's first P1 cycle). The TAGE update check raised no error up to that point, and the cause is not found.
