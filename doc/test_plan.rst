@@ -396,6 +396,11 @@ Program or run      Case
 ``inval_race``      invalidations racing fills of the same line
 ``reset_traffic``   reset of the block and the models with a fill and a walk outstanding, then
                     every input port in the first cycle after reset
+``reset_short``     eight resets of one cycle while hot loops hit the trace cache, each right
+                    after trace reads in two cycles running, with every transfer input random
+                    while ``rst_n`` is low, then every input port in the first cycle after
+                    reset, and at least one reset cycle with a trace read
+                    (``short_reset_trace_read``)
 ``measure_*``       the measurement conditions of the specification, with the cycle accounting
                     (``make measure``)
 ==================  ============================================================================

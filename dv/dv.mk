@@ -91,8 +91,9 @@ $(DV_SIM): $(DV_TB_FILES) $(DV_DEFINES_STAMP) $(wildcard $(RTL_DIR)/*.v $(RTL_DI
 # Each run leaves NAME.log and NAME.result. The knobs of a run follow its program.
 DV_RANDOM_RUNS := $(foreach p,$(DV_PROGRAMS),$(foreach s,$(DV_SEEDS),$(p)_s$(s)))
 DV_DIRECTED_RUNS := straddle_fault fencei_fill sfence_walk axi_error inval_race reset_traffic \
-  sfence_giant sfence_remap sfence_remap48 nt_branch_end fence_queued ras_commit_wrap \
-  deep_bound ftq_full_taken3 tc_disable_traffic ret_patch ras_cold_site ras_after_site
+  reset_short sfence_giant sfence_remap sfence_remap48 nt_branch_end fence_queued \
+  ras_commit_wrap deep_bound ftq_full_taken3 tc_disable_traffic ret_patch ras_cold_site \
+  ras_after_site
 DV_MEASURE_RUNS := $(foreach k,$(DV_KERNELS),measure_$(k) measure_$(k)_tcoff \
   $(if $(filter 1,$(DV_PAIR_CHECK)),measure_$(k)_pairoff))
 
@@ -105,6 +106,10 @@ DV_ARGS_sfence_walk := +sfence_on_walk +fence_per_mille=30 +ptw_min=30 +ptw_max=
 DV_ARGS_axi_error := +force_error_first=2 +l2_error_pct=5
 DV_ARGS_inval_race := +inval_inflight_pct=50 +inval_per_mille=20
 DV_ARGS_reset_traffic := +reset_at=1500 +reset_busy
+# Eight resets of one cycle in loops of trace hits, each right after trace reads in two cycles
+# running, with random inputs while rst_n is low.
+DV_ARGS_reset_short := +reset_at=500 +reset_every=300 +reset_count=8 +reset_length=1 \
+  +reset_trace +reset_noise +require_cover=short_reset_trace_read
 # Random fences stay off in sfence_giant, because a full flush would also remove a stale
 # translation that the program's own sfence.vma is meant to catch.
 DV_ARGS_sfence_giant := +ready_pct=70 +interrupt_per_mille=0 +fence_per_mille=0 +ptw_min=5 \
@@ -158,6 +163,7 @@ DV_PROG_sfence_walk := sv39
 DV_PROG_axi_error := loops
 DV_PROG_inval_race := callloop
 DV_PROG_reset_traffic := sv39
+DV_PROG_reset_short := callloop
 DV_PROG_sfence_giant := sv48giant
 DV_PROG_sfence_remap := sv39remap
 DV_PROG_sfence_remap48 := sv48remap

@@ -16,14 +16,17 @@ module lfe_tb_top;
   logic rst_n = 1'b0;
   logic [63:0] cycle = '0;
   int reset_left = 4;
+  int reset_length = 2;  // cycles of a mid-traffic reset
   logic rst_release;
+  logic reset_start;  // a mid-traffic reset starts at this edge
 
   always #1 clk = ~clk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    rst_n <= reset_left <= 1;
-    if (reset_left > 0) reset_left <= reset_left - 1;
+    rst_n <= reset_left <= 1 && !reset_start;
+    if (reset_start) reset_left <= reset_length;
+    else if (reset_left > 0) reset_left <= reset_left - 1;
   end
 
   assign rst_release = !rst_n && reset_left == 1;
@@ -799,21 +802,165 @@ module lfe_tb_top;
   end
 
   // MID-TRAFFIC RESET
+  // A run makes +reset_count resets, the first at +reset_at and each next one at least
+  // +reset_every cycles later, and each holds rst_n low for +reset_length cycles. A reset waits
+  // for a fill and a walk in flight with +reset_busy. With +reset_trace it waits up to half of
+  // +reset_every for trace reads in two cycles running, which make a read in the reset cycle
+  // likely.
   longint unsigned reset_at = 0;
-  int reset_length = 3;
+  longint unsigned reset_every = 2000;
+  longint unsigned reset_next = 0;
+  int reset_count = 1;
+  int resets = 0;
   bit reset_busy = 0;
+  bit reset_trace = 0;
+  bit reset_noise = 0;
   bit reset_done = 0;
+  logic reset_due;
+  logic reset_wait_met;
+  logic trace_read_last = 1'b0;  // a trace read in the cycle before the last one
+
+`ifndef LFE_TB_NO_OBS
+  always @(posedge clk) trace_read_last <= dut.u_obs.trace_read;
+`endif
+
+  // The reset starts at the edge that samples the awaited state, so that rst_n is low in the
+  // very next cycle.
+  always_comb begin
+    reset_due = rst_n && reset_at != 0 && !reset_done && cycle >= reset_next;
+    reset_wait_met = !reset_busy || (fill_in_flight && walk_in_flight);
+`ifndef LFE_TB_NO_OBS
+    if (reset_trace && cycle < reset_next + reset_every / 2)
+      reset_wait_met &= dut.u_obs.trace_read && trace_read_last;
+`endif
+    reset_start = reset_due && reset_wait_met;
+  end
+
   always @(posedge clk) begin
-    if (rst_n && reset_at != 0 && !reset_done && cycle >= reset_at) begin
-      if (!reset_busy || (fill_in_flight && walk_in_flight)) begin
-        $display("%s: reset at cycle %0d (fill %0d, walk %0d)", board.name, cycle, fill_in_flight,
-                 walk_in_flight);
-        reset_done = 1;
-        reset_left <= reset_length;
-      end else if (cycle > reset_at + 20000) begin
-        board.fail("no cycle with a fill and a walk outstanding for the reset");
-        reset_done = 1;
-      end
+    if (reset_start) begin
+      $display("%s: reset at cycle %0d (fill %0d, walk %0d)", board.name, cycle, fill_in_flight,
+               walk_in_flight);
+      resets <= resets + 1;
+      reset_done <= resets + 1 >= reset_count;
+      reset_next <= cycle + reset_every;
+    end else if (reset_due && cycle > reset_next + 20000) begin
+      board.fail("no cycle with a fill and a walk outstanding for the reset");
+      reset_done <= 1;
+    end
+  end
+
+  // RANDOM INPUTS IN RESET
+  // With +reset_noise every input that carries a transfer or its payload is driven at random
+  // while rst_n is low, after the edge's own sampling. The values are released at the edge that
+  // ends the reset, where the models drive their first values again.
+  lfe_tb_random noise_stream;
+  logic [1023:0] noise;
+  bit noise_forced = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n && reset_noise && resets != 0) begin
+      if (noise_stream == null) noise_stream = new(seed, 6);
+      for (int word = 0; word < 32; word++) noise[word*32+:32] = noise_stream.next();
+      force s_redirect_valid = noise[0];
+      force s_redirect_kind = noise[8+:`LFE_RDR_KIND_W];
+      force s_redirect_ftq_valid = noise[1];
+      force s_redirect_ftq_idx = noise[16+:`LFE_FTQ_IDX_W];
+      force s_redirect_slot = noise[24+:`LFE_SLOT_W];
+      force s_redirect_pc = noise[64+:`LFE_VA_W];
+      force s_redirect_rvc = noise[2];
+      force s_redirect_xfer = noise[32+:`LFE_XFER_W];
+      force s_redirect_taken = noise[3];
+      force s_redirect_target = noise[128+:`LFE_VA_W];
+      force s_commit_valid = noise[4];
+      force s_commit_ftq_idx = noise[40+:`LFE_FTQ_IDX_W];
+      force s_commit_second = noise[5];
+      force s_ctx_priv = noise[48+:`LFE_PRIV_W];
+      force s_ctx_satp = noise[192+:`LFE_XLEN];
+      force s_fencei_valid = noise[6];
+      force s_sfence_valid = noise[7];
+      force s_sfence_addr_valid = noise[50];
+      force s_sfence_addr = noise[256+:`LFE_VA_W];
+      force s_sfence_asid_valid = noise[51];
+      force s_sfence_asid = noise[320+:`LFE_ASID_W];
+      force m_axi_arready = noise[52];
+      force m_axi_rvalid = noise[53];
+      force m_axi_rid = noise[56+:`LFE_AXI_ID_W];
+      force m_axi_rdata = noise[512+:`LFE_AXI_DATA_W];
+      force m_axi_rresp = noise[60+:2];
+      force m_axi_rlast = noise[62];
+      force s_inval_valid = noise[63];
+      force s_inval_addr = noise[384+:`LFE_PA_W];
+      force m_ptw_req_ready = noise[336];
+      force s_ptw_resp_valid = noise[337];
+      force s_ptw_resp_pte = noise[448+:`LFE_XLEN];
+      force s_ptw_resp_level = noise[338+:`LFE_LVL_W];
+      force s_ptw_resp_status = noise[342+:`LFE_PTW_ST_W];
+      force m_uop_ready = noise[346];
+      force s_reg_valid = noise[347];
+      force s_reg_write = noise[348];
+      force s_reg_addr = noise[352+:`LFE_REG_ADDR_W];
+      force s_reg_wdata = noise[768+:`LFE_XLEN];
+      noise_forced = 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (noise_forced && rst_release) begin
+      release s_redirect_valid;
+      release s_redirect_kind;
+      release s_redirect_ftq_valid;
+      release s_redirect_ftq_idx;
+      release s_redirect_slot;
+      release s_redirect_pc;
+      release s_redirect_rvc;
+      release s_redirect_xfer;
+      release s_redirect_taken;
+      release s_redirect_target;
+      release s_commit_valid;
+      release s_commit_ftq_idx;
+      release s_commit_second;
+      release s_ctx_priv;
+      release s_ctx_satp;
+      release s_fencei_valid;
+      release s_sfence_valid;
+      release s_sfence_addr_valid;
+      release s_sfence_addr;
+      release s_sfence_asid_valid;
+      release s_sfence_asid;
+      release m_axi_arready;
+      release m_axi_rvalid;
+      release m_axi_rid;
+      release m_axi_rdata;
+      release m_axi_rresp;
+      release m_axi_rlast;
+      release s_inval_valid;
+      release s_inval_addr;
+      release m_ptw_req_ready;
+      release s_ptw_resp_valid;
+      release s_ptw_resp_pte;
+      release s_ptw_resp_level;
+      release s_ptw_resp_status;
+      release m_uop_ready;
+      release s_reg_valid;
+      release s_reg_write;
+      release s_reg_addr;
+      release s_reg_wdata;
+      noise_forced = 0;
+    end
+  end
+
+  // ONE-CYCLE RESET OVER A TRACE READ
+  int reset_edges = 0;  // edges of the present reset so far
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      reset_edges = 0;
+    end else begin
+      reset_edges++;
+`ifndef LFE_TB_NO_OBS
+      if (board != null && rst_release && reset_edges == 1 && dut.u_obs.trace_read)
+        board.reach("short_reset_trace_read");
+`endif
     end
   end
 
@@ -893,8 +1040,17 @@ module lfe_tb_top;
     if ($value$plusargs("ptw_ready_pct=%d", value)) ptw.ready_pct = value;
     if ($value$plusargs("force_error_first=%d", value)) force_error_first = value;
     if ($value$plusargs("reset_at=%d", value)) reset_at = longint'(value);
+    reset_next = reset_at;
     if ($value$plusargs("reset_length=%d", value)) reset_length = value;
+    if ($value$plusargs("reset_count=%d", value)) reset_count = value;
+    if ($value$plusargs("reset_every=%d", value)) reset_every = longint'(value);
     if ($test$plusargs("reset_busy")) reset_busy = 1;
+    if ($test$plusargs("reset_trace")) reset_trace = 1;
+    if ($test$plusargs("reset_noise")) reset_noise = 1;
+`ifdef LFE_TB_NO_OBS
+    if (reset_trace) board.fail("+reset_trace needs the observation points");
+`endif
+    if (reset_length < 1) board.fail("+reset_length is below one cycle");
     if ($value$plusargs("idle_limit=%d", value)) watchdog.idle_limit = longint'(value);
     if ($value$plusargs("budget=%d", value)) watchdog.budget = longint'(value);
     if ($test$plusargs("tc_disable")) tc_disable = 1;

@@ -169,6 +169,7 @@ bind lfe_top lfe_obs u_obs (
     .ghist_ptr           (u_npc.ghist_ptr_reg),
     .ras_top             (u_npc.u_ras.top_addr),
     .ras_depth           (u_npc.u_ras.top_depth),
+    .trace_read          (tc_rd_valid),
     .trace_wr            (|trace_uop_valid),
     .trace_wr2           (trace2_valid),
     .trace_ftq_idx2      (trace2_idx),

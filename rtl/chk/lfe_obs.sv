@@ -10,6 +10,7 @@ module lfe_obs (
     input wire [     `LFE_GHIST_PTR_W-1:0] ghist_ptr,
     input wire [            `LFE_VA_W-1:0] ras_top,
     input wire [     `LFE_RAS_DEPTH_W-1:0] ras_depth,
+    input wire                             trace_read,
     input wire                             trace_wr,
     input wire                             trace_wr2,
     input wire [     `LFE_FTQ_IDX_W-1:0]   trace_ftq_idx2,
