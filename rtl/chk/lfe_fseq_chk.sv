@@ -298,8 +298,10 @@ module lfe_fseq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) tc_rd_valid |-> int'(uopq_free) >= trace_need)
   else $error("trace read without queue room");
 
+  // A read can be offered in a reset cycle, from state that reset clears only at the edge that
+  // ends the cycle, and reset then leaves no read pending.
   a_trace_pend :
-  assert property (@(posedge clk) disable iff (!rst_n) trc_pend_reg == $past(tc_rd_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) trc_pend_reg == $past(rst_n && tc_rd_valid))
   else $error("trace read stage lost");
 
   a_trace_deliver :
@@ -319,7 +321,7 @@ module lfe_fseq_chk (
 
   a_trace_redirect :
   assert property (@(posedge clk) disable iff (!rst_n) trc_rdr_valid |-> $past(
-      trc_pend_reg && !flush && (!tc_rd_ok || trc2_pend_reg && !tc_rdb_ok)
+      rst_n && trc_pend_reg && !flush && (!tc_rd_ok || trc2_pend_reg && !tc_rdb_ok)
   ))
   else $error("name-mismatch redirect without a failed read");
 

@@ -358,7 +358,7 @@ module lfe_icache_chk (
 
   a_kill_source :
   assert property (@(posedge clk) disable iff (!rst_n) kill_valid |-> inst_valid || $past(
-      inval_fire
+      rst_n && inval_fire
   ))
   else $error("icache: kill without an install or a probe");
 
@@ -461,7 +461,13 @@ module lfe_icache_chk (
   c_install_kill :
   cover property (@(posedge clk) disable iff (!rst_n) kill_valid && inst_valid);
   c_stale_fill :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(fill_busy[0]) && $past(fill_stale[0]));
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      fill_busy[0]
+  ) && $past(
+      fill_stale[0]
+  ));
   c_all_busy :
   cover property (@(posedge clk) disable iff (!rst_n) &fill_busy);
 

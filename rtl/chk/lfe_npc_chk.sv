@@ -197,7 +197,7 @@ module lfe_npc_chk (
   // B is checked once, in the cycle after it enters P1B, and its override never meets the
   // late cut of the pair behind it.
   a_p1b_check_once :
-  assert property (@(posedge clk) disable iff (!rst_n) p1b_ovr |-> $past(advb))
+  assert property (@(posedge clk) disable iff (!rst_n) p1b_ovr |-> $past(rst_n && advb))
   else $error("npc: P1B override after the second block's check cycle");
 
   a_p1b_ovr_alone :

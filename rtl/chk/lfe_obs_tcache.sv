@@ -51,7 +51,7 @@ module lfe_obs_tcache (
 
   a_no_fill_while_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) tc_disable && $past(
-      tc_disable
+      rst_n && tc_disable
   ) |-> !fill_event);
 
   a_no_read_while_disabled :

@@ -72,9 +72,9 @@ module lfe_obs_tfill (
   // NO LINE OFFERED WHILE THE CHICKEN BIT HOLDS
   a_no_line_while_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) tc_disable && $past(
-      tc_disable
+      rst_n && tc_disable
   ) && $past(
-      tc_disable, 2
+      rst_n && tc_disable, 2
   ) |-> !wr_valid);
 
 endmodule

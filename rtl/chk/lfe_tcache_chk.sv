@@ -456,7 +456,7 @@ module lfe_tcache_chk (
 
   a_read_ok_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rd_ok |-> $past(
-      rd_valid
+      rst_n && rd_valid
   ) && valid_reg[rd_line_reg]);
 
   logic [`LFE_TC_LINE_W-1:0] rdb_line_reg;
@@ -467,7 +467,7 @@ module lfe_tcache_chk (
 
   a_readb_ok_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdb_ok |-> $past(rdb_valid) && valid_reg[rdb_line_reg]);
+      rdb_ok |-> $past(rst_n && rdb_valid) && valid_reg[rdb_line_reg]);
 
   // A line reads out only while no source that its data write recorded has been killed and no
   // clear has come since that write. A kill in the read's data cycle itself does not count.
@@ -574,8 +574,8 @@ module lfe_tcache_chk (
   cover property (@(posedge clk) disable iff (!rst_n) wr_abort);
   c_stale_in_p1 :
   cover property (@(posedge clk) disable iff (!rst_n)
-      p1_hit && !p1_first_reg && chg_vec[p1_line] && !$past(
-      adv
+      p1_hit && !p1_first_reg && chg_vec[p1_line] && $past(
+      rst_n && !adv
   ));
 
 endmodule
