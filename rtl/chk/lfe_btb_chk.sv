@@ -26,6 +26,16 @@ module lfe_btb_chk #(
     input logic [  3:0] q_count_reg
 );
 
+  // CHECK ENABLE
+  // The checks are off until rst_n has also been high at a falling edge. The edge that ends a
+  // reset samples the reset cycle, and a simulator that reads rst_n after that edge finds it high.
+  logic live_reg = 1'b0;
+  logic live;
+
+  always @(negedge clk) live_reg <= rst_n;
+
+  assign live = rst_n && live_reg;
+
   localparam int HOFF_W = `LFE_HOFF_W;
   localparam int KIND_W = `LFE_XFER_W;
   localparam int XFER_BITS = 28;
@@ -121,51 +131,51 @@ module lfe_btb_chk #(
 
   // UPDATE PIPELINE
   a_wbuf_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       mod_valid_reg && row_write |-> !(&wbuf_valid_reg))
   else $error("btb: updated row with no room in the write buffer");
 
   // The oldest row waits at the head, and the tail is the free slot whenever one is free.
   a_wbuf_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       (wbuf_valid_reg == 2'b00 || wbuf_valid_reg == 2'b11) ? wbuf_head_reg == wbuf_tail_reg :
       wbuf_valid_reg[wbuf_head_reg] && wbuf_tail_reg != wbuf_head_reg)
   else $error("btb: write buffer head is not its oldest row");
 
   a_read_order :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> !rd_hazard)
+  assert property (@(posedge clk) disable iff (!live) rd_grant |-> !rd_hazard)
   else $error("btb: set read while an older update of it is pending");
 
   a_write_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_grant |-> wr_ordered)
+  assert property (@(posedge clk) disable iff (!live) wr_grant |-> wr_ordered)
   else $error("btb: written row has transfers out of order or out of range");
 
   a_write_windows :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_grant |-> wr_windows)
+  assert property (@(posedge clk) disable iff (!live) wr_grant |-> wr_windows)
   else $error("btb: written row holds a window in more than two ways or in overlapping ways");
 
   // TRAINING QUEUE
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) q_count_reg <= QUEUE)
+  assert property (@(posedge clk) disable iff (!live) q_count_reg <= QUEUE)
   else $error("btb: training queue over %0d", QUEUE);
 
   a_drop_full :
-  assert property (@(posedge clk) disable iff (!rst_n) trn_drop_event |-> q_count_reg == QUEUE)
+  assert property (@(posedge clk) disable iff (!live) trn_drop_event |-> q_count_reg == QUEUE)
   else $error("btb: training dropped with room in the queue");
 
   // P1 ENTRY
   a_p1_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) p1_ordered)
+  assert property (@(posedge clk) disable iff (!live) p1_ordered)
   else $error("btb: P1 transfers not packed in end order");
 
   // COVERAGE
   c_hazard_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) q_count_reg != 0 && rd_hazard);
+  cover property (@(posedge clk) disable iff (!live) q_count_reg != 0 && rd_hazard);
   c_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) trn_drop_event);
+  cover property (@(posedge clk) disable iff (!live) trn_drop_event);
   c_four_xfers :
-  cover property (@(posedge clk) disable iff (!rst_n) &p1_xfer_valid);
+  cover property (@(posedge clk) disable iff (!live) &p1_xfer_valid);
   c_both_ways :
-  cover property (@(posedge clk) disable iff (!rst_n) adv && (|p0_upper) && p0_keep[XFERS-1]);
+  cover property (@(posedge clk) disable iff (!live) adv && (|p0_upper) && p0_keep[XFERS-1]);
 
 endmodule

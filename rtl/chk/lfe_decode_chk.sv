@@ -11,11 +11,21 @@ module lfe_decode_chk (
     input logic [`LFE_LANES*`LFE_UOP_W-1:0] uop_lane
 );
 
+  // CHECK ENABLE
+  // The checks are off until rst_n has also been high at a falling edge. The edge that ends a
+  // reset samples the reset cycle, and a simulator that reads rst_n after that edge finds it high.
+  logic live_reg = 1'b0;
+  logic live;
+
+  always @(negedge clk) live_reg <= rst_n;
+
+  assign live = rst_n && live_reg;
+
   a_valid_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) uop_valid == pd_valid);
+  assert property (@(posedge clk) disable iff (!live) uop_valid == pd_valid);
 
   a_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) (uop_valid & (uop_valid + 1'b1)) == '0);
+  assert property (@(posedge clk) disable iff (!live) (uop_valid & (uop_valid + 1'b1)) == '0);
 
   for (genvar lane = 0; lane < `LFE_LANES; lane++) begin : g_lane
     logic [ `LFE_PDI_W-1:0] pdi;
@@ -48,36 +58,36 @@ module lfe_decode_chk (
 
     // PASS-THROUGH
     a_fields_kept :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!live)
       valid |-> uop[`LFE_PDI_EXC_LSB-1:0] == pdi[`LFE_PDI_EXC_LSB-1:0] &&
                 uop[`LFE_PDI_EXCUP_BIT] == pdi[`LFE_PDI_EXCUP_BIT]);
 
     a_fault_kept :
-    assert property (@(posedge clk) disable iff (!rst_n) valid && fetch_fault |-> exc == fetch_exc);
+    assert property (@(posedge clk) disable iff (!live) valid && fetch_fault |-> exc == fetch_exc);
 
     // EXCEPTION LANES
     a_none_iff_exc :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!live)
       valid |-> (fu == `LFE_FU_NONE) == (exc != `LFE_EXC_NONE));
 
     a_exc_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!live)
       valid && exc != `LFE_EXC_NONE |-> decoded_zero);
 
     a_legal_32bit :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!live)
       valid && exc == `LFE_EXC_NONE |-> instr_low == 2'b11);
 
     // OPERANDS
     a_no_x0_write :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!live)
       valid && reg_valid[`LFE_REG_RD] && !reg_fp[`LFE_REG_RD] |-> rd != '0);
 
     a_fp_used :
-    assert property (@(posedge clk) disable iff (!rst_n) valid |-> (reg_fp & ~reg_valid) == '0);
+    assert property (@(posedge clk) disable iff (!live) valid |-> (reg_fp & ~reg_valid) == '0);
 
     a_transfer_unit :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!live)
       valid && xfer != `LFE_XFER_NONE |-> fu == `LFE_FU_BRANCH || fu == `LFE_FU_JUMP);
   end
 

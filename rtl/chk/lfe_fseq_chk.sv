@@ -65,6 +65,16 @@ module lfe_fseq_chk (
     input logic                       retry_reg
 );
 
+  // CHECK ENABLE
+  // The checks are off until rst_n has also been high at a falling edge. The edge that ends a
+  // reset samples the reset cycle, and a simulator that reads rst_n after that edge finds it high.
+  logic live_reg = 1'b0;
+  logic live;
+
+  always @(negedge clk) live_reg <= rst_n;
+
+  assign live = rst_n && live_reg;
+
   localparam logic [2:0] FB_DEPTH = 3'd4;
   localparam int SHADOW_W = `LFE_FTQ_IDX_W + 1 + 1 + `LFE_EXC_W;
 
@@ -177,68 +187,68 @@ module lfe_fseq_chk (
 
   // FIFO RULES
   a_fb_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fb_pop |-> fb_valid)
+  assert property (@(posedge clk) disable iff (!live) fb_pop |-> fb_valid)
   else $error("fetch buffer popped while empty");
 
   a_fb_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fb_push |-> fb_count_reg < FB_DEPTH || pop)
+  assert property (@(posedge clk) disable iff (!live) fb_push |-> fb_count_reg < FB_DEPTH || pop)
   else $error("fetch buffer written while full");
 
   a_fb_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) fb_count_reg <= FB_DEPTH)
+  assert property (@(posedge clk) disable iff (!live) fb_count_reg <= FB_DEPTH)
   else $error("fetch buffer count out of range");
 
   a_fb_valid_count :
-  assert property (@(posedge clk) disable iff (!rst_n) fb_valid == (fb_count_reg != 0))
+  assert property (@(posedge clk) disable iff (!live) fb_valid == (fb_count_reg != 0))
   else $error("fetch buffer valid disagrees with its count");
 
   a_fb_shadow_count :
-  assert property (@(posedge clk) disable iff (!rst_n) fb_count_reg == shadow_count_reg)
+  assert property (@(posedge clk) disable iff (!live) fb_count_reg == shadow_count_reg)
   else $error("fetch buffer count disagrees with the pushes and pops");
 
   a_fb_head_order :
-  assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> head_fields == shadow_head)
+  assert property (@(posedge clk) disable iff (!live) fb_valid |-> head_fields == shadow_head)
   else $error("fetch buffer head is not the oldest bundle");
 
   a_fb_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       hold_reg |-> fb_valid && head_fields == hold_fields_reg)
   else $error("fetch buffer head changed before it was popped");
 
   a_fb_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !fb_valid && !f1_valid_reg)
+  assert property (@(posedge clk) disable iff (!live) flush |=> !fb_valid && !f1_valid_reg)
   else $error("fetch buffer or F1 not cleared by a flush");
 
   // BUNDLE RULES
   a_fb_fault_bundle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       fb_valid && fb_exc != `LFE_EXC_NONE |-> fb_last && !fb_src_valid)
   else $error("faulting bundle is followed by a continuation or names a source");
 
   a_fb_kill_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       fb_valid && fb_src_valid && kill_valid && kill_set == fb_src_set && kill_way == fb_src_way
       |-> fb_unfit)
   else $error("killed source not marked unfit");
 
   // IN-ORDER ISSUE
   a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_ready |-> fetch_valid)
+  assert property (@(posedge clk) disable iff (!live) fetch_ready |-> fetch_valid)
   else $error("FTQ entry taken while none is offered");
 
   a_take_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       ftq_take && last_take_valid_reg |-> fetch_idx == idx_inc(
       last_take_idx_reg
   ))
   else $error("FTQ entries taken out of order");
 
   a_push_order :
-  assert property (@(posedge clk) disable iff (!rst_n) fb_push |-> push_order_ok)
+  assert property (@(posedge clk) disable iff (!live) fb_push |-> push_order_ok)
   else $error("bundle pushed out of order");
 
   a_flush_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       flush |-> !fetch_ready && !ic_req_valid && !tlb_lk_valid && !tc_rd_valid)
   else $error("F0 active in a flush cycle");
 
@@ -251,98 +261,98 @@ module lfe_fseq_chk (
       int'(trc_pend_reg) + int'(trc2_pend_reg));
 
   a_bypass_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       bpu_wr_take |-> bpu_wr_valid && bpu_wr_ready && !fetch_valid)
   else $error("trace bypass while an unfetched entry exists or nothing is written");
 
   a_trace_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       tc_rd_valid |-> (fetch_valid && fetch_ready) != bpu_wr_take)
   else $error("trace read without exactly one FTQ take");
 
   a_trace_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       tc_rd_valid |-> !flush && !stop_reg && !cont_reg && !retry_reg && !f1_valid_reg &&
       fb_count_reg == 0 && !ic_req_valid)
   else $error("trace read while an older window block is in F0 to F2");
 
   a_pair_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       fetch2_ready |-> fetch_valid && fetch_ready && fetch2_valid && tc_rd_valid && tc_rdb_valid &&
       !bpu_wr_take && fetch2_idx == idx_inc(fetch_idx))
   else $error("second entry taken without the head");
 
   a_pair_read :
-  assert property (@(posedge clk) disable iff (!rst_n) tc_rdb_valid |-> fetch2_ready)
+  assert property (@(posedge clk) disable iff (!live) tc_rdb_valid |-> fetch2_ready)
   else $error("second trace read without a second take");
 
   a_pair_disable :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_disable |-> !fetch2_ready)
+  assert property (@(posedge clk) disable iff (!live) pair_disable |-> !fetch2_ready)
   else $error("second entry taken with pairs off");
 
   a_pair_pend :
-  assert property (@(posedge clk) disable iff (!rst_n) trc2_pend_reg |-> trc_pend_reg)
+  assert property (@(posedge clk) disable iff (!live) trc2_pend_reg |-> trc_pend_reg)
   else $error("second trace read pending without the first");
 
   a_pair_deliver :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       trace2_valid |-> trc2_pend_reg && tc_rdb_ok && trace_pd_valid[0] && !flush)
   else $error("second trace block delivered without a good read behind the first");
 
   a_pair_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       !trace2_valid |-> trace_pd_valid[`LFE_UOPQ_IN-1:`LFE_LANES] == '0)
   else $error("trace lanes past the first block without a second block");
 
   a_trace_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tc_rd_valid |-> int'(uopq_free) >= trace_need)
+  assert property (@(posedge clk) disable iff (!live) tc_rd_valid |-> int'(uopq_free) >= trace_need)
   else $error("trace read without queue room");
 
   // A read can be offered in a reset cycle, from state that reset clears only at the edge that
   // ends the cycle, and reset then leaves no read pending.
   a_trace_pend :
-  assert property (@(posedge clk) disable iff (!rst_n) trc_pend_reg == $past(rst_n && tc_rd_valid))
+  assert property (@(posedge clk) disable iff (!live) trc_pend_reg == $past(rst_n && tc_rd_valid))
   else $error("trace read stage lost");
 
   a_trace_deliver :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       trace_pd_valid != '0 |-> trc_pend_reg && tc_rd_ok && !flush && trace_pd_valid[0])
   else $error("trace micro-ops without a good read");
 
   a_trace_mismatch :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       trc_pend_reg && !tc_rd_ok && !flush |=> trc_rdr_valid)
   else $error("name mismatch raised no redirect");
 
   a_trace_mismatch2 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       trc2_pend_reg && !tc_rdb_ok && trc_pend_reg && tc_rd_ok && !flush |=> trc_rdr_valid)
   else $error("name mismatch of the second block raised no redirect");
 
   a_trace_redirect :
-  assert property (@(posedge clk) disable iff (!rst_n) trc_rdr_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!live) trc_rdr_valid |-> $past(
       rst_n && trc_pend_reg && !flush && (!tc_rd_ok || trc2_pend_reg && !tc_rdb_ok)
   ))
   else $error("name-mismatch redirect without a failed read");
 
   a_trace_redirect_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) trc_rdr_valid |-> rep_valid || be_flush)
+  assert property (@(posedge clk) disable iff (!live) trc_rdr_valid |-> rep_valid || be_flush)
   else $error("name-mismatch redirect not applied as a repair");
 
   // I-CACHE CONTRACT
   a_ic_resp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       ic_req_valid && ic_req_ready |=> ic_resp_valid)
   else $error("accepted I-cache request got no response");
 
   // STOP AFTER FAULT
   a_stop_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       stop_reg |-> !ic_req_valid && !tlb_lk_valid && !fetch_ready && !tc_rd_valid && !tc_rdb_valid)
   else $error("F0 issued after a fault");
 
   a_fault_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       fault_seen_reg |-> !ic_req_valid && !fetch_ready && !fb_push && !tc_rd_valid)
   else $error("fetch went on after a faulting bundle");
 

@@ -81,6 +81,16 @@ module lfe_icache_chk (
     input wire [                                   `LFE_AXI_ID_W-1:0] fill_inst_id
 );
 
+  // CHECK ENABLE
+  // The checks are off until rst_n has also been high at a falling edge. The edge that ends a
+  // reset samples the reset cycle, and a simulator that reads rst_n after that edge finds it high.
+  logic live_reg = 1'b0;
+  logic live;
+
+  always @(negedge clk) live_reg <= rst_n;
+
+  assign live = rst_n && live_reg;
+
   localparam BUFS = `LFE_IC_FILL_BUFS;
   localparam SETS = `LFE_IC_SETS;
   localparam SET_W = `LFE_IC_SET_W;
@@ -254,7 +264,7 @@ module lfe_icache_chk (
 
   // AR CHANNEL
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       m_axi_arid
   ) && $stable(
@@ -265,51 +275,51 @@ module lfe_icache_chk (
   else $error("icache: AR changed while not ready");
 
   a_ar_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       m_axi_arvalid |-> (m_axi_arlen == 8'd1) && (m_axi_arsize == `LFE_AXI_SIZE_32B) &&
       (m_axi_arburst == `LFE_AXI_BURST_WRAP) && (m_axi_arcache == 4'b0010) &&
       (m_axi_arprot[2:1] == 2'b11) && (m_axi_araddr[`LFE_WIN_OFF_W-1:0] == '0))
   else $error("icache: AR fields wrong");
 
   a_arid_free :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !ar_open[m_axi_arid])
+  assert property (@(posedge clk) disable iff (!live) ar_fire |-> !ar_open[m_axi_arid])
   else $error("icache: ARID %0d reissued before its last beat", m_axi_arid);
 
   a_ar_own_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       ar_fire |-> fill_busy[m_axi_arid] &&
       (m_axi_araddr[`LFE_PA_W-1:LINE_LSB] == shadow_line[m_axi_arid]))
   else $error("icache: AR %0d not for its buffer's line", m_axi_arid);
 
   // R CHANNEL (driven by the L2)
   a_r_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       m_axi_rvalid |-> ar_open[m_axi_rid] && fill_busy[m_axi_rid])
   else $error("icache: R beat for idle ID %0d", m_axi_rid);
 
   a_rlast :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       m_axi_rvalid |-> (m_axi_rlast == ar_first_done[m_axi_rid]))
   else $error("icache: RLAST not on the second beat of ID %0d", m_axi_rid);
 
   // F1 RESULT
   a_resp_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) resp_valid == f1_valid)
+  assert property (@(posedge clk) disable iff (!live) resp_valid == f1_valid)
   else $error("icache: resp_valid not one cycle after the request");
 
   a_err_once :
-  assert property (@(posedge clk) disable iff (!rst_n) resp_err ##1 resp_valid && (f1_line == $past(
+  assert property (@(posedge clk) disable iff (!live) resp_err ##1 resp_valid && (f1_line == $past(
       f1_line
   )) |-> !resp_err)
   else $error("icache: error fill answered twice");
 
   a_resp_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       !(resp_hit && resp_err) && (!resp_fwd || resp_hit) && (resp_valid || !(resp_hit || resp_err)))
   else $error("icache: inconsistent response flags");
 
   a_one_way :
-  assert property (@(posedge clk) disable iff (!rst_n) (!resp_valid || $onehot0(
+  assert property (@(posedge clk) disable iff (!live) (!resp_valid || $onehot0(
       hit_ways
   )) && $onehot0(
       probe_hits
@@ -318,12 +328,12 @@ module lfe_icache_chk (
 
   // INSTALL
   a_install_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       inst_valid |-> !req_fire && !inval_fire && !fencei_fire && !probe_valid_reg)
   else $error("icache: install met a lookup, an invalidation, fence.i or a probe");
 
   a_one_install :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!live) $past(
       rst_n
   ) |-> $countones(
       $past(fill_inst_cand) & ~fill_busy
@@ -331,7 +341,7 @@ module lfe_icache_chk (
   else $error("icache: more than one install in a cycle");
 
   a_install_released :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!live) $past(
       rst_n
   ) && (($past(
       fill_inst_cand
@@ -341,35 +351,35 @@ module lfe_icache_chk (
   else $error("icache: completed fill released without install");
 
   a_install_clean :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       inst_valid |-> !shadow_stale[fill_inst_id] && !shadow_err[fill_inst_id] &&
       (shadow_got[fill_inst_id] == 2'b11) && (shadow_line[fill_inst_id] == inst_line))
   else $error("icache: install of a stale, errored, partial or foreign fill");
 
   // INVALIDATION AND FENCE.I
   a_no_dead_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) resp_hit && !resp_fwd |-> !f1_dead[resp_way])
+  assert property (@(posedge clk) disable iff (!live) resp_hit && !resp_fwd |-> !f1_dead[resp_way])
   else $error("icache: hit on set %0d way %0d after its invalidation", resp_set, resp_way);
 
   a_hit_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       resp_hit && !resp_fwd |-> (shadow_tag[{resp_set, resp_way}] == f1_tag))
   else $error("icache: array hit on set %0d way %0d returns another line", resp_set, resp_way);
 
   a_kill_source :
-  assert property (@(posedge clk) disable iff (!rst_n) kill_valid |-> inst_valid || $past(
+  assert property (@(posedge clk) disable iff (!live) kill_valid |-> inst_valid || $past(
       rst_n && inval_fire
   ))
   else $error("icache: kill without an install or a probe");
 
   a_kill_location :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       kill_valid && inst_valid |-> (kill_set == inst_set) && (kill_way == inst_way))
   else $error("icache: install kill at the wrong location");
 
   // Both kill terms come from copies of the valid bits, which must match the array.
   a_inst_kill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       inst_kill == (inst_valid && valid_reg[{inst_set, inst_way}]))
   else
     $error(
@@ -377,91 +387,91 @@ module lfe_icache_chk (
     );
 
   a_probe_ways :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       probe_valid_reg |-> probe_ways_reg == valid_reg[probe_line_reg[TAG_LSB-1:LINE_LSB]*WAYS+:WAYS])
   else $error("icache: probed valid bits differ from the array");
 
   // FILL BUFFER LIMITS
   a_live_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) !live_duplicate)
+  assert property (@(posedge clk) disable iff (!live) !live_duplicate)
   else $error("icache: two live fills hold one line");
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       alloc_valid |-> !fill_busy[fill_alloc_id] ||
       (&fill_busy && shadow_err[fill_alloc_id] && (shadow_got[fill_alloc_id] == 2'b11)))
   else $error("icache: allocation into a busy buffer");
 
   a_miss_event :
-  assert property (@(posedge clk) disable iff (!rst_n) miss_event |-> alloc_valid)
+  assert property (@(posedge clk) disable iff (!live) miss_event |-> alloc_valid)
   else $error("icache: miss_event without an allocation");
 
   // PREFETCH
   a_access_event :
-  assert property (@(posedge clk) disable iff (!rst_n) access_event == req_fire)
+  assert property (@(posedge clk) disable iff (!live) access_event == req_fire)
   else $error("icache: access_event is not the accepted request");
 
   a_pf_keep_demand :
-  assert property (@(posedge clk) disable iff (!rst_n) pf_alloc |-> $countones(~fill_busy) >= 2)
+  assert property (@(posedge clk) disable iff (!live) pf_alloc |-> $countones(~fill_busy) >= 2)
   else $error("icache: prefetch took the last free fill buffer");
 
   a_pf_new_line :
-  assert property (@(posedge clk) disable iff (!rst_n) pf_alloc |-> !line_busy)
+  assert property (@(posedge clk) disable iff (!live) pf_alloc |-> !line_busy)
   else $error("icache: prefetch allocated a line that a busy fill holds");
 
   a_pf_not_flushed :
-  assert property (@(posedge clk) disable iff (!rst_n) pf_alloc |-> !be_flush && !rep_valid)
+  assert property (@(posedge clk) disable iff (!live) pf_alloc |-> !be_flush && !rep_valid)
   else $error("icache: prefetch allocated in a flush cycle");
 
   a_pf_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) pf_alloc |-> !miss_event)
+  assert property (@(posedge clk) disable iff (!live) pf_alloc |-> !miss_event)
   else $error("icache: prefetch and demand allocated in one cycle");
 
   a_pf_ready_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) be_flush || rep_valid |-> !pf_ready)
+  assert property (@(posedge clk) disable iff (!live) be_flush || rep_valid |-> !pf_ready)
   else $error("icache: prefetch port ready in a flush cycle");
 
   a_err_demand_only :
-  assert property (@(posedge clk) disable iff (!rst_n) resp_err |-> err_demand)
+  assert property (@(posedge clk) disable iff (!live) resp_err |-> err_demand)
   else $error("icache: resp_err without a failed demand fill of the line");
 
   a_pf_issue :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       pf_issue_event == (ar_fire && shadow_prefetch[m_axi_arid]))
   else $error("icache: pf_issue_event is not the AR of a prefetch buffer");
 
   a_pf_useful_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) pf_useful_event |-> resp_hit)
+  assert property (@(posedge clk) disable iff (!live) pf_useful_event |-> resp_hit)
   else $error("icache: pf_useful_event without a hit");
 
   // COVER
   c_pf_alloc :
-  cover property (@(posedge clk) disable iff (!rst_n) pf_alloc);
+  cover property (@(posedge clk) disable iff (!live) pf_alloc);
   c_pf_join :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!live)
       resp_valid && !resp_hit && !resp_err && join_prefetch);
   c_pf_useful :
-  cover property (@(posedge clk) disable iff (!rst_n) pf_useful_event);
+  cover property (@(posedge clk) disable iff (!live) pf_useful_event);
   c_pf_useful_fwd :
-  cover property (@(posedge clk) disable iff (!rst_n) pf_useful_event && resp_fwd);
+  cover property (@(posedge clk) disable iff (!live) pf_useful_event && resp_fwd);
   c_pf_error :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!live)
       m_axi_rvalid && beat_err && shadow_prefetch[m_axi_rid]);
   c_pf_stale :
-  cover property (@(posedge clk) disable iff (!rst_n) |(fill_busy & fill_stale & shadow_prefetch));
+  cover property (@(posedge clk) disable iff (!live) |(fill_busy & fill_stale & shadow_prefetch));
   c_pf_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) pf_valid && !pf_ready);
+  cover property (@(posedge clk) disable iff (!live) pf_valid && !pf_ready);
 
   c_forward :
-  cover property (@(posedge clk) disable iff (!rst_n) resp_fwd);
+  cover property (@(posedge clk) disable iff (!live) resp_fwd);
   c_error :
-  cover property (@(posedge clk) disable iff (!rst_n) resp_err);
+  cover property (@(posedge clk) disable iff (!live) resp_err);
   c_probe_kill :
-  cover property (@(posedge clk) disable iff (!rst_n) kill_valid && !inst_valid);
+  cover property (@(posedge clk) disable iff (!live) kill_valid && !inst_valid);
   c_install_kill :
-  cover property (@(posedge clk) disable iff (!rst_n) kill_valid && inst_valid);
+  cover property (@(posedge clk) disable iff (!live) kill_valid && inst_valid);
   c_stale_fill :
-  cover property (@(posedge clk) disable iff (!rst_n) $past(
+  cover property (@(posedge clk) disable iff (!live) $past(
       rst_n
   ) && $fell(
       fill_busy[0]
@@ -469,6 +479,6 @@ module lfe_icache_chk (
       fill_stale[0]
   ));
   c_all_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) &fill_busy);
+  cover property (@(posedge clk) disable iff (!live) &fill_busy);
 
 endmodule

@@ -34,6 +34,16 @@ module lfe_npc_chk (
     input wire                         adv
 );
 
+  // CHECK ENABLE
+  // The checks are off until rst_n has also been high at a falling edge. The edge that ends a
+  // reset samples the reset cycle, and a simulator that reads rst_n after that edge finds it high.
+  logic live_reg = 1'b0;
+  logic live;
+
+  always @(negedge clk) live_reg <= rst_n;
+
+  assign live = rst_n && live_reg;
+
   localparam int HPTR_W = `LFE_GHIST_PTR_W;
   localparam int XRECS = `LFE_XRECS;
   localparam int XREC_W = `LFE_XREC_W;
@@ -93,154 +103,154 @@ module lfe_npc_chk (
 
   // IDLE UNTIL THE FIRST REDIRECT
   a_idle_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       !started_reg |-> !ftq_wr_valid && !p0_valid_reg)
   else $error("npc: FTQ write or active P0 before the first redirect");
 
   // FTQ WRITE HANDSHAKE
   a_wr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       ftq_wr_valid && !ftq_wr_ready && !rep_valid |=> ftq_wr_valid && $stable(
       ftq_wr_blk
   ))
   else $error("npc: FTQ write dropped or changed while not ready");
 
   a_wr_end_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       ftq_wr_valid && !wr_trace |-> wr_end <= `LFE_HOFF_STRADDLE && wr_end > {1'b0, wr_start_half})
   else $error("npc: block end %0d outside its window", wr_end);
 
   a_wr_trace_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       ftq_wr_valid && wr_trace |-> wr_tlen != 0 && wr_tlen <= `LFE_TC_UOPS)
   else $error("npc: trace block of %0d micro-ops", wr_tlen);
 
   a_wr_records_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) ftq_wr_valid |-> records_ordered(wr_xrec))
+  assert property (@(posedge clk) disable iff (!live) ftq_wr_valid |-> records_ordered(wr_xrec))
   else $error("npc: transfer records out of program order");
 
   a_wr_hist_ptr_even :
-  assert property (@(posedge clk) disable iff (!rst_n) ftq_wr_valid |-> !wr_hptr[0])
+  assert property (@(posedge clk) disable iff (!live) ftq_wr_valid |-> !wr_hptr[0])
   else $error("npc: block history pointer is odd");
 
   // CHAIN OF WRITTEN BLOCKS
   // Between repairs every written block starts at the previous block's next PC, with the
   // history pointer that the previous block's pairs leave.
   a_chain_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       ftq_fire && chain_valid_reg && !rep_valid |-> wr_start == chain_next_reg)
   else $error("npc: block at %h does not follow the previous next PC %h", wr_start, chain_next_reg);
 
   a_chain_history :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       ftq_fire && chain_valid_reg && !rep_valid |-> wr_hptr == chain_hptr_reg)
   else $error("npc: block history pointer %0d, previous block leaves %0d", wr_hptr, chain_hptr_reg);
 
   // The younger of two writes follows the older one in the same way.
   a_chain_second :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       ftq_fire2 && !rep_valid |-> wr2_start == wr_next && wr2_hptr == wr_hptr_after)
   else $error("npc: second block at %h does not follow %h", wr2_start, wr_next);
 
   a_second_with_first :
-  assert property (@(posedge clk) disable iff (!rst_n) ftq_fire2 |-> ftq_fire)
+  assert property (@(posedge clk) disable iff (!live) ftq_fire2 |-> ftq_fire)
   else $error("npc: second FTQ write without the first");
 
   a_second_trace :
-  assert property (@(posedge clk) disable iff (!rst_n) ftq_wr2_valid |-> wr_trace)
+  assert property (@(posedge clk) disable iff (!live) ftq_wr2_valid |-> wr_trace)
   else $error("npc: second FTQ write behind a block that is not a pair's trace block");
 
   // HISTORY POINTER
   a_hist_ptr_even :
-  assert property (@(posedge clk) disable iff (!rst_n) !ghist_ptr_reg[0])
+  assert property (@(posedge clk) disable iff (!live) !ghist_ptr_reg[0])
   else $error("npc: history pointer is odd");
 
   // LOOKUPS AND OVERRIDE
   a_lookup_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_valid && !lk_prio |-> lk_ready_all)
+  assert property (@(posedge clk) disable iff (!live) lk_valid && !lk_prio |-> lk_ready_all)
   else $error("npc: lookup issued while a unit is not ready");
 
   a_adv_read :
-  assert property (@(posedge clk) disable iff (!rst_n) adv |-> p0_read_reg)
+  assert property (@(posedge clk) disable iff (!live) adv |-> p0_read_reg)
   else $error("npc: block advanced before its arrays were read");
 
   a_repair_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) rep_valid |-> lk_valid && lk_prio)
+  assert property (@(posedge clk) disable iff (!live) rep_valid |-> lk_valid && lk_prio)
   else $error("npc: repair without the first lookup");
 
   a_override_one_bubble :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       override && p1_fire |=> !ftq_wr_valid || rep_valid)
   else $error("npc: an override was not followed by a bubble");
 
   a_override_excludes_adv :
-  assert property (@(posedge clk) disable iff (!rst_n) !(override && adv))
+  assert property (@(posedge clk) disable iff (!live) !(override && adv))
   else $error("npc: override and advance in one cycle");
 
   a_adv_p1_free :
-  assert property (@(posedge clk) disable iff (!rst_n) adv && p1_valid_reg |-> p1_fire)
+  assert property (@(posedge clk) disable iff (!live) adv && p1_valid_reg |-> p1_fire)
   else $error("npc: block advanced into an occupied P1");
 
   // PAIRS
   a_pair_b_behind_a :
-  assert property (@(posedge clk) disable iff (!rst_n) br_valid_reg |-> p1_valid_reg)
+  assert property (@(posedge clk) disable iff (!live) br_valid_reg |-> p1_valid_reg)
   else $error("npc: pair's second block waits without its first block in P1");
 
   a_advb_p1b_free :
-  assert property (@(posedge clk) disable iff (!rst_n) advb && p1b_valid_reg |-> p1b_fire)
+  assert property (@(posedge clk) disable iff (!live) advb && p1b_valid_reg |-> p1b_fire)
   else $error("npc: second block moved into an occupied P1B");
 
   a_pair_b_older :
-  assert property (@(posedge clk) disable iff (!rst_n) p1_fire && p1b_valid_reg && !p1b_cut |-> p1b_fire)
+  assert property (@(posedge clk) disable iff (!live) p1_fire && p1b_valid_reg && !p1b_cut |-> p1b_fire)
   else $error("npc: P1 block written ahead of the older block in P1B");
 
   // B is checked once, in the cycle after it enters P1B, and its override never meets the
   // late cut of the pair behind it.
   a_p1b_check_once :
-  assert property (@(posedge clk) disable iff (!rst_n) p1b_ovr |-> $past(rst_n && advb))
+  assert property (@(posedge clk) disable iff (!live) p1b_ovr |-> $past(rst_n && advb))
   else $error("npc: P1B override after the second block's check cycle");
 
   a_p1b_ovr_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(p1b_ovr && late_cut))
+  assert property (@(posedge clk) disable iff (!live) !(p1b_ovr && late_cut))
   else $error("npc: P1B override and late cut in one cycle");
 
   a_pair_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_go |-> adv && lk_valid && !lk_prio)
+  assert property (@(posedge clk) disable iff (!live) pair_go |-> adv && lk_valid && !lk_prio)
   else $error("npc: pair issued without the main lookup");
 
   // MICRO-BTB
   a_ubtb_single_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) p0_valid_reg |-> $onehot0(ubtb_hit))
+  assert property (@(posedge clk) disable iff (!live) p0_valid_reg |-> $onehot0(ubtb_hit))
   else $error("npc: several micro-BTB entries hit one block start");
 
   a_train_single_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) train_en |-> $onehot0(train_hit))
+  assert property (@(posedge clk) disable iff (!live) train_en |-> $onehot0(train_hit))
   else $error("npc: several micro-BTB entries hit the trained block start");
 
   // COVERAGE
   c_wr_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) ftq_wr_valid && !ftq_wr_ready && !rep_valid);
+  cover property (@(posedge clk) disable iff (!live) ftq_wr_valid && !ftq_wr_ready && !rep_valid);
   c_ubtb_hit_taken :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!live)
       ftq_wr_valid && ftq_wr_blk[`LFE_BLK_UHIT_BIT] && ftq_wr_blk[`LFE_BLK_TAKEN_BIT]);
   c_wr_straddle :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!live)
       ftq_wr_valid && !wr_trace && wr_end == `LFE_HOFF_STRADDLE);
   c_override :
-  cover property (@(posedge clk) disable iff (!rst_n) override);
+  cover property (@(posedge clk) disable iff (!live) override);
   c_override_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) override && !ftq_fire);
+  cover property (@(posedge clk) disable iff (!live) override && !ftq_fire);
   c_trace_block :
-  cover property (@(posedge clk) disable iff (!rst_n) ftq_fire && wr_trace);
+  cover property (@(posedge clk) disable iff (!live) ftq_fire && wr_trace);
   c_three_pairs :
-  cover property (@(posedge clk) disable iff (!rst_n) ftq_fire && wr_count == 2'd3);
+  cover property (@(posedge clk) disable iff (!live) ftq_fire && wr_count == 2'd3);
   c_pair_written :
-  cover property (@(posedge clk) disable iff (!rst_n) ftq_fire2);
+  cover property (@(posedge clk) disable iff (!live) ftq_fire2);
   c_p1b_override :
-  cover property (@(posedge clk) disable iff (!rst_n) p1b_ovr && !p1b_cut);
+  cover property (@(posedge clk) disable iff (!live) p1b_ovr && !p1b_cut);
   c_p1b_cut :
-  cover property (@(posedge clk) disable iff (!rst_n) p1b_cut);
+  cover property (@(posedge clk) disable iff (!live) p1b_cut);
   c_pair_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) ftq_wr2_valid && !ftq_wr2_ready && !rep_valid);
+  cover property (@(posedge clk) disable iff (!live) ftq_wr2_valid && !ftq_wr2_ready && !rep_valid);
 
 endmodule

@@ -18,6 +18,16 @@ module lfe_obs_tcache (
     input wire                     fill_event
 );
 
+  // CHECK ENABLE
+  // The checks are off until rst_n has also been high at a falling edge. The edge that ends a
+  // reset samples the reset cycle, and a simulator that reads rst_n after that edge finds it high.
+  logic live_reg = 1'b0;
+  logic live;
+
+  always @(negedge clk) live_reg <= rst_n;
+
+  assign live = rst_n && live_reg;
+
   logic                      clean_reg;  // no line taken since the last clear
   logic [ `LFE_TC_LINES-1:0] written_reg;  // tag written since the last clear
   logic                      read_reg;
@@ -47,23 +57,23 @@ module lfe_obs_tcache (
   // A line queued or being written when fence.i, sfence.vma or TC_DISABLE clears the trace
   // cache never becomes valid, and no line read after a clear was left from before it.
   a_no_fill_from_before_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_event |-> !clean_reg);
+  assert property (@(posedge clk) disable iff (!live) fill_event |-> !clean_reg);
 
   a_no_fill_while_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) tc_disable && $past(
+  assert property (@(posedge clk) disable iff (!live) tc_disable && $past(
       rst_n && tc_disable
   ) |-> !fill_event);
 
   a_no_read_while_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && tc_disable |=> !rd_ok);
+  assert property (@(posedge clk) disable iff (!live) rd_valid && tc_disable |=> !rd_ok);
 
   a_read_written_since_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       read_reg && rd_ok |-> written_reg[read_line_reg]);
 
   // DESIGN REVIEW ROWS
   cov_prio_lookup_during_write :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!live)
       lk_valid && lk_prio && !wr_ready && !tc_disable);
 
 endmodule

@@ -20,6 +20,16 @@ module lfe_obs_tfill (
     input wire                             wr_ready
 );
 
+  // CHECK ENABLE
+  // The checks are off until rst_n has also been high at a falling edge. The edge that ends a
+  // reset samples the reset cycle, and a simulator that reads rst_n after that edge finds it high.
+  logic live_reg = 1'b0;
+  logic live;
+
+  always @(negedge clk) live_reg <= rst_n;
+
+  assign live = rst_n && live_reg;
+
   logic group_ends_line;
   logic fit_group;
   logic scan_ends_line_reg;
@@ -59,19 +69,19 @@ module lfe_obs_tfill (
 
   // CORNER CASES
   cov_redirect_fill_complete :
-  cover property (@(posedge clk) disable iff (!rst_n) be_flush && scan_ends_line_reg);
+  cover property (@(posedge clk) disable iff (!live) be_flush && scan_ends_line_reg);
 
   // DESIGN REVIEW ROWS
   cov_kill_meets_group :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!live)
       kill_valid && |fl_valid && fl_src_valid && fl_src_set == kill_set && fl_src_way == kill_way);
 
   cov_fence_with_queued_line :
-  cover property (@(posedge clk) disable iff (!rst_n) fence_clear && line_waits_reg);
+  cover property (@(posedge clk) disable iff (!live) fence_clear && line_waits_reg);
 
   // NO LINE OFFERED WHILE THE CHICKEN BIT HOLDS
   a_no_line_while_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) tc_disable && $past(
+  assert property (@(posedge clk) disable iff (!live) tc_disable && $past(
       rst_n && tc_disable
   ) && $past(
       rst_n && tc_disable, 2

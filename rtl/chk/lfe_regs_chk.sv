@@ -46,6 +46,16 @@ module lfe_regs_chk #(
     input wire [23*64-1:0] count_value
 );
 
+  // CHECK ENABLE
+  // The checks are off until rst_n has also been high at a falling edge. The edge that ends a
+  // reset samples the reset cycle, and a simulator that reads rst_n after that edge finds it high.
+  logic live_reg = 1'b0;
+  logic live;
+
+  always @(negedge clk) live_reg <= rst_n;
+
+  assign live = rst_n && live_reg;
+
   localparam int Counters = 23;
 
   wire reg_accept = s_reg_valid && s_reg_ready;
@@ -57,7 +67,7 @@ module lfe_regs_chk #(
 
   // REQUEST HANDSHAKE
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       s_reg_valid && !s_reg_ready |=> s_reg_valid
       && $stable(
       s_reg_write
@@ -69,35 +79,35 @@ module lfe_regs_chk #(
 
   // ONE RESPONSE PER REQUEST, ONE CYCLE LATER
   a_response :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_accept |=> m_reg_rvalid);
+  assert property (@(posedge clk) disable iff (!live) reg_accept |=> m_reg_rvalid);
 
   a_no_extra_response :
-  assert property (@(posedge clk) disable iff (!rst_n) !reg_accept |=> !m_reg_rvalid);
+  assert property (@(posedge clk) disable iff (!live) !reg_accept |=> !m_reg_rvalid);
 
   a_write_data_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       reg_accept && s_reg_write |=> m_reg_rdata == '0);
 
   // CONTROL REGISTER
   a_ctrl_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_write |=> tc_disable == $past(
+  assert property (@(posedge clk) disable iff (!live) ctrl_write |=> tc_disable == $past(
       s_reg_wdata[`LFE_CTRL_TC_DISABLE]
   ));
 
   a_ctrl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !ctrl_write |=> $stable(tc_disable));
+  assert property (@(posedge clk) disable iff (!live) !ctrl_write |=> $stable(tc_disable));
 
   a_pair_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_write |=> pair_disable == $past(
+  assert property (@(posedge clk) disable iff (!live) ctrl_write |=> pair_disable == $past(
       s_reg_wdata[`LFE_CTRL_PAIR_DISABLE]
   ));
 
   a_pair_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !ctrl_write |=> $stable(pair_disable));
+  assert property (@(posedge clk) disable iff (!live) !ctrl_write |=> $stable(pair_disable));
 
   // EVENTS
   a_uop_count :
-  assert property (@(posedge clk) disable iff (!rst_n) uop_count <= `LFE_LANES);
+  assert property (@(posedge clk) disable iff (!live) uop_count <= `LFE_LANES);
 
   // COUNTER MODEL
   // Plain 64-bit sums of the events, in offset order from CYCLES. The value a read would
@@ -139,12 +149,12 @@ module lfe_regs_chk #(
 
   for (genvar counter = 0; counter < Counters; counter++) begin : g_counter
     a_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!live)
         count_value[counter*64+:64] == expected[counter]);
   end
 
   a_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> count_value[63:0] == $past(
+  assert property (@(posedge clk) disable iff (!live) rst_n |=> count_value[63:0] == $past(
       count_value[63:0]
   ) + 1);
 

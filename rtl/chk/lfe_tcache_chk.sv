@@ -100,6 +100,16 @@ module lfe_tcache_chk (
     input logic [`LFE_IC_SETS*`LFE_IC_WAYS-1:0] ic_valid
 );
 
+  // CHECK ENABLE
+  // The checks are off until rst_n has also been high at a falling edge. The edge that ends a
+  // reset samples the reset cycle, and a simulator that reads rst_n after that edge finds it high.
+  logic live_reg = 1'b0;
+  logic live;
+
+  always @(negedge clk) live_reg <= rst_n;
+
+  assign live = rst_n && live_reg;
+
   localparam int LINES = `LFE_TC_LINES;
   localparam int WAYS = `LFE_TC_WAYS;
   localparam int SRCS = `LFE_TC_SRCS;
@@ -114,52 +124,50 @@ module lfe_tcache_chk (
 
   // HANDSHAKES
   a_prio_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_prio |-> lk_ready);
+  assert property (@(posedge clk) disable iff (!live) lk_prio |-> lk_ready);
 
   a_lookup_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> lk_ready);
+  assert property (@(posedge clk) disable iff (!live) lk_valid |-> lk_ready);
 
   // the writer keeps off the tag port on lk_prio alone
   a_prio_with_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_prio |-> lk_valid);
+  assert property (@(posedge clk) disable iff (!live) lk_prio |-> lk_valid);
 
-  // The sampled reset is part of the antecedent, because the disable condition is taken at the
-  // edge itself and lk_ready is still low from reset in the sampled values of the release edge.
   a_lookup_never_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> lk_ready)
+  assert property (@(posedge clk) disable iff (!live) lk_ready)
   else $error("trace lookup refused");
 
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> !lk_ready && !wr_ready);
 
   a_disable_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) tc_disable |-> wr_ready && !fill_event);
+  assert property (@(posedge clk) disable iff (!live) tc_disable |-> wr_ready && !fill_event);
 
   a_abort_in_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_abort |-> write_state != 2'd0);
+  assert property (@(posedge clk) disable iff (!live) wr_abort |-> write_state != 2'd0);
 
   // A tag write keeps off the first lookup after a repair.
   a_write_yields_prio :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_valid && lk_prio |-> !tag_we)
+  assert property (@(posedge clk) disable iff (!live) lk_valid && lk_prio |-> !tag_we)
   else $error("tag write beside a prioritised lookup");
 
   a_fetch_wins_data :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && data_we));
+  assert property (@(posedge clk) disable iff (!live) !(rd_valid && data_we));
 
   a_second_read_wins_data :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rdb_valid && data_we));
+  assert property (@(posedge clk) disable iff (!live) !(rdb_valid && data_we));
 
   // fills write both data copies without delaying a read
   a_no_read_conflict :
-  assert property (@(posedge clk) disable iff (!rst_n) !rd_conflict_event);
+  assert property (@(posedge clk) disable iff (!live) !rd_conflict_event);
 
   // WRITE HOLD
   // Eight held cycles without a new prioritised lookup end the hold.
   a_hold_keeps_port :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_hold |-> !tag_we);
+  assert property (@(posedge clk) disable iff (!live) tag_hold |-> !tag_we);
 
   a_hold_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       (tag_hold && !(lk_valid && lk_prio)) [* 8] |=> !tag_hold);
 
   // CHANGE VECTOR
@@ -172,7 +180,7 @@ module lfe_tcache_chk (
       (tag_we ? LINES'(1) << tag_line : '0);
 
   a_stale_ends_at_advance :
-  assert property (@(posedge clk) disable iff (!rst_n) adv |=> chg_vec == chg_now)
+  assert property (@(posedge clk) disable iff (!live) adv |=> chg_vec == chg_now)
   else $error("stale trace line kept in the change vector past an advance");
 
   // FILL LINE SHAPE
@@ -226,11 +234,11 @@ module lfe_tcache_chk (
   end
 
   a_fill_line_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_ready |-> line_ok);
+  assert property (@(posedge clk) disable iff (!live) wr_valid && wr_ready |-> line_ok);
 
   // VALID BITS AND CHANGES
   a_fall_is_changed :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!live) $past(
       rst_n
   ) |-> ($past(
       valid_reg
@@ -239,7 +247,7 @@ module lfe_tcache_chk (
   )) == '0);
 
   a_rise_is_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!live) $past(
       rst_n
   ) |-> ($past(
       ~valid_reg
@@ -250,13 +258,13 @@ module lfe_tcache_chk (
   )) : '0));
 
   a_clear_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_now |=> valid_reg == '0);
+  assert property (@(posedge clk) disable iff (!live) clear_now |=> valid_reg == '0);
 
   a_kill_event :
-  assert property (@(posedge clk) disable iff (!rst_n) kill_event == (|killed));
+  assert property (@(posedge clk) disable iff (!live) kill_event == (|killed));
 
   a_no_fill_in_kill :
-  assert property (@(posedge clk) disable iff (!rst_n) data_commit |-> !kill_valid && !clear_now);
+  assert property (@(posedge clk) disable iff (!live) data_commit |-> !kill_valid && !clear_now);
 
   // A line whose source was killed, or that met a clear, after it was taken never becomes
   // valid.
@@ -279,36 +287,36 @@ module lfe_tcache_chk (
   end
 
   a_no_fill_after_kill :
-  assert property (@(posedge clk) disable iff (!rst_n) data_commit |-> !write_doomed && !own_kill)
+  assert property (@(posedge clk) disable iff (!live) data_commit |-> !write_doomed && !own_kill)
   else $error("trace line written after a kill of its source or a clear");
 
   // LOOKUP
   a_two_paths :
-  assert property (@(posedge clk) disable iff (!rst_n) p0_fresh |-> $countones(p0_match) <= 2);
+  assert property (@(posedge clk) disable iff (!live) p0_fresh |-> $countones(p0_match) <= 2);
 
   // a miss run leaves out every matching line or none, and never a prioritised lookup's
   a_run_whole_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       p0_fresh |-> (p0_pick == p0_match) || (p0_pick == '0));
 
   a_prio_never_left_out :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       p0_fresh && p0_prio |-> p0_pick == p0_match);
 
   a_hit_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       p1_hit |-> (p1_len >= 1) && (p1_len <= `LFE_TC_UOPS));
 
   a_partial_is_branch :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       p1_partial |-> p1_hit && (p1_exit_kind == `LFE_XFER_COND));
 
   a_hitb_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       p1b_hit |-> (p1b_len >= 1) && (p1b_len <= `LFE_TC_UOPS));
 
   a_partialb_is_branch :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       p1b_partial |-> p1b_hit && (p1b_exit_kind == `LFE_XFER_COND));
 
   // Results stay put while the block is in P1, once the first block has entered it.
@@ -320,7 +328,7 @@ module lfe_tcache_chk (
   end
 
   a_p1_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) entered_reg && $past(
+  assert property (@(posedge clk) disable iff (!live) entered_reg && $past(
       entered_reg
   ) && !$past(
       adv
@@ -356,7 +364,7 @@ module lfe_tcache_chk (
   end
 
   a_p1b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       enteredb_reg && $past(enteredb_reg) && !$past(advb) && $stable(p1b_pred) |->
       $stable(p1b_hit) && (!p1b_hit || ($stable(p1b_partial) && $stable(p1b_way) &&
       $stable(p1b_set) && $stable(p1b_len) && $stable(p1b_path) && $stable(p1b_xrec) &&
@@ -409,7 +417,7 @@ module lfe_tcache_chk (
   assign p1_line = {p1_set, p1_way};
 
   a_hit_names_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       p1_first_reg && p1_hit && valid_reg[p1_line] && !chg_vec[p1_line] |->
       (shadow_start[p1_line] == p1_start_reg) && (shadow_ctx[p1_line] == p1_ctx_reg) &&
       (shadow_path[p1_line] == p1_path));
@@ -418,7 +426,7 @@ module lfe_tcache_chk (
   assign p1b_line = {p1b_set, p1b_way};
 
   a_hitb_names_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       p1b_first_reg && p1b_hit && valid_reg[p1b_line] && !chg_vec[p1b_line] |->
       (shadow_start[p1b_line] == p1b_start_reg) && (shadow_ctx[p1b_line] == p1b_ctx_reg) &&
       (shadow_path[p1b_line] == p1b_path));
@@ -445,7 +453,7 @@ module lfe_tcache_chk (
   end
 
   a_names_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) data_commit |-> names_ok);
+  assert property (@(posedge clk) disable iff (!live) data_commit |-> names_ok);
 
   // FETCH READ
   logic [`LFE_TC_LINE_W-1:0] rd_line_reg;
@@ -455,7 +463,7 @@ module lfe_tcache_chk (
   end
 
   a_read_ok_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ok |-> $past(
+  assert property (@(posedge clk) disable iff (!live) rd_ok |-> $past(
       rst_n && rd_valid
   ) && valid_reg[rd_line_reg]);
 
@@ -466,7 +474,7 @@ module lfe_tcache_chk (
   end
 
   a_readb_ok_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       rdb_ok |-> $past(rst_n && rdb_valid) && valid_reg[rdb_line_reg]);
 
   // A line reads out only while no source that its data write recorded has been killed and no
@@ -498,23 +506,23 @@ module lfe_tcache_chk (
   end
 
   a_read_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ok |-> fresh_reg[rd_line_reg])
+  assert property (@(posedge clk) disable iff (!live) rd_ok |-> fresh_reg[rd_line_reg])
   else $error("trace line read out after a kill of its source or a clear");
 
   a_readb_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) rdb_ok |-> fresh_reg[rdb_line_reg])
+  assert property (@(posedge clk) disable iff (!live) rdb_ok |-> fresh_reg[rdb_line_reg])
   else $error("trace line read out of the second copy after a kill of its source or a clear");
 
   // REPLACEMENT TOUCHES
   // The replacement tree is touched only in the cycle after a hit's first P1 cycle, so a reset
   // leaves no touch pending.
   a_touch_after_hit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       touch_valid_reg |-> $past(rst_n) && $past(p1_first && p1_hit))
   else $error("replacement tree touched without a hit in the cycle before");
 
   a_touchb_after_hit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       touchb_valid_reg |-> $past(rst_n) && $past(p1b_first && p1b_hit))
   else $error("replacement tree touched without a second-lookup hit in the cycle before");
 
@@ -543,37 +551,37 @@ module lfe_tcache_chk (
   end
 
   a_sources_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) sources_ok);
+  assert property (@(posedge clk) disable iff (!live) sources_ok);
 
   // COVER
   c_partial :
-  cover property (@(posedge clk) disable iff (!rst_n) p1_first_reg && p1_partial);
+  cover property (@(posedge clk) disable iff (!live) p1_first_reg && p1_partial);
   c_two_paths :
-  cover property (@(posedge clk) disable iff (!rst_n) p0_fresh && ($countones(p0_match) == 2));
+  cover property (@(posedge clk) disable iff (!live) p0_fresh && ($countones(p0_match) == 2));
   c_miss_run :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!live)
       p0_fresh && (p0_match != '0) && (p0_pick == '0));
   c_prio_restart :
-  cover property (@(posedge clk) disable iff (!rst_n) lk_prio && lk_valid && write_state == 2'd1);
+  cover property (@(posedge clk) disable iff (!live) lk_prio && lk_valid && write_state == 2'd1);
 
   c_self_pair :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!live)
       p1_hit && p1b_hit && (p1_line == p1b_line));
   c_two_reads_one_line :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!live)
       rd_valid && rdb_valid && ({rd_set, rd_way} == {rdb_set, rdb_way}));
   c_write_beside_two_lookups :
-  cover property (@(posedge clk) disable iff (!rst_n) lk_valid && lkb_valid && tag_we);
+  cover property (@(posedge clk) disable iff (!live) lk_valid && lkb_valid && tag_we);
 
   c_write_beside_lookup :
-  cover property (@(posedge clk) disable iff (!rst_n) lk_valid && tag_we);
+  cover property (@(posedge clk) disable iff (!live) lk_valid && tag_we);
   c_hold_read :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!live)
       (hold_state_reg >= 2'd2) && rd_valid && (write_state == 2'd1));
   c_abort :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_abort);
+  cover property (@(posedge clk) disable iff (!live) wr_abort);
   c_stale_in_p1 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!live)
       p1_hit && !p1_first_reg && chg_vec[p1_line] && $past(
       rst_n && !adv
   ));

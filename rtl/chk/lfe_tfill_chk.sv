@@ -44,6 +44,16 @@ module lfe_tfill_chk #(
     input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count
 );
 
+  // CHECK ENABLE
+  // The checks are off until rst_n has also been high at a falling edge. The edge that ends a
+  // reset samples the reset cycle, and a simulator that reads rst_n after that edge finds it high.
+  logic live_reg = 1'b0;
+  logic live;
+
+  always @(negedge clk) live_reg <= rst_n;
+
+  assign live = rst_n && live_reg;
+
   localparam int LANES = `LFE_LANES;
   localparam int UOP_W = `LFE_UOP_W;
   localparam int PC_W = `LFE_VA_W - 1;
@@ -215,37 +225,37 @@ module lfe_tfill_chk #(
 
   // STREAM ASSUMPTIONS
   a_fl_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) (fl_valid & (fl_valid + 1'b1)) == '0)
+  assert property (@(posedge clk) disable iff (!live) (fl_valid & (fl_valid + 1'b1)) == '0)
   else $error("fill group not packed from lane 0");
 
   a_fl_follow :
-  assert property (@(posedge clk) disable iff (!rst_n) fl_valid[0] |-> lanes_follow)
+  assert property (@(posedge clk) disable iff (!live) fl_valid[0] |-> lanes_follow)
   else $error("fill group lanes do not follow each other");
 
   a_fl_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) be_flush |=> fl_valid == '0)
+  assert property (@(posedge clk) disable iff (!live) be_flush |=> fl_valid == '0)
   else $error("fill group right after a back-end redirect");
 
   a_be_repair_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) be_rep_reg && rep_valid |-> grp_valid_reg == '0)
+  assert property (@(posedge clk) disable iff (!live) be_rep_reg && rep_valid |-> grp_valid_reg == '0)
   else $error("back-end repair meets a group in the scan");
 
   // LINES
   a_push_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> push_error == 0)
+  assert property (@(posedge clk) disable iff (!live) push_valid |-> push_error == 0)
   else $error("closed trace line malformed (rule %0d)", push_error);
 
   a_wr_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_error == 0)
+  assert property (@(posedge clk) disable iff (!live) wr_valid |-> wr_error == 0)
   else $error("written trace line malformed (rule %0d)", wr_error);
 
   a_no_push_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) be_flush |-> !push_valid)
+  assert property (@(posedge clk) disable iff (!live) be_flush |-> !push_valid)
   else $error("line closed in a back-end redirect cycle");
 
   // The line waits through the repair cycle and is dropped in the cycle after it.
   a_be_repair_drop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       be_rep_reg && rep_valid && line_valid_reg &&
       (rep_none || ((rep_idx != line_idx_reg || rep_slot <= line_slot_reg) &&
       !trace_after_reg[rep_idx])) |-> !push_valid ##1 !push_valid ##1 !line_valid_reg)
@@ -266,29 +276,29 @@ module lfe_tfill_chk #(
       line_idx_reg == dec_idx && line_slot_reg >= dec_slot && !trace_after_reg[dec_idx];
 
   a_decode_repair_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_names_last |-> !push_valid && drop_event)
+  assert property (@(posedge clk) disable iff (!live) dec_names_last |-> !push_valid && drop_event)
   else $error("open line survives a decode or trace repair at its last micro-op");
 
   // A group with an exception lane leaves no line open, and a line that ended inside its own
   // group is queued in the next cycle unless a back-end redirect holds it or it is dropped.
   a_exception_closes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       grp_seen && |(grp_valid_reg & grp_exc_reg) |=> !line_valid_reg || line_done_reg)
   else $error("line left open across an exception lane");
 
   a_done_line_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       line_done_reg && !be_flush && !be_rep_reg |-> push_valid || drop_event)
   else $error("ended line not queued in the next cycle");
 
   // CLEARS
   a_clear_empties :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       fence_clear || tc_disable |-> !push_valid && !wr_valid ##1 !line_valid_reg && queue_count == '0)
   else $error("trace clear left a line");
 
   a_killed_not_written :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && kill_valid |-> !records_source(
+  assert property (@(posedge clk) disable iff (!live) wr_valid && kill_valid |-> !records_source(
       wr_line, kill_set, kill_way
   ))
   else $error("killed trace line offered for writing");
@@ -296,7 +306,7 @@ module lfe_tfill_chk #(
   // WRITE HANDSHAKE
   // The head may be withdrawn only by a kill, a clear or a push into a full queue.
   a_wr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       wr_valid && !wr_ready && !push_valid
       |=> (wr_valid || kill_valid || fence_clear || tc_disable) && $stable(
       wr_line
@@ -306,12 +316,12 @@ module lfe_tfill_chk #(
   // A push drops the oldest line only when every queued line stays, so a killed line never
   // holds a place.
   a_spill_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       queue_spill |-> int'(queue_count) == QUEUE_DEPTH ##1 int'(queue_count) == QUEUE_DEPTH)
   else $error("line pushed out of a queue with room");
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) <= QUEUE_DEPTH)
+  assert property (@(posedge clk) disable iff (!live) int'(queue_count) <= QUEUE_DEPTH)
   else $error("write queue overflow");
 
 endmodule

@@ -16,6 +16,16 @@ module lfe_uopq_chk (
     input logic [ $clog2(`LFE_LANES+1)-1:0] uop_count
 );
 
+  // CHECK ENABLE
+  // The checks are off until rst_n has also been high at a falling edge. The edge that ends a
+  // reset samples the reset cycle, and a simulator that reads rst_n after that edge finds it high.
+  logic live_reg = 1'b0;
+  logic live;
+
+  always @(negedge clk) live_reg <= rst_n;
+
+  assign live = rst_n && live_reg;
+
   localparam int LANES = `LFE_LANES;
   localparam int UOP_W = `LFE_UOP_W;
   localparam int DEPTH = `LFE_UOPQ_DEPTH;
@@ -111,61 +121,61 @@ module lfe_uopq_chk (
 
   // PACKED MASKS
   a_in_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) (in_valid & (in_valid + 1'b1)) == '0)
+  assert property (@(posedge clk) disable iff (!live) (in_valid & (in_valid + 1'b1)) == '0)
   else $error("input valid mask not packed from lane 0");
 
   a_trace_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) (trace_valid & (trace_valid + 1'b1)) == '0)
+  assert property (@(posedge clk) disable iff (!live) (trace_valid & (trace_valid + 1'b1)) == '0)
   else $error("trace valid mask not packed from lane 0");
 
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid == '0 || trace_valid == '0)
+  assert property (@(posedge clk) disable iff (!live) in_valid == '0 || trace_valid == '0)
   else $error("decoded and trace groups in the same cycle");
 
   a_out_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) (m_uop_valid & (m_uop_valid + 1'b1)) == '0)
+  assert property (@(posedge clk) disable iff (!live) (m_uop_valid & (m_uop_valid + 1'b1)) == '0)
   else $error("output valid mask not packed from lane 0");
 
   // CAPACITY
   a_free_range :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count <= DEPTH_NUM)
+  assert property (@(posedge clk) disable iff (!live) free_count <= DEPTH_NUM)
   else $error("free count out of range");
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) `LFE_UOPQ_CNT_W'(in_count) <= free_count)
+  assert property (@(posedge clk) disable iff (!live) `LFE_UOPQ_CNT_W'(in_count) <= free_count)
   else $error("micro-op queue overflow");
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       fire |-> `LFE_UOPQ_CNT_W'(out_count) <= occupancy)
   else $error("micro-op queue underflow");
 
   // RENAME HANDSHAKE
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       stall_reg |-> m_uop_valid == stall_valid_reg && valid_lanes == stall_lanes_reg)
   else $error("output group changed while stalled");
 
   a_out_present :
-  assert property (@(posedge clk) disable iff (!rst_n) m_uop_valid[0] == (occupancy != 0))
+  assert property (@(posedge clk) disable iff (!live) m_uop_valid[0] == (occupancy != 0))
   else $error("output empty while the queue holds micro-ops");
 
   a_out_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       (!m_uop_valid[0] || m_uop_ready) && !be_flush |=> `LFE_UOPQ_CNT_W'(out_count) == expect_count)
   else $error("output group not filled from the queue");
 
   a_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) be_flush |=> m_uop_valid == '0)
+  assert property (@(posedge clk) disable iff (!live) be_flush |=> m_uop_valid == '0)
   else $error("output valid after a flush");
 
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> order_ok)
+  assert property (@(posedge clk) disable iff (!live) fire |-> order_ok)
   else $error("micro-ops leave out of block and slot order");
 
   // EVENTS
   a_uop_count :
-  assert property (@(posedge clk) disable iff (!rst_n) uop_count == (fire ? out_count : '0))
+  assert property (@(posedge clk) disable iff (!live) uop_count == (fire ? out_count : '0))
   else $error("transfer count wrong");
 
 endmodule
