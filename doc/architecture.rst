@@ -1128,7 +1128,8 @@ The micro-BTB has 64 entries in flops, fully associative and tagged with the blo
 ``VA[63:1]``. An entry holds the exit's end, kind, taken bit, 2-bit counter and target (or a
 trace block's next start), the exit's fall-through, its end address bits [4:1], the pair of the
 taken exit, the pairs before the exit (0 to 3), a trace bit and the block's return-stack
-summary. Only the valid bits and the replacement pointer are reset.
+summary. Each entry also has a repaired mark (below). Only the valid bits, the repaired marks
+and the replacement pointer are reset.
 
 The summary describes the embedded calls of a trace block (`Return stack`_). It has two fields.
 
@@ -1170,6 +1171,13 @@ An override writes the final block of P1 into the entry that P0 hit, or into a n
 above. The counter is set as for a new entry, a trace block keeps its pairs before the exit and
 the entry takes the block's summary, so that back-to-back trace hits cost no bubble. Training written in a cycle is seen by P0 in the
 next cycle.
+
+Every repair training write sets the entry's repaired mark, and every write from P1 clears it.
+P1 also clears it when the block it writes came from a marked window entry that the BTB does not
+contradict (`P1 block`_). The mark is there because the BTB learns only from commits. An entry
+that a repair removes (an At at slot 0, such as the straddler of a decode At) never commits, so
+without the mark P1 would override the restarted block back to the stale BTB block, predecode
+would raise the same redirect, and fetch would never get past the block.
 
 History
 ^^^^^^^
@@ -1250,15 +1258,16 @@ P1 forms the block from the first of these that applies.
   else from the ITT, else from P0's next PC, and its pair is hashed from ``tc_exit_end`` and
   that target. The pairs are those of the taken records in
   program order.
+* **Micro-BTB block.** P0's window block from the micro-BTB stands as P0 predicted it when
+  the BTB has no transfer for the block, or when the entry carries the repaired mark and the
+  BTB contradicts it (below). Such an entry holds an exit learned from a repair that the BTB
+  has not trained on yet.
 * **BTB window.** The BTB's transfers that end after A's offset, in end order. The k-th
   conditional takes TAGE slot k. The block ends at the first transfer that is unconditional or
   predicted taken, or at the third conditional. Direct targets come from the BTB, and a target
   that the BTB cannot reach from its stored low bits is P0's next PC. ``JALR`` and ``ICALL``
   take the ITT's target when it hits, returns the stack top. The records are the block's
   transfers up to the exit.
-* **Micro-BTB block.** Without a trace hit and without a BTB transfer for the block, the
-  micro-BTB's window block stands as P0 predicted it, because it may hold an exit learned from a
-  repair that the BTB has not trained on yet.
 * **Sequential.** Otherwise the block runs to the window end. It ends at ``end_hoff = 17``
   (next ``W + 34``) when a recorded conditional of the block straddles, so that no record lies
   past the block end, and when P0 predicted a not-taken end of 17, because predecode teaches
@@ -1267,6 +1276,25 @@ P1 forms the block from the first of these that applies.
 
 Every exit address is a register of P1, a BTB target formed from stored low bits, or the window
 base or the window after it (registered from P0), so P1 adds nothing.
+
+For an entry with end E and kind K, the BTB contradicts it with a transfer after A's offset
+that is one of these:
+
+* an unconditional transfer that ends before E,
+* a transfer at E of another kind, except a conditional when K is ``NONE``,
+* a direct transfer at E of kind K whose reachable target is not P0's next PC, when P0
+  predicts the exit taken,
+* a transfer at 16 when E is 17, or at 17 when E is 16 and K is ``NONE`` or ``COND``.
+
+It also contradicts an exit that P0 predicts taken and that it does not hold at E with kind K.
+The rule reads only the structure of the window, so TAGE, the ITT and the return stack still
+override the direction and target of a repaired block that the BTB holds as it stands. The
+checks use registered BTB outputs and P0's registered fields, beside the exit selection. A
+block kept against the BTB sets the ``KEPT`` bit of its BTB metadata, so that its commit always
+trains the BTB (`lfe_btb`_). When P1 writes a block from a marked entry that the BTB does not
+contradict, it clears the entry's mark. A repaired entry therefore stands until the BTB has
+learned it, and an At at a straddler restarts into the straddling block at once. P1B forms
+only trace blocks from their lines and reads no BTB, so this does not arise there.
 
 P1 forms the block's summary as the micro-BTB stores it and overrides when any of these differ
 from P0's prediction:
@@ -1348,6 +1376,12 @@ what it takes on entry.
 * The return stack takes the committed entry's actions by the rules above. When the entry
   pushes, the unit frees the oldest buffer entry, which belongs to the committed block, and
   writes the entry's pushes into the commit stack in push order, one cycle after ``trn_valid``.
+
+The bound checker also asserts that the first window block written after a repair that trains
+the micro-BTB and restarts at the trained start never brings back what the BTB contradicts in
+the trained block. It ends before the trained end only at a conditional, it has the trained
+kind at that end, it runs past it only when the trained exit can fall through, it never trades
+an end at 16 for one at 17 or back, and a trained ``JAL`` or ``CALL`` keeps its target.
 
 The bound checker asserts that blocks written between repairs follow each other in start and
 history pointer, that window ends lie in the window and records are in program order, that a
@@ -1674,7 +1708,7 @@ one fetch would take next, and the checker asserts it.
 ITLB to the I-cache macro address. The copy follows every update of the fetch pointer, and a
 fetch move only rotates it. The checker asserts that it always equals the decoded index.
 
-**Storage.** The entries are flops (``entry_reg``, 48 x 417 = 20,016 bits, beside the
+**Storage.** The entries are flops (``entry_reg``, 48 x 418 = 20,064 bits, beside the
 fall-through array of 48 x 63 bits), although ``entry_reg`` is over the layout flow's
 4,096-bit memory limit. We keep them in flops because of their read ports:
 
@@ -2034,7 +2068,8 @@ Port                          Dir    Meaning
 ``p1_xfer_target[k]``         out    its target, valid with ``p1_xfer_target_ok[k]``
 ``p1_xfer_fall[k]``           out    the address after it, window base plus ``2 * end``
 ``p1_seq``                    out    window base plus 32
-``p1_meta``                   out    ``|p1_xfer_valid`` (``LFE_BTB_META_W`` is 1)
+``p1_meta``                   out    ``|p1_xfer_valid``, the ``SEEN`` bit of the block's BTB
+                                     metadata
 ``trn_valid``, ``trn_blk``    in     committed FTQ block
 ``trn_drop_event``            out    a training request found the queue full
 ============================  =====  ============================================================
@@ -2056,20 +2091,22 @@ becomes a request unless one of these holds:
 
 * It is a trace block, whose records hold slots and not window positions.
 * Its end does not lie after its start, or lies past 17.
-* It has no exit transfer and P1 took no transfer from the BTB.
+* It has no exit transfer and P1 saw no BTB transfer for it.
 * P1 took its transfers from the BTB and it committed with the exit that P1 gave it.
 
-P1 took the block's transfers from the BTB when ``p1_meta`` was high, which means that P1 saw at
-least one transfer at or after A (``|p1_xfer_valid``). The exit is the one P1 gave when the valid
-record whose position equals ``END`` has the committed kind and direction and, for a taken exit,
-the history pair ``hist_hash(END[3:0], NEXT[4:1])`` of the committed next PC. When no record lies
-at ``END`` the exit must be ``NONE``. A repair rewrites ``END``, the kind, the direction and
-``NEXT`` but never a record, so a repair that changes the exit's position, kind or direction always
-fails this test, and a changed target fails it unless its pair happens to be equal. A block that
-passes would leave its row unchanged apart from the recent bit, so we do not train it. The cost is
-that a correctly predicted hit does not refresh its way's recent bit, and that a stale target whose
-new pair collides with the old one (one case in four of an aliased entry or rewritten code) stays
-until the exit changes.
+The block's BTB metadata has two bits. ``SEEN`` is ``p1_meta``, which means that P1 saw at least
+one transfer at or after A (``|p1_xfer_valid``). ``KEPT`` means that P1 kept a repaired
+micro-BTB block against those transfers (`P1 block`_), so it took them when ``SEEN`` is set and
+``KEPT`` is clear. The exit is the one P1 gave when the valid record whose position equals
+``END`` has the committed kind and direction and, for a taken exit, the history pair
+``hist_hash(END[3:0], NEXT[4:1])`` of the committed next PC. When no record lies at ``END`` the
+exit must be ``NONE``. A repair that changes the exit's position, kind or direction fails this
+test, except a decode redirect that drops the stale exit record and leaves ``NONE``, and so does
+a changed target unless its pair happens to be equal. A block that passes would leave its row
+unchanged apart from the recent bit, so we do not train it. The cost is that a correctly
+predicted hit does not refresh its way's recent bit. The blocks that pass with a stale row are
+trained on their next commit while the repair's micro-BTB entry lasts, because that entry is
+then kept against the BTB.
 
 The queue holds eight requests, and a request that finds it full is dropped with
 ``trn_drop_event`` (one cycle after its ``trn_valid``). Training is a three-step pipeline. The
@@ -2089,7 +2126,9 @@ pointer. The rules for the new row are:
    Transfers outside the span stay. A block without an exit (kind ``NONE``) keeps a conditional
    stored at its end, because nothing in the block shows it stale. A not-taken branch that ends
    exactly at the window end is such a conditional, and it would otherwise be removed on every
-   commit and missed when it is next taken.
+   commit and missed when it is next taken. A block that ends at 17 also removes a transfer that
+   ends at 16, and one that ends at 16 a transfer that ends at 17, because only one of the two
+   can be an instruction end.
 #. A taken exit is stored at the block end with its kind and target. A not-taken exit is kept
    only when a conditional was stored at that end, and it keeps that target.
 #. When eight transfers stay and the exit is added, the stored one with the highest end leaves.
@@ -2843,7 +2882,7 @@ lines' folds and paths. Valid bits, pointers, useful bits and replacement state 
 Payloads that are read only behind a valid bit or after a write (the micro-BTB entries, the
 return stack's addresses, the trace candidates, source records, folds and paths) are not.
 
-The FTQ's ``entry_reg`` (20,016 bits) is the one flop array over the flow's 4,096-bit memory
+The FTQ's ``entry_reg`` (20,064 bits) is the one flop array over the flow's 4,096-bit memory
 limit. It stays in flops because fetch, prefetch, commit and repair read it in the same cycle
 and repair reads the named entry in the cycle after the redirect (see `lfe_ftq`_), so
 synthesis and the layout config raise ``SYNTH_MEMORY_MAX_BITS`` to 32,768 bits.

@@ -50,8 +50,8 @@ Target              Unit                What it drives
 1 to 6, and ``test-ras`` on seeds 1 to 4. Three targets also run directed tests:
 
 * ``test-npc``: ``reset_start``, ``sequential``, ``taken_stream``, ``counter``, ``rewrite``,
-  ``straddle``, ``replacement``, ``bad_end``, ``tag``, ``stall``, ``stall_repair``,
-  ``history``, ``returns`` and ``trace``, then ``reset_traffic`` on seeds 1 and 2 and
+  ``straddle``, ``repaired``, ``replacement``, ``bad_end``, ``tag``, ``stall``,
+  ``stall_repair``, ``history``, ``returns`` and ``trace``, then ``reset_traffic`` on seeds 1 and 2 and
   ``random`` on seeds 1 to 6.
 * ``test-icache``: one test for each I-cache case of the protocol models (``error_first_beat``,
   ``install_after_inval``, ``inval_without_install``, ``fencei_install_cycle``,

@@ -28,7 +28,7 @@ module lfe_btb #(
     output wire [  XFERS*`LFE_VA_W-1:0] p1_xfer_target,
     output wire [  XFERS*`LFE_VA_W-1:0] p1_xfer_fall,       // address after the transfer
     output wire [        `LFE_VA_W-1:0] p1_seq,             // window base plus 32
-    output wire [  `LFE_BTB_META_W-1:0] p1_meta,
+    output wire                         p1_meta,            // a transfer ends after A
 
     // training from the committed FTQ block
     input  wire                  trn_valid,
@@ -142,7 +142,8 @@ module lfe_btb #(
   reg  [      KIND_W-1:0] req_kind_reg;
   reg                     req_taken_reg;
   reg                     req_trace_reg;
-  reg                     req_used_reg;  // P1 used this table's transfers
+  reg                     req_used_reg;  // P1 saw this table's transfers
+  reg                     req_kept_reg;  // and kept a repaired block against them
   reg  [XRECS*XREC_W-1:0] req_xrec_reg;
   reg                     req2_valid_reg;
   reg  [        VA_W-1:1] req2_start_reg;
@@ -152,6 +153,7 @@ module lfe_btb #(
   reg                     req2_taken_reg;
   reg                     req2_trace_reg;
   reg                     req2_used_reg;
+  reg                     req2_kept_reg;
   reg  [XRECS*XREC_W-1:0] req2_xrec_reg;
 
   always @(posedge clk) begin
@@ -172,7 +174,8 @@ module lfe_btb #(
       req_kind_reg  <= trn_blk[`LFE_BLK_KIND_LSB+:KIND_W];
       req_taken_reg <= trn_blk[`LFE_BLK_TAKEN_BIT];
       req_trace_reg <= trn_blk[`LFE_BLK_TRACE_BIT];
-      req_used_reg  <= trn_blk[`LFE_META_BTB_LSB+`LFE_BLK_META_LSB];
+      req_used_reg  <= trn_blk[`LFE_BLK_META_LSB+`LFE_META_BTB_LSB+`LFE_BTB_META_SEEN];
+      req_kept_reg  <= trn_blk[`LFE_BLK_META_LSB+`LFE_META_BTB_LSB+`LFE_BTB_META_KEPT];
       req_xrec_reg  <= trn_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W];
     end
     if (trn2_valid) begin
@@ -182,7 +185,8 @@ module lfe_btb #(
       req2_kind_reg  <= trn2_blk[`LFE_BLK_KIND_LSB+:KIND_W];
       req2_taken_reg <= trn2_blk[`LFE_BLK_TAKEN_BIT];
       req2_trace_reg <= trn2_blk[`LFE_BLK_TRACE_BIT];
-      req2_used_reg  <= trn2_blk[`LFE_META_BTB_LSB+`LFE_BLK_META_LSB];
+      req2_used_reg  <= trn2_blk[`LFE_BLK_META_LSB+`LFE_META_BTB_LSB+`LFE_BTB_META_SEEN];
+      req2_kept_reg  <= trn2_blk[`LFE_BLK_META_LSB+`LFE_META_BTB_LSB+`LFE_BTB_META_KEPT];
       req2_xrec_reg  <= trn2_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W];
     end
   end
@@ -193,6 +197,7 @@ module lfe_btb #(
   wire [2*KIND_W-1:0] both_kind = {req2_kind_reg, req_kind_reg};
   wire [1:0] both_taken = {req2_taken_reg, req_taken_reg};
   wire [1:0] both_used = {req2_used_reg, req_used_reg};
+  wire [1:0] both_kept = {req2_kept_reg, req_kept_reg};
   wire [2*XRECS*XREC_W-1:0] both_xrec = {req2_xrec_reg, req_xrec_reg};
 
   wire [1:0] req_sane;
@@ -231,7 +236,8 @@ module lfe_btb #(
       // A block whose transfers P1 took from this table, and whose exit is still the record
       // that P1 gave it, leaves the row as it is apart from the recent bit, so it is not
       // queued. A changed target of a taken exit shows in the record's history pair, which P1
-      // hashed from the predicted target.
+      // hashed from the predicted target. A block that P1 kept against this table's transfers
+      // is always queued, because they contradict it.
       reg exit_recorded;
       reg exit_same;
       integer r;
@@ -253,7 +259,7 @@ module lfe_btb #(
 
       wire [OFF_W-1:0] off = start[OFF_W:1];
 
-      assign req_predicted[rq] = both_used[rq] &&
+      assign req_predicted[rq] = both_used[rq] && !both_kept[rq] &&
           (exit_recorded ? exit_same : kind == KIND_NONE);
       assign req_sane[rq] = (xend > {1'b0, off}) && (xend <= `LFE_HOFF_STRADDLE);
       assign req_sel[rq] = sel;

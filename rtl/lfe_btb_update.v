@@ -126,6 +126,8 @@ module lfe_btb_update #(
   // any other stored transfer in its span is stale. The transfer at the end is replaced by
   // the exit. A block without an exit shows nothing against a conditional stored at its end,
   // so that one stays, or a not-taken branch that ends at the window end would be lost.
+  // A block ending at 16 shows that no instruction straddles from position 15, and one ending
+  // at 17 that none ends at 16, so a transfer at the other of the two ends is stale too.
   reg [SLOTS-1:0] keep;
   reg             cond_at_end;
   reg [SEL_W-1:0] end_sel;
@@ -140,11 +142,14 @@ module lfe_btb_update #(
       reg [HOFF_W-1:0] xend;
       reg              in_span;
       reg              at_end;
+      reg              beside_end;
       kind    = old_xfers[t*XFER_BITS+X_KIND_LSB+:KIND_W];
       xend    = old_xfers[t*XFER_BITS+X_END_LSB+:HOFF_W];
       in_span = (xend > {1'b0, req_off}) && (xend <= req_end);
       at_end  = xend == req_end;
-      keep[t] = (kind != KIND_NONE) &&
+      beside_end = ((req_end == `LFE_HOFF_STRADDLE) && (xend == `LFE_HOFF_WIN_END)) ||
+          ((req_end == `LFE_HOFF_WIN_END) && (xend == `LFE_HOFF_STRADDLE));
+      keep[t] = (kind != KIND_NONE) && !beside_end &&
           !(in_span && ((at_end && req_kind != KIND_NONE) || kind != KIND_COND));
       if (kind == KIND_COND && at_end) begin
         cond_at_end = 1'b1;

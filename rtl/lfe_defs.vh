@@ -185,7 +185,9 @@
 `define LFE_TAGE_HLEN_4     128
 `define LFE_TAGE_HLEN_5     256
 `define LFE_TAGE_META_W     22
-`define LFE_BTB_META_W      1
+`define LFE_BTB_META_W      2       // transfers seen in P1, repaired block kept
+`define LFE_BTB_META_SEEN   0
+`define LFE_BTB_META_KEPT   1
 `define LFE_ITT_META_W      1
 `define LFE_META_TAGE_LSB   0
 `define LFE_META_BTB_LSB    (`LFE_META_TAGE_LSB + `LFE_TAGE_META_W)

@@ -148,6 +148,7 @@ module lfe_npc (
   reg p1_uhit_reg;
   reg [UIDX_W-1:0] p1_uidx_reg;
   reg p1_utrace_reg;
+  reg p1_urepaired_reg;  // P0 hit an entry that a repair wrote
   reg [HOFF_W-1:0] p1_p0_end_reg;
   reg p1_p0_taken_reg;
   reg [XFER_W-1:0] p1_p0_kind_reg;
@@ -214,7 +215,7 @@ module lfe_npc (
   wire [XFERS*XFER_W-1:0] btb_kind;
   wire [XFERS-1:0] btb_target_ok;
   wire [XFERS*VA_W-1:0] btb_target;
-  wire [`LFE_BTB_META_W-1:0] btb_meta;
+  wire btb_meta;
   wire [VA_W-1:0] ras_top;
   wire [CKPT_W-1:0] ras_ckpt;
   wire [FOLD_W-1:0] fold_now;
@@ -244,6 +245,7 @@ module lfe_npc (
   wire [`LFE_RAS_PCNT_W-1:0] hit_pcnt;
   wire [VA_W-1:0] hit_ptop;
   wire [UIDX_W-1:0] hit_idx;
+  wire hit_repaired;
   wire hit_pair;
   wire [HOFF_W-1:0] hit_b_end;
   wire [XFER_W-1:0] hit_b_kind;
@@ -342,6 +344,11 @@ module lfe_npc (
   wire [`LFE_RAS_PUSHES*VA_W-1:0] blk_push;
   wire [VA_W-1:0] blk_ptop;
   wire blk_differs;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker
+  wire blk_kept;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire blk_confirms;
 
   lfe_npc_p1 #(
       .XFERS(XFERS)
@@ -352,6 +359,7 @@ module lfe_npc (
       .ras_top      (p1_ras_top_reg),
       .p0_hit       (p1_uhit_reg),
       .p0_trace     (p1_utrace_reg),
+      .p0_repaired  (p1_urepaired_reg),
       .p0_end       (p1_p0_end_reg),
       .p0_taken     (p1_p0_taken_reg),
       .p0_kind      (p1_p0_kind_reg),
@@ -398,7 +406,9 @@ module lfe_npc (
       .exit_bits    (blk_exit_bits),
       .pre_count    (blk_pre_count),
       .pre_bits     (blk_pre_bits),
-      .differs      (blk_differs)
+      .differs      (blk_differs),
+      .kept         (blk_kept),
+      .confirms     (blk_confirms)
   );
 
   // P1B FORMATION
@@ -425,6 +435,9 @@ module lfe_npc (
   wire [HBITS_W-1:0] blkb_exit_bits;
   wire [PCNT_W-1:0] blkb_pre_count;
   wire [PAIRS_W-1:0] blkb_pre_bits;
+  // B is a trace block, never a repaired window entry
+  wire blkb_kept;
+  wire blkb_confirms;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lfe_npc_p1 #(
@@ -436,6 +449,7 @@ module lfe_npc (
       .ras_top      (p1b_ras_top_reg),
       .p0_hit       (1'b1),
       .p0_trace     (1'b1),
+      .p0_repaired  (1'b0),
       .p0_end       (p1b_p0_end_reg),
       .p0_taken     (p1b_p0_taken_reg),
       .p0_kind      (p1b_p0_kind_reg),
@@ -449,7 +463,7 @@ module lfe_npc (
       .btb_kind     ({XFERS * XFER_W{1'b0}}),
       .btb_target_ok({XFERS{1'b0}}),
       .btb_target   ({XFERS * VA_W{1'b0}}),
-      .btb_meta     ({`LFE_BTB_META_W{1'b0}}),
+      .btb_meta     (1'b0),
       .tage_pred    (tage_p1b_pred),
       .tage_meta    (tage_p1b_meta),
       .itt_hit      (itt_p1b_hit),
@@ -482,7 +496,9 @@ module lfe_npc (
       .exit_bits    (blkb_exit_bits),
       .pre_count    (blkb_pre_count),
       .pre_bits     (blkb_pre_bits),
-      .differs      (blkb_differs)
+      .differs      (blkb_differs),
+      .kept         (blkb_kept),
+      .confirms     (blkb_confirms)
   );
 
   // PIPELINE CONTROL
@@ -608,6 +624,11 @@ module lfe_npc (
         p1b_checked_reg <= 1'b1;
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) p1_urepaired_reg <= 1'b0;
+    else if (adv) p1_urepaired_reg <= hit_repaired;
   end
 
   // P1 REGISTERS
@@ -971,6 +992,7 @@ module lfe_npc (
   // because only a trace entry can start a pair and such an entry would never be overridden.
   wire p1_promote = p1_fire && !p1_pending && !p1_done_reg && p1_uhit_reg && !p1_utrace_reg &&
       blk_trace;
+  wire ubtb_confirm = p1_fire && blk_confirms;
   lfe_ubtb u_ubtb (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -990,6 +1012,7 @@ module lfe_npc (
       .hit_pcnt     (hit_pcnt),
       .hit_ptop     (hit_ptop),
       .hit_idx      (hit_idx),
+      .hit_repaired (hit_repaired),
       .hit_pair     (hit_pair),
       .hit_b_end    (hit_b_end),
       .hit_b_kind   (hit_b_kind),
@@ -1004,6 +1027,8 @@ module lfe_npc (
       .train_blk    (rep_blk),
       .train_en     (train_en),
       .train_hit    (train_hit),
+      .confirm_valid(ubtb_confirm),
+      .confirm_idx  (p1_uidx_reg),
       .p1_write     (override || p1_promote),
       .p1_hit       (p1_uhit_reg),
       .p1_idx       (p1_uidx_reg),

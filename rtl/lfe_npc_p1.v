@@ -16,6 +16,7 @@ module lfe_npc_p1 #(
     // P0 prediction of the block
     input wire                        p0_hit,
     input wire                        p0_trace,
+    input wire                        p0_repaired,  // entry written by a repair, not confirmed
     input wire [     `LFE_HOFF_W-1:0] p0_end,
     input wire                        p0_taken,
     input wire [     `LFE_XFER_W-1:0] p0_kind,
@@ -31,7 +32,7 @@ module lfe_npc_p1 #(
     input wire [XFERS*`LFE_XFER_W-1:0] btb_kind,
     input wire [            XFERS-1:0] btb_target_ok,  // target within the stored reach
     input wire [  XFERS*`LFE_VA_W-1:0] btb_target,
-    input wire [  `LFE_BTB_META_W-1:0] btb_meta,
+    input wire                         btb_meta,  // transfers at or after the start
 
     // TAGE
     input wire [ `LFE_TAGE_SLOTS-1:0] tage_pred,
@@ -76,7 +77,11 @@ module lfe_npc_p1 #(
     output wire [`LFE_BLK_HBITS_W-1:0] pre_bits,
 
     // the block differs from P0's in next PC, pairs, exit kind or push address
-    output wire differs
+    output wire differs,
+
+    // the repaired entry's block stands against the BTB, or the BTB agrees with it
+    output wire kept,
+    output wire confirms
 );
 
   // WIDTHS
@@ -334,12 +339,53 @@ module lfe_npc_p1 #(
     end
   end
 
+  // BTB AGAINST A REPAIRED BLOCK
+  // The BTB contradicts the micro-BTB's window block (end E, kind K) with a transfer that
+  // would end the block before E whatever TAGE says, another kind or direct target at E, or
+  // an instruction end at 16 beside a straddler ending at 17 (or the reverse when the block
+  // can fall through at 16). It also contradicts a taken exit that it does not hold. A
+  // conditional before E, or at the end of a block without exit, only adds a direction.
+  reg [XFERS-1:0] contradicts;
+  reg [XFERS-1:0] holds_exit;
+  reg [HOFF_W-1:0] x_end;
+  reg [XFER_W-1:0] x_kind;
+  reg x_before;
+  reg x_at_end;
+  reg x_same_kind;
+
+  always @* begin
+    for (i = 0; i < XFERS; i = i + 1) begin
+      x_end = btb_end[i*HOFF_W+:HOFF_W];
+      x_kind = btb_kind[i*XFER_W+:XFER_W];
+      x_before = x_end < p0_end;
+      x_at_end = x_end == p0_end;
+      x_same_kind = x_kind == p0_kind;
+      holds_exit[i] = in_range[i] && x_at_end && x_same_kind;
+      contradicts[i] = in_range[i] && (
+          (x_before && !is_cond[i]) ||
+          (x_at_end && !x_same_kind && !((p0_kind == `LFE_XFER_NONE) && is_cond[i])) ||
+          (x_at_end && x_same_kind && p0_taken && !is_indirect(x_kind) && btb_target_ok[i] &&
+           (btb_target[i*VA_W+:VA_W] != p0_next)) ||
+          ((p0_end == `LFE_HOFF_STRADDLE) && (x_end == `LFE_HOFF_WIN_END)) ||
+          ((p0_end == `LFE_HOFF_WIN_END) && (x_end == `LFE_HOFF_STRADDLE) &&
+           ((p0_kind == `LFE_XFER_NONE) || (p0_kind == `LFE_XFER_COND))));
+    end
+  end
+
+  wire exit_missing = p0_taken && (p0_kind != `LFE_XFER_NONE) && !(|holds_exit);
+  wire btb_conflict = (|contradicts) || exit_missing;
+
   // P0 BLOCK KEPT
   // Without a trace hit and without a BTB transfer for the block, the micro-BTB's window
   // block stands, because it may hold an exit learned from a repair that the BTB has not
-  // trained yet.
+  // trained yet. A block that a repair wrote also stands against BTB transfers that
+  // contradict it, until a commit of it teaches the BTB.
   wire use_trace = tc_hit && !suppress;
-  wire use_p0 = !use_trace && !(|in_range) && p0_hit && !p0_trace;
+  wire p0_window = !use_trace && p0_hit && !p0_trace;
+  wire use_p0 = p0_window && (!(|in_range) || (p0_repaired && btb_conflict));
+
+  assign kept = use_p0 && (|in_range);
+  assign confirms = p0_window && p0_repaired && !btb_conflict;
 
   reg [XRECS*XREC_W-1:0] p0_xrec;
   always @* begin
@@ -392,7 +438,8 @@ module lfe_npc_p1 #(
   end
 
   assign blk_meta[`LFE_META_TAGE_LSB+:`LFE_TAGE_META_W] = tage_meta;
-  assign blk_meta[`LFE_META_BTB_LSB+:`LFE_BTB_META_W] = btb_meta;
+  assign blk_meta[`LFE_META_BTB_LSB+`LFE_BTB_META_SEEN] = btb_meta;
+  assign blk_meta[`LFE_META_BTB_LSB+`LFE_BTB_META_KEPT] = kept;
   assign blk_meta[`LFE_META_ITT_LSB+:`LFE_ITT_META_W] = itt_meta;
   assign blk_ras_op = blk_taken ? ras_action(blk_kind) : RAS_NONE;
 

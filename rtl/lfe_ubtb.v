@@ -22,6 +22,7 @@ module lfe_ubtb (
     output reg  [  `LFE_RAS_PCNT_W-1:0] hit_pcnt,
     output reg  [        `LFE_VA_W-1:0] hit_ptop,
     output reg  [  `LFE_UBTB_IDX_W-1:0] hit_idx,
+    output reg                          hit_repaired,  // written by a repair, not yet confirmed
 
     // second block of a pair hit
     output reg                        hit_pair,
@@ -43,6 +44,10 @@ module lfe_ubtb (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                         train_en,
     output reg  [`LFE_UBTB_ENTRIES-1:0] train_hit,
+
+    // P1 finds the BTB in agreement with a repaired entry
+    input wire                       confirm_valid,
+    input wire [`LFE_UBTB_IDX_W-1:0] confirm_idx,
 
     // P1 override write
     input wire                        p1_write,
@@ -131,6 +136,7 @@ module lfe_ubtb (
   reg [PCNT_RAS_W-1:0] ubtb_pcnt_reg[0:ENTRIES-1];  // embedded pushes
   reg [TAG_W-1:0] ubtb_ptop_reg[0:ENTRIES-1];  // VA[63:1] left on top by them
   reg [UIDX_W-1:0] ubtb_repl_reg;
+  reg [ENTRIES-1:0] ubtb_repaired_reg;
 
   // PAIR PART
   reg [ENTRIES-1:0] pair_valid_reg;
@@ -167,6 +173,7 @@ module lfe_ubtb (
     hit_pcnt     = {PCNT_RAS_W{1'b0}};
     hit_ptop     = {VA_W{1'b0}};
     hit_idx      = {UIDX_W{1'b0}};
+    hit_repaired = 1'b0;
     for (i = 0; i < ENTRIES; i = i + 1) begin
       hit[i] = ubtb_valid_reg[i] && (ubtb_tag_reg[i] == pc);
       hit_end = hit_end | ({HOFF_W{hit[i]}} & ubtb_end_reg[i]);
@@ -183,6 +190,7 @@ module lfe_ubtb (
       hit_pcnt = hit_pcnt | ({PCNT_RAS_W{hit[i]}} & ubtb_pcnt_reg[i]);
       hit_ptop = hit_ptop | ({VA_W{hit[i]}} & {ubtb_ptop_reg[i], 1'b0});
       hit_idx = hit_idx | ({UIDX_W{hit[i]}} & i[UIDX_W-1:0]);
+      hit_repaired = hit_repaired | (hit[i] & ubtb_repaired_reg[i]);
     end
   end
 
@@ -355,6 +363,20 @@ module lfe_ubtb (
     if (trace_fix) begin
       ubtb_next_reg[train_hit_idx]  <= train_next;
       ubtb_xbits_reg[train_hit_idx] <= train_xbits;
+    end
+  end
+
+  // REPAIRED MARK
+  // A repair's window block is marked so that P1 keeps it against BTB transfers that
+  // contradict it. The BTB learns the block only when it commits, and an entry removed by the
+  // repair never commits, so without the mark P1 would put the stale block back on every
+  // refetch. P1 clears the mark once the BTB agrees, and its own writes replace the block.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ubtb_repaired_reg <= {ENTRIES{1'b0}};
+    end else begin
+      if (confirm_valid) ubtb_repaired_reg[confirm_idx] <= 1'b0;
+      if (ubtb_write) ubtb_repaired_reg[wr_idx] <= train_en;
     end
   end
 

@@ -299,6 +299,7 @@ package lfe_npc_model_pkg;
     count_t        entry_pre_cnt[Entries];
     pairs_t        entry_pre    [Entries];
     bit     [ 1:0] entry_counter[Entries];
+    bit            entry_repaired[Entries];  // written by a repair, not confirmed by the BTB
     int            replace;
 
     // HISTORY
@@ -319,6 +320,8 @@ package lfe_npc_model_pkg;
     block_t                p1;  // P0's prediction with the snapshot
     bit                    p1_suppress;
     bit                    p1_utrace;
+    bit                    p1_urepaired;
+    bit                    p1_confirms;  // the BTB agrees with P1's repaired entry
     logic [1:0]            p1_ras_op;
     ras_t                  p1_ras;  // return stack at the block start
     block_t                final_block;  // P1's block for the cycle
@@ -347,6 +350,7 @@ package lfe_npc_model_pkg;
 
     function void reset();
       foreach (valid[i]) valid[i] = 1'b0;
+      foreach (entry_repaired[i]) entry_repaired[i] = 1'b0;
       replace       = 0;
       ring          = '0;
       ptr           = '0;
@@ -494,10 +498,39 @@ package lfe_npc_model_pkg;
       return window_block(in, b);
     endfunction
 
+    // A repaired window entry (end E, kind K) is contradicted by a BTB transfer that ends the
+    // block before E whatever its direction, a transfer at E of another kind (a conditional
+    // at the end of a block without exit does not count) or of another direct target when
+    // P0 predicts it taken, a transfer at 16 when E is 17, a transfer at 17 when E is 16 and
+    // K is NONE or COND, and by a taken exit that the BTB does not hold.
+    function bit btb_contradicts(inputs_t in);
+      int offset = int'(p1.start[`LFE_WIN_OFF_W-1:1]);
+      int e = int'(p1.end_hoff);
+      bit holds = 1'b0;
+      for (int i = 0; i < Xfers; i++) begin
+        int x_end = int'(in.btb_end[i*`LFE_HOFF_W+:`LFE_HOFF_W]);
+        kind_t x_kind = in.btb_kind[i*`LFE_XFER_W+:`LFE_XFER_W];
+        va_t x_target = in.btb_target[i*`LFE_VA_W+:`LFE_VA_W];
+        bit x_cond = x_kind == `LFE_XFER_COND;
+        if (!(in.btb_hit && in.btb_valid[i] && x_kind != `LFE_XFER_NONE && x_end > offset)) continue;
+        if (x_end == e && x_kind == p1.kind) holds = 1'b1;
+        if (x_end < e && !x_cond) return 1'b1;
+        if (x_end == e && x_kind != p1.kind && !(p1.kind == `LFE_XFER_NONE && x_cond)) return 1'b1;
+        if (x_end == e && x_kind == p1.kind && p1.taken && !is_indirect(x_kind) &&
+            in.btb_target_ok[i] && x_target != p1.next)
+          return 1'b1;
+        if (e == 17 && x_end == 16) return 1'b1;
+        if (e == 16 && x_end == 17 && (p1.kind == `LFE_XFER_NONE || p1.kind == `LFE_XFER_COND))
+          return 1'b1;
+      end
+      return p1.taken && p1.kind != `LFE_XFER_NONE && !holds;
+    endfunction
+
     // A window block: the BTB's transfers that end after the start, in end order, up to the
     // first one predicted taken or the third conditional. Without such a transfer the micro-BTB's
-    // window block stands, and without that the block runs to the window end (2 bytes past it
-    // when P0 predicted a straddling fall-through).
+    // window block stands, and so does a repaired one that the BTB contradicts. Without either
+    // the block runs to the window end (2 bytes past it when P0 predicted a straddling
+    // fall-through).
     function block_t window_block(inputs_t in, block_t b);
       int offset = int'(b.start[`LFE_WIN_OFF_W-1:1]);
       bit in_range[Xfers];
@@ -519,6 +552,11 @@ package lfe_npc_model_pkg;
         in_range[i] = in.btb_hit && in.btb_valid[i] && kind_of[i] != `LFE_XFER_NONE &&
             int'(end_of[i]) > offset;
         any |= in_range[i];
+      end
+      if (p1.uhit && !p1_utrace && p1_urepaired) begin
+        bit contradicted = btb_contradicts(in);
+        p1_confirms = !contradicted;
+        if (any && contradicted) return b;
       end
       if (!any && p1.uhit && !p1_utrace) return b;
 
@@ -599,6 +637,7 @@ package lfe_npc_model_pkg;
         replace = (replace + 1) % Entries;
       end
       valid[index]         = 1'b1;
+      entry_repaired[index] = 1'b0;
       tag[index]           = f.start;
       entry_end[index]     = f.end_hoff;
       entry_kind[index]    = f.kind;
@@ -657,6 +696,7 @@ package lfe_npc_model_pkg;
       if (index >= 0 && !entry_trace[index] && entry_end[index] == b.end_hoff &&
           entry_kind[index] == b.kind && b.kind == `LFE_XFER_COND) begin
         counter_updates++;
+        entry_repaired[index] = 1'b1;
         entry_fall[index] = end_address(b.start, b.end_hoff);
         entry_xend[index] = b.end_hoff[3:0];
         if (b.taken) begin
@@ -678,6 +718,7 @@ package lfe_npc_model_pkg;
         rewrites++;
       end
       rewrite(index, b);
+      entry_repaired[index] = 1'b1;
     endfunction
 
     // OUTPUTS OF THE CYCLE
@@ -689,6 +730,7 @@ package lfe_npc_model_pkg;
       lookup_now   = 1'b0;
       lookup_pc    = '0;
       if (!in.rst_n) return;
+      p1_confirms = 1'b0;
       if (p1_valid) final_block = form(in);
       if (in.rep_valid) begin
         lookup_now = 1'b1;
@@ -767,12 +809,15 @@ package lfe_npc_model_pkg;
       end
 
       if (p1_valid && final_block.trace && write) trace_blocks++;
+      if (write && p1_confirms) entry_repaired[int'(p1.uidx)] = 1'b0;
+      if (write && p1.uhit && !p1_utrace && final_block.trace) entry_repaired[int'(p1.uidx)] = 1'b0;
       if (advance_now) begin
         b = predict(pc, op);
         if (b.uhit) hits++;
         else misses++;
         p1          = b;
         p1_utrace   = b.uhit && entry_trace[int'(b.uidx)];
+        p1_urepaired = b.uhit && entry_repaired[int'(b.uidx)];
         p1_suppress = p0_suppress;
         p1_ras      = ras;
         p1_ras_op   = op;

@@ -932,6 +932,68 @@ package lfe_npc_test_pkg;
               "no straddling block formed over a BTB conditional");
     endtask
 
+    // A committed window block. With meta the BTB takes it as P1 saw it, else as a block for
+    // which P1 saw no BTB transfer.
+    task commit_block(block_t b, blk_t raw = '0, bit as_written = 1'b0);
+      drive.trn_valid = 1'b1;
+      drive.trn_blk = as_written ? raw : pack(b, random_bits());
+      drive.trn_blk[`LFE_BLK_TRACE_BIT] = 1'b0;
+      if (!as_written) drive.trn_blk[`LFE_BLK_META_LSB+`LFE_META_BTB_LSB+:`LFE_BTB_META_W] = '0;
+      tick();
+      run(30);
+    endtask
+
+    // A repair's window block stands against BTB transfers that contradict it, because the
+    // block it corrected would otherwise come back from the BTB on the restart. Once a commit
+    // of it has taught the BTB, the entry is confirmed, and a later BTB block overrides again.
+    task test_repaired();
+      va_t w = RegionBase + 64'h3000;
+      va_t f = w + 30;
+      va_t ra = RegionBase + 64'h48;
+      va_t w2 = RegionBase + 64'h3100;
+      va_t w3 = RegionBase + 64'h3200;
+      block_t b;
+
+      do_reset(2);
+      ready_level = 1'b1;
+      repair_none(RegionBase);
+
+      // a return at offset 30 that became the lower half of a straddling jalr
+      commit_block(make_block(f, 16, 1'b1, `LFE_XFER_RET, ra));
+      repair_train(make_block(f, 17, 1'b0, `LFE_XFER_NONE, w + 34), f, model.ptr);
+      wait_write(b);
+      expect_block(b, f, 17, 1'b0, `LFE_XFER_NONE, w + 34, "straddle restart over a BTB return");
+      if (last_write_raw[`LFE_BLK_META_LSB+`LFE_META_BTB_LSB+`LFE_BTB_META_KEPT] !== 1'b1) begin
+        fail("kept bit", "straddle kept over the BTB without its metadata bit");
+      end
+      for (int i = 0; i < 3; i++) begin
+        expect_prediction(f, 17, 1'b0, `LFE_XFER_NONE, w + 34, "straddle kept until commit");
+      end
+
+      // the commit teaches the BTB, which then agrees, and a new return overrides again
+      commit_block(b, last_write_raw, 1'b1);
+      expect_prediction(f, 17, 1'b0, `LFE_XFER_NONE, w + 34, "straddle after its commit");
+      require(!model.entry_repaired[model.find(f)], "confirm", "straddle entry still marked");
+      commit_block(make_block(f, 16, 1'b1, `LFE_XFER_RET, ra));
+      look(f, b);
+      expect_block(b, f, 16, 1'b1, `LFE_XFER_RET, lfe_npc_model::top_of(model.committed),
+                   "return overrides a confirmed entry");
+
+      // a direct jump whose target the BTB holds stale
+      commit_block(make_block(w2, 8, 1'b1, `LFE_XFER_JAL, RegionBase + 64'h200));
+      repair_train(make_block(w2, 8, 1'b1, `LFE_XFER_JAL, RegionBase + 64'h280), w2, model.ptr);
+      wait_write(b);
+      expect_block(b, w2, 8, 1'b1, `LFE_XFER_JAL, RegionBase + 64'h280, "jump target kept");
+      expect_prediction(w2, 8, 1'b1, `LFE_XFER_JAL, RegionBase + 64'h280, "jump target again");
+
+      // a call that the bytes no longer hold, before a block without exit
+      commit_block(make_block(w3 + 4, 6, 1'b1, `LFE_XFER_CALL, RegionBase + 64'h300));
+      repair_train(make_block(w3 + 4, 16, 1'b0, `LFE_XFER_NONE, w3 + 32), w3 + 4, model.ptr);
+      wait_write(b);
+      expect_block(b, w3 + 4, 16, 1'b0, `LFE_XFER_NONE, w3 + 32, "stale call dropped");
+      expect_prediction(w3 + 4, 16, 1'b0, `LFE_XFER_NONE, w3 + 32, "stale call dropped again");
+    endtask
+
     function va_t replacement_start(int i);
       int offset = i % 16;
       return RegionBase + 64'h1_0000 + va_t'(longint'(i) * 96 + longint'(2 * offset));
@@ -1729,6 +1791,7 @@ package lfe_npc_test_pkg;
         "counter": test_counter();
         "rewrite": test_rewrite();
         "straddle": test_straddle();
+        "repaired": test_repaired();
         "replacement": test_replacement();
         "bad_end": test_bad_end();
         "tag": test_tag();

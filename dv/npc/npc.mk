@@ -8,8 +8,8 @@ NPC_DIR := dv/npc
 NPC_BUILD := $(BUILD)/npc
 NPC_SIM := $(NPC_BUILD)/Vlfe_npc_tb
 NPC_CYCLES ?= 100000
-NPC_DIRECTED := reset_start sequential taken_stream counter rewrite straddle replacement \
-  bad_end tag stall stall_repair history returns trace
+NPC_DIRECTED := reset_start sequential taken_stream counter rewrite straddle repaired \
+  replacement bad_end tag stall stall_repair history returns trace
 NPC_RUNS := $(addsuffix :1,$(NPC_DIRECTED)) reset_traffic:1 reset_traffic:2 \
   random:1 random:2 random:3 random:4 random:5 random:6
 NPC_RTL := $(addprefix $(RTL_DIR)/,lfe_ram_1rw.v lfe_tage_hash.v lfe_tage_train.v lfe_tage.v \

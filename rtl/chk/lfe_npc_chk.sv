@@ -5,6 +5,8 @@ module lfe_npc_chk (
     input wire                         clk,
     input wire                         rst_n,
     input wire                         rep_valid,
+    input wire [        `LFE_VA_W-1:0] rep_target,
+    input wire [       `LFE_BLK_W-1:0] rep_blk,
     input wire                         ftq_wr_valid,
     input wire                         ftq_wr_ready,
     input wire [       `LFE_BLK_W-1:0] ftq_wr_blk,
@@ -27,6 +29,8 @@ module lfe_npc_chk (
     input wire [`LFE_UBTB_ENTRIES-1:0] ubtb_hit,
     input wire [`LFE_UBTB_ENTRIES-1:0] train_hit,
     input wire                         train_en,
+    input wire                         blk_kept,
+    input wire                         ubtb_confirm,
     input wire                         override,
     input wire                         lk_valid,
     input wire                         lk_prio,
@@ -59,6 +63,42 @@ module lfe_npc_chk (
   wire [HPTR_W-1:0] wr_hptr_after = wr_hptr + HPTR_W'({wr_count, 1'b0});
   wire [`LFE_TC_LEN_W-1:0] wr_tlen = ftq_wr_blk[`LFE_BLK_TLEN_LSB+:`LFE_TC_LEN_W];
   wire [XRECS*XREC_W-1:0] wr_xrec = ftq_wr_blk[`LFE_BLK_XREC_LSB+:XRECS*XREC_W];
+
+  // RESTART AFTER A TRAINED REPAIR
+  // The micro-BTB's block of a repair that restarts at its own start, kept until the first
+  // block is written.
+  wire [`LFE_VA_W-1:0] rep_start = rep_blk[`LFE_BLK_START_LSB+:`LFE_VA_W];
+  wire [`LFE_HOFF_W-1:0] rep_end = rep_blk[`LFE_BLK_END_LSB+:`LFE_HOFF_W];
+  wire [`LFE_XFER_W-1:0] rep_kind = rep_blk[`LFE_BLK_KIND_LSB+:`LFE_XFER_W];
+  wire [`LFE_XFER_W-1:0] wr_kind = ftq_wr_blk[`LFE_BLK_KIND_LSB+:`LFE_XFER_W];
+  wire wr_taken = ftq_wr_blk[`LFE_BLK_TAKEN_BIT];
+
+  logic fixed_valid_reg;
+  logic [`LFE_VA_W-1:0] fixed_start_reg;
+  logic [`LFE_HOFF_W-1:0] fixed_end_reg;
+  logic [`LFE_XFER_W-1:0] fixed_kind_reg;
+  logic fixed_taken_reg;
+  logic [`LFE_VA_W-1:0] fixed_next_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fixed_valid_reg <= 1'b0;
+    end else if (rep_valid) begin
+      fixed_valid_reg <= train_en && (rep_start == rep_target);
+      fixed_start_reg <= rep_start;
+      fixed_end_reg   <= rep_end;
+      fixed_kind_reg  <= rep_kind;
+      fixed_taken_reg <= rep_blk[`LFE_BLK_TAKEN_BIT];
+      fixed_next_reg  <= rep_blk[`LFE_BLK_NEXT_LSB+:`LFE_VA_W];
+    end else if (ftq_fire) begin
+      fixed_valid_reg <= 1'b0;
+    end
+  end
+
+  wire fixed_due = fixed_valid_reg && ftq_fire && !rep_valid && !wr_trace &&
+      (wr_start == fixed_start_reg);
+  wire fixed_open = (fixed_kind_reg == `LFE_XFER_NONE) || (fixed_kind_reg == `LFE_XFER_COND);
+  wire fixed_jump = (fixed_kind_reg == `LFE_XFER_JAL) || (fixed_kind_reg == `LFE_XFER_CALL);
 
   always_ff @(posedge clk) begin
     if (!rst_n) started_reg <= 1'b0;
@@ -217,6 +257,46 @@ module lfe_npc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) train_en |-> $onehot0(train_hit))
   else $error("npc: several micro-BTB entries hit the trained block start");
 
+  // REPAIRED BLOCK NOT UNDONE
+  // The first window block written after a repair that trained the micro-BTB and restarts at
+  // the trained start never puts back a transfer that the repair ruled out: it ends before the
+  // trained end only at a conditional, has the trained kind at that end (a block without exit
+  // may end at a conditional there), runs past it only when the trained exit can fall through,
+  // and never trades an end at 16 for one at 17 or back. A trained direct jump keeps its
+  // target. Without this an At at a straddler would restart into the same stale block forever.
+  a_fixed_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fixed_due && (wr_end < fixed_end_reg) |-> wr_kind == `LFE_XFER_COND)
+  else $error("npc: block at %h ends at %0d before its repaired end %0d", wr_start, wr_end,
+              fixed_end_reg);
+
+  a_fixed_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fixed_due && (wr_end == fixed_end_reg) |-> wr_kind == fixed_kind_reg ||
+      (fixed_kind_reg == `LFE_XFER_NONE && wr_kind == `LFE_XFER_COND))
+  else $error("npc: block at %h has kind %0d at its repaired end, repaired kind %0d", wr_start,
+              wr_kind, fixed_kind_reg);
+
+  a_fixed_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fixed_due && (wr_end > fixed_end_reg) |-> fixed_open)
+  else $error("npc: block at %h runs past its repaired exit of kind %0d", wr_start,
+              fixed_kind_reg);
+
+  a_fixed_straddle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fixed_due |-> !(fixed_end_reg == `LFE_HOFF_STRADDLE && wr_end == `LFE_HOFF_WIN_END) &&
+      !(fixed_end_reg == `LFE_HOFF_WIN_END && fixed_open && wr_end == `LFE_HOFF_STRADDLE))
+  else $error("npc: block at %h ends at %0d against its repaired end %0d", wr_start, wr_end,
+              fixed_end_reg);
+
+  a_fixed_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fixed_due && fixed_jump && fixed_taken_reg && (wr_end == fixed_end_reg) |-> wr_next ==
+      fixed_next_reg)
+  else $error("npc: block at %h jumps to %h, repaired target %h", wr_start, wr_next,
+              fixed_next_reg);
+
   // COVERAGE
   c_wr_stall :
   cover property (@(posedge clk) disable iff (!rst_n) ftq_wr_valid && !ftq_wr_ready && !rep_valid);
@@ -240,6 +320,10 @@ module lfe_npc_chk (
   cover property (@(posedge clk) disable iff (!rst_n) p1b_ovr && !p1b_cut);
   c_p1b_cut :
   cover property (@(posedge clk) disable iff (!rst_n) p1b_cut);
+  c_repaired_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) p1_fire && blk_kept);
+  c_repaired_confirmed :
+  cover property (@(posedge clk) disable iff (!rst_n) ubtb_confirm);
   c_pair_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) ftq_wr2_valid && !ftq_wr2_ready && !rep_valid);
 
