@@ -467,6 +467,13 @@ Run                      Program         Case and check                         
                                          return in the next window. The return
                                          stack must equal the correct path's after
                                          every redirect (``+require_ras_checks``).
+``ret_straddle``         ``retjalr``     A ``c.jr ra; c.nop`` at window offset 30,   none
+                                         called six times, is patched into a
+                                         straddling ``jalr x0, 0(ra)`` before
+                                         fence.i, with rename always ready.
+                                         Predecode's At at the straddler must
+                                         restart into the straddling block, and the
+                                         run must finish within the watchdog.
 ``ras_cold_site``        ``rascold``     Calls, returns and co-routines that         ``cold_window_branch``,
                                          predecode finds, first in window blocks     ``cold_window_at``,
                                          where every site runs once, then in hot     ``cold_window_at_behind``,

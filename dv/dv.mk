@@ -92,7 +92,8 @@ $(DV_SIM): $(DV_TB_FILES) $(DV_DEFINES_STAMP) $(wildcard $(RTL_DIR)/*.v $(RTL_DI
 DV_RANDOM_RUNS := $(foreach p,$(DV_PROGRAMS),$(foreach s,$(DV_SEEDS),$(p)_s$(s)))
 DV_DIRECTED_RUNS := straddle_fault fencei_fill sfence_walk axi_error inval_race reset_traffic \
   sfence_giant sfence_remap sfence_remap48 nt_branch_end fence_queued ras_commit_wrap \
-  deep_bound ftq_full_taken3 tc_disable_traffic ret_patch ras_cold_site ras_after_site
+  deep_bound ftq_full_taken3 tc_disable_traffic ret_patch ret_straddle ras_cold_site \
+  ras_after_site
 DV_MEASURE_RUNS := $(foreach k,$(DV_KERNELS),measure_$(k) measure_$(k)_tcoff \
   $(if $(filter 1,$(DV_PAIR_CHECK)),measure_$(k)_pairoff))
 
@@ -127,6 +128,8 @@ DV_ARGS_ras_commit_wrap := +commit_min=1 +commit_max=4 +interrupt_per_mille=8 \
 DV_ARGS_deep_bound := +ready_pct=100 +commit_min=30 +commit_max=60 +interrupt_per_mille=0 \
   +fence_per_mille=0 +require_ras_checks +require_cover=deep_redirect_bound
 DV_ARGS_ret_patch := +require_ras_checks
+# A return at window offset 30 patched into a straddling jalr, with rename always ready.
+DV_ARGS_ret_straddle := +ready_pct=100 +interrupt_per_mille=0 +fence_per_mille=0
 dv_empty :=
 dv_comma := ,
 dv_space := $(dv_empty) $(dv_empty)
@@ -148,6 +151,7 @@ DV_PROG_fence_queued := fencequeue
 DV_PROG_ras_commit_wrap := raswrap
 DV_PROG_deep_bound := deeprec
 DV_PROG_ret_patch := retpatch
+DV_PROG_ret_straddle := retjalr
 DV_PROG_ras_cold_site := rascold
 DV_PROG_ras_after_site := rascold
 DV_PROG_ftq_full_taken3 := taken3
