@@ -1377,16 +1377,16 @@ what it takes on entry.
   pushes, the unit frees the oldest buffer entry, which belongs to the committed block, and
   writes the entry's pushes into the commit stack in push order, one cycle after ``trn_valid``.
 
+The bound checker asserts that blocks written between repairs follow each other in start and
+history pointer, that window ends lie in the window and records are in program order, that a
+lookup without priority goes only when every unit is ready, that an override is followed by a
+bubble, and that the micro-BTB never hits twice.
+
 The bound checker also asserts that the first window block written after a repair that trains
 the micro-BTB and restarts at the trained start never brings back what the BTB contradicts in
 the trained block. It ends before the trained end only at a conditional, it has the trained
 kind at that end, it runs past it only when the trained exit can fall through, it never trades
 an end at 16 for one at 17 or back, and a trained ``JAL`` or ``CALL`` keeps its target.
-
-The bound checker asserts that blocks written between repairs follow each other in start and
-history pointer, that window ends lie in the window and records are in program order, that a
-lookup without priority goes only when every unit is ready, that an override is followed by a
-bubble, and that the micro-BTB never hits twice.
 
 The return stack's restore-and-act cycle is short by construction. The slot below the top is
 kept in a register and the slot below that is searched one cycle ahead, an override takes its

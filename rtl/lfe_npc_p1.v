@@ -352,20 +352,25 @@ module lfe_npc_p1 #(
   reg x_before;
   reg x_at_end;
   reg x_same_kind;
+  integer c;
+
+  // A transfer of P0's kind is direct when P0's exit is. The function stays out of the loop,
+  // because the proof's reader gives its variable one driver per calling block.
+  wire p0_direct = !is_indirect(p0_kind);
 
   always @* begin
-    for (i = 0; i < XFERS; i = i + 1) begin
-      x_end = btb_end[i*HOFF_W+:HOFF_W];
-      x_kind = btb_kind[i*XFER_W+:XFER_W];
+    for (c = 0; c < XFERS; c = c + 1) begin
+      x_end = btb_end[c*HOFF_W+:HOFF_W];
+      x_kind = btb_kind[c*XFER_W+:XFER_W];
       x_before = x_end < p0_end;
       x_at_end = x_end == p0_end;
       x_same_kind = x_kind == p0_kind;
-      holds_exit[i] = in_range[i] && x_at_end && x_same_kind;
-      contradicts[i] = in_range[i] && (
-          (x_before && !is_cond[i]) ||
-          (x_at_end && !x_same_kind && !((p0_kind == `LFE_XFER_NONE) && is_cond[i])) ||
-          (x_at_end && x_same_kind && p0_taken && !is_indirect(x_kind) && btb_target_ok[i] &&
-           (btb_target[i*VA_W+:VA_W] != p0_next)) ||
+      holds_exit[c] = in_range[c] && x_at_end && x_same_kind;
+      contradicts[c] = in_range[c] && (
+          (x_before && !is_cond[c]) ||
+          (x_at_end && !x_same_kind && !((p0_kind == `LFE_XFER_NONE) && is_cond[c])) ||
+          (x_at_end && x_same_kind && p0_taken && p0_direct && btb_target_ok[c] &&
+           (btb_target[c*VA_W+:VA_W] != p0_next)) ||
           ((p0_end == `LFE_HOFF_STRADDLE) && (x_end == `LFE_HOFF_WIN_END)) ||
           ((p0_end == `LFE_HOFF_WIN_END) && (x_end == `LFE_HOFF_STRADDLE) &&
            ((p0_kind == `LFE_XFER_NONE) || (p0_kind == `LFE_XFER_COND))));
