@@ -50,8 +50,8 @@ Target              Unit                What it drives
 1 to 6, and ``test-ras`` on seeds 1 to 4. Three targets also run directed tests:
 
 * ``test-npc``: ``reset_start``, ``sequential``, ``taken_stream``, ``counter``, ``rewrite``,
-  ``straddle``, ``replacement``, ``bad_end``, ``tag``, ``stall``, ``stall_repair``,
-  ``history``, ``returns`` and ``trace``, then ``reset_traffic`` on seeds 1 and 2 and
+  ``straddle``, ``repaired``, ``replacement``, ``bad_end``, ``tag``, ``stall``,
+  ``stall_repair``, ``history``, ``returns`` and ``trace``, then ``reset_traffic`` on seeds 1 and 2 and
   ``random`` on seeds 1 to 6.
 * ``test-icache``: one test for each I-cache case of the protocol models (``error_first_beat``,
   ``install_after_inval``, ``inval_without_install``, ``fencei_install_cycle``,
@@ -482,6 +482,13 @@ Run                      Program         Case and check                         
                                          return in the next window. The return
                                          stack must equal the correct path's after
                                          every redirect (``+require_ras_checks``).
+``ret_straddle``         ``retjalr``     A ``c.jr ra; c.nop`` at window offset 30,   none
+                                         called six times, is patched into a
+                                         straddling ``jalr x0, 0(ra)`` before
+                                         fence.i, with rename always ready.
+                                         Predecode's At at the straddler must
+                                         restart into the straddling block, and the
+                                         run must finish within the watchdog.
 ``ras_cold_site``        ``rascold``     Calls, returns and co-routines that         ``cold_window_branch``,
                                          predecode finds, first in window blocks     ``cold_window_at``,
                                          where every site runs once, then in hot     ``cold_window_at_behind``,
