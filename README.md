@@ -334,14 +334,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `risk-strings`: the parser's byte loops over random keys and values mispredict 19.0 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.64 + 15 x 19.0 + 0.6 = 416 cycles (at most 2.40 per cycle).
 - `risk-hash`: hashing and comparing random words mispredicts 11.3 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.70 + 15 x 11.3 + 0.4 = 300 cycles (at most 3.33 per cycle).
 - `risk-tree`: walks of a random search tree mispredict 35.9 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 6.63 + 15 x 35.9 + 1.4 = 690 cycles (at most 1.45 per cycle).
-- `smc_straddle`: fetch hangs at the first call after the 16-bit return at window offset 30 (`0x8000011e`) is rewritten into a 32-bit `jalr` that straddles into the next window and fenced; the call is delivered with its predicted target at cycle 259, then decode redirects and P1 overrides of the same block repeat with no micro-op, and the watchdog ends the run at cycle 20,259.
-- `smc_straddle_tctoggle`: the hang of `smc_straddle` (watchdog at cycle 20,259).
-- `smc_straddle_pairoff`: the hang of `smc_straddle` with pairs off (watchdog at cycle 20,255).
-- `p_smc_straddle`: the hang of `smc_straddle` in the second simulator (watchdog at cycle 20,225).
-- `asid_straddle`: fetch hangs when the first call after a switch to ASID 2 reaches its block at window offset 30 (`0x8020001e`), a 32-bit `jalr` that straddles into the next window where ASID 1 maps a 16-bit return; no micro-op follows the Branch redirect to it at cycle 551, and the watchdog ends the run at cycle 20,549.
-- `asid_straddle_tctoggle`: the hang of `asid_straddle` (watchdog at cycle 20,548).
-- `asid_straddle_pairoff`: the hang of `asid_straddle` with pairs off (watchdog at cycle 20,471).
-- `p_asid_straddle`: the hang of `asid_straddle` in the second simulator (watchdog at cycle 20,509).
 
 ### Accounting with pairs on
 
