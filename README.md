@@ -44,10 +44,16 @@ and made an After that names a transfer act as a Branch that trains nothing. Two
 prediction is built: pairs of trace blocks predicted in one cycle and checked in P1 and P1B on
 second read copies of TAGE, the ITT and the trace tags, two FTQ writes, two trace blocks per
 cycle into a 48-entry micro-op queue, and two commits per cycle. Pairs are on after reset
-and are turned off by `PAIR_DISABLE`; the pair runs that still fail are listed below. Its
-bandwidth has been measured with pairs on and the whole design synthesized, but only the FTQ,
-BTB, TAGE, ITT and return stack have been laid out again, and the gate-level runs were not
-repeated. The layout table below says on which RTL each row was measured. The bandwidth
+and are turned off by `PAIR_DISABLE`; the pair runs that still fail are listed below. Since
+then, P1 keeps a micro-BTB block that a repair wrote against BTB transfers that contradict it
+until the BTB agrees, so a block whose first instruction changed length can no longer be
+refetched in its stale form forever. The I-cache allocates no fill buffer for a lookup that
+fetch has cancelled and holds installs in the third and fourth cycles after every flush or
+repair, the bound checkers look back into no reset cycle, and the constraints time every input
+of the top and hold every output to the neighbours' minimum input delay. Most units have been
+laid out again under these constraints, but the whole trace cache misses 2.5 ns and hold, and
+the gate-level runs were not repeated. The layout table below says on which RTL and under
+which constraints each row was measured. The bandwidth
 targets are still missed on several kernels of the suite, training yields exceed the
 specification's conflict limit on several, and synthesis misses 2.5 ns. These and the other
 known issues are listed below.
@@ -213,68 +219,70 @@ every cycle counted is a training yield.
 | switch | 198 | 60 | 0 | 52 | 0 | 0.91 |
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
-the slow corner, with a 2.5 ns clock and every port given a fifth of the period
-(`syn/lfe_top.sdc`), and holds the netlist to the cell libraries' 320 ps slew limit. On the
-two-ahead RTL of commit 8d6f881, before the last changes to TAGE training and next-PC
-select, it gives 1,026,986 cells (152,853
-registers) and 291,401 um2 with the macros. It misses 2.5 ns on the netlist with an ideal clock
-by 145.4 ps at 1,199 endpoints (total negative slack 111.1 ns), and by 97.7 ps in synthesis's
-estimate with layout wires. The failing endpoints fall in three groups:
+the slow corner, with a 2.5 ns clock and every input but the clock and every output given a
+fifth of the period (`syn/lfe_top.sdc`), and holds the netlist to the cell libraries' 320 ps
+slew limit. On the present RTL it gives 1,011,809 cells (153,328 registers) and 290,942 um2
+with the macros. It misses 2.5 ns on the netlist with an ideal clock by 86.4 ps at 797
+endpoints (total negative slack 17.0 ns), and by 164.7 ps in synthesis's estimate with layout
+wires. No input or output path fails. The failing endpoints fall in two groups:
 
-- BTB training (1,046 endpoints, worst 145.4 ps short): from the read register of a BTB bank's
-  RAM, through the merge of a training update into the read set, to the write buffer
-  (`wbuf_row_reg`, `wbuf_set_reg`, `wbuf_valid_reg`).
-- Return stack (145 endpoints, worst 125.5 ps short): from the BTB's P1 transfer record
-  (`p1_xfers_reg`) to the return stack's `top_reg`, `below_reg` and `depth_reg`. The same
-  registers end the worst paths from the FTQ's commit pointer (56.8 ps short), from the trace
-  cache's second lookup (`u_lookup_b`, 14.6 ps short) and, in the estimate, from predecode's
-  redirect valid.
-- Predecode (8 endpoints, worst 8.8 ps short): from the fetch sequencer's buffer read pointer
-  (`fb_rd_ptr_reg`) into lane 7 of `pd_lane_reg`.
+- TAGE training (650 endpoints, worst 72.2 ps short): from the training queue's `head_reg`
+  into the queue's entries (`q_row`, `q_alloc_entry`, `q_provider_entry`, `q_useful_we` and
+  others).
+- Return stack (144 endpoints, worst 86.4 ps short): from the BTB's P1 transfer record
+  (`p1_xfers_reg`) to the return stack's `below_reg` and `top_reg`, and from its `depth_reg` to
+  `hold_reg`.
 
 The netlist keeps no cell names inside next-PC select, so the reports give only the start and
 end of its paths. The same RTL gives the same netlist and figure on every run, but a small
-change anywhere in the RTL moves paths elsewhere by up to about 100 ps (`tools/README.rst`).
+change anywhere in the RTL or the constraints moves paths elsewhere by up to a few hundred ps
+(`tools/README.rst`): main's RTL just before the present one missed by 403.8 ps under the
+present constraints and by 232.7 ps under the earlier ones.
 
-`make pnr` lays out each unit alone with its ports given a fifth of the period
-(`syn/lfe_unit.sdc`, one config `syn/config.mk`). Next-PC select is laid out by its parts (the
-BTB, TAGE, ITT, micro-BTB, return stack and P1 logic) and its glue, the trace cache whole and
-by its lookup, selection and write parts, and the FTQ at half its depth, as the floorplan
-section of `doc/architecture.rst` says. Each row was measured by `make pnr-UNIT` on the RTL
-that its last column names, where commit 8d6f881 is the two-ahead RTL before the last changes to TAGE training, next-PC
-select and the trace cache's read ports.
-Of the rows on release 1.0, only `lfe_itlb`, `lfe_predecode`, `lfe_decode`, `lfe_npc_p1` and
-`lfe_tcache_select` have no change in their own RTL files since, and the others are stale.
-Every layout is routed with no DRC or antenna violation and meets
-2.5 ns at the slow corner and hold at the fast corner. `make eqcheck` proved the synthesized
-and the routed netlist of every row equal to the RTL it was laid out from, and on release 1.0
-also the FTQ at full depth and the top with its units as black boxes. On 8d6f881 the first
-check of the synthesized 24-entry FTQ was left undecided at its 1,800 s budget while the machine
-ran at a load average of about 30, and the same check then passed in 11 minutes. The full-depth
-FTQ and the top were not checked on 8d6f881.
+`make pnr` lays out each unit alone with its ports given a fifth of the period and every
+output held until the neighbours' minimum input delay (`syn/lfe_unit.sdc`, one config
+`syn/config.mk`). Next-PC select is laid out by its parts (the BTB, TAGE, ITT, micro-BTB,
+return stack and P1 logic) and its glue, the trace cache whole and by its lookup, selection and
+write parts, and the FTQ at half its depth, as the floorplan section of `doc/architecture.rst`
+says. Each row was measured by `make pnr-UNIT` on the RTL that its last column names, where
+"present" is the present RTL under the present constraints. The two other rows were laid out
+under the earlier constraints, whose minimum output delay of +20 ps held no output to a hold
+time, on older RTL. Every row but the whole trace cache is routed with no DRC or antenna
+violation and meets 2.5 ns at the slow corner and hold at the fast corner. The whole trace
+cache, laid out for the first time with its second read copies (48 macros), routes clean but
+misses setup by 142.0 ps and hold by 39.9 ps, because its clock tree spans 372 to 765 ps of
+latency. `make eqcheck` proved the synthesized and the routed netlist of every "present" row
+equal to its RTL, except the micro-op queue, whose synthesized check ended undecided twice (at
+1,800 s and at 1,123 s of a 3,000 s budget) and whose routed check was not run, and the whole
+trace cache, which was not checked. The full-depth FTQ and the top with its units as black
+boxes were last checked on release 1.0.
 
 | Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| lfe_ubtb (next-PC part) | 75,529 | 561.8 | 16.2 | 24,287 | 49.9 % | 0 | release 1.0 |
-| lfe_ras (next-PC part) | 138,890 | 199.3 | 18.6 | 41,819 | 53.8 % | 0 | 8d6f881 |
-| lfe_btb (next-PC part) | 20,488 | 263.6 | 22.1 | 55,865 | 46.9 % | 8 | 8d6f881 |
-| lfe_itt (next-PC part) | 12,007 | 772.9 | 31.6 | 17,453 | 46.8 % | 4 | 8d6f881 |
-| lfe_tage (next-PC part) | 59,047 | 583.0 | 24.7 | 37,928 | 49.2 % | 56 | 8d6f881 |
-| lfe_npc_p1 (next-PC part) | 1,675 | 160.2 | 70.0 | 448 | 72.3 % | 0 | release 1.0 |
-| lfe_npc_glue (next-PC glue) | 62,494 | 201.1 | 32.2 | 20,416 | 38.2 % | 0 | release 1.0 |
-| lfe_ftq (24 entries) | 75,624 | 251.6 | 21.3 | 25,059 | 54.3 % | 0 | 8d6f881 |
-| lfe_tcache | 146,254 | 212.7 | 9.4 | 149,825 | 47.8 % | 24 | release 1.0 |
-| lfe_tcache_lookup (trace-cache part) | 7,931 | 685.3 | 13.7 | 2,615 | 61.9 % | 0 | release 1.0 |
-| lfe_tcache_select (trace-cache part) | 959 | 876.1 | 101.5 | 257 | 75.4 % | 0 | release 1.0 |
-| lfe_tcache_write (trace-cache part) | 6,271 | 858.2 | 18.8 | 1,825 | 66.4 % | 0 | release 1.0 |
-| lfe_tfill | 41,129 | 266.4 | 24.2 | 13,681 | 55.7 % | 0 | release 1.0 |
-| lfe_icache | 32,776 | 573.5 | 28.3 | 66,014 | 46.6 % | 16 | release 1.0 |
-| lfe_itlb | 28,260 | 291.2 | 31.1 | 8,587 | 48.9 % | 0 | release 1.0 |
-| lfe_fseq | 9,754 | 430.9 | 21.5 | 4,458 | 37.2 % | 0 | release 1.0 |
-| lfe_predecode | 16,435 | 216.5 | 26.3 | 4,287 | 50.0 % | 0 | release 1.0 |
-| lfe_decode | 3,420 | 374.1 | 70.0 | 1,855 | 13.9 % | 0 | release 1.0 |
-| lfe_uopq | 53,316 | 1005.9 | 17.6 | 16,538 | 54.4 % | 0 | release 1.0 |
-| lfe_regs | 6,281 | 986.8 | 36.4 | 1,923 | 47.3 % | 0 | release 1.0 |
+| lfe_ubtb (next-PC part) | 127,267 | 420.1 | 37.0 | 41,357 | 50.9 % | 0 | present |
+| lfe_ras (next-PC part) | 138,890 | 199.3 | 18.6 | 41,819 | 53.8 % | 0 | present |
+| lfe_btb (next-PC part) | 20,718 | 262.3 | 32.8 | 55,878 | 46.8 % | 8 | present |
+| lfe_itt (next-PC part) | 12,007 | 772.9 | 31.6 | 17,453 | 46.8 % | 4 | present |
+| lfe_tage (next-PC part) | 64,434 | 73.8 | 29.8 | 39,543 | 49.6 % | 56 | present |
+| lfe_npc_p1 (next-PC part) | 2,108 | 187.5 | 0.0 | 571 | 66.8 % | 0 | present |
+| lfe_npc_glue (next-PC glue) | 62,494 | 201.1 | 32.2 | 20,416 | 38.2 % | 0 | release 1.0, earlier constraints |
+| lfe_ftq (24 entries) | 75,624 | 251.6 | 21.3 | 25,059 | 54.3 % | 0 | 8d6f881, earlier constraints |
+| lfe_tcache | 178,541 | -142.0 | -39.9 | 263,502 | 50.3 % | 48 | present, fails |
+| lfe_tcache_lookup (trace-cache part) | 7,931 | 685.3 | 13.7 | 2,615 | 61.9 % | 0 | present |
+| lfe_tcache_select (trace-cache part) | 959 | 841.6 | 31.5 | 257 | 75.5 % | 0 | present |
+| lfe_tcache_write (trace-cache part) | 6,279 | 892.6 | 20.4 | 1,831 | 67.4 % | 0 | present |
+| lfe_tfill | 44,832 | 233.4 | 18.1 | 14,657 | 56.8 % | 0 | present |
+| lfe_icache | 35,050 | 331.7 | 27.7 | 66,250 | 46.8 % | 16 | present |
+| lfe_itlb | 28,260 | 289.5 | 21.4 | 8,587 | 48.9 % | 0 | present |
+| lfe_fseq | 16,721 | 183.3 | 28.0 | 7,386 | 40.6 % | 0 | present |
+| lfe_predecode | 16,435 | 216.5 | 26.3 | 4,287 | 50.0 % | 0 | present |
+| lfe_decode | 3,420 | 375.2 | 0.0 | 1,855 | 13.9 % | 0 | present |
+| lfe_uopq | 80,046 | 471.3 | 20.8 | 24,651 | 55.5 % | 0 | present |
+| lfe_regs | 7,856 | 998.5 | 35.5 | 2,318 | 47.1 % | 0 | present |
+
+In `lfe_decode` the hold slack of 0.0 ps is an input wired straight to an output, which meets
+the -50 ps minimum output delay exactly. The path behind the 0.0 ps of `lfe_npc_p1` was not
+traced.
 
 `make gate-sim` passed both its runs on the RTL of release 1.0 (the `loops` program on the
 synthesized netlist from a random two-state start, and reset from X with every control output
@@ -288,8 +296,8 @@ synthesis and the 11 GB run did not fit beside the layouts on the shared machine
 | Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc, list and matmul, missed on seven kernels (1.114 at worst, suite total 2.266) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on bits, crc, list and matmul, missed on six kernels (1.10 at worst, suite total 1.31) | `make measure` |
 | Lookup, data-array and training conflicts | at most 3 % of the cycles of every kernel | missed on five kernels and three feature programs (9.50 % at worst, on recursion) | `make measure` |
-| Stage logic at the slow corner | 2.5 ns | missed by 145.4 ps on the netlist with an ideal clock (1,199 endpoints), and by 97.7 ps in synthesis's estimate with layout wires | `make synth` |
-| Layout at 2.5 ns | every unit | met on every unit and part laid out (the FTQ, BTB, TAGE, ITT and return stack on commit 8d6f881, the rest on older RTL, see above), worst setup slack 160.2 ps (`lfe_npc_p1`, release 1.0) | `make pnr` |
+| Stage logic at the slow corner | 2.5 ns | missed after two attempts on the two-ahead RTL, best 86.4 ps on the netlist with an ideal clock (797 endpoints) and 164.7 ps in synthesis's estimate with layout wires | `make synth` |
+| Layout at 2.5 ns | every unit | met on every unit and part laid out but the whole trace cache (setup 142.0 ps and hold 39.9 ps short on its first layout with second read copies); next-PC glue and FTQ rows are of older RTL and the earlier constraints, see above; worst met setup slack 73.8 ps (`lfe_tage`) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
@@ -313,8 +321,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `prediction-throughput`: with pairs on, crc and interp still spend 16.4 and 19.3 % of their cycles with no unfetched FTQ entry, because P1 overrides cost 3.2 and 12.1 % of their cycles and P1B overrides another 3.6 and 5.0 % (`make measure`).
 - `gate-sim-memory`: the random-start run of `make gate-sim` needs about 11 GB, and the out-of-memory killer ended it twice while other jobs shared the machine, so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
-- `target-timing`: with two-ahead prediction, on the RTL before the last changes to TAGE training and next-PC select, `make synth` misses 2.5 ns by 145.4 ps on the netlist at 1,199 endpoints (total negative slack 111.1 ns) and by 97.7 ps in the estimate with layout wires, where the RTL before it missed by 16.5 ps at one endpoint; 1,046 endpoints are the BTB's training update from a bank's RAM read register into its write buffer, 145 are the return stack's top, below and depth registers reached from the BTB's P1 transfer record (125.5 ps short), and 8 are predecode lane 7 reached from the fetch sequencer's read pointer (8.8 ps short).
-- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 5,500 nets stay over it (2,252 in next-PC select and 1,591 in the trace cache) and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
+- `target-timing`: after two attempts on the two-ahead RTL, `make synth` misses 2.5 ns by 86.4 ps on the netlist at 797 endpoints (total negative slack 17.0 ns) and by 164.7 ps in the estimate with layout wires on the present RTL, its best figure (the first attempt, commit 8d6f881, missed by 145.4 ps and 97.7 ps); 650 endpoints are TAGE's training queue reached from its `head_reg` (72.2 ps short) and 144 the return stack's `below_reg`, `top_reg` and `hold_reg` reached from the BTB's P1 transfer record and the stack's depth (86.4 ps short). The paths were not mended in the RTL.
+- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 4,493 nets stay over it and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
 - `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on interp (8.32 %), list (8.50 %), sort (4.46 %), strings (4.32 %) and tree (3.41 %), and on the feature programs callloop (3.23 %), loops (4.11 %) and recursion (9.50 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above). The first round, before the last changes to TAGE training and next-PC select, missed it on bits, interp, list (13.85 %), sort and strings.
@@ -323,12 +331,18 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `tage-train-check-gaps`: found by reading the predictor testbench's TAGE training check, not seen failing: the check keeps its own write queue but takes the bank, rows and tags from the unit's hash, the directions and metadata from its request registers and the pop from the unit, so a fault in those passes; no run is required to reach an update that starts from a queued write, from the older block of its cycle, or finds its provider's entry replaced (replaced is seen in 2 of 52 runs), and no planted-fault row lies on that logic.
 - `crc-pair-mispredicts`: with pairs on crc mispredicts 1.72 conditional branches per 1,000 micro-ops against 0.11 with pairs off and 0.04 for the model predictor, and back-end recovery takes 13.9 % of its cycles (5.011 micro-ops per cycle; the first round, before P1 began writing a confirmed trace block back to the micro-BTB and before a pair's second block was checked only in its first P1B cycle, gave 5.280). Nearly all of it is one branch, the inner loop exit at `0x8000012a`, predicted taken in a pair's first block that P1 confirms on TAGE's first copy, in a steady pattern of two mispredictions every 96 cycles from cycle 85,700 on; P1B's overrides of second blocks are right. The rate depends on back-end timing only with pairs on (commit latency 12, 20 and 40 give 83, 1,238 and 2,659 redirects, against 80 to 84 with pairs off), and one commit per cycle does not remove it; the cause is not found. matmul shows a related excess (`0x800001c6`, 413 against 21), where a P1 override of the block behind a pair turns a correct taken into not taken.
 - `history-fold-check`: found by reading, not seen failing: the testbench's history check compares only the 64 newest bits of the history ring after a redirect, and nothing compares TAGE's folded histories, or the fold held for a pair's second block, with the ring, so a drift of the folds would pass every check.
-- `two-ahead-closure`: `make synth` misses 2.5 ns (`target-timing`); `make pnr` and `make eqcheck` were run on the two-ahead RTL for the FTQ, BTB, TAGE, ITT and return stack only, before the last changes to TAGE training and next-PC select; the micro-BTB, P1, the next-PC glue, the micro-op queue, the fetch sequencer, the fill unit and the trace cache were not laid out again, the full-depth FTQ and the top with its units as black boxes were not checked again, and `make gate-sim` was not run.
+- `two-ahead-closure`: `make synth` misses 2.5 ns (`target-timing`) and the whole trace cache's layout misses setup by 142.0 ps and hold by 39.9 ps on its first attempt with the second read copies, with a clock tree of 372 to 765 ps latency (`tcache-layout`); the next-PC glue was last laid out on release 1.0 and the FTQ on commit 8d6f881, both under the earlier constraints; the micro-op queue's equivalence check ended undecided twice and its routed check was not run; the full-depth FTQ and the top with its units as black boxes were not checked again, and `make gate-sim` was not run on the two-ahead RTL.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: no After or At repair at slots 5 to 7 of a pair's first block is reached (1,133 pairs written, 269 second blocks on the correct path), with an After or At steered at every pair slot that still misses its repair.
 - `bpu-train_full-1`: stimulus only, no mismatch: no TAGE or BTB training update was dropped, so the training queues were never seen full, although the back end now stalls commit for 40 to 120 cycles at a time and then commits two entries per cycle (2,485 cycles with two commits, TAGE queued a counter step for 4,988 of 29,740 updates).
 - `bpu-pair_slots-1`: stimulus only, no mismatch: 18 pair-slot covers are not reached, every After and At repair at slots 4 to 7 of either block of a pair, the After at slot 3 of a first block and the Branch repair of a second block with embedded calls, because the call-heavy program forms few pairs (264 written, 103 second blocks on the correct path) and their blocks are short.
 - `bpu-pairs-1`: fails since TAGE updates start from the newest queued counters: at cycle 51,684 the next-PC checker `a_chain_start` fires on a trace block at `0x8007e62e` that follows a next PC of `0x8007e61a`. The TAGE update check raised no error up to that point, so the changed predictions are thought to reach a case of the pair logic that the run did not meet before, but the cause is not found.
 - `bpu-pair_cut-1`: fails since the same change: the return-stack checker `a_override_first` fires at 291,255 ns (an override after the block's first P1 cycle). The TAGE update check raised no error up to that point, and the cause is not found.
+- `tcache-layout`: `make pnr-lfe_tcache` on the present RTL (178,541 cells, 48 macros) routes with no DRC or antenna violation but misses setup by 142.0 ps and hold by 39.9 ps: its clock tree spans 372 to 765 ps of latency, a hold path from a tag RAM to `u_probe.u_lookup.hold_pay_0_reg` fails by the clock's late arrival at the register, and the worst setup path runs from `lkb_pc` into a tag RAM of the second copy through about 46 hold buffers; its three logic parts meet. No second attempt (such as a bound on the tree's skew) was run.
+- `uopq-eqcheck`: the equivalence check of the synthesized micro-op queue (80,046 cells) ended undecided twice, at its 1,800 s budget and after 1,123 s of a 3,000 s budget, finding no relation between the registers, so the queue's netlist is not proved equal to its RTL and its routed check was not run.
+- `unit-clock-skew`: the port budgets of `syn/lfe_unit.sdc` cover hold on a wire between units laid out apart, but not the skew between the units' clock pins at the top, which no layout here measures.
+- `repaired-exit-unseen`: found by reading, not seen failing: P1 counts a micro-BTB block that a repair wrote as contradicted when the BTB does not hold its taken exit, also where P1 cannot see that exit (past the four transfers it reads, or behind a third conditional), so such a block keeps its repaired mark, stands against the BTB and gets no TAGE direction until the mark is cleared (performance only).
+- `sim2-bound-runs`: the second simulator runs the directed runs only, so `tc_clear_install` and `fence_four_reads` are not run in it.
+- `tc-clear-three-fills`: `tc_clear_install` reaches one or two fills ending in the cycles after a trace clear, but never three, which the bound must also survive.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle).
 - `risk-strings`: the parser's byte loops over random keys and values mispredict 19.0 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.64 + 15 x 19.0 + 0.6 = 416 cycles (at most 2.40 per cycle).
