@@ -1286,7 +1286,10 @@ that is one of these:
   predicts the exit taken,
 * a transfer at 16 when E is 17, or at 17 when E is 16 and K is ``NONE`` or ``COND``.
 
-It also contradicts an exit that P0 predicts taken and that it does not hold at E with kind K.
+It also contradicts an exit that P0 predicts taken and that it does not hold at E with kind K,
+when it shows a transfer after E or fewer than four transfers and no third conditional before
+E. P1 sees only four transfers after A, and a block that the BTB ends at its third conditional
+never reaches E, so neither case shows the exit missing.
 The rule reads only the structure of the window, so TAGE, the ITT and the return stack still
 override the direction and target of a repaired block that the BTB holds as it stands. The
 checks use registered BTB outputs and P0's registered fields, beside the exit selection. A
@@ -1385,8 +1388,9 @@ bubble, and that the micro-BTB never hits twice.
 The bound checker also asserts that the first window block written after a repair that trains
 the micro-BTB and restarts at the trained start never brings back what the BTB contradicts in
 the trained block. It ends before the trained end only at a conditional, it has the trained
-kind at that end, it runs past it only when the trained exit can fall through, it never trades
-an end at 16 for one at 17 or back, and a trained ``JAL`` or ``CALL`` keeps its target.
+kind at that end (a conditional and no exit may stand for each other there), it runs past it
+only when the trained exit can fall through, it never trades an end at 16 for one at 17 or
+back, and a trained ``JAL`` or ``CALL`` keeps its target.
 
 The return stack's restore-and-act cycle is short by construction. The slot below the top is
 kept in a register and the slot below that is searched one cycle ahead, an override takes its

@@ -347,6 +347,8 @@ module lfe_npc_p1 #(
   // conditional before E, or at the end of a block without exit, only adds a direction.
   reg [XFERS-1:0] contradicts;
   reg [XFERS-1:0] holds_exit;
+  reg [XFERS-1:0] beyond_exit;
+  reg [XFERS-1:0] third_before;
   reg [HOFF_W-1:0] x_end;
   reg [XFER_W-1:0] x_kind;
   reg x_before;
@@ -366,6 +368,9 @@ module lfe_npc_p1 #(
       x_at_end = x_end == p0_end;
       x_same_kind = x_kind == p0_kind;
       holds_exit[c] = in_range[c] && x_at_end && x_same_kind;
+      beyond_exit[c] = in_range[c] && !x_before && !x_at_end;
+      third_before[c] = in_range[c] && x_before && is_cond[c] &&
+          (cond_rank[c*RANK_W+:RANK_W] == THIRD);
       contradicts[c] = in_range[c] && (
           (x_before && !is_cond[c]) ||
           (x_at_end && !x_same_kind && !((p0_kind == `LFE_XFER_NONE) && is_cond[c])) ||
@@ -377,7 +382,12 @@ module lfe_npc_p1 #(
     end
   end
 
-  wire exit_missing = p0_taken && (p0_kind != `LFE_XFER_NONE) && !(|holds_exit);
+  // P1 sees only the first four transfers after the start, and a block ends at its third
+  // conditional, so an exit is missing only where the BTB shows every transfer up to it and
+  // its block would reach it. Otherwise the mark would stay and keep TAGE off the block.
+  wire exit_visible = (|beyond_exit) || !(&in_range);
+  wire exit_missing = p0_taken && (p0_kind != `LFE_XFER_NONE) && !(|holds_exit) &&
+      exit_visible && !(|third_before);
   wire btb_conflict = (|contradicts) || exit_missing;
 
   // P0 BLOCK KEPT

@@ -502,17 +502,37 @@ package lfe_npc_model_pkg;
     // block before E whatever its direction, a transfer at E of another kind (a conditional
     // at the end of a block without exit does not count) or of another direct target when
     // P0 predicts it taken, a transfer at 16 when E is 17, a transfer at 17 when E is 16 and
-    // K is NONE or COND, and by a taken exit that the BTB does not hold.
+    // K is NONE or COND, and by a taken exit that the BTB does not hold although it shows a
+    // transfer past E or fewer than four transfers, and has no third conditional before E.
     function bit btb_contradicts(inputs_t in);
       int offset = int'(p1.start[`LFE_WIN_OFF_W-1:1]);
       int e = int'(p1.end_hoff);
       bit holds = 1'b0;
+      bit beyond = 1'b0;
+      bit third = 1'b0;
+      int shown = 0;
+      bit in_range[Xfers];
+      for (int i = 0; i < Xfers; i++) begin
+        in_range[i] = in.btb_hit && in.btb_valid[i] &&
+            in.btb_kind[i*`LFE_XFER_W+:`LFE_XFER_W] != `LFE_XFER_NONE &&
+            int'(in.btb_end[i*`LFE_HOFF_W+:`LFE_HOFF_W]) > offset;
+      end
       for (int i = 0; i < Xfers; i++) begin
         int x_end = int'(in.btb_end[i*`LFE_HOFF_W+:`LFE_HOFF_W]);
         kind_t x_kind = in.btb_kind[i*`LFE_XFER_W+:`LFE_XFER_W];
         va_t x_target = in.btb_target[i*`LFE_VA_W+:`LFE_VA_W];
         bit x_cond = x_kind == `LFE_XFER_COND;
-        if (!(in.btb_hit && in.btb_valid[i] && x_kind != `LFE_XFER_NONE && x_end > offset)) continue;
+        int conds_before = 0;
+        if (!in_range[i]) continue;
+        shown++;
+        for (int j = 0; j < Xfers; j++) begin
+          int y_end = int'(in.btb_end[j*`LFE_HOFF_W+:`LFE_HOFF_W]);
+          if (j != i && in_range[j] && in.btb_kind[j*`LFE_XFER_W+:`LFE_XFER_W] == `LFE_XFER_COND &&
+              (y_end < x_end || (y_end == x_end && j < i)))
+            conds_before++;
+        end
+        if (x_end > e) beyond = 1'b1;
+        if (x_end < e && x_cond && conds_before == 2) third = 1'b1;
         if (x_end == e && x_kind == p1.kind) holds = 1'b1;
         if (x_end < e && !x_cond) return 1'b1;
         if (x_end == e && x_kind != p1.kind && !(p1.kind == `LFE_XFER_NONE && x_cond)) return 1'b1;
@@ -523,7 +543,7 @@ package lfe_npc_model_pkg;
         if (e == 16 && x_end == 17 && (p1.kind == `LFE_XFER_NONE || p1.kind == `LFE_XFER_COND))
           return 1'b1;
       end
-      return p1.taken && p1.kind != `LFE_XFER_NONE && !holds;
+      return p1.taken && p1.kind != `LFE_XFER_NONE && !holds && (beyond || shown < Xfers) && !third;
     endfunction
 
     // A window block: the BTB's transfers that end after the start, in end order, up to the

@@ -260,10 +260,11 @@ module lfe_npc_chk (
   // REPAIRED BLOCK NOT UNDONE
   // The first window block written after a repair that trained the micro-BTB and restarts at
   // the trained start never puts back a transfer that the repair ruled out: it ends before the
-  // trained end only at a conditional, has the trained kind at that end (a block without exit
-  // may end at a conditional there), runs past it only when the trained exit can fall through,
-  // and never trades an end at 16 for one at 17 or back. A trained direct jump keeps its
-  // target. Without this an At at a straddler would restart into the same stale block forever.
+  // trained end only at a conditional, has the trained kind at that end (a conditional and no
+  // exit may stand for each other there), runs past it only when the trained exit can fall
+  // through, and never trades an end at 16 for one at 17 or back. A trained direct jump keeps
+  // its target. Without this an At at a straddler would restart into the same stale block
+  // forever.
   a_fixed_early :
   assert property (@(posedge clk) disable iff (!rst_n)
       fixed_due && (wr_end < fixed_end_reg) |-> wr_kind == `LFE_XFER_COND)
@@ -273,7 +274,7 @@ module lfe_npc_chk (
   a_fixed_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       fixed_due && (wr_end == fixed_end_reg) |-> wr_kind == fixed_kind_reg ||
-      (fixed_kind_reg == `LFE_XFER_NONE && wr_kind == `LFE_XFER_COND))
+      (fixed_open && (wr_kind == `LFE_XFER_NONE || wr_kind == `LFE_XFER_COND)))
   else $error("npc: block at %h has kind %0d at its repaired end, repaired kind %0d", wr_start,
               wr_kind, fixed_kind_reg);
 
