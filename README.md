@@ -329,6 +329,10 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `bpu-pair_slots-1`: stimulus only, no mismatch: 18 pair-slot covers are not reached, every After and At repair at slots 4 to 7 of either block of a pair, the After at slot 3 of a first block and the Branch repair of a second block with embedded calls, because the call-heavy program forms few pairs (264 written, 103 second blocks on the correct path) and their blocks are short.
 - `bpu-pairs-1`: fails since TAGE updates start from the newest queued counters: at cycle 51,684 the next-PC checker `a_chain_start` fires on a trace block at `0x8007e62e` that follows a next PC of `0x8007e61a`. The TAGE update check raised no error up to that point, so the changed predictions are thought to reach a case of the pair logic that the run did not meet before, but the cause is not found.
 - `bpu-pair_cut-1`: fails since the same change: the return-stack checker `a_override_first` fires at 291,255 ns (an override after the block's first P1 cycle). The TAGE update check raised no error up to that point, and the cause is not found.
+- `bpu-found_calls-2`: stimulus only, no mismatch: since a repaired micro-BTB block is kept against a BTB that contradicts it, the calls of main that the BTB cannot hold (16 calls in one window, eight transfers per window) stay predicted from the micro-BTB instead of being missed again on every pass, and the four covers of an After after a Branch at a found RET or CORET at slots 13 and 14 are no longer reached (2 each before); Verilator seeds 3 and 4 of the same run miss the same four.
+- `bpu-found_calls_nopairs-2`: the same as `bpu-found_calls-2`, with the pair bit set.
+- `bpu-learn_phases-1`: 16.9 mispredicted blocks per thousand against the limit of 10, all 181 at the patterned branch at `0x8007e048`, which TAGE does not learn in the second phase of this run; P1 keeps a repaired micro-BTB block against the BTB only five times, early in the run, and TAGE's updates match the check, so the changed path is thought to leave TAGE in a state that does not learn the branch, but the cause is not found. Seeds 2 to 7, and seed 1 with Verilator seeds 2 to 5, give 0.0.
+- `bpu-learn_phases_nopairs-1`: the same as `bpu-learn_phases-1`, with the pair bit set.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle).
 - `risk-strings`: the parser's byte loops over random keys and values mispredict 19.0 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.64 + 15 x 19.0 + 0.6 = 416 cycles (at most 2.40 per cycle).
