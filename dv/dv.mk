@@ -112,8 +112,10 @@ DV_ARGS_reset_short := +reset_at=500 +reset_every=300 +reset_count=8 +reset_leng
   +reset_trace +reset_noise +require_cover=short_reset_trace_read
 # Random fences stay off in sfence_giant, because a full flush would also remove a stale
 # translation that the program's own sfence.vma is meant to catch.
+# The program makes only about thirty redirects, so a quarter of them keep rename ready up to
+# their first micro-op, or the run may end with no bound checked.
 DV_ARGS_sfence_giant := +ready_pct=70 +interrupt_per_mille=0 +fence_per_mille=0 +ptw_min=5 \
-  +ptw_max=30
+  +ptw_max=30 +redirect_ready_pct=25
 # They stay off in sfence_remap as well, so that only the program's own sfence.vma by address
 # makes a walk stale.
 DV_ARGS_sfence_remap := +fence_per_mille=0 +ptw_min=30 +ptw_max=80 +expect_stale_walk
