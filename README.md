@@ -236,7 +236,7 @@ wires. No input or output path fails. The failing endpoints fall in two groups:
 The netlist keeps no cell names inside next-PC select, so the reports give only the start and
 end of its paths. The same RTL gives the same netlist and figure on every run, but a small
 change anywhere in the RTL or the constraints moves paths elsewhere by up to a few hundred ps
-(`tools/README.rst`): main's RTL just before the present one missed by 403.8 ps under the
+(`tools/README.rst`): the two-ahead RTL before the present mends missed by 403.8 ps under the
 present constraints and by 232.7 ps under the earlier ones.
 
 `make pnr` lays out each unit alone with its ports given a fifth of the period and every
