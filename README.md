@@ -221,22 +221,30 @@ every cycle counted is a training yield.
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every input but the clock and every output given a
 fifth of the period (`syn/lfe_top.sdc`), and holds the netlist to the cell libraries' 320 ps
-slew limit. On the present RTL it gives 1,011,809 cells (153,328 registers) and 290,942 um2
-with the macros. It misses 2.5 ns on the netlist with an ideal clock by 86.4 ps at 797
-endpoints (total negative slack 17.0 ns), and by 164.7 ps in synthesis's estimate with layout
-wires. No input or output path fails. The failing endpoints fall in two groups:
+slew limit. On the present RTL it gives 1,010,842 cells (153,328 registers) and 290,450 um2
+with the macros. It misses 2.5 ns on the netlist with an ideal clock by 243.3 ps at 2,610
+endpoints (total negative slack 393.7 ns), and by 258.8 ps in synthesis's estimate with layout
+wires. No input or output path fails. The failing endpoints fall in four main groups:
 
-- TAGE training (650 endpoints, worst 72.2 ps short): from the training queue's `head_reg`
-  into the queue's entries (`q_row`, `q_alloc_entry`, `q_provider_entry`, `q_useful_we` and
-  others).
-- Return stack (144 endpoints, worst 86.4 ps short): from the BTB's P1 transfer record
-  (`p1_xfers_reg`) to the return stack's `below_reg` and `top_reg`, and from its `depth_reg` to
-  `hold_reg`.
+- BTB training (1,047 endpoints, worst 243.3 ps short): from the BTB's `mod_set_reg` into its
+  write buffer (`wbuf_row_reg`).
+- TAGE training (1,031 endpoints, worst 213.5 ps short): from the training queue's `head_reg`
+  into the queue's entries (`q_row`, `q_alloc_entry`, `q_provider_entry` and others).
+- Predecode (204 endpoints, worst 108.3 ps short): from the fetch sequencer's buffer read
+  pointer (`fb_rd_ptr_reg`) into `pd_lane_reg`.
+- Return stack (180 endpoints, worst 148.5 ps short): from next-PC select's `p1_start_reg` to
+  the return stack's `top_reg` and `below_reg`.
+
+The rest (about 150 endpoints) are TAGE's first-table RAM inputs and P0 tags, the FTQ's
+`rdr_target_reg`, `fetch_sel_reg` and `fetch_ptr_reg`, and history folds. The RTL just before
+the last change to P1's check of a repaired block, which differs from the present RTL in that
+check alone, missed by 86.4 ps on the netlist (797 endpoints) and by 164.7 ps in the estimate,
+which is the best figure on the two-ahead RTL.
 
 The netlist keeps no cell names inside next-PC select, so the reports give only the start and
 end of its paths. The same RTL gives the same netlist and figure on every run, but a small
 change anywhere in the RTL or the constraints moves paths elsewhere by up to a few hundred ps
-(`tools/README.rst`): the two-ahead RTL before the present mends missed by 403.8 ps under the
+(`tools/README.rst`), and the two-ahead RTL before the present mends missed by 403.8 ps under the
 present constraints and by 232.7 ps under the earlier ones.
 
 `make pnr` lays out each unit alone with its ports given a fifth of the period and every
@@ -296,7 +304,7 @@ synthesis and the 11 GB run did not fit beside the layouts on the shared machine
 | Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc, list and matmul, missed on seven kernels (1.114 at worst, suite total 2.266) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on bits, crc, list and matmul, missed on six kernels (1.10 at worst, suite total 1.31) | `make measure` |
 | Lookup, data-array and training conflicts | at most 3 % of the cycles of every kernel | missed on five kernels and three feature programs (9.50 % at worst, on recursion) | `make measure` |
-| Stage logic at the slow corner | 2.5 ns | missed after two attempts on the two-ahead RTL, best 86.4 ps on the netlist with an ideal clock (797 endpoints) and 164.7 ps in synthesis's estimate with layout wires | `make synth` |
+| Stage logic at the slow corner | 2.5 ns | missed after two attempts on the two-ahead RTL: 243.3 ps on the netlist with an ideal clock (2,610 endpoints) and 258.8 ps in synthesis's estimate on the present RTL, best 86.4 ps and 164.7 ps on the RTL just before the last P1 change | `make synth` |
 | Layout at 2.5 ns | every unit | met on every unit and part laid out but the whole trace cache (setup 142.0 ps and hold 39.9 ps short on its first layout with second read copies); the FTQ row is of older RTL and the earlier constraints, see above; worst met setup slack 73.8 ps (`lfe_tage`) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
@@ -321,8 +329,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `prediction-throughput`: with pairs on, crc and interp still spend 16.4 and 19.3 % of their cycles with no unfetched FTQ entry, because P1 overrides cost 3.2 and 12.1 % of their cycles and P1B overrides another 3.6 and 5.0 % (`make measure`).
 - `gate-sim-memory`: the random-start run of `make gate-sim` needs about 11 GB, and the out-of-memory killer ended it twice while other jobs shared the machine, so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
-- `target-timing`: after two attempts on the two-ahead RTL, `make synth` misses 2.5 ns by 86.4 ps on the netlist at 797 endpoints (total negative slack 17.0 ns) and by 164.7 ps in the estimate with layout wires on the present RTL, its best figure (the first attempt, commit 8d6f881, missed by 145.4 ps and 97.7 ps); 650 endpoints are TAGE's training queue reached from its `head_reg` (72.2 ps short) and 144 the return stack's `below_reg`, `top_reg` and `hold_reg` reached from the BTB's P1 transfer record and the stack's depth (86.4 ps short). The paths were not mended in the RTL.
-- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 4,493 nets stay over it and 3 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
+- `target-timing`: after two attempts on the two-ahead RTL, `make synth` misses 2.5 ns on the present RTL by 243.3 ps on the netlist at 2,610 endpoints (total negative slack 393.7 ns) and by 258.8 ps in the estimate with layout wires; the best figure, on the RTL just before the last change to P1's check of a repaired block, is 86.4 ps on the netlist (797 endpoints) and 164.7 ps in the estimate, and the first attempt (commit 8d6f881) missed by 145.4 ps and 97.7 ps. The present failing endpoints are the BTB's training write buffer (1,047, 243.3 ps short), TAGE's training queue (1,031, 213.5 ps short), predecode lanes reached from the fetch sequencer's read pointer (204, 108.3 ps short) and the return stack's top and below reached from P1's block start (180, 148.5 ps short). The paths were not mended in the RTL.
+- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 5,564 nets stay over it and 11 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
 - `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on interp (8.32 %), list (8.50 %), sort (4.46 %), strings (4.32 %) and tree (3.41 %), and on the feature programs callloop (3.23 %), loops (4.11 %) and recursion (9.50 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above). The first round, before the last changes to TAGE training and next-PC select, missed it on bits, interp, list (13.85 %), sort and strings.
