@@ -261,8 +261,8 @@ cache, laid out for the first time with its second read copies (48 macros), rout
 misses setup by 142.0 ps and hold by 39.9 ps, because its clock tree spans 372 to 765 ps of
 latency. `make eqcheck` proved the synthesized and the routed netlist of every "present" row
 equal to its RTL, except the micro-op queue, whose synthesized check ended undecided twice (at
-1,800 s and at 1,123 s of a 3,000 s budget) and whose routed check was not run, the next-PC glue,
-whose routed check was not finished, and the whole trace cache, which was not checked. The full-depth FTQ and the top with its units as black
+1,800 s and at 1,123 s of a 3,000 s budget) and whose routed check was not run, and the whole
+trace cache, which was not checked. The full-depth FTQ and the top with its units as black
 boxes were last checked on release 1.0.
 
 | Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros | RTL |
