@@ -253,9 +253,8 @@ output held until the neighbours' minimum input delay (`syn/lfe_unit.sdc`, one c
 return stack and P1 logic) and its glue, the trace cache whole and by its lookup, selection and
 write parts, and the FTQ at half its depth, as the floorplan section of `doc/architecture.rst`
 says. Each row was measured by `make pnr-UNIT` on the RTL that its last column names, where
-"present" is the present RTL under the present constraints. The FTQ's row was laid out under
-the earlier constraints, whose minimum output delay of +20 ps held no output to a hold time, on
-older RTL. Every row but the whole trace cache is routed with no DRC or antenna
+"present" is the present RTL under the present constraints, whose minimum output delay of
+-50 ps replaced the earlier +20 ps, which held no output to a hold time. Every row but the whole trace cache is routed with no DRC or antenna
 violation and meets 2.5 ns at the slow corner and hold at the fast corner. The whole trace
 cache, laid out for the first time with its second read copies (48 macros), routes clean but
 misses setup by 142.0 ps and hold by 39.9 ps, because its clock tree spans 372 to 765 ps of
@@ -274,7 +273,7 @@ boxes were last checked on release 1.0.
 | lfe_tage (next-PC part) | 64,434 | 73.8 | 29.8 | 39,543 | 49.6 % | 56 | present |
 | lfe_npc_p1 (next-PC part) | 2,119 | 164.6 | 0.0 | 570 | 66.6 % | 0 | present |
 | lfe_npc_glue (next-PC glue) | 104,215 | 112.0 | 0.0 | 32,491 | 39.7 % | 0 | present |
-| lfe_ftq (24 entries) | 75,624 | 251.6 | 21.3 | 25,059 | 54.3 % | 0 | 8d6f881, earlier constraints |
+| lfe_ftq (24 entries) | 75,601 | 230.6 | 25.9 | 25,085 | 54.3 % | 0 | present |
 | lfe_tcache | 178,541 | -142.0 | -39.9 | 263,502 | 50.3 % | 48 | present, fails |
 | lfe_tcache_lookup (trace-cache part) | 7,931 | 685.3 | 13.7 | 2,615 | 61.9 % | 0 | present |
 | lfe_tcache_select (trace-cache part) | 959 | 841.6 | 31.5 | 257 | 75.5 % | 0 | present |
@@ -305,7 +304,7 @@ synthesis and the 11 GB run did not fit beside the layouts on the shared machine
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on bits, crc, list and matmul, missed on six kernels (1.10 at worst, suite total 1.31) | `make measure` |
 | Lookup, data-array and training conflicts | at most 3 % of the cycles of every kernel | missed on five kernels and three feature programs (9.50 % at worst, on recursion) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed after two attempts on the two-ahead RTL: 243.3 ps on the netlist with an ideal clock (2,610 endpoints) and 258.8 ps in synthesis's estimate on the present RTL, best 86.4 ps and 164.7 ps on the RTL just before the last P1 change | `make synth` |
-| Layout at 2.5 ns | every unit | met on every unit and part laid out but the whole trace cache (setup 142.0 ps and hold 39.9 ps short on its first layout with second read copies); the FTQ row is of older RTL and the earlier constraints, see above; worst met setup slack 73.8 ps (`lfe_tage`) | `make pnr` |
+| Layout at 2.5 ns | every unit | met on every unit and part laid out but the whole trace cache (setup 142.0 ps and hold 39.9 ps short on its first layout with second read copies); worst met setup slack 73.8 ps (`lfe_tage`) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
@@ -339,7 +338,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `tage-train-check-gaps`: found by reading the predictor testbench's TAGE training check, not seen failing: the check keeps its own write queue but takes the bank, rows and tags from the unit's hash, the directions and metadata from its request registers and the pop from the unit, so a fault in those passes; no run is required to reach an update that starts from a queued write, from the older block of its cycle, or finds its provider's entry replaced (replaced is seen in 2 of 52 runs), and no planted-fault row lies on that logic.
 - `crc-pair-mispredicts`: with pairs on crc mispredicts 1.72 conditional branches per 1,000 micro-ops against 0.11 with pairs off and 0.04 for the model predictor, and back-end recovery takes 13.9 % of its cycles (5.011 micro-ops per cycle; the first round, before P1 began writing a confirmed trace block back to the micro-BTB and before a pair's second block was checked only in its first P1B cycle, gave 5.280). Nearly all of it is one branch, the inner loop exit at `0x8000012a`, predicted taken in a pair's first block that P1 confirms on TAGE's first copy, in a steady pattern of two mispredictions every 96 cycles from cycle 85,700 on; P1B's overrides of second blocks are right. The rate depends on back-end timing only with pairs on (commit latency 12, 20 and 40 give 83, 1,238 and 2,659 redirects, against 80 to 84 with pairs off), and one commit per cycle does not remove it; the cause is not found. matmul shows a related excess (`0x800001c6`, 413 against 21), where a P1 override of the block behind a pair turns a correct taken into not taken.
 - `history-fold-check`: found by reading, not seen failing: the testbench's history check compares only the 64 newest bits of the history ring after a redirect, and nothing compares TAGE's folded histories, or the fold held for a pair's second block, with the ring, so a drift of the folds would pass every check.
-- `two-ahead-closure`: `make synth` misses 2.5 ns (`target-timing`) and the whole trace cache's layout misses setup by 142.0 ps and hold by 39.9 ps on its first attempt with the second read copies, with a clock tree of 372 to 765 ps latency (`tcache-layout`); the FTQ was last laid out on commit 8d6f881 under the earlier constraints; the micro-op queue's equivalence check ended undecided twice and its routed check was not run; the full-depth FTQ and the top with its units as black boxes were not checked again, and `make gate-sim` was not run on the two-ahead RTL.
+- `two-ahead-closure`: `make synth` misses 2.5 ns (`target-timing`) and the whole trace cache's layout misses setup by 142.0 ps and hold by 39.9 ps on its first attempt with the second read copies, with a clock tree of 372 to 765 ps latency (`tcache-layout`); the micro-op queue's equivalence check ended undecided twice and its routed check was not run; the full-depth FTQ and the top with its units as black boxes were not checked again, and `make gate-sim` was not run on the two-ahead RTL.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: no After or At repair at slots 5 to 7 of a pair's first block is reached (1,133 pairs written, 269 second blocks on the correct path), with an After or At steered at every pair slot that still misses its repair.
 - `bpu-train_full-1`: stimulus only, no mismatch: no TAGE or BTB training update was dropped, so the training queues were never seen full, although the back end now stalls commit for 40 to 120 cycles at a time and then commits two entries per cycle (2,485 cycles with two commits, TAGE queued a counter step for 4,988 of 29,740 updates).
 - `bpu-pair_slots-1`: stimulus only, no mismatch: 18 pair-slot covers are not reached, every After and At repair at slots 4 to 7 of either block of a pair, the After at slot 3 of a first block and the Branch repair of a second block with embedded calls, because the call-heavy program forms few pairs (264 written, 103 second blocks on the correct path) and their blocks are short.
