@@ -157,7 +157,9 @@ Spike also needs Debian's `device-tree-compiler`.
 Measured by `make measure` under the specification's measurement conditions (rename always
 ready, branch resolution 10 cycles and commit 20 cycles after delivery, L2 and walk latency 20). Each
 kernel runs with pairs on (`PAIR_DISABLE` cleared at the start), again with `TC_DISABLE` set,
-and again with pairs off. The figures below are of the present RTL.
+and again with pairs off. The figures below, and the `make measure` figures in the known
+issues, were measured on the RTL of commit 03a2518, before the present mends of the stale-block
+livelock and of the I-cache's restart hold and cancelled lookups, and were not measured again.
 Bandwidth is committed correct-path micro-ops over the cycles from the first redirect to the
 last commit, over the whole run. A redirect counts as a trace hit when its first micro-op is
 written from the trace cache.
