@@ -345,7 +345,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `bpu-train_full-1`: stimulus only, no mismatch: no TAGE or BTB training update was dropped, so the training queues were never seen full, although the back end now stalls commit for 40 to 120 cycles at a time and then commits two entries per cycle (2,485 cycles with two commits, TAGE queued a counter step for 4,988 of 29,740 updates).
 - `bpu-pair_slots-1`: stimulus only, no mismatch: 18 pair-slot covers are not reached, every After and At repair at slots 4 to 7 of either block of a pair, the After at slot 3 of a first block and the Branch repair of a second block with embedded calls, because the call-heavy program forms few pairs (264 written, 103 second blocks on the correct path) and their blocks are short.
 - `bpu-pairs-1`: fails since TAGE updates start from the newest queued counters: at cycle 51,684 the next-PC checker `a_chain_start` fires on a trace block at `0x8007e62e` that follows a next PC of `0x8007e61a`. The TAGE update check raised no error up to that point, so the changed predictions are thought to reach a case of the pair logic that the run did not meet before, but the cause is not found.
-- `bpu-pair_cut-1`: fails since the same change: the return-stack checker `a_override_first` fires at 291,255 ns (an override after the block's first P1 cycle). The TAGE update check raised no error up to that point, and the cause is not found.
 - `tcache-layout`: `make pnr-lfe_tcache` on the present RTL (178,541 cells, 48 macros) routes with no DRC or antenna violation but misses setup by 142.0 ps and hold by 39.9 ps: its clock tree spans 372 to 765 ps of latency, a hold path from a tag RAM to `u_probe.u_lookup.hold_pay_0_reg` fails by the clock's late arrival at the register, and the worst setup path runs from `lkb_pc` into a tag RAM of the second copy through about 46 hold buffers; its three logic parts meet. No second attempt (such as a bound on the tree's skew) was run.
 - `uopq-eqcheck`: the equivalence check of the synthesized micro-op queue (80,046 cells) ended undecided twice, at its 1,800 s budget and after 1,123 s of a 3,000 s budget, finding no relation between the registers, so the queue's netlist is not proved equal to its RTL and its routed check was not run.
 - `unit-clock-skew`: the port budgets of `syn/lfe_unit.sdc` cover hold on a wire between units laid out apart, but not the skew between the units' clock pins at the top, which no layout here measures.
