@@ -9,14 +9,25 @@ GATE_TIMEOUT ?= 7200
 GATE_THREADS ?= 2
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
-GATE_NETLIST := $(GATE_OUT)/lfe_top.v
+
+# A netlist given as GATE_NETLIST (such as build/synth/lfe_top.v of make synth) is run as it is,
+# so that the runs need no second whole-design synthesis. It must be newer than the RTL.
+GATE_NETLIST ?=
+GATE_OWN_NETLIST := $(GATE_OUT)/lfe_top.v
+GATE_RUN_NETLIST := $(or $(GATE_NETLIST),$(GATE_OWN_NETLIST))
+GATE_RTL := $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) syn/lfe_top.sdc
 
 # The observation points and the bound checkers read nets inside the units, which the
 # netlist does not keep, so the history and return-stack checks are off in these runs.
 GATE_DEFINES := +define+LFE_TB_NO_OBS +define+LFE_TB_COUNTERS
-GATE_SRC := -I$(RTL_DIR) $(GATE_CELLS) -F $(SIM_F) $(GATE_NETLIST) $(filter-out %.vlt,$(DV_TB_FILES))
+GATE_SRC := -I$(RTL_DIR) $(GATE_CELLS) -F $(SIM_F) $(GATE_RUN_NETLIST) $(filter-out %.vlt,$(DV_TB_FILES))
 
-$(GATE_NETLIST): $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) syn/lfe_top.sdc
+ifneq ($(GATE_NETLIST),)
+$(GATE_NETLIST): $(GATE_RTL)
+	@echo "gate-sim: $@ is missing or older than the RTL, so synthesize it again"; exit 2
+endif
+
+$(GATE_OWN_NETLIST): $(GATE_RTL)
 	@mkdir -p $(GATE_OUT)
 	timeout $(SYNTH_TIMEOUT) $(GATESYN) --top $(TOP) \
 	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
@@ -27,7 +38,8 @@ $(GATE_NETLIST): $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) syn/lfe_top
 	mv $@.tmp $@
 
 # Full golden-stream check from a random two-state start of the netlist.
-$(GATE_OUT)/$(GATE_PROGRAM)_random.result: $(GATE_NETLIST) $(DV_OUT)/prog/$(GATE_PROGRAM).gold $(DV_TB_FILES)
+$(GATE_OUT)/$(GATE_PROGRAM)_random.result: $(GATE_RUN_NETLIST) $(DV_OUT)/prog/$(GATE_PROGRAM).gold $(DV_TB_FILES)
+	@mkdir -p $(GATE_OUT)
 	@timeout $(GATE_TIMEOUT) $(POPPY) sim $(GATE_SRC) $(GATE_DEFINES) --top lfe_tb_top \
 	  --seed $(GATE_SEED) -nospecify --two-state=random:$(GATE_SEED) --two-state-module $(TOP) \
 	  --two-state-fast --threads $(GATE_THREADS) \
@@ -39,7 +51,8 @@ $(GATE_OUT)/$(GATE_PROGRAM)_random.result: $(GATE_NETLIST) $(DV_OUT)/prog/$(GATE
 	@cat $@
 
 # Reset from X: every control output known once reset is released.
-$(GATE_OUT)/reset_from_x.result: $(GATE_NETLIST) $(DV_OUT)/prog/$(GATE_PROGRAM).gold $(DV_TB_FILES) dv/gate/lfe_reset_check.sv
+$(GATE_OUT)/reset_from_x.result: $(GATE_RUN_NETLIST) $(DV_OUT)/prog/$(GATE_PROGRAM).gold $(DV_TB_FILES) dv/gate/lfe_reset_check.sv
+	@mkdir -p $(GATE_OUT)
 	@timeout $(GATE_TIMEOUT) $(POPPY) sim $(GATE_SRC) dv/gate/lfe_reset_check.sv $(GATE_DEFINES) \
 	  --top lfe_tb_top --top lfe_reset_check --seed $(GATE_SEED) -nospecify \
 	  +name=gate_reset +stream=$(DV_OUT)/prog/$(GATE_PROGRAM).gold \
