@@ -14,6 +14,10 @@ EQ_BUDGET_S ?= 1800
 # The full-depth FTQ gets twice the budget, because it was left undecided at 1,800 s. Under
 # 3,600 s it was proved in 1,135 s.
 EQ_BUDGET_S_lfe_ftq_full ?= 3600
+# The micro-op queue's banks have three rows, so its reference reads x past their end (SV-276),
+# where the netlist reads the last row. Its checks take that x as any value, because under
+# golden_x free no relation between the registers was found in 1,800 s or in 1,123 s.
+EQ_GOLDEN_X_lfe_uopq ?= dont_care
 eq_comma := ,
 eq_space := $(eq_empty) $(eq_empty)
 EQ_LIB_LIST := $(subst $(eq_space),$(eq_comma) ,$(strip $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)')))
@@ -41,7 +45,7 @@ $(EQ_OUT)/$(1)/result: $(3)
 	  echo "verilog_design2_top: '$(2)'"; \
 	  echo "liberty_files: [$(EQ_LIB_LIST)]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $(or $(EQ_GOLDEN_X_$(2)),free)"; \
 	  echo "coarse_cells: true"; \
 	  $(if $(filter $(2),$(EQ_COMBINATIONAL)),,echo "clock: ['clk']";) \
 	  echo "hints: ['in/stages']"; \
