@@ -86,6 +86,7 @@ module lfe_tb_check #(
   bit [35:0] walk_vpn;
   bit [3:0] walk_mode;
   span_t spans[$];  // closed since the last redirect
+  bit install_edges[longint unsigned];  // s_fencei_ready low since the last redirect
 
   // REDIRECT BOUND
   bit waiting = 0;
@@ -203,16 +204,39 @@ module lfe_tb_check #(
         first_block_line(line_of(64'(axi_araddr)));
   endfunction
 
-  // A fill of another line whose last beat came after the write that cleared TC_DISABLE
+  // Last beats of fills of other lines that came after the write that cleared TC_DISABLE
   // again, and before the first micro-op.
-  function automatic bit beat_after_pulse(longint unsigned now);
+  function automatic void beats_after_pulse(longint unsigned now, ref bit edges[longint unsigned]);
+    edges.delete();
     if (board.tc_pulse_redirect != longint'(redirect_edge) ||
         board.tc_pulse_clear_edge <= longint'(redirect_edge)) begin
-      return 0;
+      return;
     end
     foreach (spans[i]) begin
       if (spans[i].fill && !first_block_line(spans[i].line) &&
           longint'(spans[i].done) > board.tc_pulse_clear_edge && spans[i].done < now) begin
+        edges[spans[i].done] = 1;
+      end
+    end
+  endfunction
+
+  function automatic bit beat_after_pulse(longint unsigned now);
+    bit edges[longint unsigned];
+    beats_after_pulse(now, edges);
+    return edges.size() != 0;
+  endfunction
+
+  // Three such last beats at edges in a row, and three installs in a row after the same write.
+  // Only an install takes s_fencei_ready low.
+  function automatic bit three_fills_after_pulse(longint unsigned now);
+    bit edges[longint unsigned];
+    bit beats_in_row = 0;
+    beats_after_pulse(now, edges);
+    foreach (edges[at]) if (edges.exists(at + 1) && edges.exists(at + 2)) beats_in_row = 1;
+    if (!beats_in_row) return 0;
+    foreach (install_edges[at]) begin
+      if (longint'(at) > board.tc_pulse_clear_edge && at + 2 <= now &&
+          install_edges.exists(at + 1) && install_edges.exists(at + 2)) begin
         return 1;
       end
     end
@@ -329,6 +353,7 @@ module lfe_tb_check #(
 
     board.bound_checked++;
     if (allowance == 12 && beat_after_pulse(now)) board.reach("tc_clear_meets_install");
+    if (allowance == 12 && three_fills_after_pulse(now)) board.reach("tc_clear_meets_three_fills");
     if (buffers_full && !first_block_read_in(full_lines) && first_block_missed()) begin
       board.reach("redirect_four_reads_out");
     end
@@ -381,7 +406,9 @@ module lfe_tb_check #(
       reads = 0;
       walks = 0;
       spans.delete();
+      install_edges.delete();
     end else begin
+      if (!fencei_ready) install_edges[cycle] = 1;
       // fills
       if (axi_arvalid && !ar_waiting) begin
         ar_waiting = 1;
@@ -540,6 +567,7 @@ module lfe_tb_check #(
         add_first_lines();
         note_held_requests();
         while (spans.size() != 0 && spans[0].done <= cycle) void'(spans.pop_front());
+        install_edges.delete();
       end
 
       // history at the observation point

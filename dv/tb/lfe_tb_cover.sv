@@ -50,6 +50,7 @@ module lfe_tb_cover (
     COLD_WINDOW_AFTER_SITE,
     COLD_TRACE_AFTER_SITE,
     TC_CLEAR_MEETS_INSTALL,
+    TC_CLEAR_MEETS_THREE_FILLS,
     REDIRECT_FOUR_READS_OUT,
     BOARD_COVERS
   } board_cover_t;
@@ -77,6 +78,7 @@ module lfe_tb_cover (
       "cold_window_after_site",
       "cold_trace_after_site",
       "tc_clear_meets_install",
+      "tc_clear_meets_three_fills",
       "redirect_four_reads_out"
   };
 
@@ -219,6 +221,9 @@ module lfe_tb_cover (
   // redirect bound with a trace clear and with every fill buffer held
   cov_tc_clear_meets_install :
   cover property (@(posedge clk) disable iff (!rst_n) rise[TC_CLEAR_MEETS_INSTALL]);
+
+  cov_tc_clear_meets_three_fills :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[TC_CLEAR_MEETS_THREE_FILLS]);
 
   cov_redirect_four_reads_out :
   cover property (@(posedge clk) disable iff (!rst_n) rise[REDIRECT_FOUR_READS_OUT]);

@@ -44,6 +44,7 @@ module lfe_tb_l2 (
     int unsigned              beats_left;
     int unsigned              beat;         // index of the next beat
     longint unsigned          ready_cycle;  // first cycle in which the next beat may be driven
+    longint unsigned          last_cycle;   // 0: the last beat goes once due
     logic [1:0]               error_resp;   // OKAY for a clean burst
     int                       error_beat;   // -1: every beat
     longint unsigned          inval_cycle;  // 0: no invalidation while in flight
@@ -144,6 +145,17 @@ module lfe_tb_l2 (
     end
   endfunction
 
+  // The last beats of the reads in flight are driven one per cycle from the model's cycle at on,
+  // in the order of their ARs and ahead of any other beat, so that they handshake at at + 1,
+  // at + 2 and so on. Their earlier beats may be driven at once.
+  function automatic void land_in_row(input longint unsigned at);
+    longint unsigned slot = at;
+    foreach (bursts[i]) begin
+      bursts[i].last_cycle = slot++;
+      bursts[i].ready_cycle = bursts[i].beats_left > 1 ? cycle : bursts[i].last_cycle;
+    end
+  endfunction
+
   // The next read of the line gets resp on beat (-1 for every beat).
   task automatic force_error(input pa_t addr, input logic [1:0] resp = `LFE_AXI_RESP_SLVERR,
                              input int beat = -1);
@@ -241,6 +253,7 @@ module lfe_tb_l2 (
     b.beats_left = int'(s_axi_arlen) + 1;
     b.beat = 0;
     b.ready_cycle = cycle + 64'(latency) - 1;
+    b.last_cycle = 0;
     b.error_resp = `LFE_AXI_RESP_OKAY;
     b.error_beat = -1;
     b.inval_cycle = 0;
@@ -296,17 +309,24 @@ module lfe_tb_l2 (
     rvalid_reg <= 1'b0;
     if (chance(beat_gap_pct)) return;
 
+    choice = -1;
     foreach (bursts[i]) begin
-      if (bursts[i].ready_cycle <= cycle) begin
+      if (bursts[i].beats_left == 1 && bursts[i].last_cycle != 0) begin
+        if (bursts[i].last_cycle <= cycle &&
+            (choice < 0 || bursts[i].last_cycle < bursts[choice].last_cycle)) begin
+          choice = i;
+        end
+      end else if (bursts[i].ready_cycle <= cycle) begin
         candidates.push_back(i);
         if (bursts[i].beat != 0) started.push_back(i);
       end
     end
-    if (candidates.size() == 0) return;
-
-    if (!interleave && started.size() != 0) choice = started[0];
-    else if (!interleave) choice = candidates[0];
-    else choice = candidates[stream.range(candidates.size() - 1)];
+    if (choice < 0) begin
+      if (candidates.size() == 0) return;
+      if (!interleave && started.size() != 0) choice = started[0];
+      else if (!interleave) choice = candidates[0];
+      else choice = candidates[stream.range(candidates.size() - 1)];
+    end
 
     b = bursts[choice];
     foreach (bursts[i]) begin

@@ -788,9 +788,13 @@ module lfe_tb_top;
   // by writes accepted tc_pulse_set and tc_pulse_clear edges after the redirect, so that the
   // selected line is cleared before it is read. With tc_pulse_beats the L2 model holds the
   // beats of every fill in flight until that edge, so that their installs meet the restart.
+  // With tc_pulse_row_min the last beats of the fills in flight come in a row instead, from an
+  // edge drawn between tc_pulse_row_min and tc_pulse_row_max after the redirect.
   int tc_pulse_set = 0;
   int tc_pulse_clear = 6;
   int tc_pulse_beats = 0;
+  int tc_pulse_row_min = 0;
+  int tc_pulse_row_max = 0;
   int tc_pulse_pct = 100;
   bit pulse_active = 0;
   longint unsigned pulse_edge = 0;
@@ -801,6 +805,9 @@ module lfe_tb_top;
     if ($value$plusargs("tc_pulse_set=%d", knob)) tc_pulse_set = knob;
     if ($value$plusargs("tc_pulse_clear=%d", knob)) tc_pulse_clear = knob;
     if ($value$plusargs("tc_pulse_beats=%d", knob)) tc_pulse_beats = knob;
+    if ($value$plusargs("tc_pulse_row_min=%d", knob)) tc_pulse_row_min = knob;
+    if ($value$plusargs("tc_pulse_row_max=%d", knob)) tc_pulse_row_max = knob;
+    if (tc_pulse_row_max < tc_pulse_row_min) tc_pulse_row_max = tc_pulse_row_min;
     if ($value$plusargs("tc_pulse_pct=%d", knob)) tc_pulse_pct = knob;
   end
 
@@ -837,6 +844,7 @@ module lfe_tb_top;
 
   // A write queued at the falling edge before edge n is driven at n and accepted at n + 1.
   always @(negedge clk) begin
+    int row_start;
     if (pulse_active) begin
       if (cycle - pulse_edge == 64'(tc_pulse_set - 1)) begin
         tc_toggled = 1;
@@ -849,6 +857,10 @@ module lfe_tb_top;
       end
       if (cycle - pulse_edge == 1 && tc_pulse_beats != 0) begin
         l2.hold_beats(pulse_edge + 64'(tc_pulse_beats - 1));
+      end
+      if (cycle - pulse_edge == 1 && tc_pulse_row_min >= 2) begin
+        row_start = pulse_stream.range(tc_pulse_row_max, tc_pulse_row_min);
+        l2.land_in_row(pulse_edge + 64'(row_start - 1));
       end
     end
   end
