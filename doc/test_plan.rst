@@ -574,49 +574,63 @@ They assert in every top-level run that:
 Redirect-bound runs
 ~~~~~~~~~~~~~~~~~~~
 
-Two runs of ``test-top`` drive the bound where a clear and the squashed path's fills meet the
-restarted block. Both run ``coldloops``, whose 384 short loops of three or four rounds, each
+Three runs of ``test-top`` drive the bound where a clear and the squashed path's fills meet the
+restarted block. All run ``coldloops``, whose 384 short loops of three or four rounds, each
 followed by straight code, take 96 KB, more than the I-cache holds, so every pass misses and
 prefetches, while the loop tops hit in the trace cache from their second round on. Rename is
 always ready and the AXI read port always accepts. They have no ``_tctoggle`` or ``_pairoff``
 variants, because their register writes and beats are placed at fixed edges after a redirect.
 
-====================  =============  ============================================  ==========================
-Run                   Program        Case and check                                Required cover
-====================  =============  ============================================  ==========================
-``tc_clear_install``  ``coldloops``  A loop branch predicted to fall out a round   ``tc_clear_meets_install``
-                                     early sends fetch into the cold code behind
-                                     it, and the Branch redirect goes back to the
-                                     loop top, a trace block start. Writes
-                                     setting ``TC_DISABLE`` and clearing it are
-                                     accepted 2 and 6 cycles after the redirect
-                                     (``+tc_pulse_set``, ``+tc_pulse_clear``),
-                                     and the L2 model holds the beats of every
-                                     fill in flight until 6 cycles after it
-                                     (``+tc_pulse_beats``), so that their
-                                     installs come as fetch restarts the block.
-                                     The bound is 12 cycles.
-``fence_four_reads``  ``coldloops``  Random fence.i at non-transfers wait until    ``redirect_four_reads_out``
-                                     three reads are in flight
-                                     (``+fencei_on_reads=3``), so that the fetch
-                                     behind the fence takes the fourth buffer
-                                     after the I-cache is cleared. When the After
-                                     redirect finds four reads in flight, the L2
-                                     model gives the first last beat among them 4
-                                     cycles after it and holds the others behind
-                                     it (``+fence_beat_at=4``). The bound adds
-                                     the cycles to that beat plus 3, and the
-                                     first block's own miss.
-====================  =============  ============================================  ==========================
+========================  =============  ============================================  ==============================
+Run                       Program        Case and check                                Required cover
+========================  =============  ============================================  ==============================
+``tc_clear_install``      ``coldloops``  A loop branch predicted to fall out a round   ``tc_clear_meets_install``
+                                         early sends fetch into the cold code behind
+                                         it, and the Branch redirect goes back to the
+                                         loop top, a trace block start. Writes
+                                         setting ``TC_DISABLE`` and clearing it are
+                                         accepted 2 and 6 cycles after the redirect
+                                         (``+tc_pulse_set``, ``+tc_pulse_clear``),
+                                         and the L2 model holds the beats of every
+                                         fill in flight until 6 cycles after it
+                                         (``+tc_pulse_beats``), so that their
+                                         installs come as fetch restarts the block.
+                                         The bound is 12 cycles.
+``tc_clear_three_fills``  ``coldloops``  The redirects and writes of
+                                         ``tc_clear_install``, with an L2 latency of
+                                         20 to 40 cycles, so that three fills of the
+                                         squashed path are often in flight at the
+                                         redirect. The L2 model drives their last
+                                         beats at edges in a row, the first drawn
+                                         from 7 to 9 cycles after the redirect
+                                         (``+tc_pulse_row_min``,
+                                         ``+tc_pulse_row_max``), and their first
+                                         beats before that, so that three installs
+                                         in a row meet the restart. The bound is 12
+                                         cycles.
+``fence_four_reads``      ``coldloops``  Random fence.i at non-transfers wait until    ``redirect_four_reads_out``
+                                         three reads are in flight
+                                         (``+fencei_on_reads=3``), so that the fetch
+                                         behind the fence takes the fourth buffer
+                                         after the I-cache is cleared. When the After
+                                         redirect finds four reads in flight, the L2
+                                         model gives the first last beat among them 4
+                                         cycles after it and holds the others behind
+                                         it (``+fence_beat_at=4``). The bound adds
+                                         the cycles to that beat plus 3, and the
+                                         first block's own miss.
+========================  =============  ============================================  ==============================
 
 ``tc_clear_meets_install`` rises when the first micro-op of a redirect with such a pulse was
 waited for while a fill of another line got its last beat after the clearing write and before
 that micro-op, with nothing else in the bound but the 8 cycles and the clear's 4.
-``redirect_four_reads_out`` rises when four reads, none for a line of the first block, were in
-flight at a redirect and a read of a first-block line became valid after it, so that the first
-block missed. Both count only redirects whose bound was checked. On the present RTL both runs
-stop at the testbench's tenth error before printing their counts, so the hits in the cover table
-come from runs of the same stimulus with the error limit raised.
+``tc_clear_meets_three_fills`` rises in the same case when three such fills got their last beats
+at three edges in a row, and ``s_fencei_ready`` was low at three edges in a row after the
+clearing write and up to the first micro-op. Only an install takes ``s_fencei_ready`` low, so
+the installs are seen at the port. ``redirect_four_reads_out`` rises when four reads, none for
+a line of the first block, were in flight at a redirect and a read of a first-block line became
+valid after it, so that the first block missed. The covers count only redirects whose bound was
+checked.
 
 Trace-cache runs
 ----------------
@@ -1025,6 +1039,7 @@ pairs        ``cov_full_pair_first``              *model*, an At names the older
                                                   oldest pair after the FTQ was full
 pairs        ``cov_full_pair_second``             *model*, the same for the younger block           ``ftq_full_pairs``
 bound        ``cov_tc_clear_meets_install``       *model*, the cover of ``tc_clear_install``        ``tc_clear_install``
+bound        ``cov_tc_clear_meets_three_fills``   *model*, the cover of ``tc_clear_three_fills``    ``tc_clear_three_fills``
 bound        ``cov_redirect_four_reads_out``      *model*, the cover of ``fence_four_reads``        ``fence_four_reads``
 ===========  ===================================  ================================================  ==============================
 
@@ -1037,7 +1052,9 @@ every ``test-top`` run on a build with ``--coverage-user``. Rows 5 and 6 come fr
 pass of nine runs, after their covers had been corrected (a fill-unit group that meets its
 kill is already unfit, and a line is never offered in the cycle that clears it). The rows of
 the cold-site covers come from the cover counts that ``ras_cold_site``, ``ras_after_site`` and
-their ``_tctoggle`` variants print on the plain build, not from a coverage build. A model point counts what the
+their ``_tctoggle`` variants print on the plain build, not from a coverage build, and so does the
+row of ``cov_tc_clear_meets_three_fills``, from the count that ``tc_clear_three_fills`` prints.
+A model point counts what the
 testbench can tell from the ports. ``cov_nt_end_before_trace`` cannot see whether the fill
 unit's line was open, and ``cov_redirect_fill_complete`` takes a group holding a ``jalr`` kind
 for one that completes the line, so it misses lines that end at eight micro-ops or three

@@ -257,21 +257,28 @@ $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_tcoff,$(k),1,$(DV_ME
 $(foreach k,$(DV_KERNELS),$(eval $(call dv_run,measure_$(k)_pairoff,$(k),1,$(DV_MEASURE_ARGS) +pair_disable)))
 
 # REDIRECT-BOUND RUNS
-# Two cases of the redirect bound on code larger than the I-cache, each required to reach its
+# Cases of the redirect bound on code larger than the I-cache, each required to reach its
 # cover. In tc_clear_install a Branch redirect to a trace block is followed by writes that set
 # TC_DISABLE at +2 and clear it at +6, and the beats of the fills in flight are held until +6,
-# so that their installs come as fetch restarts the block. In fence_four_reads fence.i waits
-# until three reads are out, so that the fetch behind it takes the fourth buffer before the
-# After redirect, and the first last beat among the four comes 4 cycles after it. They have no
-# toggle variants, because a random CTRL write would move the writes that they place.
-DV_BOUND_RUNS := tc_clear_install fence_four_reads
+# so that their installs come as fetch restarts the block. tc_clear_three_fills makes the same
+# writes with longer fills, whose last beats come one per edge from +7, +8 or +9, so that three
+# installs in a row meet the restart. In fence_four_reads fence.i waits until three reads are
+# out, so that the fetch behind it takes the fourth buffer before the After redirect, and the
+# first last beat among the four comes 4 cycles after it. They have no toggle variants, because
+# a random CTRL write would move the writes that they place.
+DV_BOUND_RUNS := tc_clear_install tc_clear_three_fills fence_four_reads
 DV_ARGS_tc_clear_install := +ready_pct=100 +interrupt_per_mille=0 +fence_per_mille=0 \
   +resolve_min=2 +resolve_max=8 +l2_min=6 +l2_max=20 +ar_ready_pct=100 +beat_gap_pct=0 \
   +tc_pulse_set=2 +tc_pulse_clear=6 +tc_pulse_beats=6 +require_cover=tc_clear_meets_install
 DV_ARGS_fence_four_reads := +ready_pct=100 +interrupt_per_mille=0 +fence_per_mille=20 \
   +fence_kind=1 +fencei_on_reads=3 +l2_min=30 +l2_max=60 +ar_ready_pct=100 +beat_gap_pct=0 \
   +fence_beat_at=4 +require_cover=redirect_four_reads_out
+DV_ARGS_tc_clear_three_fills := +ready_pct=100 +interrupt_per_mille=0 +fence_per_mille=0 \
+  +resolve_min=2 +resolve_max=8 +l2_min=20 +l2_max=40 +ar_ready_pct=100 +beat_gap_pct=0 \
+  +tc_pulse_set=2 +tc_pulse_clear=6 +tc_pulse_row_min=7 +tc_pulse_row_max=9 \
+  +require_cover=tc_clear_meets_three_fills
 DV_PROG_tc_clear_install := coldloops
+DV_PROG_tc_clear_three_fills := coldloops
 DV_PROG_fence_four_reads := coldloops
 
 $(foreach r,$(DV_BOUND_RUNS),$(eval $(call dv_run,$(r),$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)))))
