@@ -13,11 +13,12 @@ elab:
 	  $(addprefix --ours ,$(ELAB_MACROS)) -I$(RTL_DIR) -F $(RTL_F) \
 	  2>&1 | tee $(BUILD)/elab/elab.log; test $${PIPESTATUS[0]} -eq 0
 
-# SECOND SIMULATOR: every program on one seed, the directed runs, and one run from a random
-# two-state start of the design
+# SECOND SIMULATOR: every program on one seed, the directed and redirect-bound runs, and one run
+# from a random two-state start of the design
 POPPY_OUT := $(BUILD)/poppy
 POPPY_SRC := -I$(RTL_DIR) -F $(RTL_F) -F $(SIM_F) $(DV_CHK) $(filter-out %.vlt,$(DV_TB_FILES))
-POPPY_RUNS := $(foreach p,$(DV_PROGRAMS),$(p)_p1) $(addprefix p_,$(DV_DIRECTED_RUNS)) loops_random_start
+POPPY_RUNS := $(foreach p,$(DV_PROGRAMS),$(p)_p1) $(addprefix p_,$(DV_DIRECTED_RUNS) $(DV_BOUND_RUNS)) \
+  loops_random_start
 
 define poppy_run
 $(POPPY_OUT)/$(1).result: $(DV_OUT)/prog/$(2).gold $(DV_TB_FILES) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/chk/*.sv)
@@ -31,7 +32,7 @@ $(POPPY_OUT)/$(1).result: $(DV_OUT)/prog/$(2).gold $(DV_TB_FILES) $(wildcard $(R
 endef
 
 $(foreach p,$(DV_PROGRAMS),$(eval $(call poppy_run,$(p)_p1,$(p),1,,)))
-$(foreach r,$(DV_DIRECTED_RUNS),$(eval $(call poppy_run,p_$(r),$(DV_PROG_$(r)),7,,$(DV_ARGS_$(r)))))
+$(foreach r,$(DV_DIRECTED_RUNS) $(DV_BOUND_RUNS),$(eval $(call poppy_run,p_$(r),$(DV_PROG_$(r)),7,,$(DV_ARGS_$(r)))))
 $(eval $(call poppy_run,loops_random_start,loops,3,--two-state=random:3 --two-state-module lfe_top,))
 
 POPPY_RESULTS := $(foreach r,$(POPPY_RUNS),$(POPPY_OUT)/$(r).result)
