@@ -323,8 +323,8 @@ end, the L2 model, the walker model and the ``TC_DISABLE`` toggles each draw fro
 random stream, seeded from the run's seed. Verilator serves every ``$urandom`` of the modules
 from one stream in the order in which it evaluates them, so shared draws gave the coverage
 build other stimulus than the plain build on the same seed. ``test-sim2`` runs each of those
-programs once, the directed runs, and one run from a random two-state start
-(``loops_random_start``) in the second simulator. The reference model checks the four
+programs once, the directed runs, the redirect-bound runs, and one run from a random two-state
+start (``loops_random_start``) in the second simulator. The reference model checks the four
 invariants of the specification: the delivered correct-path stream equals Spike's committed
 stream, no hit returns stale bytes, the history after every named redirect equals the correct
 path's, and every redirect yields its first micro-op within the bound.

@@ -348,7 +348,6 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `tcache-layout`: `make pnr-lfe_tcache` on the present RTL (178,541 cells, 48 macros) routes with no DRC or antenna violation but misses setup by 142.0 ps and hold by 39.9 ps: its clock tree spans 372 to 765 ps of latency, a hold path from a tag RAM to `u_probe.u_lookup.hold_pay_0_reg` fails by the clock's late arrival at the register, and the worst setup path runs from `lkb_pc` into a tag RAM of the second copy through about 46 hold buffers; its three logic parts meet. No second attempt (such as a bound on the tree's skew) was run.
 - `uopq-eqcheck`: the equivalence check of the synthesized micro-op queue (80,046 cells) ended undecided twice, at its 1,800 s budget and after 1,123 s of a 3,000 s budget, finding no relation between the registers, so the queue's netlist is not proved equal to its RTL and its routed check was not run.
 - `unit-clock-skew`: the port budgets of `syn/lfe_unit.sdc` cover hold on a wire between units laid out apart, but not the skew between the units' clock pins at the top, which no layout here measures.
-- `sim2-bound-runs`: the second simulator runs the directed runs only, so `tc_clear_install` and `fence_four_reads` are not run in it.
 - `bpu-found_calls-2`: stimulus only, no mismatch: since a repaired micro-BTB block is kept against a BTB that contradicts it, the calls of main that the BTB cannot hold (16 calls in one window, eight transfers per window) stay predicted from the micro-BTB instead of being missed again on every pass, and the four covers of an After after a Branch at a found RET or CORET at slots 13 and 14 are no longer reached (2 each before); Verilator seeds 3 and 4 of the same run miss the same four.
 - `bpu-found_calls_nopairs-2`: the same as `bpu-found_calls-2`, with the pair bit set.
 - `bpu-learn_phases-1`: 16.9 mispredicted blocks per thousand against the limit of 10, all 181 at the patterned branch at `0x8007e048`, which TAGE does not learn in the second phase of this run; P1 keeps a repaired micro-BTB block against the BTB only five times, early in the run, and TAGE's updates match the check, so the changed path is thought to leave TAGE in a state that does not learn the branch, but the cause is not found. Seeds 2 to 7, and seed 1 with Verilator seeds 2 to 5, give 0.0.
