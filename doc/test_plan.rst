@@ -207,6 +207,11 @@ Run                 What it drives                              Required
                     transfer and every call of a trace block
                     the After or At that is still unreached
                     there, else After, At or neither in turn
+``found_returns``   main calls 192 functions of 64 bytes in     After and At after a Branch at a
+                    six rounds, each round a return and a       return and a co-routine that the
+                    co-routine at every slot 0 to 15 of a       BPU missed at every slot 0 to 15 of
+                    window, window blocks only, no After that   a window block
+                    jumps to a function start
 ``itt_targets``     four sections, each with branches of        at most 20 missed indirect jumps
                     period 2 and 3 and an indirect jump whose   per thousand after warm-up
                     target they select, window blocks only
@@ -235,6 +240,13 @@ The test ``itt_trace_exits`` runs the same program with lines at three starts in
 trace blocks end at the jump, and also limits the jumps at a trace exit. The list runs seed 1.
 We also ran seed 1 of ``itt_targets`` and seeds 2 to 6 of ``itt_trace_exits``, and none of them
 puts five contexts in one set.
+
+In ``found_calls`` an After at a non-transfer may jump to a function start. The jump empties
+the call stack, so that function's return goes to the program entry and main starts again, and
+a run may never reach the calls of the last slots. ``found_returns`` makes no such jump. The BTB
+learns each return and co-routine at its first call, so every round gives one miss of each at
+every slot, and the first two rounds give the After and the At. A random At can squash a missed
+transfer before its Branch, and the later rounds make up for it.
 
 Trace cache unit testbench
 --------------------------

@@ -11,7 +11,7 @@ BPU_CYCLES ?= 60000
 BPU_BASE_RUNS := random:1 random:2 random:3 slots:1 deep_calls:1 deep_calls:2 ras_wrap:1 \
   backpressure:1 reset_traffic:1 reset_traffic:2 learn_biased:1 learn_calls:1 embedded_calls:1 \
   itt_targets:2 itt_trace_exits:1 learn_period:1 learn_phases:1 learn_phases:2 learn_phases:3 \
-  found_calls:1 found_calls:2
+  found_calls:1 found_calls:2 found_returns:1 found_returns:2
 BPU_PAIR_RUNS := pairs:1 pairs:2 pair_loops:1 pair_cut:1 pair_slots:1 pair_slots:2 train_full:1 \
   leaf_sites:1 nested_calls:1 pair_toggle:1
 # Every earlier run again with the pair bit set (TEST_nopairs).

@@ -56,6 +56,7 @@ module lfe_bpu_tb;
     bit none_with_two_commits;  // redirects naming nothing are drawn in two-commit cycles only
     bit self_loops;  // counted loops whose bodies fill exactly one line
     bit nested_sections;  // a call-free line ahead of a line with two nested calls
+    int return_rounds;  // rounds of return and co-routine functions at every slot, 0 for none
   } test_cfg_t;
 
   typedef struct {
@@ -2153,6 +2154,7 @@ module lfe_bpu_tb;
     cfg.none_with_two_commits = 1'b0;
     cfg.self_loops = 1'b0;
     cfg.nested_sections = 1'b0;
+    cfg.return_rounds = 0;
     cfg.prog.shape = ShapeRandom;
     cfg.prog.sections = 0;
     cfg.prog.line_pct = 0;
@@ -2342,6 +2344,19 @@ module lfe_bpu_tb;
         cfg.after_per_mille = 2;
         cfg.handler_pct = 0;
       end
+      "found_returns": begin
+        // No After at a non-transfer jumps to a function start. Such a jump empties the call
+        // stack, so the function's return would go to the program entry and restart main.
+        cfg.prog.pad_max = 0;
+        cfg.return_rounds = 6;
+        cfg.found_per_mille = 1000;
+        cfg.commit_min = 10;
+        cfg.commit_max = 40;
+        cfg.at_per_mille = 2;
+        cfg.after_per_mille = 2;
+        cfg.after_jump_pct = 0;
+        cfg.handler_pct = 0;
+      end
       "pairs", "pair_cut", "pair_toggle": begin
         // every code start holds a line, so most blocks are trace blocks
         cfg.prog.line_pct = 100;
@@ -2510,6 +2525,17 @@ module lfe_bpu_tb;
           end
           for (int slot = 0; slot < `LFE_TC_UOPS; slot++)
             required.push_back($sformatf("%s at a predicted CALL in a trace block at slot %0d", kinds[k], slot));
+        end
+      end
+      "found_returns": begin
+        string kinds[2] = '{"After", "At"};
+        foreach (kinds[k]) begin
+          for (int slot = 0; slot < Slots; slot++) begin
+            required.push_back($sformatf("%s after a Branch at a found RET in a window block at slot %0d",
+                                         kinds[k], slot));
+            required.push_back($sformatf("%s after a Branch at a found CORET in a window block at slot %0d",
+                                         kinds[k], slot));
+          end
         end
       end
       "pairs": begin
@@ -2771,6 +2797,46 @@ module lfe_bpu_tb;
     prog.layout(cfg.prog, list, first, count);
   endfunction
 
+  // Main calls a return function and a co-routine function for every slot in each round, and
+  // jumps back. A function of slot k is k fills, its return or co-routine jump, and fills to the
+  // end of the window, and its second window is a jump to itself. Every instruction is 2 bytes,
+  // so each function starts a window and its transfer sits at slot k of a window block. The BTB
+  // learns a transfer from its first call, so every round gives one missed return and one missed
+  // co-routine at each slot.
+  function automatic void build_return_rounds();
+    proto_t list[$];
+    int first[$];
+    int count[$];
+    kind_t kinds[2] = '{`LFE_XFER_RET, `LFE_XFER_CORET};
+    int funcs = 2 * Slots * cfg.return_rounds;
+    int main_len = ((funcs + 1 + Slots - 1) / Slots) * Slots;
+    prog.conds.delete();
+    prog.inds.delete();
+    prog.lines.delete();
+
+    // main
+    first.push_back(0);
+    for (int f = 1; f <= funcs; f++) prog.add(list, 0, 2, `LFE_XFER_CALL, 2, f, -1);
+    while (list.size() < main_len - 1) prog.add(list, 0, 2, `LFE_XFER_NONE, 0, 0, -1);
+    prog.add(list, 0, 2, `LFE_XFER_JAL, 1, 0, -1);
+    count.push_back(list.size());
+
+    // return and co-routine functions, slot by slot
+    for (int f = 1; f <= funcs; f++) begin
+      int slot = ((f - 1) / 2) % Slots;
+      int base = list.size();
+      first.push_back(base);
+      for (int i = 0; i < Slots; i++) begin
+        if (i == slot) prog.add(list, f, 2, kinds[(f-1)%2], 0, 0, -1);
+        else prog.add(list, f, 2, `LFE_XFER_NONE, 0, 0, -1);
+      end
+      prog.add(list, f, 2, `LFE_XFER_JAL, 1, Slots, -1);
+      for (int i = 1; i < Slots; i++) prog.add(list, f, 2, `LFE_XFER_NONE, 0, 0, -1);
+      count.push_back(list.size() - base);
+    end
+    prog.layout(cfg.prog, list, first, count);
+  endfunction
+
   // The stand-in drops the line of a start on the correct path ahead, or brings one back.
   function automatic void evict_or_refill();
     va_t starts[$];
@@ -2818,6 +2884,7 @@ module lfe_bpu_tb;
     prog.build(cfg.prog);
     if (cfg.self_loops) build_self_loops();
     if (cfg.nested_sections) build_nested_sections();
+    if (cfg.return_rounds > 0) build_return_rounds();
     fe = new();
     arch = new();
     committed = new();
