@@ -350,7 +350,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `unit-clock-skew`: the port budgets of `syn/lfe_unit.sdc` cover hold on a wire between units laid out apart, but not the skew between the units' clock pins at the top, which no layout here measures.
 - `sim2-bound-runs`: the second simulator runs the directed runs only, so `tc_clear_install` and `fence_four_reads` are not run in it.
 - `tc-clear-three-fills`: `tc_clear_install` reaches one or two fills ending in the cycles after a trace clear, but never three, which the bound must also survive.
-- `bpu-found_calls-2`: stimulus only, no mismatch: since a repaired micro-BTB block is kept against a BTB that contradicts it, the calls of main that the BTB cannot hold (16 calls in one window, eight transfers per window) stay predicted from the micro-BTB instead of being missed again on every pass, and the four covers of an After after a Branch at a found RET or CORET at slots 13 and 14 are no longer reached (2 each before); Verilator seeds 3 and 4 of the same run miss the same four.
+- `bpu-found_calls-2`: stimulus only, no mismatch: since a repaired micro-BTB block is kept against a BTB that contradicts it, the calls of main that the BTB cannot hold (16 calls in one window, eight transfers per window) stay predicted from the micro-BTB instead of being missed again on every pass, and the four covers of an After after a Branch at a found RET or CORET at slots 13 and 14 are no longer reached (2 each before); Verilator seeds 3 and 4 of the same run miss the same four. On the present RTL the run misses ten covers, these four, the At after a Branch at a found RET at slots 13 and 14 and at a found CORET at slots 13 and 15, and the At at a found CALL at slots 14 and 15. Main never reaches its return and co-routine calls of slot 13 in this run, because an After that jumps to a function start empties the call stack, so that function's return goes to the program entry and main starts again. The run `found_returns` reaches all eight return and co-routine covers of these, at seeds 1 and 2 with and without the pair bit.
 - `bpu-found_calls_nopairs-2`: the same as `bpu-found_calls-2`, with the pair bit set.
 - `bpu-learn_phases-1`: 16.9 mispredicted blocks per thousand against the limit of 10, all 181 at the patterned branch at `0x8007e048`, which TAGE does not learn in the second phase of this run; P1 keeps a repaired micro-BTB block against the BTB only five times, early in the run, and TAGE's updates match the check, so the changed path is thought to leave TAGE in a state that does not learn the branch, but the cause is not found. Seeds 2 to 7, and seed 1 with Verilator seeds 2 to 5, give 0.0.
 - `bpu-learn_phases_nopairs-1`: the same as `bpu-learn_phases-1`, with the pair bit set.
