@@ -22,6 +22,12 @@ PNR_UNITS ?= $(PNR_NPC_PARTS) lfe_npc_glue lfe_tcache lfe_ftq $(PNR_TCACHE_PARTS
 # takes one level off its entry reads.
 PNR_PARAMS_lfe_ftq := DEPTH=24 IDX_W=5
 
+# The whole trace cache's clock tree is held to 50 ps of skew. Unbounded, laypnr's tree builder
+# spent 392 ps of skew on timing, with the tag RAMs' clocks early and most registers' late,
+# and the hold repair that followed ran out of buffers and cost setup on the port paths into
+# the RAMs. CTS_ARGS replaces the flow's whole argument list, so the flow's two are repeated.
+PNR_CTS_ARGS_lfe_tcache := -sink_clustering_enable -repair_clock_nets -max_skew 50
+
 # The FTQ's entries are flops by design, as in make synth.
 UNIT_MEMORY_MAX_BITS ?= $(SYNTH_MEMORY_MAX_BITS)
 
@@ -51,6 +57,7 @@ $$(PNR_FINAL_$(1)): $(PNR_OUT)/$(1)/synth/net/$(1).v $(PNR_CONFIG) syn/signoff.t
 	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(PNR_OUT))/$(1)/flow \
 	  LFE_UNIT=$(1) LFE_NETLIST=$(abspath $(PNR_OUT))/$(1)/synth/net/$(1).v \
 	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) TMPDIR=/tmp \
+	  $(if $(PNR_CTS_ARGS_$(1)),CTS_ARGS='$(PNR_CTS_ARGS_$(1))') \
 	  > $(PNR_OUT)/$(1)/flow.log 2>&1 || { tail -30 $(PNR_OUT)/$(1)/flow.log; exit 2; }
 
 .PHONY: pnr-$(1)
