@@ -78,7 +78,10 @@ bind lfe_uopq lfe_uopq_chk u_chk (
     .m_uop_valid(m_uop_valid),
     .m_uop_ready(m_uop_ready),
     .m_uop_lane (m_uop_lane),
-    .uop_count  (uop_count)
+    .uop_count  (uop_count),
+    .wr_pos     (wr_pos_reg),
+    .rd_pos     (rd_pos_reg),
+    .head_pos   (head_pos)
 );
 
 bind lfe_icache lfe_icache_chk u_icache_chk (

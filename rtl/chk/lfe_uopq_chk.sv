@@ -13,7 +13,11 @@ module lfe_uopq_chk (
     input logic [           `LFE_LANES-1:0] m_uop_valid,
     input logic                             m_uop_ready,
     input logic [`LFE_LANES*`LFE_UOP_W-1:0] m_uop_lane,
-    input logic [ $clog2(`LFE_LANES+1)-1:0] uop_count
+    input logic [ $clog2(`LFE_LANES+1)-1:0] uop_count,
+
+    input logic [$clog2(`LFE_UOPQ_IN)+$clog2(`LFE_UOPQ_DEPTH/`LFE_UOPQ_IN)-1:0] wr_pos,
+    input logic [$clog2(`LFE_UOPQ_IN)+$clog2(`LFE_UOPQ_DEPTH/`LFE_UOPQ_IN)-1:0] rd_pos,
+    input logic [$clog2(`LFE_UOPQ_IN)+$clog2(`LFE_UOPQ_DEPTH/`LFE_UOPQ_IN)-1:0] head_pos
 );
 
   // CHECK ENABLE
@@ -33,6 +37,8 @@ module lfe_uopq_chk (
   localparam int IN_NUM_W = $clog2(`LFE_UOPQ_IN + 1);
   localparam logic [`LFE_UOPQ_CNT_W-1:0] LANES_NUM = `LFE_UOPQ_CNT_W'(LANES);
   localparam logic [`LFE_UOPQ_CNT_W-1:0] DEPTH_NUM = `LFE_UOPQ_CNT_W'(DEPTH);
+  localparam int BANK_W = $clog2(`LFE_UOPQ_IN);
+  localparam int ROWS = DEPTH / `LFE_UOPQ_IN;
 
   logic                       fire;
   logic [       IN_NUM_W-1:0] in_count;
@@ -149,6 +155,16 @@ module lfe_uopq_chk (
   assert property (@(posedge clk) disable iff (!live)
       fire |-> `LFE_UOPQ_CNT_W'(out_count) <= occupancy)
   else $error("micro-op queue underflow");
+
+  // ROW RANGE
+  // A bank holds ROWS rows behind a wider row index, so a position past the last row would
+  // read a row that does not exist.
+  a_row_range :
+  assert property (@(posedge clk) disable iff (!live)
+      int'(wr_pos[BANK_W+:$bits(wr_pos)-BANK_W]) < ROWS &&
+      int'(rd_pos[BANK_W+:$bits(rd_pos)-BANK_W]) < ROWS &&
+      int'(head_pos[BANK_W+:$bits(head_pos)-BANK_W]) < ROWS)
+  else $error("queue position past the last row");
 
   // RENAME HANDSHAKE
   a_out_stable :
