@@ -482,8 +482,7 @@ Checks of the return stack
   held blocks are live.
 * With the bypass of the top removed, the repair proof fails, so it reaches the case.
 * Synthesis of the unit alone gives 138,890 cells, against 118,143 for the unit laid out in
-  release 1.0. The tags widen every stack value by 9 bits. The unit was not placed and routed
-  again.
+  release 1.0. The tags widen every stack value by 9 bits.
 
 Predictor arrays for two-ahead prediction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -637,9 +636,9 @@ data, copy B             512 lines x 1,024 bits          8 x ``fakeram7_256x256`
 The second copies add 24 macros and 47,242 um2 of macro area, so the trace cache holds 48
 macros (94,483 um2). The floorplan places the first data row of both copies on the left edge
 and the second on the right edge, with the tag RAMs of ways 0 to 3 (both copies) inside the
-left columns and those of ways 4 to 7 inside the right ones. The macro names were checked
-against the synthesized netlist, but the trace cache has not been laid out with the second
-copies.
+left columns and those of ways 4 to 7 inside the right ones. The layout bounds the clock
+tree's skew to 50 ps, because without a bound the tree builder clocked the tag RAMs about
+350 ps ahead of the registers and hold repair could not close the difference.
 
 The layout flow's synthesis of the trace cache alone, with the second copies, gives 177,639
 cells (31,116 registers) and 116,639 um2 with the macros, and its estimate with layout wires
