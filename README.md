@@ -352,7 +352,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `tc-clear-three-fills`: `tc_clear_install` reaches one or two fills ending in the cycles after a trace clear, but never three, which the bound must also survive.
 - `bpu-found_calls-2`: stimulus only, no mismatch: since a repaired micro-BTB block is kept against a BTB that contradicts it, the calls of main that the BTB cannot hold (16 calls in one window, eight transfers per window) stay predicted from the micro-BTB instead of being missed again on every pass, and the four covers of an After after a Branch at a found RET or CORET at slots 13 and 14 are no longer reached (2 each before); Verilator seeds 3 and 4 of the same run miss the same four.
 - `bpu-found_calls_nopairs-2`: the same as `bpu-found_calls-2`, with the pair bit set.
-- `bpu-learn_phases-1`: 16.9 mispredicted blocks per thousand against the limit of 10, all 181 at the patterned branch at `0x8007e048`, which TAGE does not learn in the second phase of this run; P1 keeps a repaired micro-BTB block against the BTB only five times, early in the run, and TAGE's updates match the check, so the changed path is thought to leave TAGE in a state that does not learn the branch, but the cause is not found. Seeds 2 to 7, and seed 1 with Verilator seeds 2 to 5, give 0.0.
+- `bpu-learn_phases-1`: an alias in T6 on this draw, not a fault of the design: 16.9 mispredicted blocks per thousand against the limit of 10, all at the patterned branch at `0x8007e048`. In the second phase the block at `0x8007e040` meets two histories (passes 0 and 5 of the loop's 12-pass cycle) that lead to opposite outcomes of the branch and fold to the same T6 row and tag (bank 0, row 0x105, tag 0x1a). T6 has no table above it to allocate in, so both histories train one counter, which stays taken, and the not-taken pass is mispredicted once every 12 passes. The testbench draws the second phase's patterns from the random stream that its other choices also use, so the path changed by kept repaired micro-BTB blocks drew these patterns. Given the same patterns, the RTL before that change mispredicts the same branch (20.2 per thousand), and the present RTL passes with the patterns that the earlier RTL drew. Seeds 2 to 7, and seed 1 with Verilator seeds 2 to 5, give 0.0.
 - `bpu-learn_phases_nopairs-1`: the same as `bpu-learn_phases-1`, with the pair bit set.
 - `risk-lexer`: the tokenizer's branches on random source-like text leave 24.8 mispredictions per 1,000 micro-ops (20.2 conditional, 4.7 indirect) under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.54 + 15 x 24.8 + 0.9 = 506 cycles (at most 1.98 per cycle).
 - `risk-sort`: quicksort of random keys mispredicts 43.8 conditional branches per 1,000 micro-ops under a model predictor stronger than the block's, so 1,000 micro-ops take at least 1000 / 7.69 + 15 x 43.8 + 0.3 = 787 cycles (at most 1.27 per cycle).
