@@ -229,7 +229,11 @@ the tables tells its phases apart (the period program places its two taken trans
 their pairs differ). Once trained, every prediction comes from a saturated tagged counter or
 from an ITT entry of its own, so the steady state has no mispredicted block. A lost counter
 step from two copies in flight, or a dropped training update, only delays learning. The limits
-leave a few mispredictions per thousand for these. The indirect runs fail their stimulus when
+leave a few mispredictions per thousand for these. This does not hold for every draw: the
+second phase of ``learn_phases`` seed 1 gives two histories with opposite outcomes the same T6
+row and tag, and T6 has no table above it, so one pass in twelve stays mispredicted (a known
+issue), and the first phase of that seed has a branch that no history length tells apart,
+which is not measured. The indirect runs fail their stimulus when
 one block start and history lead to two targets, or when five contexts of the warm program
 share a four-way ITT set, because the limit does not hold then. The list runs seed 2 of
 ``itt_targets``. Seeds 2 and 3 of ``learn_phases`` place a patterned branch at the very end
