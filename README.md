@@ -307,7 +307,7 @@ the present RTL.
 | Lookup, data-array and training conflicts | at most 3 % of the cycles of every kernel | missed on five kernels and three feature programs (9.50 % at worst, on recursion) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed after two attempts on the two-ahead RTL: 243.3 ps on the netlist with an ideal clock (2,610 endpoints) and 258.8 ps in synthesis's estimate on the present RTL, best 86.4 ps and 164.7 ps on the RTL just before the last P1 change | `make synth` |
 | Layout at 2.5 ns | every unit | met on every unit and part laid out but the whole trace cache, which misses setup by 25.9 ps after two attempts (142.0 ps, and hold by 39.9 ps, on the first); worst met setup slack 73.8 ps (`lfe_tage`) | `make pnr` |
-| Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 93.9 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 94.6 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
 end does, by the arithmetic of `make suite-bound` on their own branches (the `risk-*` lines
