@@ -892,7 +892,8 @@ stack of 32 slots with a depth from 0 to 63:
 A call chain deeper than 32 therefore overwrites the slots of its oldest calls. Once the returns
 have unwound the newest 32 levels, a return gets the address of the call 32 levels above its own,
 and the back end's redirect corrects it. A push at depth 63 changes neither the depth nor the
-top. After reset the depth is 0.
+top, but a return later in the same FTQ entry is predicted to the address of the last call
+pushed before it in that entry. After reset the depth is 0.
 
 Observation points
 ~~~~~~~~~~~~~~~~~~
