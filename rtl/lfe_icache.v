@@ -6,6 +6,7 @@ module lfe_icache (
     input wire rst_n,
     input wire be_flush,
     input wire rep_valid,
+    input wire trace_hold,  // trace line selected after a restart waits for its read
 
     // F0 request
     input  wire                              req_valid,
@@ -129,12 +130,10 @@ module lfe_icache (
   assign req_ready = rst_n && !inst_valid;
   assign s_fencei_ready = rst_n && !inst_valid;
 
-  // INSTALL HOLD AFTER A RESTART
+  // INSTALL HOLDS AFTER A RESTART
   // An install takes the port that F0 reads, so it would refuse the first request of a restart.
   // That request reaches F0 in the third cycle after the last flush or repair, so installs wait
-  // in the third and fourth cycles until F0 takes a request. F0 has nothing to send before, and
-  // installs go ahead then, so a run of restarts cannot hold completed fills back, nor the
-  // invalidations that they block.
+  // in the third and fourth cycles until F0 takes a request.
   reg [HOLD_W-1:0] restart_age_reg;  // cycles since the last flush or repair, 0 once F0 sends
 
   always @(posedge clk) begin
@@ -150,6 +149,13 @@ module lfe_icache (
   end
 
   wire restart_hold = restart_age_reg >= HOLD_FIRST[HOLD_W-1:0];
+
+  // Installs also wait while the trace line selected for the first block of a restart waits for
+  // its read, because the install's kill would fail that read. Both holds give way in a repair
+  // cycle, when F0 has nothing of the new path to send and a kill only turns the trace lookup
+  // into a miss, so a run of restarts cannot hold completed fills back, nor the invalidations
+  // that they block.
+  wire install_hold = (restart_hold || trace_hold) && !rep_valid;
 
   // A completed fill blocks new invalidations until it is installed. Otherwise a stream of
   // invalidations would hold every install back, since an install waits for the probe ahead of
@@ -536,7 +542,7 @@ module lfe_icache (
       .probe_kill        (probe_kill),
       .probe_set         (probe_set),
       .probe_hits        (probe_hits),
-      .inst_hold         (probe_valid_reg || restart_hold),
+      .inst_hold         (probe_valid_reg || install_hold),
       .inst_pending      (inst_pending),
       .inst_valid        (inst_valid),
       .inst_line         (inst_line),

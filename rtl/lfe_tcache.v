@@ -80,6 +80,7 @@ module lfe_tcache (
     input  wire [`LFE_IC_WAY_W-1:0] kill_way,
     output wire [`LFE_TC_LINES-1:0] chg_vec,
     output wire                     wr_abort,
+    output wire                     sel_hold,  // line selected after a restart waits for its read
 
     // events
     output wire fill_event,
@@ -294,10 +295,11 @@ module lfe_tcache (
       .touch_way_1  (touchb_way_1)
   );
 
-  // WRITE HOLD
-  // After a prioritised lookup the writer keeps off the tag port until fetch has read the line
-  // selected for that block, because rewriting that line would fail the bypass read and cost
-  // a name-mismatch restart. The hold ends early on a miss, and after eight cycles.
+  // WRITE AND INSTALL HOLD
+  // After a prioritised lookup the writer keeps off the tag port, and the I-cache holds its
+  // installs, until fetch has read the line selected for that block, because rewriting or
+  // killing that line would fail the read and cost a name-mismatch restart. The hold ends early
+  // on a miss, and after eight cycles.
   localparam [1:0] HOLD_OFF = 2'd0;
   localparam [1:0] HOLD_P0 = 2'd1;  // the block waits in P0
   localparam [1:0] HOLD_P1 = 2'd2;  // first P1 cycle of the block
@@ -346,6 +348,8 @@ module lfe_tcache (
       end
     end
   end
+
+  assign sel_hold = tag_hold;
 
   // The held line is compared only in HOLD_READ, so it is not reset.
   always @(posedge clk) begin

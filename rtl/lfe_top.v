@@ -298,6 +298,7 @@ module lfe_top (
   wire                                  tc_wr_ready;
   wire [                `LFE_TFL_W-1:0] tc_wr_line;
   wire                                  tc_wr_abort;
+  wire                                  tc_sel_hold;
   wire                                  tc_fill_event;
   wire                                  tc_kill_event;
   wire                                  tc_drop_event;
@@ -604,6 +605,7 @@ module lfe_top (
       .rst_n         (rst_n),
       .be_flush      (be_flush),
       .rep_valid     (rep_valid),
+      .trace_hold    (tc_sel_hold),
       .req_valid     (ic_req_valid),
       .req_ready     (ic_req_ready),
       .req_pa        (ic_req_pa),
@@ -724,6 +726,7 @@ module lfe_top (
       .kill_way     (kill_way),
       .chg_vec      (tc_chg_vec),
       .wr_abort     (tc_wr_abort),
+      .sel_hold     (tc_sel_hold),
       .fill_event   (tc_fill_event),
       .kill_event   (tc_kill_event),
       .rd_conflict_event(rd_conflict_event)
