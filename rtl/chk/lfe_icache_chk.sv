@@ -25,9 +25,10 @@ module lfe_icache_chk (
     input wire                              miss_event,
     input wire                              access_event,
 
-    // prefetch
+    // prefetch and restarts
     input wire be_flush,
     input wire rep_valid,
+    input wire trace_hold,
     input wire pf_valid,
     input wire pf_ready,
     input wire pf_issue_event,
@@ -431,15 +432,23 @@ module lfe_icache_chk (
       resp_valid && (resp_cancel || be_flush || rep_valid) |-> !miss_event)
   else $error("icache: demand allocation for a cancelled or squashed lookup");
 
-  // The first request of a restart comes in the third cycle after its flush or repair.
+  // The first request of a restart comes in the third cycle after its flush or repair. A
+  // repair in that cycle starts another restart, whose own request comes later.
   a_restart_request :
   assert property (@(posedge clk) disable iff (!live)
-      req_valid && (restart_age == 3'd3 || restart_age == 3'd4) |-> req_ready)
+      req_valid && !rep_valid && (restart_age == 3'd3 || restart_age == 3'd4) |-> req_ready)
   else $error("icache: install refused the first request after a flush or repair");
 
+  // Every hold after a restart gives way in a repair cycle and ends eight cycles after it, and a
+  // probe can take that repair cycle, so nine cycles is the longest wait.
   a_install_wait :
-  assert property (@(posedge clk) disable iff (!live) install_wait <= 4'd3)
+  assert property (@(posedge clk) disable iff (!live) install_wait <= 4'd9)
   else $error("icache: completed fill held back for %0d cycles in a row", install_wait);
+
+  // A kill in the cycle in which the selected trace line waits for its read would fail it.
+  a_trace_hold :
+  assert property (@(posedge clk) disable iff (!live) trace_hold && !rep_valid |-> !inst_valid)
+  else $error("icache: install while the trace line selected after a restart waits for its read");
 
   // PREFETCH
   a_access_event :
