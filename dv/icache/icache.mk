@@ -10,7 +10,7 @@ ICACHE_SEEDS ?= 1 2 3 4 5 6
 ICACHE_CYCLES ?= 60000
 ICACHE_TESTS ?= error_first_beat install_after_inval inval_without_install fencei_install_cycle \
   kill_f1_result valid_bits_f0 pf_hit pf_join pf_inval_race pf_fencei_race pf_error \
-  pf_keep_demand pf_drop pf_reset cancel_no_alloc restart_install
+  pf_keep_demand pf_drop pf_reset cancel_no_alloc restart_install trace_hold_repair
 ICACHE_RTL := $(RTL_DIR)/lfe_ram_1rw.v $(RTL_DIR)/lfe_pfetch.v $(RTL_DIR)/lfe_icache_fill.v \
   $(RTL_DIR)/lfe_icache.v
 ICACHE_CHK := $(RTL_DIR)/chk/lfe_icache_chk.sv $(ICACHE_DIR)/lfe_icache_bind.sv

@@ -7,6 +7,7 @@ package lfe_icache_model_pkg;
   localparam int FillBuffers = 4;
   localparam longint KillLatency = 4;  // invalidation accepted to kill broadcast
   localparam longint InstallLimit = 16;  // last beat to install cycle
+  localparam int InstallWaitLimit = 9;  // cycles in a row a completed fill waits
   localparam longint ArLimit = 2000;  // allocation to AR handshake
   localparam longint HoldLimit = 4000;  // prefetch block held without a decision
   localparam longint Never = -1;
@@ -56,6 +57,7 @@ package lfe_icache_model_pkg;
     logic         miss_event;
     logic         access_event;
     logic         rep_valid;
+    logic         trace_hold;
     logic         pf_valid;
     logic         pf_ready;
     logic [5:0]   pf_idx;
@@ -85,8 +87,7 @@ package lfe_icache_model_pkg;
     ExpectInvalKill,
     ExpectMissOnLine,
     ExpectReplaceKill,
-    ExpectDuplicateKill,
-    ExpectInstall
+    ExpectDuplicateKill
   } expect_kind_e;
 
   class fill_c;
@@ -261,6 +262,8 @@ package lfe_icache_model_pkg;
     bit prev_flush;
     bit prev_inval_accepted;
     int restart_age;  // cycles since the last flush or repair, 0 once a request is accepted
+    bit install_due;  // a completed fill waited, so an install comes unless a hold applies
+    int install_wait;  // cycles in a row in which a completed fill waited
     bit prev_ar_wait;
     logic [47:0] prev_araddr;
     longint ar_since;  // first cycle of the request now on AR
@@ -407,6 +410,8 @@ package lfe_icache_model_pkg;
       prev_flush = 0;
       prev_inval_accepted = 0;
       restart_age = 0;
+      install_due = 0;
+      install_wait = 0;
       prev_ar_wait = 0;
     endfunction
 
@@ -598,7 +603,8 @@ package lfe_icache_model_pkg;
 
     // READY RULES
     // Installs wait in the third and fourth cycles after a flush or repair until a request is
-    // accepted, so that the first request of the restart is not refused.
+    // accepted, so that the first request of the restart is not refused. They also wait while
+    // trace_hold is high, and both holds give way in a repair cycle.
     function int next_restart_age(obs_t o);
       int age = restart_age + 1;
       if ((o.req_valid === 1'b1 && o.req_ready === 1'b1) || restart_age == 0 || restart_age == 4)
@@ -609,32 +615,63 @@ package lfe_icache_model_pkg;
 
     function void check_ready_rules(obs_t o);
       bit waiting = 0;
-      bit restart_hold = restart_age >= 3;
+      bit repair = o.rep_valid === 1'b1;
+      bit restart_hold = restart_age >= 3 && !repair;
+      bit trace_hold = o.trace_hold === 1'b1 && !repair;
+      bit installing = o.fencei_ready === 1'b0;
       check(o.rready === 1'b1, "m_axi_rready low outside reset");
       check(o.req_ready === o.fencei_ready, $sformatf(
             "req_ready (%b) and s_fencei_ready (%b) differ; both are low exactly in install cycles",
             o.req_ready,
             o.fencei_ready
             ));
-      if (o.fencei_ready === 1'b0)
+      if (installing) begin
         check(o.inval_ready === 1'b0, "s_inval_ready high in an install cycle");
-      if (o.inval_ready === 1'b0 && o.fencei_ready === 1'b1) begin
+        check(!trace_hold, "install while trace_hold is high outside a repair cycle");
+        check(!restart_hold, $sformatf(
+              "install %0d cycles after a flush or repair, with no request accepted since",
+              restart_age
+              ));
+        if (o.trace_hold === 1'b1 && repair) bump("install_in_repair_under_trace_hold");
+        if (restart_age >= 3 && repair) bump("install_in_repair_under_restart_hold");
+      end
+
+      // the install that the previous cycle's wait made due
+      if (install_due && !restart_hold && !trace_hold)
+        check(installing, $sformatf(
+              "a completed fill waited in the previous cycle and no hold applies (repair %0b, trace_hold %0b, cycles since a flush or repair %0d), but no install followed",
+              repair,
+              o.trace_hold,
+              restart_age
+              ));
+      install_due = 0;
+
+      if (o.inval_ready === 1'b0 && !installing) begin
         foreach (fills[i]) begin
           if (fills[i].state == FillWaitInstall) waiting = 1;
           if (fills[i].state == FillInFlight && fills[i].id == int'(o.rid) && o.rvalid === 1'b1 &&
               o.rlast === 1'b1)
             waiting = 1;
         end
-        check((prev_inval_accepted || restart_hold) && waiting, $sformatf(
-              "s_inval_ready low outside an install cycle (previous cycle accepted an invalidation: %0b, cycles since a flush or repair: %0d, completed fill waiting: %0b)",
+        check((prev_inval_accepted || restart_hold || trace_hold) && waiting, $sformatf(
+              "s_inval_ready low outside an install cycle (previous cycle accepted an invalidation: %0b, cycles since a flush or repair: %0d, trace_hold: %0b, repair: %0b, completed fill waiting: %0b)",
               prev_inval_accepted,
               restart_age,
+              o.trace_hold,
+              repair,
               waiting
               ));
-        if (!(o.fencei_valid && o.fencei_ready) && next_restart_age(o) < 3)
-          add_expect(
-              ExpectInstall, 0, -1, cycle + 1,
-              "s_inval_ready was low in the cycle before an install, but no install followed");
+        install_due = !(o.fencei_valid && o.fencei_ready);
+        if (trace_hold && !prev_inval_accepted && !restart_hold) bump("trace_hold_waits");
+        install_wait++;
+        check(install_wait <= InstallWaitLimit, $sformatf(
+              "a completed fill waited %0d cycles in a row, more than %0d",
+              install_wait,
+              InstallWaitLimit
+              ));
+        if (install_wait == InstallWaitLimit) bump("install_wait_longest");
+      end else begin
+        install_wait = 0;
       end
       if (prev_ar_wait && prev_rst_n) begin
         check(o.arvalid === 1'b1, "m_axi_arvalid dropped before m_axi_arready");
@@ -772,7 +809,7 @@ package lfe_icache_model_pkg;
             ));
       for (int i = 0; i < expects.size(); i++) begin
         expect_c e = expects[i];
-        if (e.set == s && (e.way == w || e.way == -1) && e.kind != ExpectInstall) begin
+        if (e.set == s && (e.way == w || e.way == -1)) begin
           if (e.kind == ExpectInvalKill) begin
             if (matched) continue;
             matched = 1;
@@ -1439,12 +1476,6 @@ package lfe_icache_model_pkg;
           if (fills[pick].prefetch) bump("pf_installs");
         end else begin
           foreach (fills[i]) if (fills[i].state == FillWaitInstall) pf_mark[fills[i].line] = 2;
-        end
-      end
-      for (int i = 0; i < expects.size(); i++) begin
-        if (expects[i].kind == ExpectInstall) begin
-          expects.delete(i);
-          i--;
         end
       end
       if (fills[pick].stale_at != Never && !fills[pick].ambiguous) begin

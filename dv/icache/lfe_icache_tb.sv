@@ -51,6 +51,7 @@ module lfe_icache_tb;
   logic                       miss_event;
   logic                       access_event;
   logic                       rep_valid = 1'b0;
+  logic                       trace_hold = 1'b0;
   logic                       pf_valid = 1'b0;
   logic                       pf_ready;
   logic [ `LFE_FTQ_IDX_W-1:0] pf_idx = '0;
@@ -72,6 +73,7 @@ module lfe_icache_tb;
       .rst_n         (rst_n),
       .be_flush      (be_flush),
       .rep_valid     (rep_valid),
+      .trace_hold    (trace_hold),
       .req_valid     (req_valid),
       .req_ready     (req_ready),
       .req_pa        (req_pa),
@@ -187,6 +189,10 @@ module lfe_icache_tb;
   int trace_pm;
   int tlb_hit_pm;
   int repair_pm;
+  int hold_start_pm;  // share of repairs whose trace lookup holds installs
+  int hold_run_pm;  // share of those holds that are one run rather than pulses
+  int hold_pulse_pm;
+  int hold_repair_pm;  // trace_hold high in a repair cycle
   longint unsigned tlb_salt;
 
   // Phases alternate between busy traffic and calm traffic, whose few stores and fences and small
@@ -216,6 +222,10 @@ module lfe_icache_tb;
     trace_pm = between(0, 150);
     tlb_hit_pm = between(700, 1000);
     repair_pm = between(2, 10);
+    hold_start_pm = between(300, 1000);
+    hold_run_pm = between(300, 900);
+    hold_pulse_pm = between(200, 800);
+    hold_repair_pm = between(0, 500);
     tlb_salt = rand64();
   endfunction
 
@@ -276,6 +286,13 @@ module lfe_icache_tb;
   bit                 flush_now;  // be_flush for the coming edge
   bit                 flush_last;  // be_flush of the edge before
   bit                 repair_now;  // rep_valid for the coming edge
+  bit                 repair_last;  // rep_valid of the edge before
+
+  // trace_hold follows the trace cache's hold after the lookup of a repair cycle: at most
+  // HoldWindow cycles from the cycle after the repair, one run or pulses
+  localparam int HoldWindow = 8;
+  int                 hold_left;  // cycles of the window still to come
+  int                 hold_run_left;  // cycles of the run still to come, -1 for pulses
 
   // FTQ, as seen by the fetch and prefetch ports. Entries are numbered by a sequence that never
   // wraps, and the FTQ index is the sequence modulo the depth.
@@ -433,13 +450,19 @@ module lfe_icache_tb;
       fetch_take <= 1'(below(2));
       fetch_idx <= 6'(below(64));
       resp_cancel <= 1'(below(2));
+      trace_hold <= 1'(below(2));
       flush_last = 0;
+      repair_last = 0;
+      hold_left = 0;
     end else begin
       bit first;
       first = after_reset;
       after_reset = 0;
       rst_n <= 1'b1;
       drive_stores(now, first);
+      // trace_hold reaches req_ready in its own cycle, so the requester reads req_ready only
+      // after the new inputs have settled
+      #1;
       drive_prefetch(first);
       drive_requests(first);
       drive_slave(now, first);
@@ -492,6 +515,27 @@ module lfe_icache_tb;
     repair_now = traffic_on && !first && (flush_last || chance(repair_pm));
     flush_last = flush;
     rep_valid <= repair_now;
+    drive_trace_hold();
+    repair_last = repair_now;
+  endtask
+
+  task automatic drive_trace_hold();
+    bit hold = 0;
+    if (traffic_on && repair_last) begin
+      hold_left = chance(hold_start_pm) ? HoldWindow : 0;
+      if (chance(hold_run_pm)) hold_run_left = chance(500) ? HoldWindow : between(2, HoldWindow);
+      else hold_run_left = -1;
+    end
+    if (repair_now) begin
+      hold = (hold_left > 0 && hold_run_left != 0) || chance(hold_repair_pm);
+    end else if (hold_left > 0) begin
+      hold = hold_run_left < 0 ? chance(hold_pulse_pm) : hold_run_left > 0;
+    end
+    if (hold_left > 0) begin
+      hold_left--;
+      if (hold_run_left > 0) hold_run_left--;
+    end
+    trace_hold <= traffic_on && hold;
   endtask
 
   // The prefetch port shows the entry at the prefetch pointer, which is never behind fetch.
@@ -625,6 +669,7 @@ module lfe_icache_tb;
       o.miss_event = miss_event;
       o.access_event = access_event;
       o.rep_valid = rep_valid;
+      o.trace_hold = trace_hold;
       o.pf_valid = pf_valid;
       o.pf_ready = pf_ready;
       o.pf_idx = pf_idx;
@@ -802,7 +847,9 @@ module lfe_icache_tb;
         "pf_passed_at_take",
         "pf_held_cycles",
         "pf_reset_in_flight",
-        "cancelled_misses"
+        "cancelled_misses",
+        "trace_hold_waits",
+        "install_in_repair_under_trace_hold"
     };
     foreach (needed[i]) begin
       model.check(model.seen(needed[i]) > 0, {"scenario never reached: ", needed[i]});
@@ -1849,6 +1896,62 @@ module lfe_icache_tb;
     end
   endtask
 
+  // COMPLETED FILL HELD BY TRACE_HOLD ACROSS A REPAIR
+  // A repair in cycle r is followed by trace_hold in r + 1 to r + 8, and the fill's last beat
+  // comes in r + 1. Phase 0 keeps the whole window, so the install comes in r + 9. Phase 1
+  // repairs again in r + 6 with trace_hold still high, and phase 2 drops trace_hold in r + 6
+  // alone. The restart hold covers only r + 3 and r + 4, so in both the install comes in r + 6.
+  task automatic test_trace_hold_repair();
+    for (int phase = 0; phase < 3; phase++) begin
+      int     due = phase == 0 ? HoldWindow + 1 : 6;  // install cycle, counted from r
+      read_t  rd;
+      longint repaired;
+      longint install = Never;
+      int     installs = 0;
+      longint open_at = Never;  // a cycle of the wait with s_inval_ready high
+
+      start_fill(line_in(140 + phase, 'hb00 + phase), rd);
+      give_beat(rd, `LFE_AXI_RESP_OKAY);
+      tick();
+
+      rep_valid = 1'b1;
+      tick();
+      repaired = model.cycle;
+      rep_valid = 1'b0;
+      for (int i = 1; i <= HoldWindow + 2; i++) begin
+        trace_hold = i <= HoldWindow && !(phase == 2 && i == 6);
+        rep_valid = phase == 1 && i == 6;
+        if (i == 1) give_beat(rd, `LFE_AXI_RESP_OKAY);
+        tick();
+        rep_valid = 1'b0;
+        if (last.fencei_ready === 1'b0) begin
+          installs++;
+          if (install == Never) install = model.cycle;
+        end else if (i >= 3 && install == Never && last.inval_ready !== 1'b0 &&
+                     open_at == Never) begin
+          open_at = model.cycle;
+        end
+      end
+      trace_hold = 1'b0;
+
+      verify(installs == 1, $sformatf("phase %0d: %0d install cycles, expected one", phase,
+                                      installs));
+      verify(install == repaired + longint'(due), $sformatf(
+             "phase %0d: install in cycle %0d, expected cycle %0d (repair in cycle %0d, trace_hold from cycle %0d)",
+             phase,
+             install,
+             repaired + longint'(due),
+             repaired,
+             repaired + 1
+             ));
+      verify(open_at == Never, $sformatf(
+             "phase %0d: s_inval_ready high in cycle %0d while the completed fill waited", phase,
+             open_at));
+      quiesce();
+      expect_hit(rd.line, "line installed after trace_hold");
+    end
+  endtask
+
   task automatic run_directed();
     tlb_hit_pm = 1000;
     tlb_salt = rand64();
@@ -1877,6 +1980,7 @@ module lfe_icache_tb;
       "pf_reset": test_pf_reset();
       "cancel_no_alloc": test_cancel_no_alloc();
       "restart_install": test_restart_install();
+      "trace_hold_repair": test_trace_hold_repair();
       default: verify(0, "unknown test");
     endcase
 
