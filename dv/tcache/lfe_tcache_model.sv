@@ -1232,6 +1232,7 @@ package lfe_tcache_model_pkg;
     bit wr_ready;
     tfl_t wr_line;
     bit wr_abort;
+    bit sel_hold;
     bit kill_valid;
     int kill_set;
     int kill_way;
@@ -1741,6 +1742,7 @@ package lfe_tcache_model_pkg;
         board.check(
             !in_reset || !(o.wr_abort || o.fill_event || o.kill_event),
             "tcache: an event in reset");
+        board.check(!in_reset || !o.sel_hold, "tcache: sel_hold high in reset");
         reset();
         in_reset = 1;
         return;
@@ -1750,6 +1752,13 @@ package lfe_tcache_model_pkg;
       // port rules: lookups are never refused
       holding  = hold && board.cycle >= hold_from;
       board.check(o.lk_ready, "tcache: lk_ready low outside reset");
+      board.check(o.sel_hold == holding, $sformatf(
+                  "tcache: sel_hold %0d, expected %0d (prioritised lookup in cycle %0d)",
+                  o.sel_hold,
+                  holding,
+                  hold_from - 1
+                  ));
+      if (holding) board.bump("sel_hold_cycles");
       step_now = wstate;
 
       // P0 candidates are read from the valid bits of the first P0 cycle
@@ -1839,8 +1848,10 @@ package lfe_tcache_model_pkg;
         if (board.cycle == p1_first) begin
           first_sel = expected_sel(o.p1_pred);
           if (hold && p1_id == hold_id) begin
-            if (!first_sel.hit) hold_ends = 1;
-            else hold_line = p1_set * Ways + first_sel.way;
+            if (!first_sel.hit) begin
+              hold_ends = 1;
+              board.bump("sel_hold_ends_at_miss");
+            end else hold_line = p1_set * Ways + first_sel.way;
           end
           if (first_sel.hit) begin
             use_cycle.push_back(board.cycle + 1);
@@ -1855,10 +1866,16 @@ package lfe_tcache_model_pkg;
         board.check(!o.p1_hit, "tcache: p1_hit with no block in P1");
       end
 
-      if (holding && (board.cycle >= hold_limit ||
-                      (hold_line >= 0 && o.rd_valid && o.rd_set * Ways + o.rd_way == hold_line) ||
-                      (hold_line >= 0 && o.rdb_valid && o.rdb_set * Ways + o.rdb_way == hold_line)))
-        hold_ends = 1;
+      if (holding && !hold_ends) begin
+        if ((hold_line >= 0 && o.rd_valid && o.rd_set * Ways + o.rd_way == hold_line) ||
+            (hold_line >= 0 && o.rdb_valid && o.rdb_set * Ways + o.rdb_way == hold_line)) begin
+          hold_ends = 1;
+          board.bump("sel_hold_ends_at_read");
+        end else if (board.cycle >= hold_limit) begin
+          hold_ends = 1;
+          board.bump("sel_hold_ends_at_limit");
+        end
+      end
 
       // stale candidates of the block in P1
       if (p1_valid)

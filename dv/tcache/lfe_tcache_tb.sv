@@ -69,6 +69,7 @@ module lfe_tcache_tb;
   wire                                  wr_ready;
   wire  [               `LFE_TFL_W-1:0] wr_line;
   wire                                  wr_abort;
+  wire                                  sel_hold;
   logic                                 kill_valid = 1'b0;
   logic [            `LFE_IC_SET_W-1:0] kill_set = '0;
   logic [            `LFE_IC_WAY_W-1:0] kill_way = '0;
@@ -160,6 +161,7 @@ module lfe_tcache_tb;
       .kill_way     (kill_way),
       .chg_vec      (chg_vec),
       .wr_abort     (wr_abort),
+      .sel_hold     (sel_hold),
       .fill_event   (fill_event),
       .kill_event   (kill_event),
       .rd_conflict_event(rd_conflict_event)
@@ -1335,6 +1337,7 @@ module lfe_tcache_tb;
       c.wr_ready = wr_ready;
       c.wr_line = wr_line;
       c.wr_abort = wr_abort;
+      c.sel_hold = sel_hold;
       c.kill_valid = kill_valid;
       c.kill_set = int'(kill_set);
       c.kill_way = int'(kill_way);
@@ -1477,6 +1480,9 @@ module lfe_tcache_tb;
             "cover_back_repair_before_open",
             "cover_write_aborted",
             "lookups_prio",
+            "sel_hold_ends_at_miss",
+            "sel_hold_ends_at_read",
+            "sel_hold_ends_at_limit",
             "lookups_second_path",
             "tag_write_beside_lookup",
             "line_embeds_call",
