@@ -34,8 +34,10 @@ Target              Unit                What it drives
 ``test-icache``     ``lfe_icache``      random hit and miss streams with retries, AXI latency,
                                         backpressure, interleaved beats and error responses,
                                         invalidations and fence.i racing fills, kills, flushes,
-                                        reset in mid-traffic, and one directed test for each
-                                        I-cache counterexample of the protocol models
+                                        ``trace_hold`` in runs and pulses of up to eight cycles
+                                        after a repair and in repair cycles, reset in
+                                        mid-traffic, and one directed test for each I-cache
+                                        counterexample of the protocol models
 ``test-predecode``  ``lfe_predecode``   random mixed RVC and 32-bit code against an independent
                                         expansion table, right and wrong predictions, straddles
                                         with and without a faulting continuation, first-window
@@ -60,7 +62,10 @@ Target              Unit                What it drives
   ``pf_reset``, then ``cancel_no_alloc`` (a lookup cancelled behind a miss allocates nothing
   when a buffer frees, and the retried older block takes that buffer) and ``restart_install``
   (the first request after a redirect and its repairs, or after a repair alone, meets completed
-  fills and is accepted, and repairs every fourth cycle hold no install more than two cycles).
+  fills and is accepted, and repairs every fourth cycle hold no install more than two cycles)
+  and ``trace_hold_repair`` (a fill that completes in the first cycle of an eight-cycle
+  ``trace_hold`` run is installed in the first cycle after the run, in a second repair inside
+  the run with ``trace_hold`` still high, or in a cycle in which ``trace_hold`` drops alone).
 * ``test-bpu`` and ``test-tcache``: the runs listed in their sections below.
 
 A run that fails stays in its list, and it does not fail the target when the README's known
@@ -276,9 +281,11 @@ The checks are these:
   queue order. The model cuts lines by the rules of ``lfe_tfill`` and keeps the write queue
   with its push-outs, so a line that is missing must have been dropped by a rule, and
   ``drop_event`` must match the drops.
-* ``lk_ready``, ``wr_ready``, ``wr_abort``, ``fill_event``, ``kill_event`` and ``chg_vec`` are
-  compared in every cycle with a model of the writer, the valid bits, the replacement trees and
-  the candidates held in P0 and P1.
+* ``lk_ready``, ``wr_ready``, ``wr_abort``, ``sel_hold``, ``fill_event``, ``kill_event`` and
+  ``chg_vec`` are compared in every cycle with a model of the writer, the valid bits, the
+  replacement trees and the candidates held in P0 and P1. ``sel_hold`` is the model's write
+  hold, and the random runs must see it end at a miss, at the read of the selected line and at
+  its eighth cycle.
 * For every block in P1 the selection is compared with the one computed from the model's lines
   and ``p1_pred`` (miss, full hit, partial hit with its prefix and exit), in every P1 cycle.
   The model keeps each line's disagreement count and makes lookups miss in a run as the unit
