@@ -7,6 +7,7 @@ module fetch_redirect (
 
     input wire be_flush,
     input wire rep_valid,
+    input wire trace_hold,  // the trace cache is left out, so its install hold is free
 
     input wire                      fetch_valid,
     input wire [`LFE_FTQ_IDX_W-1:0] fetch_idx,
@@ -232,6 +233,7 @@ module fetch_redirect (
       .rst_n          (rst_n),
       .be_flush       (be_flush),
       .rep_valid      (rep_valid),
+      .trace_hold     (trace_hold),
       .req_valid      (ic_req_valid),
       .req_ready      (ic_req_ready),
       .req_pa         (ic_req_pa),

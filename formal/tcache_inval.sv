@@ -121,6 +121,7 @@ module tcache_inval (
       .kill_way     (kill_way),
       .chg_vec      (),
       .wr_abort     (),
+      .sel_hold     (),
       .fill_event   (),
       .kill_event   (),
       .rd_conflict_event()
