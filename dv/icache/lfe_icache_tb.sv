@@ -51,6 +51,7 @@ module lfe_icache_tb;
   logic                       miss_event;
   logic                       access_event;
   logic                       rep_valid = 1'b0;
+  logic                       trace_hold = 1'b0;  // the trace cache is not in this testbench
   logic                       pf_valid = 1'b0;
   logic                       pf_ready;
   logic [ `LFE_FTQ_IDX_W-1:0] pf_idx = '0;
@@ -72,6 +73,7 @@ module lfe_icache_tb;
       .rst_n         (rst_n),
       .be_flush      (be_flush),
       .rep_valid     (rep_valid),
+      .trace_hold    (trace_hold),
       .req_valid     (req_valid),
       .req_ready     (req_ready),
       .req_pa        (req_pa),

@@ -160,6 +160,7 @@ module lfe_tcache_tb;
       .kill_way     (kill_way),
       .chg_vec      (chg_vec),
       .wr_abort     (wr_abort),
+      .sel_hold     (),
       .fill_event   (fill_event),
       .kill_event   (kill_event),
       .rd_conflict_event(rd_conflict_event)
