@@ -530,5 +530,8 @@ module lfe_icache_chk (
   c_restart_held :
   cover property (@(posedge clk) disable iff (!live)
       fill_inst_cand != '0 && (restart_age == 3'd3 || restart_age == 3'd4));
+  c_trace_held :
+  cover property (@(posedge clk) disable iff (!live)
+      fill_inst_cand != '0 && trace_hold && !rep_valid && restart_age < 3'd3);
 
 endmodule
