@@ -1826,6 +1826,8 @@ Port                            Dir     Meaning
 ``s_inval_*``, ``m_axi_*``
 ``priv``                        in      for ARPROT
 ``rep_valid``                   in      FTQ repair, drops the prefetch block held
+``trace_hold``                  in      the trace line selected after a restart waits for its read
+                                        (``sel_hold`` of the trace cache), installs wait
 ``pf_valid/ready``,             in/out  FTQ prefetch port
 ``pf_idx``, ``pf_blk``
 ``fetch_take``,                 in      fetch takes the FTQ entry ``fetch_idx`` in this cycle
@@ -1856,17 +1858,30 @@ so it completes and installs as usual.
 An install writes the array through the port that F0 reads, and it comes first, so
 ``req_ready`` is low in an install cycle. Every restart of fetch (a back-end redirect, a decode
 redirect or a trace name-mismatch repair) is applied as a repair (``rep_valid``), which follows
-a back-end redirect (``be_flush``) by one cycle. A window block that starts the restart and hits
-in the ITLB sends its first request in the third cycle after the repair. Installs therefore wait
-in the third and fourth cycles after the last flush or repair, until F0 takes a request, and an
-unrelated install never refuses that first request.
+a back-end redirect (``be_flush``) by one cycle. Two holds keep installs away from the first
+block of a restart.
 
-* In the first two cycles after a flush or repair F0 has nothing to send, and installs go
-  ahead. A run of restarts therefore holds no install back for more than two cycles in a row,
-  or three with the cycle after an accepted invalidation, and the invalidations that a waiting
-  install blocks wait no longer than that.
-* A block whose own fill waits to install is not delayed either, because its lookups are
-  forwarded from the buffer.
+* **Request hold.** A window block that starts the restart and hits in the ITLB sends its
+  first request in the third cycle after the repair. Installs therefore wait in the third and
+  fourth cycles after the last flush or repair, until F0 takes a request, and an unrelated
+  install never refuses that first request.
+* **Trace hold.** An install kills the trace lines built from the line it replaces. The trace
+  cache's write hold (`Writes`_) is high from the cycle after the repair's lookup up to the
+  read of the line selected for the first block, and it reaches the I-cache as
+  ``trace_hold``. Installs
+  wait while it is high, so that the first block of a trace-hit restart is read intact.
+
+Both holds give way in a repair cycle. F0 has nothing of the new path to send then, and a kill
+in the cycle of the repair's lookup clears the line's valid bit before the P0 compare reads
+it, so the lookup leaves that line out. The repair starts new holds, but a completed fill
+goes ahead in every repair cycle that no invalidation probe takes.
+
+* A completed fill therefore waits at most nine cycles in a row: a probe cycle that takes a
+  repair cycle, then the eight cycles of the trace hold after it. A trace lookup that misses
+  holds installs only in its P0 and first P1 cycles. The invalidations that a waiting install
+  blocks wait as long.
+* A block whose own fill waits to install is not delayed, because its lookups are forwarded
+  from the buffer.
 * Later requests of the restart (a continuation, a retry after a miss) may meet an install.
 
 Prefetch
@@ -1955,8 +1970,9 @@ port, from the take register to the held line's address, has 218 ps to spare.
 
 **Checks.** ``lfe_icache_chk`` asserts that no two live buffers hold one line, that a cancelled
 or squashed lookup allocates nothing, that a request in the third or fourth cycle after a flush
-or repair with none accepted since is accepted, that a completed fill waits at most three cycles
-in a row, that a prefetch allocation leaves a buffer idle, names no line a busy buffer holds,
+or repair with none accepted since is accepted outside a repair cycle, that no install happens
+while ``trace_hold`` is high outside a repair cycle, that a completed fill waits at most nine
+cycles in a row, that a prefetch allocation leaves a buffer idle, names no line a busy buffer holds,
 and never meets a flush, a repair or a demand allocation, that ``resp_err`` always names a
 failed demand fill, and that ``pf_issue_event`` is exactly the AR handshake of a prefetch
 buffer. ``lfe_itlb_chk`` asserts that the two ITLB ports agree on a page they look up together.
@@ -2381,6 +2397,8 @@ Port                              Dir    Meaning
 ``kill_valid/set/way``            in     I-cache kill broadcast
 ``chg_vec``                       out    lines killed, cleared or rewritten (one bit per
                                          ``{set, way}``)
+``sel_hold``                      out    the write hold after a prioritised lookup, for the
+                                         I-cache's installs
 ``fill_event``                    out    a line became valid
 ``kill_event``                    out    a kill cleared at least one valid line
 ================================  =====  =========================================================
@@ -2564,11 +2582,12 @@ selection off the path into the 64 trees.
 
 **Write hold after a repair.** The priority of ``lk_prio`` covers only its own lookup cycle,
 and a tag write in the next cycles could rewrite the line selected for that block before fetch
-reads it (the bypass read in the block's first P1 cycle). The read would then fail and fetch
-would restart through a name-mismatch redirect, well past the specification's bound on the
-first micro-op after a redirect. We therefore hold the writer off the tag port after every
-lookup with ``lk_prio``. The hold starts in the next cycle and lasts up to and including the
-first of these cycles.
+reads it (the bypass read in the block's first P1 cycle). An I-cache install could kill it in
+the same way. The read would then fail and fetch would restart through a name-mismatch
+redirect, well past the specification's bound on the first micro-op after a redirect. We
+therefore hold the writer off the tag port after every lookup with ``lk_prio``, and
+``sel_hold`` gives the same hold to the I-cache, which holds its installs under it. The hold
+starts in the next cycle and lasts up to and including the first of these cycles.
 
 * The block's first P1 cycle, when it has no ``p1_hit``.
 * The cycle of a read (``rd_valid``) of ``{p1_set, p1_way}`` as selected in that first P1
@@ -2576,10 +2595,10 @@ first of these cycles.
 * The eighth cycle after the lookup.
 
 Another lookup with ``lk_prio`` restarts the hold. While it holds, the writer neither reads
-nor writes the tag set and ``lk_ready`` stays high. Data writes, kills, clears and cancels are
-not held. A hold ended by the eight-cycle
-limit (for example after a suppressed lookup, which is never read) leaves the selected line
-open to a rewrite, and the FTQ's mark then keeps the read safe.
+nor writes the tag set and ``lk_ready`` stays high. Data writes, clears and cancels are not
+held, nor are the kills of invalidation probes. A hold ended by the eight-cycle limit (for
+example after a suppressed lookup, which is never read) leaves the selected line open to a
+rewrite or a kill, and the FTQ's mark then keeps the read safe.
 
 A kill that names one of the sources of the line in progress, ``fence_clear`` or a rise of
 ``tc_disable`` cancels it in any step, and ``wr_abort`` is high in that cycle. A tag write in a
@@ -2846,12 +2865,12 @@ each is stated in detail in the unit section named.
 * Trace lookups are never refused. A trace tag write goes ahead beside a lookup, which then
   does not see the written way (`lfe_tcache`_).
 * The first prediction read after a redirect (``lk_prio``) has priority over trace-tag writes
-  and training. A training write waits or is dropped, and the trace writer is held off the
-  tag port for up to eight cycles,
-  until fetch has read the line selected for that block. This keeps the trace-hit redirect
-  limit of 5 cycles (`Trace delivery`_). A kill or clear in the read cycle cannot be held off,
-  and the block then restarts through the I-cache by a name-mismatch repair, past the
-  I-cache-hit limit (*Larawag-IFU interface specification*, section Redirect bound).
+  and training. A training write waits or is dropped, and the trace writer and I-cache
+  installs are held off for up to eight cycles, until fetch has read the line selected for
+  that block. This keeps the trace-hit redirect limit of 5 cycles (`Trace delivery`_). An
+  invalidation's kill or a clear in the read cycle cannot be held off, and the block then
+  restarts through the I-cache by a name-mismatch repair, past the I-cache-hit limit
+  (*Larawag-IFU interface specification*, section Redirect bound).
 * The return stack is a 32-entry commit stack and a 64-entry speculative buffer with one entry
   per block, which holds up to three pushes. Slot k of the speculative stack is the youngest
   live push to slot k, or the commit stack's slot k when there is none, so an entry freed by

@@ -546,15 +546,17 @@ first micro-op of the new path transfers, with ``m_uop_ready`` high throughout.
 When the first block of the new path hits in the trace cache instead, and its first micro-op is
 written from the trace cache (``u_obs.trace_wr``), that micro-op transfers within 5 cycles (the
 specification's limit for a trace hit). A P1 override of that block does not delay it, and
-neither do training and trace-line writes, because the first lookup after a redirect has
-priority and the trace writer is held off until the selected line has been read.
+neither do training, trace-line writes or I-cache installs, because the first lookup after a
+redirect has priority, and the trace writer and installs are held off until the selected line
+has been read (`L2 invalidate port`_).
 
 A kill or clear of the selected line between its selection and the read (an invalidation that
 hits one of its sources, fence.i, sfence.vma, or setting ``TC_DISABLE``) cannot be held off.
 The read then fails, and fetch restarts the block through the I-cache with a name-mismatch
 repair, whose block does no trace lookup. Each of the limits above then grows by 4 cycles, so
 an ITLB and I-cache hit gives the first micro-op within 12 cycles. The testbench allows the 4
-cycles whenever such an event is accepted between the redirect and the first micro-op.
+cycles whenever such an event is accepted between the redirect and the first micro-op. An
+install is not such an event.
 
 The bound holds when the FTQ is not full of entries older than the redirect point and the
 walker and L2 answer within bounded time.
@@ -683,18 +685,31 @@ L2 invalidate port
 ------------------
 
 ``s_inval_valid``/``s_inval_ready`` carry the PA of one 64-byte line. ``s_inval_ready`` is low
-in reset and while a completed fill waits to be installed: in its install cycle, and in the
-cycle before it when the previous cycle accepted an invalidation. An install is held for the
-cycle in which a probe result is used, because both need the one kill broadcast. Without the
-second rule back-to-back invalidations could hold an install back forever. An install also waits
-in the third and fourth cycles after fetch restarts (after a back-end redirect is repaired, or
-after a decode redirect or a failed trace read), until fetch sends a request, so that the first
-request of the restart is never refused, and ``s_inval_ready`` stays low through that wait. A
-completed fill therefore waits at most three cycles in a row. An accepted invalidation removes
-the line from the I-cache (every lookup that starts after the cycle of acceptance misses the old
-bytes), marks a fill in flight for the same line stale, and kills every trace line built from
-it. If the line is being filled, the fill ends with the line invalid. An invalidation of a line
-that is not cached has no effect.
+in reset and in every cycle in which a completed fill waits to be installed, its install cycle
+included, so that back-to-back invalidations cannot hold an install back forever.
+
+Fetch restarts in a repair cycle: the cycle after a back-end redirect is sampled, and the
+cycle in which a decode redirect or a failed trace read is applied. An install waits in these
+cycles:
+
+* the cycle in which an invalidation's probe result is used, because both need the one kill
+  broadcast;
+* the third and fourth cycles after the last repair, until fetch sends a request, so that the
+  first request of the restart is never refused;
+* the cycles in which the trace line selected for the first block of a restart waits for its
+  read, from the cycle after the repair up to and including the cycle of the read, and at most
+  eight cycles. When that block's trace lookup misses, only the two cycles after the repair
+  are held.
+
+The last two waits give way in every repair cycle. An install in a repair cycle can kill the
+trace line that the repair's own lookup would have found, and that lookup then leaves the line
+out. A completed fill therefore waits at most nine cycles in a row (a probe cycle that takes a
+repair cycle, then eight cycles of trace-read wait).
+
+An accepted invalidation removes the line from the I-cache (every lookup that starts after the
+cycle of acceptance misses the old bytes), marks a fill in flight for the same line stale, and
+kills every trace line built from it. If the line is being filled, the fill ends with the line
+invalid. An invalidation of a line that is not cached has no effect.
 
 Page-walker port
 ----------------

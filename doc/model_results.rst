@@ -73,6 +73,12 @@ its tag write, set in the cycle after ``lk_prio`` and ended at a cycle of the mo
 It found no error in 7,520,183 states and 1,122 s at a load average of 14 to 21, and it is
 not run by ``make model``.
 
+The I-cache's install holds after a restart (the third and fourth cycles after a repair, and
+the wait for the read of the trace line selected for the first block) are not in the cycle
+model, which installs a completed fill in the next cycle that no probe takes. The RTL's
+longest waits are given in *Larawag-IFU interface specification*, section L2 invalidate port.
+Neither model has been run with these holds.
+
 The tag write clears the valid bit of the way it writes, also in a cycle that cancels the
 line. The way is chosen from flops, and the model lets it be the way of the valid trace line
 or another way. In the second case the old line leaves the model when the new one is
@@ -208,8 +214,8 @@ Rules decided
 - An install is not started in the cycle after an invalidation is accepted, so the kill bus
   carries one location per cycle.
 - An invalidation is not accepted while an install is ready, so installs go first. An
-  invalidation then waits at most one cycle per fill buffer plus one (three cycles with two
-  buffers in the model, five with the RTL's four).
+  invalidation then waits at most one cycle per fill buffer plus one (three cycles with the
+  model's two buffers).
 - A line installing in the cycle an invalidation of the same line is accepted cannot occur,
   because acceptance is not allowed in an install cycle, and the buffer is marked stale in t,
   so it does not install in t + 1.

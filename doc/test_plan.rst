@@ -61,6 +61,8 @@ Target              Unit                What it drives
   when a buffer frees, and the retried older block takes that buffer) and ``restart_install``
   (the first request after a redirect and its repairs, or after a repair alone, meets completed
   fills and is accepted, and repairs every fourth cycle hold no install more than two cycles).
+  The testbench has no trace cache and holds ``trace_hold`` low, so the installs held for a
+  trace read, and the checks of ``lfe_icache_chk`` on them, run in the top-level tests.
 * ``test-bpu`` and ``test-tcache``: the runs listed in their sections below.
 
 A run that fails stays in its list, and it does not fail the target when the README's known
@@ -1454,9 +1456,9 @@ A bounded depth counts cycles from the first, in which reset is asserted, except
 ``npc_redirect`` and ``fetch_redirect``, which start from a free state ("Redirect bound",
 below). Induction covers every reachable state. ``make formal`` took 11 minutes 36 seconds (131,
 26, 44, 19, 13, 75, 198 and 190 seconds for the eight proofs, in table order) on a machine with
-a load average near 23, so it is part of ``make ci``. ``fetch_redirect`` was timed before the
-I-cache's install hold; after it, the proof took 114 seconds on its own. ``ras_buffer`` was
-added after that run and took 7 seconds on its own.
+a load average near 23, so it is part of ``make ci``. ``ras_buffer`` was added after that run
+and took 7 seconds on its own. On the present RTL, ``fetch_redirect`` took 88 seconds on its
+own at a load average near 11.
 
 Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
 its proof: for ``ftq_order`` a commit taken without checking the fetch pointer, an At at slot 0
@@ -1736,7 +1738,9 @@ An I-cache install writes through the macro port that serves fetch, and ``req_re
 an install cycle. An earlier form of this proof found that a fill unrelated to the redirect (a
 wrong-path miss or a prefetch) could be installed in cycle 4 and hold F0 off, which a copy of
 the harness started from reset reached in the sixth cycle. The I-cache now holds installs in the
-third and fourth cycles after a flush or repair until F0 takes a request, and the proof passes. The
+third and fourth cycles after a flush or repair until F0 takes a request, except in a repair
+cycle, and the proof passes. The harness has no trace cache, so the I-cache's ``trace_hold``
+is a free input, which can only hold more installs back. The
 top-level check grants the miss allowance only to the fills of the first block's own lines, so
 it flags such a delay as well.
 
