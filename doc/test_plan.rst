@@ -1461,9 +1461,9 @@ A bounded depth counts cycles from the first, in which reset is asserted, except
 ``npc_redirect`` and ``fetch_redirect``, which start from a free state ("Redirect bound",
 below). Induction covers every reachable state. ``make formal`` took 11 minutes 36 seconds (131,
 26, 44, 19, 13, 75, 198 and 190 seconds for the eight proofs, in table order) on a machine with
-a load average near 23, so it is part of ``make ci``. ``fetch_redirect`` was timed before the
-I-cache's install hold; after it, the proof took 114 seconds on its own. ``ras_buffer`` was
-added after that run and took 7 seconds on its own.
+a load average near 23, so it is part of ``make ci``. ``ras_buffer`` was added after that run
+and took 7 seconds on its own. On the present RTL, ``fetch_redirect`` took 88 seconds on its
+own at a load average near 11.
 
 Each harness was also run on copies of the RTL with one deliberate fault, and each fault failed
 its proof: for ``ftq_order`` a commit taken without checking the fetch pointer, an At at slot 0
@@ -1743,7 +1743,9 @@ An I-cache install writes through the macro port that serves fetch, and ``req_re
 an install cycle. An earlier form of this proof found that a fill unrelated to the redirect (a
 wrong-path miss or a prefetch) could be installed in cycle 4 and hold F0 off, which a copy of
 the harness started from reset reached in the sixth cycle. The I-cache now holds installs in the
-third and fourth cycles after a flush or repair until F0 takes a request, and the proof passes. The
+third and fourth cycles after a flush or repair until F0 takes a request, except in a repair
+cycle, and the proof passes. The harness has no trace cache, so the I-cache's ``trace_hold``
+is a free input, which can only hold more installs back. The
 top-level check grants the miss allowance only to the fills of the first block's own lines, so
 it flags such a delay as well.
 
