@@ -126,6 +126,7 @@ module lfe_tb_backend (
   int unsigned commit_min = 1;
   int unsigned commit_max = 30;
   int unsigned interrupt_per_mille = 4;
+  bit interrupt_first_slot = 0;  // random interrupts and replays only at slot 0
   int unsigned fence_per_mille = 3;
   bit fencei_on_fill = 0;  // hold a random fence.i until a fill is in flight
   bit sfence_on_walk = 0;  // hold a random ASID sfence.vma until a walk is in flight
@@ -377,7 +378,7 @@ module lfe_tb_backend (
     end
 
     // random interrupt or replay, and random fences on non-transfers
-    if (chance_per_mille(interrupt_per_mille)) begin
+    if ((!interrupt_first_slot || u.slot == 0) && chance_per_mille(interrupt_per_mille)) begin
       p.need = NEED_AT_REPLAY;
       p.target_g = g;
       p.target = r.pc;

@@ -243,6 +243,25 @@ module lfe_tb_check #(
     return 0;
   endfunction
 
+  // An OKAY last beat two edges after the redirect, of a fill of another line in the set of a
+  // first-block line. Its install falls due in the cycle in which fetch reads the first block's
+  // trace line.
+  function automatic bit beat_before_trace_read();
+    foreach (spans[i]) begin
+      if (!spans[i].fill || spans[i].done != redirect_edge + 2 ||
+          first_block_line(spans[i].line) || board.errored_line.exists(spans[i].line)) begin
+        continue;
+      end
+      foreach (first_lines[k]) begin
+        if (spans[i].line[`LFE_IC_LINE_OFF_W+:`LFE_IC_SET_W] ==
+            first_lines[k][`LFE_IC_LINE_OFF_W+:`LFE_IC_SET_W]) begin
+          return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
   // Latency of a fill or walk from its start, or from the redirect if that came later.
   function automatic longint unsigned latency_since(longint unsigned start, longint unsigned now,
                                                     int margin);
@@ -354,6 +373,9 @@ module lfe_tb_check #(
     board.bound_checked++;
     if (allowance == 12 && beat_after_pulse(now)) board.reach("tc_clear_meets_install");
     if (allowance == 12 && three_fills_after_pulse(now)) board.reach("tc_clear_meets_three_fills");
+    if (allowance == 8 && source_known && from_trace && beat_before_trace_read()) begin
+      board.reach("fill_meets_trace_read");
+    end
     if (buffers_full && !first_block_read_in(full_lines) && first_block_missed()) begin
       board.reach("redirect_four_reads_out");
     end

@@ -52,6 +52,7 @@ module lfe_tb_cover (
     TC_CLEAR_MEETS_INSTALL,
     TC_CLEAR_MEETS_THREE_FILLS,
     REDIRECT_FOUR_READS_OUT,
+    FILL_MEETS_TRACE_READ,
     BOARD_COVERS
   } board_cover_t;
 
@@ -79,7 +80,8 @@ module lfe_tb_cover (
       "cold_trace_after_site",
       "tc_clear_meets_install",
       "tc_clear_meets_three_fills",
-      "redirect_four_reads_out"
+      "redirect_four_reads_out",
+      "fill_meets_trace_read"
   };
 
   lfe_tb_board                    board;
@@ -227,6 +229,10 @@ module lfe_tb_cover (
 
   cov_redirect_four_reads_out :
   cover property (@(posedge clk) disable iff (!rst_n) rise[REDIRECT_FOUR_READS_OUT]);
+
+  // a fill's install due at the first block's trace read, and that block still from the trace
+  cov_fill_meets_trace_read :
+  cover property (@(posedge clk) disable iff (!rst_n) rise[FILL_MEETS_TRACE_READ]);
 
   // TWO-AHEAD PREDICTION
   // Without the second commit port and the pair observation points these stay at zero.

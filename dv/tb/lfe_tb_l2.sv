@@ -156,6 +156,29 @@ module lfe_tb_l2 (
     end
   endfunction
 
+  // The last beats of the reads in flight are driven at distinct cycles of the model drawn from
+  // low to high, and one per cycle after high for reads that find every one of those taken, so
+  // that they handshake one cycle later. Their earlier beats may be driven at once.
+  function automatic void land_between(input longint unsigned low, input longint unsigned high);
+    longint unsigned slots[$];
+    longint unsigned swap;
+    int window = int'(high - low) + 1;
+    int other;
+
+    for (int k = 0; k < window; k++) slots.push_back(low + 64'(k));
+    for (int k = window - 1; k > 0; k--) begin
+      other = int'(stream.range(k));
+      swap = slots[k];
+      slots[k] = slots[other];
+      slots[other] = swap;
+    end
+    foreach (bursts[i]) begin
+      other = i - window + 1;
+      bursts[i].last_cycle = i < window ? slots[i] : high + 64'(other);
+      bursts[i].ready_cycle = bursts[i].beats_left > 1 ? cycle : bursts[i].last_cycle;
+    end
+  endfunction
+
   // The next read of the line gets resp on beat (-1 for every beat).
   task automatic force_error(input pa_t addr, input logic [1:0] resp = `LFE_AXI_RESP_SLVERR,
                              input int beat = -1);

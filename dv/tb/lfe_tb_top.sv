@@ -892,6 +892,34 @@ module lfe_tb_top;
     end
   end
 
+  // LAST BEATS AFTER BACK-END REDIRECTS
+  // At every redirect the L2 model drives the last beats of the reads in flight so that they
+  // come at distinct edges from redirect_beat_min to redirect_beat_max edges after it. Their
+  // installs then fall due while the first block of the new path is looked up and read.
+  int redirect_beat_min = 0;
+  int redirect_beat_max = 0;
+  longint unsigned beat_redirect_edge = 0;
+
+  initial begin
+    int knob;
+    if ($value$plusargs("redirect_beat_min=%d", knob)) redirect_beat_min = knob;
+    if ($value$plusargs("redirect_beat_max=%d", knob)) redirect_beat_max = knob;
+    if (redirect_beat_max < redirect_beat_min) redirect_beat_max = redirect_beat_min;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && board != null && s_redirect_valid) beat_redirect_edge = cycle;
+  end
+
+  always @(negedge clk) begin
+    if (redirect_beat_min >= 2 && beat_redirect_edge != 0 && cycle - beat_redirect_edge == 1 &&
+        l2.in_flight() != 0) begin
+      l2.land_between(beat_redirect_edge + 64'(redirect_beat_min - 1),
+                      beat_redirect_edge + 64'(redirect_beat_max - 1));
+      board.reach("redirect_beats_placed");
+    end
+  end
+
   // FIRST-CYCLE INVALIDATION
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1128,6 +1156,7 @@ module lfe_tb_top;
     if ($value$plusargs("commit_min=%d", value)) backend.commit_min = value;
     if ($value$plusargs("commit_max=%d", value)) backend.commit_max = value;
     if ($value$plusargs("interrupt_per_mille=%d", value)) backend.interrupt_per_mille = value;
+    if ($test$plusargs("interrupt_first_slot")) backend.interrupt_first_slot = 1;
     if ($value$plusargs("fence_per_mille=%d", value)) backend.fence_per_mille = value;
     if ($test$plusargs("fencei_on_fill")) backend.fencei_on_fill = 1;
     if ($test$plusargs("sfence_on_walk")) backend.sfence_on_walk = 1;
