@@ -648,6 +648,38 @@ a line of the first block, were in flight at a redirect and a read of a first-bl
 valid after it, so that the first block missed. The covers count only redirects whose bound was
 checked.
 
+The ``tc_ring_fills`` runs drive the case in which an install is due while the first block's
+trace line is read. Their program ``setring`` is a ring of six short blocks at
+``0x80403040``, ``0x80407040``, ``0x8040b040``, ``0x8040f040``, ``0x80413040`` and
+``0x80417040``. The blocks lie 16 KB apart in one set of the 4-way I-cache, and each ends in a
+jump to the next, so every fill of the ring replaces a line of it and kills the trace lines built
+from that line. The ring runs 1,000 times. Rename is always ready, and the run has no
+invalidation, fence or register write after the first cycles. Every seed is a run of its own.
+
+========================  =============  ============================================  ==============================
+Run                       Program        Case and check                                Required cover
+========================  =============  ============================================  ==============================
+``tc_ring_fills_s1``,     ``setring``    An At redirect (interrupt or replay) comes    ``fill_meets_trace_read``
+``tc_ring_fills_s2``,                    at random at half of the micro-ops at slot 0
+``tc_ring_fills_s3``                     (``+interrupt_per_mille=500``,
+                                         ``+interrupt_first_slot``), so that its
+                                         target often starts a trace line built
+                                         moments before. At every redirect the L2
+                                         model drives the last beats of the fills in
+                                         flight at distinct edges 2 to 4 cycles after
+                                         it, all ``OKAY`` (``+redirect_beat_min=2``,
+                                         ``+redirect_beat_max=4``). An install then
+                                         falls due in the cycle of the first block's
+                                         trace read, which it must not kill. The
+                                         bound is 8 cycles, and 5 when the first
+                                         micro-op is written from the trace cache.
+========================  =============  ============================================  ==============================
+
+``fill_meets_trace_read`` rises when a redirect's first micro-op was written from the trace
+cache with nothing in its bound but the base, and a fill of another line in the set of the first
+block's line got an ``OKAY`` last beat 2 cycles after the redirect, so that its install fell due
+in the cycle of the trace read.
+
 Trace-cache runs
 ----------------
 
@@ -1057,6 +1089,8 @@ pairs        ``cov_full_pair_second``             *model*, the same for the youn
 bound        ``cov_tc_clear_meets_install``       *model*, the cover of ``tc_clear_install``        ``tc_clear_install``
 bound        ``cov_tc_clear_meets_three_fills``   *model*, the cover of ``tc_clear_three_fills``    ``tc_clear_three_fills``
 bound        ``cov_redirect_four_reads_out``      *model*, the cover of ``fence_four_reads``        ``fence_four_reads``
+bound        ``cov_fill_meets_trace_read``        *model*, the cover of ``tc_ring_fills``           ``tc_ring_fills_s1``,
+                                                                                                    ``_s2``, ``_s3``
 ===========  ===================================  ================================================  ==============================
 
 The pair covers stay at zero without ``DV_PAIR_CHECK``. Their rows come from the cover counts
@@ -1069,7 +1103,9 @@ pass of nine runs, after their covers had been corrected (a fill-unit group that
 kill is already unfit, and a line is never offered in the cycle that clears it). The rows of
 the cold-site covers come from the cover counts that ``ras_cold_site``, ``ras_after_site`` and
 their ``_tctoggle`` variants print on the plain build, not from a coverage build, and so does the
-row of ``cov_tc_clear_meets_three_fills``, from the count that ``tc_clear_three_fills`` prints.
+row of ``cov_tc_clear_meets_three_fills``, from the count that ``tc_clear_three_fills`` prints,
+and the row of ``cov_fill_meets_trace_read``, from the counts that the ``tc_ring_fills`` runs
+print.
 A model point counts what the
 testbench can tell from the ports. ``cov_nt_end_before_trace`` cannot see whether the fill
 unit's line was open, and ``cov_redirect_fill_complete`` takes a group holding a ``jalr`` kind

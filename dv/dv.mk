@@ -283,6 +283,20 @@ DV_PROG_fence_four_reads := coldloops
 
 $(foreach r,$(DV_BOUND_RUNS),$(eval $(call dv_run,$(r),$(DV_PROG_$(r)),7,$(DV_ARGS_$(r)))))
 
+# In tc_ring_fills six blocks in one I-cache set jump round a ring, so that every fill
+# replaces a line of it. Half of the micro-ops at slot 0 get an At redirect, so that the target
+# is often a trace line built moments before, and the last beats of the fills in flight at each
+# redirect come 2 to 4 edges after it, so that an install falls due as the first block's trace
+# line is read. Each seed is its own run.
+DV_RING_SEEDS := 1 2 3
+DV_RING_RUNS := $(foreach s,$(DV_RING_SEEDS),tc_ring_fills_s$(s))
+DV_ARGS_tc_ring_fills := +ready_pct=100 +interrupt_per_mille=500 +interrupt_first_slot \
+  +fence_per_mille=0 +ar_ready_pct=100 +beat_gap_pct=0 +redirect_beat_min=2 \
+  +redirect_beat_max=4 +require_cover=fill_meets_trace_read
+DV_PROG_tc_ring_fills := setring
+
+$(foreach s,$(DV_RING_SEEDS),$(eval $(call dv_run,tc_ring_fills_s$(s),$(DV_PROG_tc_ring_fills),$(s),$(DV_ARGS_tc_ring_fills))))
+
 # PAIR RUNS
 # They join test-top with DV_PAIR_CHECK. The other runs predict pairs, so every directed run
 # has a variant that sets PAIR_DISABLE at the start, and a few write it at random points. The
@@ -341,7 +355,7 @@ $(foreach s,$(DV_RAND_SEEDS),$(eval $(call dv_run,rand_$(s)_tctoggle,rand_$(s),$
 DV_RAND_RESULTS := $(foreach r,$(DV_RAND_RUNS),$(DV_OUT)/runs/$(r).result)
 $(DV_RAND_RESULTS): $(DV_RAND_LIST)
 
-DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS) $(DV_BOUND_RUNS) \
+DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS) $(DV_BOUND_RUNS) $(DV_RING_RUNS) \
   $(if $(filter 1,$(DV_TRACE_IN_TOP)),$(DV_TRACE_RUNS)) \
   $(if $(filter 1,$(DV_PAIR_CHECK)),$(DV_PAIR_RUNS)),$(DV_OUT)/runs/$(r).result)
 DV_MEASURE_RESULTS := $(foreach r,$(DV_MEASURE_RUNS),$(DV_OUT)/runs/$(r).result)
