@@ -18,7 +18,7 @@ elab:
 POPPY_OUT := $(BUILD)/poppy
 POPPY_SRC := -I$(RTL_DIR) -F $(RTL_F) -F $(SIM_F) $(DV_CHK) $(filter-out %.vlt,$(DV_TB_FILES))
 POPPY_RUNS := $(foreach p,$(DV_PROGRAMS),$(p)_p1) $(addprefix p_,$(DV_DIRECTED_RUNS) $(DV_BOUND_RUNS)) \
-  loops_random_start
+  $(addprefix p_,$(DV_RING_RUNS)) loops_random_start
 
 define poppy_run
 $(POPPY_OUT)/$(1).result: $(DV_OUT)/prog/$(2).gold $(DV_TB_FILES) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/chk/*.sv)
@@ -33,6 +33,7 @@ endef
 
 $(foreach p,$(DV_PROGRAMS),$(eval $(call poppy_run,$(p)_p1,$(p),1,,)))
 $(foreach r,$(DV_DIRECTED_RUNS) $(DV_BOUND_RUNS),$(eval $(call poppy_run,p_$(r),$(DV_PROG_$(r)),7,,$(DV_ARGS_$(r)))))
+$(foreach s,$(DV_RING_SEEDS),$(eval $(call poppy_run,p_tc_ring_fills_s$(s),$(DV_PROG_tc_ring_fills),$(s),,$(DV_ARGS_tc_ring_fills))))
 $(eval $(call poppy_run,loops_random_start,loops,3,--two-state=random:3 --two-state-module lfe_top,))
 
 POPPY_RESULTS := $(foreach r,$(POPPY_RUNS),$(POPPY_OUT)/$(r).result)
