@@ -116,7 +116,7 @@ make ci
 It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the unit testbenches
 of the FTQ, next-PC select, return stack, I-cache, predecode, predictor and trace cache, a
 compile of `sw/lfe_regs.h` against the register map and the specification's register table, and
-the top-level golden-stream tests in Verilator, with the trace-cache runs, three redirect-bound
+the top-level golden-stream tests in Verilator, with the trace-cache runs, six redirect-bound
 runs, a `TC_DISABLE` toggle variant of every directed run, pairs on except in a variant with pairs off (`_pairoff`) of every
 directed run, trace-cache run and kernel short form, runs that write `PAIR_DISABLE` at random, a back end
 that commits up to two entries per cycle, and the short forms of the integer kernel suite, 64 seeds of
