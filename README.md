@@ -222,25 +222,22 @@ every cycle counted is a training yield.
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every input but the clock and every output given a
 fifth of the period (`syn/lfe_top.sdc`), and holds the netlist to the cell libraries' 320 ps
-slew limit. On the present RTL it gives 1,010,842 cells (153,328 registers) and 290,450 um2
-with the macros. It misses 2.5 ns on the netlist with an ideal clock by 243.3 ps at 2,610
-endpoints (total negative slack 393.7 ns), and by 258.8 ps in synthesis's estimate with layout
-wires. No input or output path fails. The failing endpoints fall in four main groups:
+slew limit. On the present RTL it gives 1,007,810 cells (153,328 registers) and 290,310 um2
+with the macros. It misses 2.5 ns on the netlist with an ideal clock by 99.5 ps at 263
+endpoints (total negative slack 12.3 ns), and by 168.1 ps in synthesis's estimate with layout
+wires, on a path from TAGE's `p1_pred_reg` to the return stack's `below_reg`. No input or
+output path fails. The failing endpoints fall in two groups:
 
-- BTB training (1,047 endpoints, worst 243.3 ps short): from the BTB's `mod_set_reg` into its
-  write buffer (`wbuf_row_reg`).
-- TAGE training (1,031 endpoints, worst 213.5 ps short): from the training queue's `head_reg`
-  into the queue's entries (`q_row`, `q_alloc_entry`, `q_provider_entry` and others).
-- Predecode (204 endpoints, worst 108.3 ps short): from the fetch sequencer's buffer read
-  pointer (`fb_rd_ptr_reg`) into `pd_lane_reg`.
-- Return stack (180 endpoints, worst 148.5 ps short): from next-PC select's `p1_start_reg` to
-  the return stack's `top_reg` and `below_reg`.
+- Return stack (144 endpoints, worst 99.5 ps short): from the BTB's `p1_xfers_reg` to the
+  return stack's `below_reg` (72 endpoints) and `top_reg` (72 endpoints, worst 85.4 ps short).
+- Trace fill (119 endpoints, worst 63.7 ps short): from the fill unit's `grp_kind_reg` into
+  its `line_uop_reg`.
 
-The rest (about 150 endpoints) are TAGE's first-table RAM inputs and P0 tags, the FTQ's
-`rdr_target_reg`, `fetch_sel_reg` and `fetch_ptr_reg`, and history folds. The RTL just before
-the last change to P1's check of a repaired block, which differs from the present RTL in that
-check alone, missed by 86.4 ps on the netlist (797 endpoints) and by 164.7 ps in the estimate,
-which is the best figure on the two-ahead RTL.
+The RTL before the I-cache's install hold for the selected trace line missed by 243.3 ps on the
+netlist at 2,610 endpoints, in BTB and TAGE training, predecode and the return stack. The RTL
+just before the last change to P1's check of a repaired block missed by 86.4 ps on the netlist
+(797 endpoints) and by 164.7 ps in the estimate, which is the best netlist figure on the
+two-ahead RTL.
 
 The netlist keeps no cell names inside next-PC select, so the reports give only the start and
 end of its paths. The same RTL gives the same netlist and figure on every run, but a small
@@ -294,9 +291,9 @@ the -50 ps minimum output delay exactly. The paths behind the 0.0 ps of `lfe_npc
 
 `make gate-sim GATE_NETLIST=build/synth/lfe_top.v` passed both its runs on the netlist that
 `make synth` wrote from the present RTL: the `loops` program from a random two-state start
-(3,386 cycles, 2,869 micro-ops checked, 16 minutes and 10.0 GB), and reset from X with every
-control output known 64 cycles after its release. The target's own synthesis was not run on
-the present RTL.
+(2,866 micro-ops checked, 2,898 cycles by the cycle counter, 9 minutes and 14.3 GB), and reset
+from X with every control output known 64 cycles after its release. The target's own synthesis
+was not run on the present RTL.
 
 | Target (specification) | Figure | Result | Measured by |
 | --- | --- | --- | --- |
@@ -305,7 +302,7 @@ the present RTL.
 | Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc, list and matmul, missed on seven kernels (1.115 at worst, suite total 2.258) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on bits, crc, list and matmul, missed on six kernels (1.09 at worst, suite total 1.31) | `make measure` |
 | Lookup, data-array and training conflicts | at most 3 % of the cycles of every kernel | missed on five kernels and three feature programs (9.50 % at worst, on recursion) | `make measure` |
-| Stage logic at the slow corner | 2.5 ns | missed after two attempts on the two-ahead RTL: 243.3 ps on the netlist with an ideal clock (2,610 endpoints) and 258.8 ps in synthesis's estimate on the present RTL, best 86.4 ps and 164.7 ps on the RTL just before the last P1 change | `make synth` |
+| Stage logic at the slow corner | 2.5 ns | missed after two attempts on the two-ahead RTL: 99.5 ps on the netlist with an ideal clock (263 endpoints) and 168.1 ps in synthesis's estimate on the present RTL, best 86.4 ps and 164.7 ps on the RTL just before the last P1 change | `make synth` |
 | Layout at 2.5 ns | every unit | met on every unit and part laid out but the whole trace cache, which misses setup by 25.9 ps after two attempts (142.0 ps, and hold by 39.9 ps, on the first); worst met setup slack 73.8 ps (`lfe_tage`) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 94.6 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
@@ -328,10 +325,10 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `list-fill-drop`: `measure_list_pairoff` takes 239,488 cycles (3.761 micro-ops per cycle) against 208,341 (4.323) one block per cycle before the I-cache began dropping the fills not yet on AR and the demand miss of the squashed F1 block at a back-end redirect; builds just before and after that change gave 208,341 and 246,971 cycles, the extra cycles showed as an empty FTQ (55.5 % of the cycles of the pairs-off run now), and the cause is not found. With the trace cache on, TAGE drops no update on list any more (5 with `TC_DISABLE`).
 - `switch-gap`: a window block behind a trace block enters F0 only after the trace block has left the FTQ head, so its group reaches the queue three cycles after the trace group, and these cycles are the largest loss of the delivery path with pairs on (15.4 % of the cycles of hash, 10.6 % of lexer, 6.4 % of bits, `make measure`). Taking that window block into F0 in the cycle of the trace read was built and took hash from 465,646 to 442,789 cycles, with crc at 95,495 against 135,943 cycles because the fill unit built longer lines and strings at 389,288 against 383,159 because of more back-end redirects, but `measure_lexer` then stopped on the next-PC select's chain check (a block at `0x80000254` written after one whose next PC is `0x8000023a`, with no repair between them), whose cause was not found, so it is not in the design.
 - `prediction-throughput`: with pairs on, crc and interp still spend 16.4 and 19.3 % of their cycles with no unfetched FTQ entry, because P1 overrides cost 3.2 and 12.0 % of their cycles and P1B overrides another 3.6 and 5.0 % (`make measure`).
-- `gate-sim-memory`: the random-start run of `make gate-sim` peaked at 10.0 GB on the netlist of `make synth` (about 11 GB on the target's own netlist of release 1.0, when the out-of-memory killer ended it twice while other jobs shared the machine), so it must run with that much memory free.
+- `gate-sim-memory`: the random-start run of `make gate-sim` peaked at 14.3 GB on the netlist of `make synth` of the present RTL (about 11 GB on the target's own netlist of release 1.0, when the out-of-memory killer ended it twice while other jobs shared the machine), so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
-- `target-timing`: after two attempts on the two-ahead RTL, `make synth` misses 2.5 ns on the present RTL by 243.3 ps on the netlist at 2,610 endpoints (total negative slack 393.7 ns) and by 258.8 ps in the estimate with layout wires; the best figure, on the RTL just before the last change to P1's check of a repaired block, is 86.4 ps on the netlist (797 endpoints) and 164.7 ps in the estimate, and the first attempt (commit 8d6f881) missed by 145.4 ps and 97.7 ps. The present failing endpoints are the BTB's training write buffer (1,047, 243.3 ps short), TAGE's training queue (1,031, 213.5 ps short), predecode lanes reached from the fetch sequencer's read pointer (204, 108.3 ps short) and the return stack's top and below reached from P1's block start (180, 148.5 ps short). The paths were not mended in the RTL.
-- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 5,564 nets stay over it and 11 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
+- `target-timing`: after two attempts on the two-ahead RTL, `make synth` misses 2.5 ns on the present RTL by 99.5 ps on the netlist at 263 endpoints (total negative slack 12.3 ns) and by 168.1 ps in the estimate with layout wires; the best netlist figure, on the RTL just before the last change to P1's check of a repaired block, is 86.4 ps (797 endpoints) with 164.7 ps in the estimate, and the first attempt (commit 8d6f881) missed by 145.4 ps and 97.7 ps. The present failing endpoints are the return stack's below and top reached from the BTB's P1 transfers (144, 99.5 ps short) and the fill unit's line micro-ops reached from its group kinds (119, 63.7 ps short). The paths were not mended in the RTL.
+- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 4,983 nets stay over it and 9 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
 - `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on interp (8.28 %), list (8.44 %), sort (4.69 %), strings (4.28 %) and tree (4.16 %), and on the feature programs callloop (3.22 %), loops (3.99 %) and recursion (9.50 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above). The first round, before the last changes to TAGE training and next-PC select, missed it on bits, interp, list (13.85 %), sort and strings.
