@@ -355,7 +355,8 @@ $(foreach s,$(DV_RAND_SEEDS),$(eval $(call dv_run,rand_$(s)_tctoggle,rand_$(s),$
 DV_RAND_RESULTS := $(foreach r,$(DV_RAND_RUNS),$(DV_OUT)/runs/$(r).result)
 $(DV_RAND_RESULTS): $(DV_RAND_LIST)
 
-DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS) $(DV_BOUND_RUNS) $(DV_RING_RUNS) \
+DV_TEST_RESULTS := $(foreach r,$(DV_RANDOM_RUNS) $(DV_DIRECTED_RUNS) $(DV_BOUND_RUNS) \
+  $(DV_RING_RUNS) \
   $(if $(filter 1,$(DV_TRACE_IN_TOP)),$(DV_TRACE_RUNS)) \
   $(if $(filter 1,$(DV_PAIR_CHECK)),$(DV_PAIR_RUNS)),$(DV_OUT)/runs/$(r).result)
 DV_MEASURE_RESULTS := $(foreach r,$(DV_MEASURE_RUNS),$(DV_OUT)/runs/$(r).result)
