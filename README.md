@@ -169,16 +169,16 @@ instructions each):
 | Kernel | Micro-ops per cycle | With `TC_DISABLE` | Ratio | Pairs off |
 | --- | --- | --- | --- | --- |
 | bits | 3.785 | 2.557 | 1.48 | 3.555 |
-| crc | 5.011 | 2.815 | 1.78 | 4.791 |
-| hash | 2.046 | 1.871 | 1.09 | 1.903 |
-| interp | 4.025 | 2.908 | 1.38 | 3.423 |
-| lexer | 1.532 | 1.279 | 1.20 | 1.458 |
+| crc | 6.532 | 2.815 | 2.32 | 4.787 |
+| hash | 2.058 | 1.871 | 1.10 | 1.918 |
+| interp | 4.025 | 2.908 | 1.38 | 3.271 |
+| lexer | 1.532 | 1.279 | 1.20 | 1.461 |
 | list | 4.943 | 3.212 | 1.54 | 3.761 |
-| matmul | 5.476 | 2.975 | 1.84 | 5.436 |
+| matmul | 5.475 | 2.975 | 1.84 | 5.436 |
 | sort | 1.115 | 0.904 | 1.23 | 1.097 |
-| strings | 1.907 | 1.405 | 1.36 | 1.845 |
+| strings | 1.916 | 1.405 | 1.36 | 1.857 |
 | tree | 1.118 | 0.902 | 1.24 | 1.119 |
-| suite total | 2.258 | 1.721 | 1.31 | 2.137 |
+| suite total | 2.283 | 1.721 | 1.33 | 2.134 |
 
 The feature programs, short tests rather than kernels:
 
@@ -193,7 +193,7 @@ The feature programs, short tests rather than kernels:
 `make measure` prints the full accounting of every run. Over the suite with pairs on, no trace
 tag lookup is refused, neither the BTB nor TAGE drops a training update, and P1 overrides
 cost 0 to 12.0 % of the cycles. Over the suite and the feature programs, every redirect served
-from the I-cache delivered its first micro-op within 8 cycles, and every one of the 118,385
+from the I-cache delivered its first micro-op within 8 cycles, and every one of the 117,019
 served from the trace cache within 5.
 
 The pairs issued with pairs on and the specification's conflict limit follow. The last column
@@ -204,15 +204,15 @@ every cycle counted is a training yield.
 | Run | Pairs | P1B overrides | Lookup conflicts | Training yields | Data conflicts | Conflict cycles, % |
 | --- | --- | --- | --- | --- | --- | --- |
 | bits | 44,408 | 4,728 | 0 | 6,285 | 0 | 2.96 |
-| crc | 58,046 | 9,139 | 0 | 3,082 | 0 | 2.15 |
-| hash | 118,656 | 15,105 | 0 | 11,222 | 0 | 2.41 |
-| interp | 64,816 | 17,634 | 0 | 18,480 | 0 | 8.28 |
+| crc | 46,129 | 63 | 0 | 218 | 0 | 0.20 |
+| hash | 103,557 | 13,228 | 0 | 11,768 | 0 | 2.54 |
+| interp | 64,818 | 17,635 | 0 | 18,484 | 0 | 8.29 |
 | lexer | 145,145 | 16,320 | 0 | 9,002 | 0 | 2.11 |
-| list | 111,489 | 906 | 0 | 15,380 | 0 | 8.44 |
+| list | 111,492 | 908 | 0 | 15,376 | 0 | 8.44 |
 | matmul | 76,780 | 962 | 0 | 1,997 | 0 | 1.56 |
 | sort | 167,258 | 25,018 | 0 | 25,396 | 0 | 4.69 |
-| strings | 168,633 | 12,982 | 0 | 16,504 | 0 | 4.28 |
-| tree | 105,341 | 29,521 | 0 | 31,148 | 0 | 4.16 |
+| strings | 169,971 | 12,600 | 0 | 16,450 | 0 | 4.28 |
+| tree | 105,342 | 29,521 | 0 | 31,148 | 0 | 4.16 |
 | callloop | 99 | 0 | 0 | 58 | 0 | 3.22 |
 | loops | 146 | 34 | 0 | 106 | 0 | 3.99 |
 | recursion | 21 | 1 | 0 | 135 | 0 | 9.50 |
@@ -302,8 +302,8 @@ the present RTL.
 | --- | --- | --- | --- |
 | Redirect to first micro-op, I-cache hit | at most 8 cycles | met, 8 at most | `make measure` |
 | Redirect to first micro-op, trace hit | at most 5 cycles | met, 5 at most | `make measure` |
-| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc, list and matmul, missed on seven kernels (1.115 at worst, suite total 2.258) | `make measure` |
-| Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on bits, crc, list and matmul, missed on six kernels (1.09 at worst, suite total 1.31) | `make measure` |
+| Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc, list and matmul, missed on seven kernels (1.115 at worst, suite total 2.283) | `make measure` |
+| Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on bits, crc, list and matmul, missed on six kernels (1.10 at worst, suite total 1.33) | `make measure` |
 | Lookup, data-array and training conflicts | at most 3 % of the cycles of every kernel | missed on five kernels and three feature programs (9.50 % at worst, on recursion) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed after two attempts on the two-ahead RTL: 243.3 ps on the netlist with an ideal clock (2,610 endpoints) and 258.8 ps in synthesis's estimate on the present RTL, best 86.4 ps and 164.7 ps on the RTL just before the last P1 change | `make synth` |
 | Layout at 2.5 ns | every unit | met on every unit and part laid out but the whole trace cache, which misses setup by 25.9 ps after two attempts (142.0 ps, and hold by 39.9 ps, on the first); worst met setup slack 73.8 ps (`lfe_tage`) | `make pnr` |
@@ -317,28 +317,29 @@ below).
 
 Each line names the test, run or target that shows the issue, then the reason.
 
-- `target-bandwidth`: after two rounds of changes with pairs on, the 4.5 micro-ops per cycle target is met on crc (5.011), list (4.943) and matmul (5.476) and missed on the other seven kernels (worst 1.115 on sort, suite total 2.258, `make measure`; the first round, before the last changes to TAGE training and next-PC select, gave the same seven misses with 1.107 at worst and a suite total of 2.257); back-end misprediction recovery takes 18 to 86 % of the cycles of the seven, and the cycles in which a window block behind a trace block is still on its way through F0 to F3 take up to 15.4 % (hash, `switch-gap`), see the accounting table below.
-- `target-ratio`: after two rounds of changes with pairs on, the 1.4 times bandwidth over `TC_DISABLE` is met on bits (1.48), crc (1.78), list (1.54) and matmul (1.84) and missed on hash (1.09), interp (1.38), lexer (1.20), sort (1.23), strings (1.36) and tree (1.24), suite total 1.31 (`make measure`); the first round met it on strings too (1.42), and its best figures on the others were hash 1.10, interp 1.32, lexer 1.21, sort 1.26 and tree 1.25. Both modes lose the same misprediction cycles (47 to 86 % of the cycles of hash, lexer, sort, strings and tree with pairs on), and interp loses another 19.3 % to an empty FTQ (`prediction-throughput`).
-- `lexer-miss-run`: `measure_lexer_pairoff` takes 448,336 cycles (1.458 micro-ops per cycle) against 445,629 (1.467) one block per cycle before the miss run of the second-path rule, whose decode-redirect share rose from 0.6 to 1.0 % of the cycles; the cause is not found.
+- `target-bandwidth`: after two rounds of changes with pairs on, the 4.5 micro-ops per cycle target is met on crc (6.532), list (4.943) and matmul (5.475) and missed on the other seven kernels (worst 1.115 on sort, suite total 2.283, `make measure`; the first round, before the last changes to TAGE training and next-PC select, gave the same seven misses with 1.107 at worst and a suite total of 2.257); back-end misprediction recovery takes 18 to 86 % of the cycles of the seven, and the cycles in which a window block behind a trace block is still on its way through F0 to F3 take up to 15.7 % (hash, `switch-gap`), see the accounting table below.
+- `target-ratio`: after two rounds of changes with pairs on, the 1.4 times bandwidth over `TC_DISABLE` is met on bits (1.48), crc (2.32), list (1.54) and matmul (1.84) and missed on hash (1.10), interp (1.38), lexer (1.20), sort (1.23), strings (1.36) and tree (1.24), suite total 1.33 (`make measure`); the first round met it on strings too (1.42), and its best figures on the others were hash 1.10, interp 1.32, lexer 1.21, sort 1.26 and tree 1.25. Both modes lose the same misprediction cycles (46 to 86 % of the cycles of hash, lexer, sort, strings and tree with pairs on), and interp loses another 19.3 % to an empty FTQ (`prediction-throughput`).
+- `lexer-miss-run`: `measure_lexer_pairoff` takes 447,416 cycles (1.461 micro-ops per cycle) against 445,629 (1.467) one block per cycle before the miss run of the second-path rule, whose decode-redirect share rose from 0.6 to 1.1 % of the cycles; the cause is not found.
 - `switch-dispatch-return`: 160 of the 315 back-end redirects of `measure_switch` come from its dispatch `jr t0`, which the RISC-V hint rules make a return (`rs1` is `x5`), so P1 predicts it from an empty or stale return stack; the ITT learns mispredicted returns, but P1 takes every return's target from the return stack. Taking the ITT's target for a return whose ITT lookup hits was tried and left the 161 return mispredictions unchanged, because half the dispatches pick a random case and the program runs only 160 rounds, so it is not in the design.
-- `hash-loop-exits`: hash mispredicts about 2,500 more conditional branches than the model predictor (13.95 against 11.34 per 1,000 micro-ops, `make measure`), earlier found nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe`, `0x800000ec`, `0x80000374`); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
+- `hash-loop-exits`: hash mispredicts about 2,300 more conditional branches than the model predictor (13.80 against 11.34 per 1,000 micro-ops, `make measure`), earlier found nearly all on three loop exits whose trip count equals an earlier loop's (`0x800002fe`, `0x800000ec`, `0x80000374`); allocating in every free table did not recover them, and the two-bit history pairs are the probable cause, which is not proven.
 - `return-empty-stack`: found while tracing the redirect-bound runs, not a failing check: next-PC select predicts a return from an empty return stack (depth 0, top 0), so the wrong path fetches address 0 and starts walks and fills of page 0 (54 such blocks in `straddle_fault`, 80 in `rand_12`), which cost walker and fill-buffer time that later redirects wait for.
 - `btb-after-taken-cond`: found by reading, not seen failing: a block committed after an After at a branch that was predicted taken drops that branch from the BTB, as before, so it is missed on its next taken pass (performance only).
 - `ftq-stale-exit-record`: found by reading, not seen failing: a record that the BTB wrote for a call, return or co-routine at an instruction that resolves as a non-transfer stays at the exit when an After names that instruction, and would give its return-stack action to repair and commit; predecode's check of every predicted transfer drops such records at a decode redirect first, so no run has reached it.
-- `list-fill-drop`: `measure_list_pairoff` takes 239,488 cycles (3.761 micro-ops per cycle) against 208,341 (4.323) one block per cycle before the I-cache began dropping the fills not yet on AR and the demand miss of the squashed F1 block at a back-end redirect; builds just before and after that change gave 208,341 and 246,971 cycles, the extra cycles showed as an empty FTQ (55.5 % of the cycles of the pairs-off run now), and the cause is not found. With the trace cache on, TAGE drops no update on list any more (5 with `TC_DISABLE`).
-- `switch-gap`: a window block behind a trace block enters F0 only after the trace block has left the FTQ head, so its group reaches the queue three cycles after the trace group, and these cycles are the largest loss of the delivery path with pairs on (15.4 % of the cycles of hash, 10.6 % of lexer, 6.4 % of bits, `make measure`). Taking that window block into F0 in the cycle of the trace read was built and took hash from 465,646 to 442,789 cycles, with crc at 95,495 against 135,943 cycles because the fill unit built longer lines and strings at 389,288 against 383,159 because of more back-end redirects, but `measure_lexer` then stopped on the next-PC select's chain check (a block at `0x80000254` written after one whose next PC is `0x8000023a`, with no repair between them), whose cause was not found, so it is not in the design.
-- `prediction-throughput`: with pairs on, crc and interp still spend 16.4 and 19.3 % of their cycles with no unfetched FTQ entry, because P1 overrides cost 3.2 and 12.0 % of their cycles and P1B overrides another 3.6 and 5.0 % (`make measure`).
+- `list-fill-drop`: `measure_list_pairoff` takes 239,491 cycles (3.761 micro-ops per cycle) against 208,341 (4.323) one block per cycle before the I-cache began dropping the fills not yet on AR and the demand miss of the squashed F1 block at a back-end redirect; builds just before and after that change gave 208,341 and 246,971 cycles, the extra cycles showed as an empty FTQ (55.5 % of the cycles of the pairs-off run now), and the cause is not found. With the trace cache on, TAGE drops no update on list any more (5 with `TC_DISABLE`).
+- `interp-short-blocks`: `measure_interp_pairoff` takes 274,467 cycles (3.271 micro-ops per cycle) against 262,274 (3.423) before the I-cache held installs while the trace line selected after a restart waits for its read. Its trace blocks carry 5.1 micro-ops against 5.6, so it delivers 190,274 trace blocks against 174,255 and trains 179,355 blocks against 163,637, and P0 yields a lookup to a training write in 6.2 % of the cycles against 1.6 %, which accounts for nearly all of the loss. Back-end redirects are about the same (2,191 against 2,215), the run with pairs on is unchanged, and why its trace blocks are shorter is not traced.
+- `switch-gap`: a window block behind a trace block enters F0 only after the trace block has left the FTQ head, so its group reaches the queue three cycles after the trace group, and these cycles are the largest loss of the delivery path with pairs on (15.7 % of the cycles of hash, 10.6 % of lexer, 6.4 % of bits, `make measure`). Taking that window block into F0 in the cycle of the trace read was built and took hash from 465,646 to 442,789 cycles, with crc at 95,495 against 135,943 cycles because the fill unit built longer lines and strings at 389,288 against 383,159 because of more back-end redirects, but `measure_lexer` then stopped on the next-PC select's chain check (a block at `0x80000254` written after one whose next PC is `0x8000023a`, with no repair between them), whose cause was not found, so it is not in the design.
+- `prediction-throughput`: with pairs on, crc and interp still spend 9.5 and 19.3 % of their cycles with no unfetched FTQ entry, because P1 overrides cost 3.8 and 12.0 % of their cycles, and P1B overrides another 5.0 % of the cycles of interp (`make measure`).
 - `gate-sim-memory`: the random-start run of `make gate-sim` peaked at 10.0 GB on the netlist of `make synth` (about 11 GB on the target's own netlist of release 1.0, when the out-of-memory killer ended it twice while other jobs shared the machine), so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
 - `target-timing`: after two attempts on the two-ahead RTL, `make synth` misses 2.5 ns on the present RTL by 243.3 ps on the netlist at 2,610 endpoints (total negative slack 393.7 ns) and by 258.8 ps in the estimate with layout wires; the best figure, on the RTL just before the last change to P1's check of a repaired block, is 86.4 ps on the netlist (797 endpoints) and 164.7 ps in the estimate, and the first attempt (commit 8d6f881) missed by 145.4 ps and 97.7 ps. The present failing endpoints are the BTB's training write buffer (1,047, 243.3 ps short), TAGE's training queue (1,031, 213.5 ps short), predecode lanes reached from the fetch sequencer's read pointer (204, 108.3 ps short) and the return stack's top and below reached from P1's block start (180, 148.5 ps short). The paths were not mended in the RTL.
 - `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 5,564 nets stay over it and 11 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
-- `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on interp (8.28 %), list (8.44 %), sort (4.69 %), strings (4.28 %) and tree (4.16 %), and on the feature programs callloop (3.22 %), loops (3.99 %) and recursion (9.50 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above). The first round, before the last changes to TAGE training and next-PC select, missed it on bits, interp, list (13.85 %), sort and strings.
+- `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on interp (8.29 %), list (8.44 %), sort (4.69 %), strings (4.28 %) and tree (4.16 %), and on the feature programs callloop (3.22 %), loops (3.99 %) and recursion (9.50 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above). The first round, before the last changes to TAGE training and next-PC select, missed it on bits, interp, list (13.85 %), sort and strings.
 - `ftq-tb-gaps`: found by reading the FTQ's unit testbench against the specification, not seen failing: its model has no prefetch pointer (a stuck or lagging prefetch passes), it accepts a training read-out latency of 0 to 2 cycles and does not require both read-outs of a commit cycle together (the bound checker requires 1), its stimulus delivers at most one entry per cycle so two-commit cycles rarely follow one another, and nothing counts two commits while the FTQ is full, a pair write or double commit across the index wrap, or a redirect in a cycle of two writes.
 - `ftq-at-commit`: found by reading, not seen failing: the FTQ's unit model treats an At redirect at slot 0 that names an entry committing in the same cycle as a removal, so it expects that entry's training read-out without the cut, where the specification leaves the entry committed and empty. The unit stimulus turns such an At into a Branch and the top-level back end never commits an entry with no surviving micro-op, so the case is never driven.
 - `tage-train-check-gaps`: found by reading the predictor testbench's TAGE training check, not seen failing: the check keeps its own write queue but takes the bank, rows and tags from the unit's hash, the directions and metadata from its request registers and the pop from the unit, so a fault in those passes; no run is required to reach an update that starts from a queued write, from the older block of its cycle, or finds its provider's entry replaced (replaced is seen in 2 of 52 runs), and no planted-fault row lies on that logic.
-- `crc-pair-mispredicts`: with pairs on crc mispredicts 1.72 conditional branches per 1,000 micro-ops against 0.11 with pairs off and 0.04 for the model predictor, and back-end recovery takes 13.9 % of its cycles (5.011 micro-ops per cycle; the first round, before P1 began writing a confirmed trace block back to the micro-BTB and before a pair's second block was checked only in its first P1B cycle, gave 5.280). Nearly all of it is one branch, the inner loop exit at `0x8000012a`, predicted taken in a pair's first block that P1 confirms on TAGE's first copy, in a steady pattern of two mispredictions every 96 cycles from cycle 85,700 on; P1B's overrides of second blocks are right. The rate depends on back-end timing only with pairs on (commit latency 12, 20 and 40 give 83, 1,238 and 2,659 redirects, against 66 to 84 with pairs off), and one commit per cycle does not remove it; the cause is not found. matmul shows a related excess (`0x800001c6`, 413 against 21), where a P1 override of the block behind a pair turns a correct taken into not taken.
+- `crc-pair-mispredicts`: with pairs on, the mispredictions of crc depend on back-end timing, and the cause of their steady pattern is not found. On the present RTL crc mispredicts 0.14 conditional branches per 1,000 micro-ops with pairs on, against 0.11 with pairs off and 0.04 for the model predictor, and back-end recovery takes 1.5 % of its cycles (6.532 micro-ops per cycle, `make measure`). Commit latencies of 12, 20 and 40 give 71, 99 and 89 back-end redirects. Before the I-cache held installs while the trace line selected after a restart waits for its read, the same latencies gave 83, 1,238 and 2,659, and at latency 20 crc ran at 5.011 micro-ops per cycle, with 1,173 mispredictions at the inner loop exit `0x8000012a` in a steady pattern of two every 96 cycles from cycle 85,700 on. That branch was predicted taken in a pair's first block that P1 confirms on TAGE's first copy, P1B's overrides of second blocks were right, and one commit per cycle did not remove the pattern. The present run parts from that one at its first redirect (cycle 68 against 67) and never enters the pattern, but with the cause unknown, nothing shows that the install hold removed the pattern rather than moved it out of these runs. matmul shows a related excess (`0x800001c6`, 413 against 21), where a P1 override of the block behind a pair turns a correct taken into not taken.
 - `history-fold-check`: found by reading, not seen failing: the testbench's history check compares only the 64 newest bits of the history ring after a redirect, and nothing compares TAGE's folded histories, or the fold held for a pair's second block, with the ring, so a drift of the folds would pass every check.
 - `two-ahead-closure`: the two-ahead RTL is signed off but for two misses, the whole-design timing of `make synth` (`target-timing`) and the layout of the whole trace cache (`tcache-layout`).
 - `bpu-pair_slots-2`: stimulus only, no mismatch: no After or At repair at slots 5 to 7 of a pair's first block is reached (1,133 pairs written, 269 second blocks on the correct path), with an After or At steered at every pair slot that still misses its repair.
@@ -367,12 +368,12 @@ of the run's cycles (`make measure`, the test plan's "Cycle accounting").
 | Run | Cycles | 8 micro-ops | Back-end | Miss | Decode | Mismatch | Override | Refusal | P1B | Lookup | Yield | Data | Partial | FTQ | Short trace | Short window | Switch | Window gap | Wait |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | bits | 212,635 | 40.9 | 40.7 | 0.0 | 0.6 | 0.0 | 1.2 | 0.0 | 0.6 | 0.0 | 0.6 | 0.0 | 0.2 | 4.6 | 1.5 | 2.5 | 6.4 | 0.0 | 0.2 |
-| crc | 143,217 | 39.9 | 13.9 | 0.0 | 0.0 | 0.0 | 3.2 | 0.0 | 3.6 | 0.0 | 0.5 | 0.0 | 3.2 | 16.4 | 19.4 | 0.0 | 0.0 | 0.0 | 0.0 |
-| hash | 465,142 | 18.8 | 46.9 | 0.0 | 0.3 | 0.0 | 3.9 | 0.0 | 1.6 | 0.0 | 0.3 | 0.0 | 0.8 | 2.7 | 5.0 | 4.2 | 15.4 | 0.0 | 0.0 |
-| interp | 223,057 | 36.7 | 17.6 | 0.1 | 0.1 | 0.0 | 12.0 | 0.0 | 5.0 | 0.0 | 2.5 | 0.0 | 0.1 | 19.3 | 3.7 | 0.6 | 2.1 | 0.0 | 0.3 |
+| crc | 109,875 | 71.9 | 1.5 | 0.0 | 0.0 | 0.0 | 3.8 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 0.1 | 9.5 | 13.1 | 0.0 | 0.0 | 0.0 | 0.0 |
+| hash | 462,598 | 18.6 | 46.4 | 0.0 | 0.3 | 0.0 | 4.5 | 0.0 | 0.9 | 0.0 | 0.5 | 0.0 | 0.8 | 3.0 | 5.2 | 4.2 | 15.7 | 0.0 | 0.0 |
+| interp | 223,060 | 36.7 | 17.6 | 0.1 | 0.1 | 0.0 | 12.0 | 0.0 | 5.0 | 0.0 | 2.5 | 0.0 | 0.1 | 19.3 | 3.7 | 0.6 | 2.1 | 0.0 | 0.3 |
 | lexer | 426,779 | 13.3 | 65.1 | 0.0 | 1.1 | 0.0 | 1.7 | 0.0 | 0.7 | 0.0 | 0.5 | 0.0 | 0.5 | 2.2 | 1.7 | 2.5 | 10.6 | 0.0 | 0.1 |
-| list | 182,208 | 53.5 | 31.9 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 0.1 | 0.0 | 2.5 | 0.0 | 0.0 | 4.8 | 6.9 | 0.0 | 0.0 | 0.0 | 0.0 |
-| matmul | 127,926 | 65.8 | 32.7 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 0.0 | 0.3 | 0.7 | 0.1 | 0.2 | 0.0 | 0.0 |
+| list | 182,220 | 53.5 | 32.0 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 0.1 | 0.0 | 2.5 | 0.0 | 0.0 | 4.8 | 6.9 | 0.0 | 0.0 | 0.0 | 0.0 |
+| matmul | 127,927 | 65.8 | 32.7 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.0 | 0.1 | 0.0 | 0.0 | 0.3 | 0.7 | 0.1 | 0.2 | 0.0 | 0.0 |
 | sort | 541,230 | 9.6 | 85.6 | 0.0 | 0.3 | 0.0 | 0.9 | 0.0 | 0.4 | 0.0 | 0.1 | 0.0 | 0.3 | 1.7 | 0.8 | 0.1 | 0.3 | 0.0 | 0.0 |
-| strings | 385,824 | 18.5 | 67.3 | 0.0 | 0.2 | 0.0 | 1.4 | 0.0 | 0.9 | 0.0 | 0.5 | 0.0 | 0.2 | 2.2 | 2.7 | 1.3 | 4.6 | 0.0 | 0.1 |
+| strings | 383,976 | 18.5 | 67.4 | 0.0 | 0.1 | 0.0 | 1.3 | 0.0 | 0.8 | 0.0 | 0.5 | 0.0 | 0.2 | 1.9 | 3.0 | 1.4 | 4.7 | 0.0 | 0.1 |
 | tree | 748,010 | 4.9 | 78.6 | 0.0 | 0.2 | 0.0 | 1.9 | 0.0 | 0.9 | 0.0 | 0.8 | 0.0 | 0.3 | 6.6 | 3.8 | 0.3 | 1.5 | 0.0 | 0.1 |
