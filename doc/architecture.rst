@@ -1877,10 +1877,11 @@ in the cycle of the repair's lookup clears the line's valid bit before the P0 co
 it, so the lookup leaves that line out. The repair starts new holds, but a completed fill
 goes ahead in every repair cycle that no invalidation probe takes.
 
-* A completed fill therefore waits at most nine cycles in a row: a probe cycle that takes a
-  repair cycle, then the eight cycles of the trace hold after it. A trace lookup that misses
-  holds installs only in its P0 and first P1 cycles. The invalidations that a waiting install
-  blocks wait as long.
+* While completed fills wait, installs therefore never stop for more than nine cycles in a
+  row: a probe cycle that takes a repair cycle, then the eight cycles of the trace hold after it.
+  A trace lookup that misses holds installs only in its P0 and first P1 cycles, but the
+  suppressed lookup of a name-mismatch repair can select a line that is never read, and then
+  holds them for all eight. The invalidations that a waiting install blocks wait as long.
 * A block whose own fill waits to install is not delayed, because its lookups are forwarded
   from the buffer.
 * Later requests of the restart (a continuation, a retry after a miss) may meet an install.
@@ -1972,8 +1973,8 @@ port, from the take register to the held line's address, has 218 ps to spare.
 **Checks.** ``lfe_icache_chk`` asserts that no two live buffers hold one line, that a cancelled
 or squashed lookup allocates nothing, that a request in the third or fourth cycle after a flush
 or repair with none accepted since is accepted outside a repair cycle, that no install happens
-while ``trace_hold`` is high outside a repair cycle, that a completed fill waits at most nine
-cycles in a row, that a prefetch allocation leaves a buffer idle, names no line a busy buffer holds,
+while ``trace_hold`` is high outside a repair cycle, that installs never stop for more than nine
+cycles in a row while a completed fill waits, that a prefetch allocation leaves a buffer idle, names no line a busy buffer holds,
 and never meets a flush, a repair or a demand allocation, that ``resp_err`` always names a
 failed demand fill, and that ``pf_issue_event`` is exactly the AR handshake of a prefetch
 buffer. ``lfe_itlb_chk`` asserts that the two ITLB ports agree on a page they look up together.

@@ -699,12 +699,14 @@ cycles:
 * the cycles in which the trace line selected for the first block of a restart waits for its
   read, from the cycle after the repair up to and including the cycle of the read, and at most
   eight cycles. When that block's trace lookup misses, only the two cycles after the repair
-  are held.
+  are held. After a name-mismatch repair, whose block does no trace lookup, a line that the
+  suppressed lookup selects is never read, so the wait lasts all eight cycles.
 
 The last two waits give way in every repair cycle. An install in a repair cycle can kill the
 trace line that the repair's own lookup would have found, and that lookup then leaves the line
-out. A completed fill therefore waits at most nine cycles in a row (a probe cycle that takes a
-repair cycle, then eight cycles of trace-read wait).
+out. While completed fills wait, installs therefore never stop for more than nine cycles in a
+row (a probe cycle that takes a repair cycle, then eight cycles of trace-read wait). A fill that
+waits behind another one can wait longer in all.
 
 An accepted invalidation removes the line from the I-cache (every lookup that starts after the
 cycle of acceptance misses the old bytes), marks a fill in flight for the same line stale, and
