@@ -49,7 +49,8 @@ then, P1 keeps a micro-BTB block that a repair wrote against BTB transfers that 
 until the BTB agrees, so a block whose first instruction changed length can no longer be
 refetched in its stale form forever. The I-cache allocates no fill buffer for a lookup that
 fetch has cancelled and holds installs in the third and fourth cycles after every flush or
-repair, the bound checkers look back into no reset cycle, and the constraints time every input
+repair, and while the trace line selected for the first block of a restart waits for its read,
+the bound checkers look back into no reset cycle, and the constraints time every input
 of the top and hold every output to the neighbours' minimum input delay. Every unit has been
 laid out again under these constraints, and every unit but the whole trace cache meets 2.5 ns
 and hold; the trace cache misses setup by 25.9 ps after two attempts. The gate-level runs pass
