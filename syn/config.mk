@@ -53,3 +53,9 @@ export TNS_END_PERCENT = 100
 # HOOKS
 export PRE_CTS_TCL = $(LFE_SYN_DIR)reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(LFE_SYN_DIR)signoff.tcl
+
+# A unit with a hold ECO runs it at the end of its route step, before fill and sign-off.
+LFE_ECO_TCL = $(wildcard $(LFE_SYN_DIR)eco/$(LFE_UNIT)_hold.tcl)
+ifneq ($(LFE_ECO_TCL),)
+export POST_DETAIL_ROUTE_TCL = $(LFE_ECO_TCL)
+endif
