@@ -51,7 +51,8 @@ define pnr_unit
 PNR_FINAL_$(1) := $(PNR_OUT)/$(1)/flow/results/asap7/lfe/base/6_final.v
 
 $$(PNR_FINAL_$(1)): $(PNR_OUT)/$(1)/synth/net/$(1).v $(PNR_CONFIG) syn/signoff.tcl syn/reset_timing.tcl \
-  $(if $(wildcard syn/floorplan/$(1).tcl),syn/floorplan/$(1).tcl syn/floorplan/macros.tcl)
+  $(if $(wildcard syn/floorplan/$(1).tcl),syn/floorplan/$(1).tcl syn/floorplan/macros.tcl) \
+  $(wildcard syn/eco/$(1)_hold.tcl)
 	@rm -rf $(PNR_OUT)/$(1)/flow && mkdir -p $(PNR_OUT)/$(1)/flow
 	cd $(PNR_OUT)/$(1)/flow && timeout $(PNR_TIMEOUT) $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(PNR_OUT))/$(1)/flow \
