@@ -51,8 +51,8 @@ refetched in its stale form forever. The I-cache allocates no fill buffer for a 
 fetch has cancelled and holds installs in the third and fourth cycles after every flush or
 repair, the bound checkers look back into no reset cycle, and the constraints time every input
 of the top and hold every output to the neighbours' minimum input delay. Every unit has been
-laid out again under these constraints, and every unit but the whole trace cache meets 2.5 ns
-and hold; the trace cache misses setup by 25.9 ps after two attempts. The gate-level runs pass
+laid out again under these constraints and meets 2.5 ns and hold, the whole trace cache with a
+hold ECO after routing. The gate-level runs pass
 on the netlist of `make synth`. The layout table below says on which RTL and under
 which constraints each row was measured. The bandwidth
 targets are still missed on several kernels of the suite, training yields exceed the
@@ -256,14 +256,21 @@ write parts, and the FTQ at half its depth, as the floorplan section of `doc/arc
 says. Each row was measured by `make pnr-UNIT` on the RTL that its last column names, where
 "present" is the present RTL under the present constraints, whose minimum output delay of
 -50 ps replaced the earlier +20 ps, which held no output to a hold time. Every row is routed
-with no DRC or antenna violation, and every row but the whole trace cache meets 2.5 ns at the
-slow corner and hold at the fast corner. The whole trace cache (48 macros, with its second read
-copies) is laid out with the clock tree's skew bounded to 50 ps, which took its tree from 372 to
-765 ps of latency on the first attempt to 468 to 497 ps. It meets hold, and misses setup by
-25.9 ps at one endpoint (`tcache-layout`). `make eqcheck` proved the synthesized and the routed
-netlist of every row equal to its RTL, the full-depth FTQ and the top with its units as black
-boxes too. The micro-op queue's two checks let an unknown value of its reference match any value
-(`uopq-eqcheck`).
+with no DRC or antenna violation, and meets 2.5 ns at the slow corner and hold at the fast
+corner. The whole trace cache (48 macros, with its second read copies) is laid out with the
+clock tree's skew bounded to 50 ps. Its RAM clocks still arrive up to about 150 ps after those of
+the registers that write them at the fast corner, so its route step ends with a hold ECO
+(`syn/eco/lfe_tcache_hold.tcl`). The ECO buffers every end that keeps less than 5 ps of hold on
+the extracted wires and at least 200 ps of setup, which on the present RTL were four RAM
+write-data pins, three of them 0.4 to 2.2 ps short. The trace cache's worst setup path runs from
+the input `kill_set` to the output `kill_event`.
+
+The checks of `make eqcheck` prove the synthesized and the routed netlist of every row equal to
+its RTL, and the full-depth FTQ and the top with its units as black boxes too. On the present
+RTL, `make eqcheck-lfe_icache`, `make eqcheck-lfe_tcache` and `make eqcheck-lfe_top_glue` were
+run and proved equivalent. The other checks were run before the change to those three units,
+which left the RTL of every other unit as it was. The micro-op queue's two checks let an unknown value of its reference match any
+value (`uopq-eqcheck`).
 
 | Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -275,12 +282,12 @@ boxes too. The micro-op queue's two checks let an unknown value of its reference
 | lfe_npc_p1 (next-PC part) | 2,119 | 164.6 | 0.0 | 570 | 66.6 % | 0 | present |
 | lfe_npc_glue (next-PC glue) | 104,215 | 112.0 | 0.0 | 32,491 | 39.7 % | 0 | present |
 | lfe_ftq (24 entries) | 75,601 | 230.6 | 25.9 | 25,085 | 54.3 % | 0 | present |
-| lfe_tcache | 178,541 | -25.9 | 21.1 | 263,502 | 48.3 % | 48 | present, fails |
+| lfe_tcache | 176,789 | 34.0 | 9.2 | 263,280 | 47.7 % | 48 | present |
 | lfe_tcache_lookup (trace-cache part) | 7,931 | 685.3 | 13.7 | 2,615 | 61.9 % | 0 | present |
 | lfe_tcache_select (trace-cache part) | 959 | 841.6 | 31.5 | 257 | 75.5 % | 0 | present |
 | lfe_tcache_write (trace-cache part) | 6,279 | 892.6 | 20.4 | 1,831 | 67.4 % | 0 | present |
 | lfe_tfill | 44,832 | 233.4 | 18.1 | 14,657 | 56.8 % | 0 | present |
-| lfe_icache | 35,050 | 331.7 | 27.7 | 66,250 | 46.8 % | 16 | present |
+| lfe_icache | 32,829 | 553.2 | 24.9 | 66,000 | 46.5 % | 16 | present |
 | lfe_itlb | 28,260 | 289.5 | 21.4 | 8,587 | 48.9 % | 0 | present |
 | lfe_fseq | 16,721 | 183.3 | 28.0 | 7,386 | 40.6 % | 0 | present |
 | lfe_predecode | 16,435 | 216.5 | 26.3 | 4,287 | 50.0 % | 0 | present |
@@ -306,7 +313,7 @@ the present RTL.
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on bits, crc, list and matmul, missed on six kernels (1.09 at worst, suite total 1.31) | `make measure` |
 | Lookup, data-array and training conflicts | at most 3 % of the cycles of every kernel | missed on five kernels and three feature programs (9.50 % at worst, on recursion) | `make measure` |
 | Stage logic at the slow corner | 2.5 ns | missed after two attempts on the two-ahead RTL: 243.3 ps on the netlist with an ideal clock (2,610 endpoints) and 258.8 ps in synthesis's estimate on the present RTL, best 86.4 ps and 164.7 ps on the RTL just before the last P1 change | `make synth` |
-| Layout at 2.5 ns | every unit | met on every unit and part laid out but the whole trace cache, which misses setup by 25.9 ps after two attempts (142.0 ps, and hold by 39.9 ps, on the first); worst met setup slack 73.8 ps (`lfe_tage`) | `make pnr` |
+| Layout at 2.5 ns | every unit | met on every unit and part laid out, the whole trace cache with a hold ECO after routing; worst setup slack 34.0 ps (`lfe_tcache`) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 94.6 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
 Five kernels cannot reach 4.5 micro-ops per cycle under the fixed conditions whatever the front
@@ -340,12 +347,11 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `tage-train-check-gaps`: found by reading the predictor testbench's TAGE training check, not seen failing: the check keeps its own write queue but takes the bank, rows and tags from the unit's hash, the directions and metadata from its request registers and the pop from the unit, so a fault in those passes; no run is required to reach an update that starts from a queued write, from the older block of its cycle, or finds its provider's entry replaced (replaced is seen in 2 of 52 runs), and no planted-fault row lies on that logic.
 - `crc-pair-mispredicts`: with pairs on crc mispredicts 1.72 conditional branches per 1,000 micro-ops against 0.11 with pairs off and 0.04 for the model predictor, and back-end recovery takes 13.9 % of its cycles (5.011 micro-ops per cycle; the first round, before P1 began writing a confirmed trace block back to the micro-BTB and before a pair's second block was checked only in its first P1B cycle, gave 5.280). Nearly all of it is one branch, the inner loop exit at `0x8000012a`, predicted taken in a pair's first block that P1 confirms on TAGE's first copy, in a steady pattern of two mispredictions every 96 cycles from cycle 85,700 on; P1B's overrides of second blocks are right. The rate depends on back-end timing only with pairs on (commit latency 12, 20 and 40 give 83, 1,238 and 2,659 redirects, against 66 to 84 with pairs off), and one commit per cycle does not remove it; the cause is not found. matmul shows a related excess (`0x800001c6`, 413 against 21), where a P1 override of the block behind a pair turns a correct taken into not taken.
 - `history-fold-check`: found by reading, not seen failing: the testbench's history check compares only the 64 newest bits of the history ring after a redirect, and nothing compares TAGE's folded histories, or the fold held for a pair's second block, with the ring, so a drift of the folds would pass every check.
-- `two-ahead-closure`: the two-ahead RTL is signed off but for two misses, the whole-design timing of `make synth` (`target-timing`) and the layout of the whole trace cache (`tcache-layout`).
+- `two-ahead-closure`: the two-ahead RTL is signed off but for one miss, the whole-design timing of `make synth` (`target-timing`).
 - `bpu-pair_slots-2`: stimulus only, no mismatch: no After or At repair at slots 5 to 7 of a pair's first block is reached (1,133 pairs written, 269 second blocks on the correct path), with an After or At steered at every pair slot that still misses its repair.
 - `bpu-train_full-1`: stimulus only, no mismatch: no TAGE or BTB training update was dropped, so the training queues were never seen full, although the back end now stalls commit for 40 to 120 cycles at a time and then commits two entries per cycle (2,485 cycles with two commits, TAGE queued a counter step for 4,988 of 29,740 updates).
 - `bpu-pair_slots-1`: stimulus only, no mismatch: 18 pair-slot covers are not reached, every After and At repair at slots 4 to 7 of either block of a pair, the After at slot 3 of a first block and the Branch repair of a second block with embedded calls, because the call-heavy program forms few pairs (264 written, 103 second blocks on the correct path) and their blocks are short.
 - `bpu-pairs-1`: fails since TAGE updates start from the newest queued counters: at cycle 51,684 the next-PC checker `a_chain_start` fires on a trace block at `0x8007e62e` that follows a next PC of `0x8007e61a`. The TAGE update check raised no error up to that point, so the changed predictions are thought to reach a case of the pair logic that the run did not meet before, but the cause is not found.
-- `tcache-layout`: after two attempts, `make pnr-lfe_tcache` on the present RTL (178,541 cells, 48 macros) routes with no DRC or antenna violation and meets hold (21.1 ps), but misses setup by 25.9 ps at one endpoint, from the input `kill_set[4]` to `u_read.stop_reg`. The D pin of that register carries about 824 ps of hold buffers at the slow corner, left by three repair passes, while its worst hold path has 217 ps to spare, so the miss is hold padding that the repair never took back; an ECO that removes the surplus was not run. The first attempt, with no bound on the clock tree's skew, missed setup by 142.0 ps and hold by 39.9 ps with a tree of 372 to 765 ps latency. The three logic parts laid out alone meet.
 - `uopq-eqcheck`: `make eqcheck-lfe_uopq` proves the micro-op queue's synthesized and routed netlists equal to its RTL only with an unknown value of the reference allowed to match any value, because each bank holds three rows behind a two-bit row index, and a read of row 3 is unknown in the RTL and row 2 in the netlist; under the strict setting the check ended undecided twice. The queue's positions reset to row 0 and wrap after row 2, which the checker `a_row_range` checks in every simulation, but no proof shows that row 3 is never read, and the relaxed setting would also pass any other fault hidden behind an unknown value of the reference.
 - `loops-kept-block`: `measure_loops` takes 2,656 cycles (1.077 micro-ops per cycle) against 2,406 (1.189) before P1 began keeping a repaired micro-BTB block against a contradicting BTB, and back-end conditional mispredictions rose from 102 to 117 (the I-cache mends alone leave it at 2,406 cycles), so with `TC_DISABLE` it now runs faster (1.097, ratio 0.98); the cause is not traced.
 - `unit-clock-skew`: the port budgets of `syn/lfe_unit.sdc` cover hold on a wire between units laid out apart, but not the skew between the units' clock pins at the top, which no layout here measures.
