@@ -260,7 +260,7 @@ clock tree's skew bounded to 50 ps. Its RAM clocks still arrive up to about 150 
 the registers that write them at the fast corner, so its route step ends with a hold ECO
 (`syn/eco/lfe_tcache_hold.tcl`). The ECO buffers every end that keeps less than 5 ps of hold on
 the extracted wires and at least 200 ps of setup, which on the present RTL were four RAM
-write-data pins, three of them 0.4 to 2.2 ps short. The trace cache's worst setup path runs from
+write-data pins, three of them 0.4 to 1.2 ps short at sign-off without the ECO. The trace cache's worst setup path runs from
 the input `kill_set` to the output `kill_event`.
 
 The checks of `make eqcheck` prove the synthesized and the routed netlist of every row equal to
