@@ -83,10 +83,10 @@ module lfe_tfill #(
   localparam integer NUM_W = 2;  // transfers, conditionals or sources of a line, 0 to 3
   localparam integer DIRS = XRECS;  // one outcome per conditional
   localparam integer PATH_DIRS_W = PATH_W - NUM_W;  // outcomes named by the path
+  localparam integer HELD_CASES = 4;  // transfers an open line can hold, 0 to 3
 
   localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
   localparam [CNT_W-1:0] LINE_UOPS = UOPS[CNT_W-1:0];
-  localparam [CNT_W-1:0] LINE_XFERS = XRECS[CNT_W-1:0];
   localparam [NUM_W-1:0] NUM_ONE = {{(NUM_W - 1) {1'b0}}, 1'b1};
   localparam [NUM_W-1:0] SRC_ROOM = SRCS[NUM_W-1:0];
   localparam [NUM_W-1:0] PATH_TWO = 2'd2;
@@ -125,10 +125,104 @@ module lfe_tfill #(
   reg [PC_W-1:0] grp_target_reg[0:LANES-1];
   reg [PC_W-1:0] grp_fall_reg[0:LANES-1];
   reg [PC_W-1:0] fl_target[0:LANES-1];  // lane addresses of the arriving group
-  reg [PC_W-1:0] fl_fall[0:LANES-1];
+  wire [PC_W-1:0] fl_fall[0:LANES-1];
   reg [LANES-1:0] grp_rvc_reg;
   reg [LANES-1:0] grp_taken_reg;
   reg [LANES-1:0] grp_exc_reg;
+  reg [CNT_W-1:0] grp_xfer_pre_reg[0:LANES];  // transfers in the lanes below
+  reg [CNT_W-1:0] grp_cond_pre_reg[0:LANES];
+  reg [LANES-1:0] grp_old_end_reg[0:HELD_CASES-1];  // lanes that end an open line
+  reg [LANES-1:0] grp_old_before_reg[0:HELD_CASES-1];  // a lane below ends it
+  reg [LANES-1:0] grp_new_span_reg[0:LANES-1];  // lanes a new line from each start scans
+  reg [LANES-1:0] grp_new_end_reg[0:LANES-1];  // lane that ends it
+
+  // GROUP PLAN
+  // The line rules read only the transfer kinds of the group, so every case that the scan can
+  // meet is worked out here and registered with the group: the counts below each lane, the
+  // lanes that end an open line already holding 0 to 3 transfers, and the lanes that a new
+  // line scans from each start. The scan then only picks among them.
+  reg [CNT_W-1:0] fl_xfer_pre[0:LANES];
+  reg [CNT_W-1:0] fl_cond_pre[0:LANES];
+  reg [LANES-1:0] fl_old_end[0:HELD_CASES-1];
+  reg [LANES-1:0] fl_old_before[0:HELD_CASES-1];
+  reg [LANES-1:0] fl_new_span[0:LANES-1];
+  reg [LANES-1:0] fl_new_end[0:LANES-1];
+
+  // Set bits of a lane mask, as flags for at least one, two and three, summed in a tree.
+  function [2:0] at_least;
+    input [LANES-1:0] bits;
+    reg [LANES-1:0] one;
+    reg [LANES-1:0] two;
+    reg [LANES-1:0] three;
+    integer span;
+    integer i;
+    begin
+      one   = bits;
+      two   = {LANES{1'b0}};
+      three = {LANES{1'b0}};
+      for (span = 1; span < LANES; span = span + span) begin
+        for (i = 0; i + span < LANES; i = i + span + span) begin
+          three[i] = three[i] || three[i+span] || (two[i] && one[i+span]) ||
+              (one[i] && two[i+span]);
+          two[i] = two[i] || two[i+span] || (one[i] && one[i+span]);
+          one[i] = one[i] || one[i+span];
+        end
+      end
+      at_least = {three[0], two[0], one[0]};
+    end
+  endfunction
+
+  always @* begin : group_plan
+    integer k;
+    integer s;
+    integer h;
+    reg [XFER_W-1:0] kind;
+    reg [LANES-1:0] xfer;
+    reg [LANES-1:0] ends;
+    reg [LANES-1:0] upto;  // lanes 0 to k
+    reg [LANES-1:0] from;  // lanes s to k
+    reg [3:0] held_at_least;  // at least 0 to 3 transfers up to lane k
+    reg [2:0] new_tally;
+    reg ended;
+
+    fl_xfer_pre[0] = {CNT_W{1'b0}};
+    fl_cond_pre[0] = {CNT_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      kind = fl_uop[k*UOP_W+`LFE_UOP_XFER_LSB+:XFER_W];
+      xfer[k] = kind != `LFE_XFER_NONE;
+      ends[k] = kind[2];  // JALR, ICALL, RET, CORET
+      fl_xfer_pre[k+1] = fl_xfer_pre[k] + {{(CNT_W - 1) {1'b0}}, xfer[k]};
+      fl_cond_pre[k+1] = fl_cond_pre[k] + {{(CNT_W - 1) {1'b0}}, kind == `LFE_XFER_COND};
+    end
+
+    // An open line holding h transfers ends at the lane that brings it to three.
+    for (k = 0; k < LANES; k = k + 1) begin
+      upto = {LANES{1'b1}} >> (LANES - 1 - k);
+      held_at_least = {at_least(xfer & upto), 1'b1};
+      for (h = 0; h < HELD_CASES; h = h + 1) begin
+        fl_old_end[h][k] = ends[k] || held_at_least[XRECS-h];
+      end
+    end
+    for (h = 0; h < HELD_CASES; h = h + 1) begin
+      ended = 1'b0;
+      for (k = 0; k < LANES; k = k + 1) begin
+        fl_old_before[h][k] = ended;
+        ended = ended || fl_old_end[h][k];
+      end
+    end
+
+    for (s = 0; s < LANES; s = s + 1) begin
+      ended = 1'b0;
+      for (k = 0; k < LANES; k = k + 1) begin
+        from = ({LANES{1'b1}} >> (LANES - 1 - k)) & ({LANES{1'b1}} << s);
+        new_tally = at_least(xfer & from);
+        fl_new_span[s][k] = (k >= s) && !ended;
+        fl_new_end[s][k] = fl_new_span[s][k] &&
+            ((k + 1 - s >= UOPS) || new_tally[XRECS-1] || ends[k]);
+        ended = ended || fl_new_end[s][k];
+      end
+    end
+  end
 
   wire fl_kill = kill_valid && (fl_src_set == kill_set) && (fl_src_way == kill_way);
 
@@ -164,6 +258,18 @@ module lfe_tfill #(
         grp_target_reg[l] <= fl_target[l];
         grp_fall_reg[l]   <= fl_fall[l];
       end
+      for (l = 0; l <= LANES; l = l + 1) begin
+        grp_xfer_pre_reg[l] <= fl_xfer_pre[l];
+        grp_cond_pre_reg[l] <= fl_cond_pre[l];
+      end
+      for (l = 0; l < HELD_CASES; l = l + 1) begin
+        grp_old_end_reg[l]    <= fl_old_end[l];
+        grp_old_before_reg[l] <= fl_old_before[l];
+      end
+      for (l = 0; l < LANES; l = l + 1) begin
+        grp_new_span_reg[l] <= fl_new_span[l];
+        grp_new_end_reg[l]  <= fl_new_end[l];
+      end
     end
   end
 
@@ -173,7 +279,6 @@ module lfe_tfill #(
   wire [TXR_W-1:0] lane_txr[0:LANES-1];  // slot left zero
   wire [LANES-1:0] lane_xfer;
   wire [LANES-1:0] lane_cond;
-  wire [LANES-1:0] lane_ends;  // jalr kind, the line ends after it
 
   genvar lane;
   generate
@@ -189,8 +294,7 @@ module lfe_tfill #(
           .tcu   (lane_tcu[lane]),
           .txr   (lane_txr[lane]),
           .xfer  (lane_xfer[lane]),
-          .cond  (lane_cond[lane]),
-          .ends  (lane_ends[lane])
+          .cond  (lane_cond[lane])
       );
     end
   endgenerate
@@ -347,99 +451,59 @@ module lfe_tfill #(
   // The open line takes lanes from lane 0 until a rule ends it. A new line starts at lane 0
   // when the open line cannot take it, or right after the lane that ended the open line.
   // When the new line also ends inside the group, the lanes after it start no line.
-  reg [CNT_W-1:0] xfer_pre[0:LANES];  // transfers in the lanes below
-  reg [CNT_W-1:0] cond_pre[0:LANES];
+  // The rules come from the group plan, picked by the open line's transfer count, so no
+  // count is added in this cycle.
   reg [LANES-1:0] lane_ok;  // valid, and no exception up to here
-  reg [LANES-1:0] scan_old;
-  reg [LANES-1:0] scan_new;
-  reg [LANES-1:0] old_end_at;
-  reg [LANES-1:0] new_first;
-  reg [CNT_W-1:0] new_base;
-  reg [CNT_W-1:0] new_base_xfer;
-  reg [CNT_W-1:0] new_base_cond;
-  reg new_ended;
+  reg [LANES-1:0] full_at;  // the open line is full after this lane
+  reg [LANES-1:0] full_before;
 
-  always @* begin : scan
+  always @* begin : lane_limits
     integer k;
     reg run;
-    reg stop;
-    reg [CNT_W-1:0] lane_num;
+    reg full;
     reg [CNT_W-1:0] old_len;
-    reg [CNT_W-1:0] old_xfers;
-    reg [CNT_W-1:0] new_len;
-    reg [CNT_W-1:0] new_xfers;
-
-    // prefix counts
-    xfer_pre[0] = {CNT_W{1'b0}};
-    cond_pre[0] = {CNT_W{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      xfer_pre[k+1] = xfer_pre[k] + {{(CNT_W - 1) {1'b0}}, lane_xfer[k]};
-      cond_pre[k+1] = cond_pre[k] + {{(CNT_W - 1) {1'b0}}, lane_cond[k]};
-    end
-
-    run = 1'b1;
+    run  = 1'b1;
+    full = 1'b0;
     for (k = 0; k < LANES; k = k + 1) begin
       run = run && grp_valid_reg[k] && !grp_exc_reg[k];
       lane_ok[k] = run;
-    end
-
-    // open line
-    stop = !old_ok;
-    for (k = 0; k < LANES; k = k + 1) begin
-      lane_num = k[CNT_W-1:0];
-      old_len = line_count_reg + lane_num + CNT_ONE;
-      old_xfers = {{(CNT_W - NUM_W) {1'b0}}, line_xfers_reg} + xfer_pre[k+1];
-      scan_old[k] = !stop && lane_ok[k];
-      old_end_at[k] = scan_old[k] &&
-          ((old_len >= LINE_UOPS) || (old_xfers >= LINE_XFERS) || lane_ends[k]);
-      stop = stop || old_end_at[k];
-    end
-
-    // new line
-    new_first = old_ok ? {old_end_at[LANES-2:0], 1'b0} : {{(LANES - 1) {1'b0}}, new_ok};
-    new_base = {CNT_W{1'b0}};
-    new_base_xfer = {CNT_W{1'b0}};
-    new_base_cond = {CNT_W{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (new_first[k]) begin
-        new_base      = new_base | k[CNT_W-1:0];
-        new_base_xfer = new_base_xfer | xfer_pre[k];
-        new_base_cond = new_base_cond | cond_pre[k];
-      end
-    end
-
-    stop = 1'b1;
-    new_ended = 1'b0;
-    for (k = 0; k < LANES; k = k + 1) begin
-      lane_num = k[CNT_W-1:0];
-      if (new_first[k]) stop = 1'b0;
-      new_len = lane_num + CNT_ONE - new_base;
-      new_xfers = xfer_pre[k+1] - new_base_xfer;
-      scan_new[k] = !stop && lane_ok[k];
-      if (scan_new[k] && ((new_len >= LINE_UOPS) || (new_xfers >= LINE_XFERS) || lane_ends[k]))
-      begin
-        new_ended = 1'b1;
-        stop = 1'b1;
-      end
+      old_len = line_count_reg + k[CNT_W-1:0] + CNT_ONE;
+      full_before[k] = full;
+      full_at[k] = old_len >= LINE_UOPS;
+      full = full || full_at[k];
     end
   end
+
+  wire [LANES-1:0] old_rule = full_at | grp_old_end_reg[line_xfers_reg];
+  wire [LANES-1:0] old_stop = full_before | grp_old_before_reg[line_xfers_reg];
+  wire [LANES-1:0] scan_old = lane_ok & ~old_stop & {LANES{old_ok}};
+  wire [LANES-1:0] old_end_at = scan_old & old_rule;
+  wire [LANES-1:0] new_first = old_ok ? {old_end_at[LANES-2:0], 1'b0} :
+      {{(LANES - 1) {1'b0}}, new_ok};
 
   wire old_ended = |old_end_at;
   wire exc_cut = |(grp_valid_reg & ~lane_ok);  // exception lane
   wire old_cut = old_ok && !old_ended && exc_cut;
-  wire new_cut = !new_ended && exc_cut;  // a new line stops before the exception lane
   wire old_close = line_keep && !hold && (line_done_reg || (grp_seen && (!old_ok || !grp_use ||
       old_ended || old_cut)));
   wire [LANES-1:0] take_old = scan_old & {LANES{grp_use && line_keep}};
-  wire [LANES-1:0] take_new = scan_new & {LANES{grp_use}};
-  wire start_new = |take_new;
+  wire start_new = grp_use && |(new_first & lane_ok);
+
+  // The line register takes the group's lanes even when a kill or a repair drops the line or
+  // the group in this cycle, because the line is then invalid in the next cycle and its payload
+  // is not read. This keeps the late kill compares off the wide load. The queued line still
+  // takes only the lanes that the line keeps.
+  wire grp_load = grp_seen && grp_fit_reg;
+  wire [LANES-1:0] take_line = scan_old & {LANES{grp_load}};
+  wire start_load = grp_load && |(new_first & lane_ok);
   wire [LANES-1:0] old_last_at = take_old & ~(take_old >> 1);
-  wire [LANES-1:0] new_last_at = take_new & ~(take_new >> 1);
   wire [LANES-1:0] grp_last_at = grp_valid_reg & ~(grp_valid_reg >> 1);
 
   // OPEN LINE WITH ITS NEW LANES
   reg [TCU_W-1:0] old_uop[0:UOPS-1];
   reg [TXR_W-1:0] old_txr[0:XRECS-1];
+  reg [TCU_W-1:0] load_uop[0:UOPS-1];  // as the line register takes them
+  reg [TXR_W-1:0] load_txr[0:XRECS-1];
   reg [SRC_W-1:0] old_src[0:SRCS-1];
   reg [CNT_W-1:0] old_count;
   reg [NUM_W-1:0] old_xfers;
@@ -451,11 +515,14 @@ module lfe_tfill #(
   reg [IDX_W-1:0] old_idx;
   reg [SLOT_W-1:0] old_slot;
 
+  // A slot or record is filled from the lane that the open line's counts place there, and
+  // only whether that lane is taken arrives late.
   always @* begin : merge_old
     integer u;
     integer x;
     integer k;
     reg hit;
+    reg load_hit;
     reg [TCU_W-1:0] tcu_acc;
     reg [TXR_W-1:0] txr_acc;
     reg [CNT_W-1:0] pos;
@@ -473,37 +540,45 @@ module lfe_tfill #(
 
     for (u = 0; u < UOPS; u = u + 1) begin
       hit = 1'b0;
+      load_hit = 1'b0;
       tcu_acc = {TCU_W{1'b0}};
       for (k = 0; k < LANES; k = k + 1) begin
         pos = line_count_reg + k[CNT_W-1:0];
-        if (take_old[k] && (pos == u[CNT_W-1:0])) begin
-          hit = 1'b1;
+        if (pos == u[CNT_W-1:0]) begin
+          hit = hit || take_old[k];
+          load_hit = load_hit || take_line[k];
           tcu_acc = tcu_acc | lane_tcu[k];
         end
       end
-      old_uop[u] = hit ? tcu_acc : line_uop_reg[u];
+      old_uop[u]  = hit ? tcu_acc : line_uop_reg[u];
+      load_uop[u] = load_hit ? tcu_acc : line_uop_reg[u];
     end
 
     for (x = 0; x < XRECS; x = x + 1) begin
       hit = 1'b0;
+      load_hit = 1'b0;
       txr_acc = {TXR_W{1'b0}};
       for (k = 0; k < LANES; k = k + 1) begin
         pos = line_count_reg + k[CNT_W-1:0];
-        if (take_old[k] && lane_xfer[k] &&
-            ({{(CNT_W - NUM_W) {1'b0}}, line_xfers_reg} + xfer_pre[k] == x[CNT_W-1:0])) begin
-          hit = 1'b1;
+        if (lane_xfer[k] &&
+            ({{(CNT_W - NUM_W) {1'b0}}, line_xfers_reg} + grp_xfer_pre_reg[k] == x[CNT_W-1:0]))
+        begin
+          hit = hit || take_old[k];
+          load_hit = load_hit || take_line[k];
           txr_acc = txr_acc | lane_txr[k];
           txr_acc[`LFE_TXR_SLOT_LSB+:POS_W] = txr_acc[`LFE_TXR_SLOT_LSB+:POS_W] | pos[POS_W-1:0];
         end
       end
-      old_txr[x] = hit ? txr_acc : line_txr_reg[x];
+      old_txr[x]  = hit ? txr_acc : line_txr_reg[x];
+      load_txr[x] = load_hit ? txr_acc : line_txr_reg[x];
     end
 
     old_dirs = line_dirs_reg;
     for (k = 0; k < LANES; k = k + 1) begin
       for (x = 0; x < DIRS; x = x + 1) begin
         if (take_old[k] && lane_cond[k] && grp_taken_reg[k] &&
-            ({{(CNT_W - NUM_W) {1'b0}}, line_conds_reg} + cond_pre[k] == x[CNT_W-1:0])) begin
+            ({{(CNT_W - NUM_W) {1'b0}}, line_conds_reg} + grp_cond_pre_reg[k] == x[CNT_W-1:0]))
+        begin
           old_dirs[x] = 1'b1;
         end
       end
@@ -520,8 +595,8 @@ module lfe_tfill #(
     for (k = 0; k < LANES; k = k + 1) begin
       if (old_last_at[k]) begin
         count_add = count_add | (k[CNT_W-1:0] + CNT_ONE);
-        xfer_add  = xfer_add | xfer_pre[k+1];
-        cond_add  = cond_add | cond_pre[k+1];
+        xfer_add  = xfer_add | grp_xfer_pre_reg[k+1];
+        cond_add  = cond_add | grp_cond_pre_reg[k+1];
         last_cond = last_cond | lane_cond[k];
         last_fall = last_fall | grp_fall_reg[k];
         last_idx  = last_idx | grp_idx_reg[k];
@@ -547,9 +622,79 @@ module lfe_tfill #(
     end
   end
 
+  // NEW LINE FROM EACH START
+  reg [LANES-1:0] from_take[0:LANES-1];  // lanes that a new line from this start takes
+  reg [LANES-1:0] from_last[0:LANES-1];
+  reg [LANES-1:0] from_ended;
+  reg [LANES-1:0] from_last_cond;
+  reg [LANES-1:0] from_xrec[0:LANES*XRECS-1];  // lane of each transfer record
+  reg [POS_W-1:0] from_xrec_pos[0:LANES*XRECS-1];
+  reg [DIRS-1:0] from_dirs[0:LANES-1];
+  reg [CNT_W-1:0] from_count[0:LANES-1];
+  reg [NUM_W-1:0] from_xfers[0:LANES-1];
+  reg [NUM_W-1:0] from_conds[0:LANES-1];
+
+  always @* begin : new_starts
+    integer s;
+    integer x;
+    integer k;
+    reg [LANES-1:0] take;
+    reg [CNT_W-1:0] pos;
+    reg [CNT_W-1:0] xfer_num;
+    reg [CNT_W-1:0] cond_num;
+    reg [CNT_W-1:0] count_acc;
+    reg [CNT_W-1:0] xfer_acc;
+    reg [CNT_W-1:0] cond_acc;
+
+    for (s = 0; s < LANES; s = s + 1) begin
+      take = grp_new_span_reg[s] & lane_ok;
+      from_take[s] = take;
+      from_last[s] = take & ~(take >> 1);
+      from_ended[s] = |(grp_new_end_reg[s] & lane_ok);
+      from_last_cond[s] = |(from_last[s] & lane_cond);
+      from_dirs[s] = {DIRS{1'b0}};
+      for (x = 0; x < XRECS; x = x + 1) begin
+        from_xrec[s*XRECS+x] = {LANES{1'b0}};
+        from_xrec_pos[s*XRECS+x] = {POS_W{1'b0}};
+      end
+
+      count_acc = {CNT_W{1'b0}};
+      xfer_acc  = {CNT_W{1'b0}};
+      cond_acc  = {CNT_W{1'b0}};
+      for (k = s; k < LANES; k = k + 1) begin
+        pos = k[CNT_W-1:0] - s[CNT_W-1:0];
+        xfer_num = grp_xfer_pre_reg[k] - grp_xfer_pre_reg[s];
+        cond_num = grp_cond_pre_reg[k] - grp_cond_pre_reg[s];
+        for (x = 0; x < XRECS; x = x + 1) begin
+          if (take[k] && lane_xfer[k] && (xfer_num == x[CNT_W-1:0])) begin
+            from_xrec[s*XRECS+x][k]  = 1'b1;
+            from_xrec_pos[s*XRECS+x] = from_xrec_pos[s*XRECS+x] | pos[POS_W-1:0];
+          end
+        end
+        for (x = 0; x < DIRS; x = x + 1) begin
+          if (take[k] && lane_cond[k] && grp_taken_reg[k] && (cond_num == x[CNT_W-1:0])) begin
+            from_dirs[s][x] = 1'b1;
+          end
+        end
+        if (from_last[s][k]) begin
+          count_acc = count_acc | (pos + CNT_ONE);
+          xfer_acc  = xfer_acc | (grp_xfer_pre_reg[k+1] - grp_xfer_pre_reg[s]);
+          cond_acc  = cond_acc | (grp_cond_pre_reg[k+1] - grp_cond_pre_reg[s]);
+        end
+      end
+      from_count[s] = count_acc;
+      from_xfers[s] = xfer_acc[NUM_W-1:0];
+      from_conds[s] = cond_acc[NUM_W-1:0];
+    end
+  end
+
   // NEW LINE
+  // The first lane of the new line picks among the starts above.
   reg [TCU_W-1:0] new_uop[0:UOPS-1];
   reg [TXR_W-1:0] new_txr[0:XRECS-1];
+  reg [LANES-1:0] take_new;
+  reg [LANES-1:0] new_last_at;
+  reg new_ended;
   reg [CNT_W-1:0] new_count;
   reg [NUM_W-1:0] new_xfers;
   reg [NUM_W-1:0] new_conds;
@@ -564,71 +709,74 @@ module lfe_tfill #(
     integer u;
     integer x;
     integer k;
+    integer s;
     reg [TCU_W-1:0] tcu_acc;
     reg [TXR_W-1:0] txr_acc;
-    reg [CNT_W-1:0] pos;
-    reg [CNT_W-1:0] count_acc;
-    reg [CNT_W-1:0] xfer_acc;
-    reg [CNT_W-1:0] cond_acc;
+    reg [LANES-1:0] pick;
+    reg [POS_W-1:0] pos;
+
+    take_new = {LANES{1'b0}};
+    new_last_at = {LANES{1'b0}};
+    new_ended = 1'b0;
+    new_count = {CNT_W{1'b0}};
+    new_xfers = {NUM_W{1'b0}};
+    new_conds = {NUM_W{1'b0}};
+    new_dirs = {DIRS{1'b0}};
+    new_last_cond = 1'b0;
+    new_start = {PC_W{1'b0}};
+    for (s = 0; s < LANES; s = s + 1) begin
+      if (new_first[s]) begin
+        take_new = take_new | from_take[s];
+        new_last_at = new_last_at | from_last[s];
+        new_ended = new_ended | from_ended[s];
+        new_count = new_count | from_count[s];
+        new_xfers = new_xfers | from_xfers[s];
+        new_conds = new_conds | from_conds[s];
+        new_dirs = new_dirs | from_dirs[s];
+        new_last_cond = new_last_cond | from_last_cond[s];
+        new_start = new_start | grp_pc_reg[s];
+      end
+    end
+    take_new = take_new & {LANES{grp_use}};
 
     for (u = 0; u < UOPS; u = u + 1) begin
       tcu_acc = {TCU_W{1'b0}};
-      for (k = 0; k < LANES; k = k + 1) begin
-        pos = k[CNT_W-1:0] - new_base;
-        if (take_new[k] && (pos == u[CNT_W-1:0])) tcu_acc = tcu_acc | lane_tcu[k];
+      for (s = 0; s + u < LANES; s = s + 1) begin
+        if (new_first[s] && from_take[s][s+u]) tcu_acc = tcu_acc | lane_tcu[s+u];
       end
       new_uop[u] = tcu_acc;
     end
 
     for (x = 0; x < XRECS; x = x + 1) begin
-      txr_acc = {TXR_W{1'b0}};
-      for (k = 0; k < LANES; k = k + 1) begin
-        pos = k[CNT_W-1:0] - new_base;
-        if (take_new[k] && lane_xfer[k] && (xfer_pre[k] - new_base_xfer == x[CNT_W-1:0])) begin
-          txr_acc = txr_acc | lane_txr[k];
-          txr_acc[`LFE_TXR_SLOT_LSB+:POS_W] = txr_acc[`LFE_TXR_SLOT_LSB+:POS_W] | pos[POS_W-1:0];
+      pick = {LANES{1'b0}};
+      pos  = {POS_W{1'b0}};
+      for (s = 0; s < LANES; s = s + 1) begin
+        if (new_first[s]) begin
+          pick = pick | from_xrec[s*XRECS+x];
+          pos  = pos | from_xrec_pos[s*XRECS+x];
         end
       end
+      txr_acc = {TXR_W{1'b0}};
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (pick[k]) txr_acc = txr_acc | lane_txr[k];
+      end
+      txr_acc[`LFE_TXR_SLOT_LSB+:POS_W] = pos;
       new_txr[x] = txr_acc;
     end
 
-    new_dirs = {DIRS{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      for (x = 0; x < DIRS; x = x + 1) begin
-        if (take_new[k] && lane_cond[k] && grp_taken_reg[k] &&
-            (cond_pre[k] - new_base_cond == x[CNT_W-1:0])) begin
-          new_dirs[x] = 1'b1;
-        end
-      end
-    end
-
-    new_start = {PC_W{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (new_first[k]) new_start = new_start | grp_pc_reg[k];
-    end
-
-    count_acc = {CNT_W{1'b0}};
-    xfer_acc = {CNT_W{1'b0}};
-    cond_acc = {CNT_W{1'b0}};
-    new_last_cond = 1'b0;
     new_fall = {PC_W{1'b0}};
-    new_idx = {IDX_W{1'b0}};
+    new_idx  = {IDX_W{1'b0}};
     new_slot = {SLOT_W{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
       if (new_last_at[k]) begin
-        count_acc = count_acc | (k[CNT_W-1:0] + CNT_ONE - new_base);
-        xfer_acc = xfer_acc | (xfer_pre[k+1] - new_base_xfer);
-        cond_acc = cond_acc | (cond_pre[k+1] - new_base_cond);
-        new_last_cond = new_last_cond | lane_cond[k];
         new_fall = new_fall | grp_fall_reg[k];
-        new_idx = new_idx | grp_idx_reg[k];
+        new_idx  = new_idx | grp_idx_reg[k];
         new_slot = new_slot | grp_slot_reg[k];
       end
     end
-    new_count = count_acc;
-    new_xfers = xfer_acc[NUM_W-1:0];
-    new_conds = cond_acc[NUM_W-1:0];
   end
+
+  wire new_cut = !new_ended && exc_cut;  // a new line stops before the exception lane
 
   // CLOSED LINE
   // A conditional that is the last micro-op stores both exits and is left out of the name.
@@ -656,7 +804,7 @@ module lfe_tfill #(
 
   // LINE REGISTER
   wire keep_old = line_keep && !old_close;
-  wire line_load = start_new || (|take_old);
+  wire line_load = start_load || (|take_line);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -673,24 +821,24 @@ module lfe_tfill #(
   always @(posedge clk) begin : line_payload
     integer i;
     if (line_load) begin
-      line_count_reg     <= start_new ? new_count : old_count;
-      line_xfers_reg     <= start_new ? new_xfers : old_xfers;
-      line_conds_reg     <= start_new ? new_conds : old_conds;
-      line_dirs_reg      <= start_new ? new_dirs : old_dirs;
-      line_last_cond_reg <= start_new ? new_last_cond : old_last_cond;
-      line_fall_reg      <= start_new ? new_fall : old_fall;
-      line_idx_reg       <= start_new ? new_idx : old_idx;
-      line_slot_reg      <= start_new ? new_slot : old_slot;
-      line_srcs_reg      <= start_new ? NUM_ONE : old_srcs;
-      for (i = 0; i < UOPS; i = i + 1) line_uop_reg[i] <= start_new ? new_uop[i] : old_uop[i];
-      for (i = 0; i < XRECS; i = i + 1) line_txr_reg[i] <= start_new ? new_txr[i] : old_txr[i];
+      line_count_reg     <= start_load ? new_count : old_count;
+      line_xfers_reg     <= start_load ? new_xfers : old_xfers;
+      line_conds_reg     <= start_load ? new_conds : old_conds;
+      line_dirs_reg      <= start_load ? new_dirs : old_dirs;
+      line_last_cond_reg <= start_load ? new_last_cond : old_last_cond;
+      line_fall_reg      <= start_load ? new_fall : old_fall;
+      line_idx_reg       <= start_load ? new_idx : old_idx;
+      line_slot_reg      <= start_load ? new_slot : old_slot;
+      line_srcs_reg      <= start_load ? NUM_ONE : old_srcs;
+      for (i = 0; i < UOPS; i = i + 1) line_uop_reg[i] <= start_load ? new_uop[i] : load_uop[i];
+      for (i = 0; i < XRECS; i = i + 1) line_txr_reg[i] <= start_load ? new_txr[i] : load_txr[i];
       for (i = 0; i < SRCS; i = i + 1) begin
-        if (!start_new) line_src_reg[i] <= old_src[i];
+        if (!start_load) line_src_reg[i] <= old_src[i];
         else if (i == 0) line_src_reg[i] <= {grp_way_reg, grp_set_reg, 1'b1};
         else line_src_reg[i] <= {SRC_W{1'b0}};
       end
     end
-    if (start_new) begin
+    if (start_load) begin
       line_start_reg <= new_start;
       line_ctx_reg   <= ctx;
     end
@@ -752,8 +900,6 @@ module lfe_tfill #(
   // Targets and fall-through addresses are added before the group register, so that the scan
   // cycle, which ends in the write-queue push, carries no adder.
   // The target of a jalr kind is the predicted one, every other target is the static one.
-  localparam [PC_W-1:0] HALF_STEP = {{(PC_W - 1) {1'b0}}, 1'b1};  // 16-bit instruction
-  localparam [PC_W-1:0] WORD_STEP = {{(PC_W - 2) {1'b0}}, 2'b10};  // 32-bit instruction
 
   // The static target is summed by a prefix adder written out here, because synthesis built
   // this add as a ripple chain that missed the clock behind the late offset from decode.
@@ -784,6 +930,29 @@ module lfe_tfill #(
     end
   endfunction
 
+  // The fall-through address is stepped by a prefix tree of AND gates written out here.
+  // Synthesis built the add as a carry chain across all 63 bits, which left the group register
+  // with little margin. A 16-bit instruction steps by one half-word, any other by two.
+  function [PC_W-1:0] step_pc;
+    input [PC_W-1:0] pc;
+    input rvc;
+    reg [PC_W-1:0] ones;  // bits from the step up to this one are all set
+    reg [PC_W-1:0] ones_next;
+    integer span;
+    integer bit_index;
+    begin
+      ones = {pc[PC_W-1:1], pc[0] || !rvc};
+      for (span = 1; span < PC_W; span = span + span) begin
+        ones_next = ones;
+        for (bit_index = span; bit_index < PC_W; bit_index = bit_index + 1) begin
+          ones_next[bit_index] = ones[bit_index] && ones[bit_index-span];
+        end
+        ones = ones_next;
+      end
+      step_pc = pc ^ {ones[PC_W-2:0], rvc};
+    end
+  endfunction
+
   always @* begin : lane_addresses
     integer l;
     integer base;
@@ -796,9 +965,16 @@ module lfe_tfill #(
       if (fl_uop[base+`LFE_UOP_XFER_LSB+2])
         fl_target[l] = fl_uop[base+`LFE_PDI_PTARGET_LSB+1+:PC_W];
       else fl_target[l] = prefix_add(pc, {{(PC_W - IMM_W + 1) {half[IMM_W-2]}}, half});
-      fl_fall[l] = pc + (fl_uop[base+`LFE_PDI_RVC_BIT] ? HALF_STEP : WORD_STEP);
     end
   end
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : gen_fall
+      assign fl_fall[lane] = step_pc(
+          fl_uop[lane*UOP_W+`LFE_PDI_PC_LSB+1+:PC_W], fl_uop[lane*UOP_W+`LFE_PDI_RVC_BIT]
+      );
+    end
+  endgenerate
 
   // WRITE QUEUE
   wire queue_drop;

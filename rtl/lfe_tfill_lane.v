@@ -13,8 +13,7 @@ module lfe_tfill_lane (
     output reg  [`LFE_TCU_W-1:0] tcu,
     output reg  [`LFE_TXR_W-1:0] txr,   // slot left zero
     output wire                  xfer,
-    output wire                  cond,
-    output wire                  ends   // jalr kind, the line ends after it
+    output wire                  cond
 );
 
   localparam integer PC_W = `LFE_VA_W - 1;
@@ -23,7 +22,6 @@ module lfe_tfill_lane (
 
   assign xfer = kind != `LFE_XFER_NONE;
   assign cond = kind == `LFE_XFER_COND;
-  assign ends = kind[2];  // JALR, ICALL, RET, CORET
 
   always @* begin
     tcu = {`LFE_TCU_W{1'b0}};
