@@ -2695,7 +2695,21 @@ One lane's records are formed in ``rtl/lfe_tfill_lane.v`` and the queue is
 ``rtl/lfe_tfill_queue.v``. Each lane's target and fall-through address are added before the
 group register, so the scan cycle, which ends in the queue push, holds no adder. The offset
 leaves decode late, so the static target is summed by a parallel-prefix adder written out in
-the RTL. Synthesis had built a plain ``+`` there as a ripple chain that missed the clock.
+the RTL. Synthesis had built a plain ``+`` there as a ripple chain that missed the clock. The
+fall-through step is written out as a prefix tree of AND gates for the same reason.
+
+The line rules read only the transfer kinds of a group, so we also work them out before the
+group register and register them with the group (the group plan):
+
+* the transfers and conditional branches in the lanes below each lane,
+* for an open line that already holds 0 to 3 transfers, the lanes that end it by its third
+  transfer or a ``jalr`` kind, and whether an earlier lane does,
+* for a new line starting at each lane, the lanes it scans and the lane that ends it.
+
+The scan picks the open line's case by its transfer count and adds the length rule from its
+micro-op count. Every field of a new line is formed for each possible start in parallel, and
+the new line's first lane selects one. The open line's slots and records are filled from the
+lanes that its counts place there, so only whether a lane is taken arrives late.
 
 ==============================  =====  ==============================================================
 Port                            Dir    Meaning
@@ -2811,6 +2825,9 @@ never lies before the line's first micro-op.
   redirect, so this needs a repair that kept the line.
 * The scan decides from registers alone, to keep the kill and repair inputs off its path. A
   line dropped in the cycle of a group therefore loses the lanes it would have taken.
+* The line register loads a group's lanes without the kill, repair and context compares of
+  that cycle. Those compares only decide whether the line stays valid and whether it is
+  queued, and a line that is not valid is never read.
 
 **Write queue.** The queue holds ``QUEUE_DEPTH`` lines in flops and offers the oldest. A line
 stays in the slot it was pushed into, and an age matrix of ``QUEUE_DEPTH`` x ``QUEUE_DEPTH``
