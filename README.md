@@ -223,16 +223,22 @@ every cycle counted is a training yield.
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every input but the clock and every output given a
 fifth of the period (`syn/lfe_top.sdc`), and holds the netlist to the cell libraries' 320 ps
-slew limit. On the present RTL it gives 1,007,810 cells (153,328 registers) and 290,310 um2
-with the macros. It misses 2.5 ns on the netlist with an ideal clock by 99.5 ps at 263
-endpoints (total negative slack 12.3 ns), and by 168.1 ps in synthesis's estimate with layout
+slew limit. On the present RTL it gives 1,008,614 cells (153,387 registers) and 290,757 um2
+with the macros. It misses 2.5 ns on the netlist with an ideal clock by 101.8 ps at 158
+endpoints (total negative slack 9.1 ns), and by 38.2 ps in synthesis's estimate with layout
 wires, on a path from TAGE's `p1_pred_reg` to the return stack's `below_reg`. No input or
 output path fails. The failing endpoints fall in two groups:
 
-- Return stack (144 endpoints, worst 99.5 ps short): from the BTB's `p1_xfers_reg` to the
-  return stack's `below_reg` (72 endpoints) and `top_reg` (72 endpoints, worst 85.4 ps short).
-- Trace fill (119 endpoints, worst 63.7 ps short): from the fill unit's `grp_kind_reg` into
-  its `line_uop_reg`.
+- Return stack (152 endpoints, worst 101.8 ps short): from the BTB's `p1_xfers_reg` to the
+  return stack's `below_reg` (72 endpoints), `top_reg` (71), `buf_addr_reg` (8) and
+  `depth_reg` (1).
+- I-cache (6 endpoints, worst 15.7 ps short): from `f1_pa_reg` to `plru_reg`.
+
+The RTL just before the fill unit's group plan missed by 99.5 ps on the netlist at 263
+endpoints and by 168.1 ps in the estimate. The fill unit's line build was then the second
+group (119 endpoints, worst 63.7 ps short, from `grp_kind_reg` into `line_uop_reg`). With the
+plan no endpoint of the fill unit is within 200 ps of the clock, and the worst path through it
+keeps 249.3 ps (from an I-cache tag RAM into the write queue).
 
 The RTL before the I-cache's install hold for the selected trace line missed by 243.3 ps on the
 netlist at 2,610 endpoints, in BTB and TAGE training, predecode and the return stack. The RTL
@@ -265,10 +271,10 @@ the input `kill_set` to the output `kill_event`.
 
 The checks of `make eqcheck` prove the synthesized and the routed netlist of every row equal to
 its RTL, and the full-depth FTQ and the top with its units as black boxes too. On the present
-RTL, `make eqcheck-lfe_icache`, `make eqcheck-lfe_tcache` and `make eqcheck-lfe_top_glue` were
-run and proved equivalent. The other checks were run before the change to those three units,
-which left the RTL of every other unit as it was. The micro-op queue's two checks let an unknown value of its reference match any
-value (`uopq-eqcheck`).
+RTL, `make eqcheck-lfe_icache`, `make eqcheck-lfe_tcache`, `make eqcheck-lfe_tfill` and
+`make eqcheck-lfe_top_glue` were run and proved equivalent. The other checks were run before
+the changes to those units, which left the RTL of every other unit as it was. The micro-op
+queue's two checks let an unknown value of its reference match any value (`uopq-eqcheck`).
 
 | Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -284,7 +290,7 @@ value (`uopq-eqcheck`).
 | lfe_tcache_lookup (trace-cache part) | 7,931 | 685.3 | 13.7 | 2,615 | 61.9 % | 0 | present |
 | lfe_tcache_select (trace-cache part) | 959 | 841.6 | 31.5 | 257 | 75.5 % | 0 | present |
 | lfe_tcache_write (trace-cache part) | 6,279 | 892.6 | 20.4 | 1,831 | 67.4 % | 0 | present |
-| lfe_tfill | 44,832 | 233.4 | 18.1 | 14,657 | 56.8 % | 0 | present |
+| lfe_tfill | 48,483 | 298.4 | 24.0 | 15,245 | 54.6 % | 0 | present |
 | lfe_icache | 32,829 | 553.2 | 24.9 | 66,000 | 46.5 % | 16 | present |
 | lfe_itlb | 28,260 | 289.5 | 21.4 | 8,587 | 48.9 % | 0 | present |
 | lfe_fseq | 16,721 | 183.3 | 28.0 | 7,386 | 40.6 % | 0 | present |
@@ -310,7 +316,7 @@ was not run on the present RTL.
 | Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc, list and matmul, missed on seven kernels (1.115 at worst, suite total 2.283) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on bits, crc, list and matmul, missed on six kernels (1.10 at worst, suite total 1.33) | `make measure` |
 | Lookup, data-array and training conflicts | at most 3 % of the cycles of every kernel | missed on five kernels and three feature programs (9.50 % at worst, on recursion) | `make measure` |
-| Stage logic at the slow corner | 2.5 ns | missed after two attempts on the two-ahead RTL: 99.5 ps on the netlist with an ideal clock (263 endpoints) and 168.1 ps in synthesis's estimate on the present RTL, best 86.4 ps and 164.7 ps on the RTL just before the last P1 change | `make synth` |
+| Stage logic at the slow corner | 2.5 ns | missed on the present RTL by 101.8 ps on the netlist with an ideal clock (158 endpoints) and by 38.2 ps in synthesis's estimate | `make synth` |
 | Layout at 2.5 ns | every unit | met on every unit and part laid out, the whole trace cache with a hold ECO after routing; worst setup slack 34.0 ps (`lfe_tcache`) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 94.6 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
@@ -336,8 +342,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `prediction-throughput`: with pairs on, crc and interp still spend 9.5 and 19.3 % of their cycles with no unfetched FTQ entry, because P1 overrides cost 3.8 and 12.0 % of their cycles, and P1B overrides another 5.0 % of the cycles of interp (`make measure`).
 - `gate-sim-memory`: the random-start run of `make gate-sim` peaked at 14.3 GB on the netlist of `make synth` of the present RTL (about 11 GB on the target's own netlist of release 1.0, when the out-of-memory killer ended it twice while other jobs shared the machine), so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
-- `target-timing`: after two attempts on the two-ahead RTL, `make synth` misses 2.5 ns on the present RTL by 99.5 ps on the netlist at 263 endpoints (total negative slack 12.3 ns) and by 168.1 ps in the estimate with layout wires; the best netlist figure, on the RTL just before the last change to P1's check of a repaired block, is 86.4 ps (797 endpoints) with 164.7 ps in the estimate, and the first attempt (commit 8d6f881) missed by 145.4 ps and 97.7 ps. The present failing endpoints are the return stack's below and top reached from the BTB's P1 transfers (144, 99.5 ps short) and the fill unit's line micro-ops reached from its group kinds (119, 63.7 ps short). The paths were not mended in the RTL.
-- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 4,983 nets stay over it and 9 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
+- `target-timing`: `make synth` misses 2.5 ns on the present RTL by 101.8 ps on the netlist at 158 endpoints (total negative slack 9.1 ns) and by 38.2 ps in the estimate with layout wires; before the fill unit's group plan it missed by 99.5 ps (263 endpoints) and 168.1 ps, the best netlist figure, on the RTL just before the last change to P1's check of a repaired block, was 86.4 ps (797 endpoints) with 164.7 ps in the estimate, and the first attempt (commit 8d6f881) missed by 145.4 ps and 97.7 ps. The present failing endpoints are the return stack's below, top, buffer and depth registers reached from the BTB's P1 transfers (152, 101.8 ps short) and the I-cache's PLRU bits reached from `f1_pa_reg` (6, 15.7 ps short). These paths were not mended in the RTL.
+- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 4,927 nets stay over it and 8 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
 - `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on interp (8.29 %), list (8.44 %), sort (4.69 %), strings (4.28 %) and tree (4.16 %), and on the feature programs callloop (3.22 %), loops (3.99 %) and recursion (9.50 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above). The first round, before the last changes to TAGE training and next-PC select, missed it on bits, interp, list (13.85 %), sort and strings.
