@@ -28,8 +28,8 @@ export MACRO_PLACEMENT_TCL = $(LFE_MACRO_TCL)
 endif
 
 # CORNERS
-# Setup is signed off at WC and hold at BC. The fakeram Liberty files have one corner, so
-# both corners take them.
+# Setup and hold are both signed off at WC and at BC. The fakeram Liberty files have one
+# corner, so both corners take them.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
