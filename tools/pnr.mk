@@ -37,9 +37,13 @@ UNIT_SYNTH_FLAGS = $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(
 
 # UNIT SYNTHESIS AND LAYOUT
 # Each unit has its own synthesis and flow folders. The stages folder guides the equivalence
-# check of the same netlist. One unit runs at a time, on PNR_CORES cores.
+# check of the same netlist. One unit runs at a time, on PNR_CORES cores. This file holds the
+# units' options, so a change to it synthesizes and lays out every unit again.
+PNR_MK := tools/pnr.mk
+
 define pnr_synth
-$(PNR_OUT)/$(1)/synth/net/$(1).v: $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) syn/lfe_unit.sdc
+$(PNR_OUT)/$(1)/synth/net/$(1).v: $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) syn/lfe_unit.sdc \
+  $(PNR_MK)
 	@rm -rf $(PNR_OUT)/$(1)/synth && mkdir -p $(PNR_OUT)/$(1)/synth/net
 	timeout $(SYNTH_TIMEOUT) $(GATESYN) --top $(1) $(UNIT_SYNTH_FLAGS) --sdc syn/lfe_unit.sdc \
 	  $(addprefix -G,$(PNR_PARAMS_$(1))) --stages $(PNR_OUT)/$(1)/synth/net/stages --stat $(PNR_OUT)/$(1)/synth/cells.txt \
@@ -50,7 +54,8 @@ endef
 define pnr_unit
 PNR_FINAL_$(1) := $(PNR_OUT)/$(1)/flow/results/asap7/lfe/base/6_final.v
 
-$$(PNR_FINAL_$(1)): $(PNR_OUT)/$(1)/synth/net/$(1).v $(PNR_CONFIG) syn/signoff.tcl syn/reset_timing.tcl \
+$$(PNR_FINAL_$(1)): $(PNR_OUT)/$(1)/synth/net/$(1).v $(PNR_CONFIG) syn/lfe_unit.sdc syn/signoff.tcl \
+  syn/reset_timing.tcl $(PNR_MK) \
   $(if $(wildcard syn/floorplan/$(1).tcl),syn/floorplan/$(1).tcl syn/floorplan/macros.tcl) \
   $(wildcard syn/eco/$(1)_hold.tcl)
 	@rm -rf $(PNR_OUT)/$(1)/flow && mkdir -p $(PNR_OUT)/$(1)/flow
@@ -59,7 +64,7 @@ $$(PNR_FINAL_$(1)): $(PNR_OUT)/$(1)/synth/net/$(1).v $(PNR_CONFIG) syn/signoff.t
 	  LFE_UNIT=$(1) LFE_NETLIST=$(abspath $(PNR_OUT))/$(1)/synth/net/$(1).v \
 	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) TMPDIR=/tmp \
 	  $(if $(PNR_CTS_ARGS_$(1)),CTS_ARGS='$(PNR_CTS_ARGS_$(1))') \
-	  > $(PNR_OUT)/$(1)/flow.log 2>&1 || { tail -30 $(PNR_OUT)/$(1)/flow.log; exit 2; }
+	  > $(PNR_OUT)/$(1)/flow.log 2>&1 || { tail -30 $(PNR_OUT)/$(1)/flow.log; rm -f $$@; exit 2; }
 
 .PHONY: pnr-$(1)
 pnr-$(1): $$(PNR_FINAL_$(1))
@@ -72,7 +77,8 @@ $(foreach unit,$(PNR_ALL_UNITS) $(PNR_PARTS) lfe_npc_glue,$(eval $(call pnr_unit
 PNR_GLUE_DIR := $(PNR_OUT)/lfe_npc_glue/synth
 YOSYS ?= yosys
 
-$(PNR_GLUE_DIR)/net/lfe_npc_glue.v: $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) syn/lfe_unit.sdc syn/glue.tcl
+$(PNR_GLUE_DIR)/net/lfe_npc_glue.v: $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh) syn/lfe_unit.sdc syn/glue.tcl \
+  $(PNR_MK)
 	@rm -rf $(PNR_GLUE_DIR) && mkdir -p $(PNR_GLUE_DIR)/net
 	timeout $(SYNTH_TIMEOUT) $(GATESYN) --top lfe_npc $(UNIT_SYNTH_FLAGS) --sdc syn/lfe_unit.sdc \
 	  $(foreach part,$(PNR_NPC_PARTS),--blackbox $(part)) --stat $(PNR_GLUE_DIR)/boxed_cells.txt \
@@ -83,10 +89,12 @@ $(PNR_GLUE_DIR)/net/lfe_npc_glue.v: $(RTL_F) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR
 	  LFE_GLUE_IN=$(PNR_GLUE_DIR)/boxed.v LFE_GLUE_OUT=$@ LFE_GLUE_STAT=$(PNR_GLUE_DIR)/cells.txt \
 	  TMPDIR=/tmp timeout 900 $(YOSYS) -q -l $(PNR_GLUE_DIR)/glue.log -c syn/glue.tcl > /dev/null 2>&1 \
 	  || { tail -20 $(PNR_GLUE_DIR)/glue.log; rm -f $@; exit 2; }
+	printf '%s\n' $(PNR_NPC_PARTS) > $(PNR_GLUE_DIR)/net/parts.txt
 
 .PHONY: pnr
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || status=2; done; \
-	$(PYTHON) syn/pnr_summary.py --out $(PNR_OUT) --units "$(PNR_UNITS)" || status=2; \
+	$(PYTHON) syn/pnr_summary.py --out $(PNR_OUT) --units "$(PNR_UNITS)" --rtl $(RTL_DIR) \
+	  --top $(TOP) || status=2; \
 	exit $$status
