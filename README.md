@@ -263,6 +263,33 @@ the extracted wires and at least 200 ps of setup, which on the present RTL were 
 write-data pins, three of them 0.4 to 1.2 ps short at sign-off without the ECO. The trace cache's worst setup path runs from
 the input `kill_set` to the output `kill_event`.
 
+The target fails unless every unit of `PNR_UNITS` meets all of the following at sign-off, on
+the wires extracted after routing:
+
+- no negative setup or hold slack at either the slow or the fast corner, and some path of each
+  kind timed at both;
+- one clock, of 2.5 ns, as timed and as written with the final netlist;
+- no path exception, derate or second clock in the constraints written with the final netlist,
+  which may hold only the clock, the port delays and design-rule limits;
+- a minimum and a maximum delay on every port, every maximum at least a fifth of the period,
+  no input minimum over 50 ps and no output minimum above -50 ps;
+- no unclocked register, unconstrained end, combinational loop or port without a delay;
+- no signal net of two or more pins left without a wire, no DRC violation from the router and
+  no antenna violation;
+- a GDS and an extracted parasitics file.
+
+The target also fails when the units laid out do not cover every unit that `lfe_top`
+instantiates. A unit is covered when it is laid out whole, or when its glue is laid out
+together with every part that the glue's synthesis left as a black box, which is how next-PC
+select is covered. A unit is synthesized and laid out again when the RTL, the unit
+constraints, the config, the sign-off or reset script, its floorplan or ECO script, or the
+layout's make include in `tools/` changes. The summary is read afresh on every run, and a
+report that lacks a figure it needs fails the unit.
+
+Two things are not checked. A wire that misses one of its net's pins is not found, because only
+nets with no wire at all are counted, and the gates and wires of `lfe_top` itself between its
+units are not laid out (`top-glue-layout`, `layout-open-wires`).
+
 The checks of `make eqcheck` prove the synthesized and the routed netlist of every row equal to
 its RTL, and the full-depth FTQ and the top with its units as black boxes too. On the present
 RTL, `make eqcheck-lfe_icache`, `make eqcheck-lfe_tcache` and `make eqcheck-lfe_top_glue` were
@@ -353,6 +380,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `bpu-pairs-1`: fails since TAGE updates start from the newest queued counters: at cycle 51,684 the next-PC checker `a_chain_start` fires on a trace block at `0x8007e62e` that follows a next PC of `0x8007e61a`. The TAGE update check raised no error up to that point, so the changed predictions are thought to reach a case of the pair logic that the run did not meet before, but the cause is not found.
 - `uopq-eqcheck`: `make eqcheck-lfe_uopq` proves the micro-op queue's synthesized and routed netlists equal to its RTL only with an unknown value of the reference allowed to match any value, because each bank holds three rows behind a two-bit row index, and a read of row 3 is unknown in the RTL and row 2 in the netlist; under the strict setting the check ended undecided twice. The queue's positions reset to row 0 and wrap after row 2, which the checker `a_row_range` checks in every simulation, but no proof shows that row 3 is never read, and the relaxed setting would also pass any other fault hidden behind an unknown value of the reference.
 - `loops-kept-block`: `measure_loops` takes 2,656 cycles (1.077 micro-ops per cycle) against 2,406 (1.189) before P1 began keeping a repaired micro-BTB block against a contradicting BTB, and back-end conditional mispredictions rose from 102 to 117 (the I-cache mends alone leave it at 2,406 cycles), so with `TC_DISABLE` it now runs faster (1.097, ratio 0.98); the cause is not traced.
+- `top-glue-layout`: `make pnr` lays out every unit that `lfe_top` instantiates, but not the few gates of `lfe_top` itself that join them (the pair-disable and fence-clear terms among them), which are timed only through the units' port budgets.
+- `layout-open-wires`: `make pnr` fails a signal net of two or more pins that has no wire, but does not check that a routed net's wire reaches every one of its pins.
 - `unit-clock-skew`: the port budgets of `syn/lfe_unit.sdc` cover hold on a wire between units laid out apart, but not the skew between the units' clock pins at the top, which no layout here measures.
 - `bpu-found_calls-2`: stimulus only, no mismatch: ten required covers are not reached, the After and the At after a Branch at a found RET at slots 13 and 14, the After after a Branch at a found CORET at slots 13 and 14 and the At at slots 13 and 15, and the At at a found CALL at slots 14 and 15. Main never reaches its return and co-routine calls of slot 13 (it gets no further than its 199th call of 240), because an After that jumps to a function start empties the call stack, so that function's return goes to the program entry and main starts again. Four of these covers were reached before P1 began keeping a repaired micro-BTB block against a contradicting BTB, which changed the run's path. The run `found_returns` reaches the eight return and co-routine covers at seeds 1 and 2, with and without the pair bit; no run reaches the At at a found CALL at slots 14 and 15.
 - `bpu-found_calls_nopairs-2`: the same as `bpu-found_calls-2`, with the pair bit set.
