@@ -1397,9 +1397,9 @@ start state from registers, a repair's third search goes only into that register
 passes a single select after the block's actions are worked out on their sources, and a commit
 reaches neither the top nor a restore. The search into ``hold_reg`` starts from the registered
 range masks of the buffer, not from ``alloc_ptr_reg``, and the block's P1 start state loads in
-every cycle, so the late advance drives only the state select. In ``make synth`` the paths from
-the BTB's P1 record into ``top_reg`` and ``below_reg`` still miss 2.5 ns, as the README's known
-issues say.
+every cycle, so the late advance drives only the state select. The paths from the BTB's P1
+record into ``top_reg`` and ``below_reg`` are still the longest of the design (72 levels), and
+``make synth`` meets 2.5 ns on them only when it builds for speed.
 
 lfe_tage
 ~~~~~~~~

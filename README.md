@@ -53,11 +53,12 @@ repair, and while the trace line selected for the first block of a restart waits
 the bound checkers look back into no reset cycle, and the constraints time every input
 of the top and hold every output to the neighbours' minimum input delay. Every unit has been
 laid out again under these constraints and meets 2.5 ns and hold, the whole trace cache with a
-hold ECO after routing. The gate-level runs pass
+hold ECO after routing. The fill unit now plans its line rules a cycle early, and whole-design
+synthesis builds for speed, so `make synth` meets 2.5 ns. The gate-level runs pass
 on the netlist of `make synth`. The layout table below says on which RTL and under
 which constraints each row was measured. The bandwidth
-targets are still missed on several kernels of the suite, training yields exceed the
-specification's conflict limit on several, and synthesis misses 2.5 ns. These and the other
+targets are still missed on several kernels of the suite, and training yields exceed the
+specification's conflict limit on several. These and the other
 known issues are listed below.
 
 ## Features
@@ -222,35 +223,32 @@ every cycle counted is a training yield.
 
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every input but the clock and every output given a
-fifth of the period (`syn/lfe_top.sdc`), and holds the netlist to the cell libraries' 320 ps
-slew limit. On the present RTL it gives 1,008,614 cells (153,387 registers) and 290,757 um2
-with the macros. It misses 2.5 ns on the netlist with an ideal clock by 101.8 ps at 158
-endpoints (total negative slack 9.1 ns), and by 38.2 ps in synthesis's estimate with layout
-wires, on a path from TAGE's `p1_pred_reg` to the return stack's `below_reg`. No input or
-output path fails. The failing endpoints fall in two groups:
+fifth of the period (`syn/lfe_top.sdc`), holds the netlist to the cell libraries' 320 ps slew
+limit, and builds for speed rather than area once the clock is met (`tools/README.rst`). On
+the present RTL it gives 1,016,227 cells (153,387 registers) and 291,445 um2 with the macros,
+and meets 2.5 ns. The netlist with an ideal clock keeps 41.8 ps at its worst endpoint, on a
+path of 72 levels from the BTB's `p1_xfers_reg` to the return stack's `below_reg`, and
+synthesis's estimate with layout wires, clock tree and port buffers keeps 0.0 ps on a path from
+next-PC select's `p1_start_reg` to the same register. No endpoint has a negative slack, and the
+worst input and output paths keep 71.3 ps and 1,208.3 ps.
 
-- Return stack (152 endpoints, worst 101.8 ps short): from the BTB's `p1_xfers_reg` to the
-  return stack's `below_reg` (72 endpoints), `top_reg` (71), `buf_addr_reg` (8) and
-  `depth_reg` (1).
-- I-cache (6 endpoints, worst 15.7 ps short): from `f1_pa_reg` to `plru_reg`.
+The estimate's 0.0 ps is not a margin. Both runs built for speed with the clock given ended
+with an estimate of exactly 0.0 ps, so its worst path was built to the clock and no further.
+The return stack's update after a P1 override, reached from the BTB's and TAGE's P1 registers,
+is the longest logic of the design and sets both figures.
 
-The RTL just before the fill unit's group plan missed by 99.5 ps on the netlist at 263
-endpoints and by 168.1 ps in the estimate. The fill unit's line build was then the second
-group (119 endpoints, worst 63.7 ps short, from `grp_kind_reg` into `line_uop_reg`). With the
-plan no endpoint of the fill unit is within 200 ps of the clock, and the worst path through it
-keeps 249.3 ps (from an I-cache tag RAM into the write queue).
-
-The RTL before the I-cache's install hold for the selected trace line missed by 243.3 ps on the
-netlist at 2,610 endpoints, in BTB and TAGE training, predecode and the return stack. The RTL
-just before the last change to P1's check of a repaired block missed by 86.4 ps on the netlist
-(797 endpoints) and by 164.7 ps in the estimate, which is the best netlist figure on the
-two-ahead RTL.
+The same RTL built for area, as `make synth` did before, missed by 101.8 ps on the netlist
+(158 endpoints, total negative slack 9.1 ns) and by 38.2 ps in the estimate, and the RTL before
+the fill unit's group plan missed by 99.5 ps (263 endpoints) and 168.1 ps. Built for area, a
+design whose worst path misses is built to miss everywhere, so paths far from the return stack
+failed or passed by the draw of the gate order. The fill unit's line build was the second group
+on that RTL (119 endpoints, worst 63.7 ps short, from `grp_kind_reg` into `line_uop_reg`). With
+the plan no endpoint of the fill unit is within 200 ps of the clock in either build.
 
 The netlist keeps no cell names inside next-PC select, so the reports give only the start and
 end of its paths. The same RTL gives the same netlist and figure on every run, but a small
 change anywhere in the RTL or the constraints moves paths elsewhere by up to a few hundred ps
-(`tools/README.rst`), and the two-ahead RTL before the present mends missed by 403.8 ps under the
-present constraints and by 232.7 ps under the earlier ones.
+(`tools/README.rst`).
 
 `make pnr` lays out each unit alone with its ports given a fifth of the period and every
 output held until the neighbours' minimum input delay (`syn/lfe_unit.sdc`, one config
@@ -332,9 +330,8 @@ the -50 ps minimum output delay exactly. The paths behind the 0.0 ps of `lfe_npc
 
 `make gate-sim GATE_NETLIST=build/synth/lfe_top.v` passed both its runs on the netlist that
 `make synth` wrote from the present RTL: the `loops` program from a random two-state start
-(2,866 micro-ops checked, 2,898 cycles by the cycle counter, 9 minutes and 14.3 GB), and reset
-from X with every control output known 64 cycles after its release. The target's own synthesis
-was not run on the present RTL.
+(2,878 micro-ops checked), and reset from X with every control output known 64 cycles after
+its release. The target's own synthesis was not run on the present RTL.
 
 | Target (specification) | Figure | Result | Measured by |
 | --- | --- | --- | --- |
@@ -343,7 +340,7 @@ was not run on the present RTL.
 | Correct-path micro-ops per cycle | at least 4.5 on every kernel | met on crc, list and matmul, missed on seven kernels (1.115 at worst, suite total 2.283) | `make measure` |
 | Bandwidth over `TC_DISABLE` | at least 1.4 times on every kernel | met on bits, crc, list and matmul, missed on six kernels (1.10 at worst, suite total 1.33) | `make measure` |
 | Lookup, data-array and training conflicts | at most 3 % of the cycles of every kernel | missed on five kernels and three feature programs (9.50 % at worst, on recursion) | `make measure` |
-| Stage logic at the slow corner | 2.5 ns | missed on the present RTL by 101.8 ps on the netlist with an ideal clock (158 endpoints) and by 38.2 ps in synthesis's estimate | `make synth` |
+| Stage logic at the slow corner | 2.5 ns | met, 41.8 ps on the netlist with an ideal clock and 0.0 ps in synthesis's estimate | `make synth` |
 | Layout at 2.5 ns | every unit | met on every unit and part laid out, the whole trace cache with a hold ECO after routing; worst setup slack 34.0 ps (`lfe_tcache`) | `make pnr` |
 | Line and branch coverage of the RTL | at least 90 % in every unit | met, lowest 94.6 % of lines (`lfe_itlb`) and 92.1 % of branches (`lfe_decode`) | `make coverage` |
 
@@ -369,8 +366,8 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `prediction-throughput`: with pairs on, crc and interp still spend 9.5 and 19.3 % of their cycles with no unfetched FTQ entry, because P1 overrides cost 3.8 and 12.0 % of their cycles, and P1B overrides another 5.0 % of the cycles of interp (`make measure`).
 - `gate-sim-memory`: the random-start run of `make gate-sim` peaked at 14.3 GB on the netlist of `make synth` of the present RTL (about 11 GB on the target's own netlist of release 1.0, when the out-of-memory killer ended it twice while other jobs shared the machine), so it must run with that much memory free.
 - `gate-sim-obs`: the gate-level golden-stream run leaves out the history and return-stack checks, because their observation points read nets inside the units that the synthesized netlist does not keep.
-- `target-timing`: `make synth` misses 2.5 ns on the present RTL by 101.8 ps on the netlist at 158 endpoints (total negative slack 9.1 ns) and by 38.2 ps in the estimate with layout wires; before the fill unit's group plan it missed by 99.5 ps (263 endpoints) and 168.1 ps, the best netlist figure, on the RTL just before the last change to P1's check of a repaired block, was 86.4 ps (797 endpoints) with 164.7 ps in the estimate, and the first attempt (commit 8d6f881) missed by 145.4 ps and 97.7 ps. The present failing endpoints are the return stack's below, top, buffer and depth registers reached from the BTB's P1 transfers (152, 101.8 ps short) and the I-cache's PLRU bits reached from `f1_pa_reg` (6, 15.7 ps short). These paths were not mended in the RTL.
-- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 4,927 nets stay over it and 8 over the maximum capacitance (`make synth` on the present RTL), which are left to the layout's repair.
+- `synth-margin`: `make synth` meets 2.5 ns on the present RTL, but with 0.0 ps in synthesis's estimate and 41.8 ps on the netlist, both on the return stack's update after a P1 override (72 levels from the BTB's and TAGE's P1 registers to `below_reg`). Built for area, the same RTL misses by 101.8 ps on the netlist and 38.2 ps in the estimate. The path was not shortened in the RTL, so a change to next-PC select or the return stack can make the target fail again.
+- `synth-slew`: synthesis holds the netlist to the libraries' 320 ps slew limit, but 5,639 nets stay over it (`make synth` on the present RTL), which are left to the layout's repair.
 - `sim2-measure-figures`: `make measure` runs in Verilator only; a measure run in the second simulator takes a different number of cycles, because state that reset leaves unset (predictor and trace payloads) starts differently, which changes performance only.
 - `pair-rule`: a pair forms only when its first block has no return-stack action, its second block does not exit by a return, and both take at most three history pairs, which is narrower than the plan (its first-block-return case with B's start kept in the entry is not built), so call-heavy code pairs less.
 - `limit-conflicts`: with pairs on, P0 holds a lookup for a training write in more than the specification's 3 % of the cycles on interp (8.29 %), list (8.44 %), sort (4.69 %), strings (4.28 %) and tree (4.16 %), and on the feature programs callloop (3.22 %), loops (3.99 %) and recursion (9.50 %); no lookup conflict with a trace-fill write and no data-array conflict was seen (`make measure`, table of pairs and conflicts above). The first round, before the last changes to TAGE training and next-PC select, missed it on bits, interp, list (13.85 %), sort and strings.
@@ -379,7 +376,7 @@ Each line names the test, run or target that shows the issue, then the reason.
 - `tage-train-check-gaps`: found by reading the predictor testbench's TAGE training check, not seen failing: the check keeps its own write queue but takes the bank, rows and tags from the unit's hash, the directions and metadata from its request registers and the pop from the unit, so a fault in those passes; no run is required to reach an update that starts from a queued write, from the older block of its cycle, or finds its provider's entry replaced (replaced is seen in 2 of 52 runs), and no planted-fault row lies on that logic.
 - `crc-pair-mispredicts`: with pairs on, the mispredictions of crc depend on back-end timing, and the cause of their steady pattern is not found. On the present RTL crc mispredicts 0.14 conditional branches per 1,000 micro-ops with pairs on, against 0.11 with pairs off and 0.04 for the model predictor, and back-end recovery takes 1.5 % of its cycles (6.532 micro-ops per cycle, `make measure`). Commit latencies of 12, 20 and 40 give 71, 99 and 89 back-end redirects. Before the I-cache held installs while the trace line selected after a restart waits for its read, the same latencies gave 83, 1,238 and 2,659, and at latency 20 crc ran at 5.011 micro-ops per cycle, with 1,173 mispredictions at the inner loop exit `0x8000012a` in a steady pattern of two every 96 cycles from cycle 85,700 on. That branch was predicted taken in a pair's first block that P1 confirms on TAGE's first copy, P1B's overrides of second blocks were right, and one commit per cycle did not remove the pattern. The present run parts from that one at its first redirect (cycle 68 against 67) and never enters the pattern, but with the cause unknown, nothing shows that the install hold removed the pattern rather than moved it out of these runs. matmul shows a related excess (`0x800001c6`, 413 against 21), where a P1 override of the block behind a pair turns a correct taken into not taken.
 - `history-fold-check`: found by reading, not seen failing: the testbench's history check compares only the 64 newest bits of the history ring after a redirect, and nothing compares TAGE's folded histories, or the fold held for a pair's second block, with the ring, so a drift of the folds would pass every check.
-- `two-ahead-closure`: the two-ahead RTL is signed off but for one miss, the whole-design timing of `make synth` (`target-timing`).
+- `ras-override-first-probe`: found by a probe, not seen in the suite: the predictor testbench's run `pair_cut` at seed 1, built with TAGE's 512x8 RAM models started from a fixed hash of their instance path instead of the simulator's random values, fails the return stack's checker `a_override_first` (an override after the block's first P1 cycle) at 309,965 ns, on the present RTL. The run passes with the project's own RAM models, and the cause was not traced.
 - `bpu-pair_slots-2`: stimulus only, no mismatch: no After or At repair at slots 5 to 7 of a pair's first block is reached (1,133 pairs written, 269 second blocks on the correct path), with an After or At steered at every pair slot that still misses its repair.
 - `bpu-train_full-1`: stimulus only, no mismatch: no TAGE or BTB training update was dropped, so the training queues were never seen full, although the back end now stalls commit for 40 to 120 cycles at a time and then commits two entries per cycle (2,485 cycles with two commits, TAGE queued a counter step for 4,988 of 29,740 updates).
 - `bpu-pair_slots-1`: stimulus only, no mismatch: 18 pair-slot covers are not reached, every After and At repair at slots 4 to 7 of either block of a pair, the After at slot 3 of a first block and the Branch repair of a second block with embedded calls, because the call-heavy program forms few pairs (264 written, 103 second blocks on the correct path) and their blocks are short.
