@@ -255,10 +255,10 @@ output held until the neighbours' minimum input delay (`syn/lfe_unit.sdc`, one c
 `syn/config.mk`). Next-PC select is laid out by its parts (the BTB, TAGE, ITT, micro-BTB,
 return stack and P1 logic) and its glue, the trace cache whole and by its lookup, selection and
 write parts, and the FTQ at half its depth, as the floorplan section of `doc/architecture.rst`
-says. Each row was measured by `make pnr-UNIT` on the RTL that its last column names, where
-"present" is the present RTL under the present constraints, whose minimum output delay of
--50 ps replaced the earlier +20 ps, which held no output to a hold time. Every row is routed
-with no DRC or antenna violation, and meets 2.5 ns at the slow corner and hold at the fast
+says. The table gives the run of plain `make pnr` on the present RTL in an empty build folder
+(the run stopped when the disk filled during the FTQ's layout and was started again, which
+laid out the FTQ and every unit after it anew). Every row is routed with no DRC or antenna
+violation and no unrouted net, and meets setup and hold at the slow and the fast
 corner. The whole trace cache (48 macros, with its second read copies) is laid out with the
 clock tree's skew bounded to 50 ps. Its RAM clocks still arrive up to about 150 ps after those of
 the registers that write them at the fast corner, so its route step ends with a hold ECO
@@ -301,28 +301,28 @@ RTL, `make eqcheck-lfe_icache`, `make eqcheck-lfe_tcache`, `make eqcheck-lfe_tfi
 the changes to those units, which left the RTL of every other unit as it was. The micro-op
 queue's two checks let an unknown value of its reference match any value (`uopq-eqcheck`).
 
-| Unit | Cells | Setup slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros | RTL |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| lfe_ubtb (next-PC part) | 127,267 | 420.1 | 37.0 | 41,357 | 50.9 % | 0 | present |
-| lfe_ras (next-PC part) | 138,890 | 199.3 | 18.6 | 41,819 | 53.8 % | 0 | present |
-| lfe_btb (next-PC part) | 20,718 | 262.3 | 32.8 | 55,878 | 46.8 % | 8 | present |
-| lfe_itt (next-PC part) | 12,007 | 772.9 | 31.6 | 17,453 | 46.8 % | 4 | present |
-| lfe_tage (next-PC part) | 64,434 | 73.8 | 29.8 | 39,543 | 49.6 % | 56 | present |
-| lfe_npc_p1 (next-PC part) | 2,119 | 164.6 | 0.0 | 570 | 66.6 % | 0 | present |
-| lfe_npc_glue (next-PC glue) | 104,215 | 112.0 | 0.0 | 32,491 | 39.7 % | 0 | present |
-| lfe_ftq (24 entries) | 75,601 | 230.6 | 25.9 | 25,085 | 54.3 % | 0 | present |
-| lfe_tcache | 176,789 | 34.0 | 9.2 | 263,280 | 47.7 % | 48 | present |
-| lfe_tcache_lookup (trace-cache part) | 7,931 | 685.3 | 13.7 | 2,615 | 61.9 % | 0 | present |
-| lfe_tcache_select (trace-cache part) | 959 | 841.6 | 31.5 | 257 | 75.5 % | 0 | present |
-| lfe_tcache_write (trace-cache part) | 6,279 | 892.6 | 20.4 | 1,831 | 67.4 % | 0 | present |
-| lfe_tfill | 48,483 | 298.4 | 24.0 | 15,245 | 54.6 % | 0 | present |
-| lfe_icache | 32,829 | 553.2 | 24.9 | 66,000 | 46.5 % | 16 | present |
-| lfe_itlb | 28,260 | 289.5 | 21.4 | 8,587 | 48.9 % | 0 | present |
-| lfe_fseq | 16,721 | 183.3 | 28.0 | 7,386 | 40.6 % | 0 | present |
-| lfe_predecode | 16,435 | 216.5 | 26.3 | 4,287 | 50.0 % | 0 | present |
-| lfe_decode | 3,420 | 375.2 | 0.0 | 1,855 | 13.9 % | 0 | present |
-| lfe_uopq | 80,046 | 471.3 | 20.8 | 24,651 | 55.5 % | 0 | present |
-| lfe_regs | 7,856 | 998.5 | 35.5 | 2,318 | 47.1 % | 0 | present |
+| Unit | Cells | Setup slack, slow (ps) | Setup slack, fast (ps) | Hold slack, slow (ps) | Hold slack, fast (ps) | Core (um2) | Utilization | Macros |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| lfe_btb (next-PC part) | 20,718 | 262.3 | 1189.7 | 72.0 | 32.8 | 55,878 | 46.8 % | 8 |
+| lfe_tage (next-PC part) | 64,434 | 73.8 | 827.4 | 49.7 | 29.8 | 39,543 | 49.6 % | 56 |
+| lfe_itt (next-PC part) | 12,007 | 772.9 | 1241.9 | 46.7 | 31.6 | 17,453 | 46.8 % | 4 |
+| lfe_ubtb (next-PC part) | 127,267 | 420.1 | 983.7 | 80.8 | 37.0 | 41,357 | 50.9 % | 0 |
+| lfe_ras (next-PC part) | 138,890 | 199.3 | 893.9 | 46.3 | 18.6 | 41,819 | 53.8 % | 0 |
+| lfe_npc_p1 (next-PC part) | 2,119 | 164.6 | 853.7 | 0.0 | 0.0 | 570 | 66.6 % | 0 |
+| lfe_npc_glue (next-PC glue) | 104,215 | 112.0 | 814.2 | 0.0 | 0.0 | 32,491 | 39.7 % | 0 |
+| lfe_tcache | 176,789 | 34.0 | 552.0 | 73.8 | 9.2 | 263,280 | 47.7 % | 48 |
+| lfe_ftq (24 entries) | 75,601 | 230.6 | 903.8 | 41.7 | 25.9 | 25,085 | 54.3 % | 0 |
+| lfe_tcache_lookup (trace-cache part) | 7,931 | 685.3 | 1275.7 | 18.7 | 13.7 | 2,615 | 61.9 % | 0 |
+| lfe_tcache_select (trace-cache part) | 959 | 841.6 | 1173.4 | 69.0 | 31.5 | 257 | 75.5 % | 0 |
+| lfe_tcache_write (trace-cache part) | 6,279 | 892.6 | 1208.2 | 25.8 | 20.4 | 1,831 | 67.4 % | 0 |
+| lfe_uopq | 80,046 | 471.3 | 1277.9 | 47.9 | 20.8 | 24,651 | 55.5 % | 0 |
+| lfe_tfill | 48,483 | 298.4 | 1089.2 | 40.1 | 24.0 | 15,245 | 54.6 % | 0 |
+| lfe_icache | 32,829 | 553.2 | 1044.7 | 49.0 | 24.9 | 66,000 | 46.5 % | 16 |
+| lfe_itlb | 28,260 | 289.5 | 921.2 | 38.7 | 21.4 | 8,587 | 48.9 % | 0 |
+| lfe_predecode | 16,435 | 216.5 | 869.9 | 37.5 | 26.3 | 4,287 | 50.0 % | 0 |
+| lfe_fseq | 16,722 | 505.0 | 1114.0 | 15.2 | 16.3 | 7,386 | 40.0 % | 0 |
+| lfe_regs | 7,856 | 998.5 | 1288.0 | 47.0 | 35.5 | 2,318 | 47.1 % | 0 |
+| lfe_decode | 3,420 | 375.2 | 957.9 | 0.0 | 0.0 | 1,855 | 13.9 % | 0 |
 
 In `lfe_decode` the hold slack of 0.0 ps is an input wired straight to an output, which meets
 the -50 ps minimum output delay exactly. The paths behind the 0.0 ps of `lfe_npc_p1` and
