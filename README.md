@@ -224,7 +224,7 @@ every cycle counted is a training yield.
 `make synth` synthesizes the whole design with the ASAP7 standard cells and fakeram macros at
 the slow corner, with a 2.5 ns clock and every input but the clock and every output given a
 fifth of the period (`syn/lfe_top.sdc`), holds the netlist to the cell libraries' 320 ps slew
-limit, and builds for speed rather than area once the clock is met (`tools/README.rst`). On
+limit, and builds for speed rather than area (`tools/README.rst`). On
 the present RTL it gives 1,016,227 cells (153,387 registers) and 291,445 um2 with the macros,
 and meets 2.5 ns. The netlist with an ideal clock keeps 41.8 ps at its worst endpoint, on a
 path of 72 levels from the BTB's `p1_xfers_reg` to the return stack's `below_reg`, and
@@ -239,9 +239,9 @@ is the longest logic of the design and sets both figures.
 
 The same RTL built for area, as `make synth` did before, missed by 101.8 ps on the netlist
 (158 endpoints, total negative slack 9.1 ns) and by 38.2 ps in the estimate, and the RTL before
-the fill unit's group plan missed by 99.5 ps (263 endpoints) and 168.1 ps. Built for area, a
-design whose worst path misses is built to miss everywhere, so paths far from the return stack
-failed or passed by the draw of the gate order. The fill unit's line build was the second group
+the fill unit's group plan missed by 99.5 ps (263 endpoints) and 168.1 ps. Built for area while
+its worst path misses, the design is aimed at that path's period everywhere, so paths far from
+the return stack failed or passed by the draw of the gate order. The fill unit's line build was the second group
 on that RTL (119 endpoints, worst 63.7 ps short, from `grp_kind_reg` into `line_uop_reg`). With
 the plan no endpoint of the fill unit is within 200 ps of the clock in either build.
 
