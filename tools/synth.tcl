@@ -98,7 +98,7 @@ read_sdc $arg(-sdc)
 # their slew to whichever late path a draw of the gate order put behind a weak driver.
 set_max_transition $arg(-max_slew) [current_design]
 
-# The speed goal keeps building past the clock. Under the default goal gatesyn trades every
+# Build for speed. Under the default goal gatesyn trades every
 # path's spare time for area and, while one path misses, aims the whole design at the period
 # that path reaches, so paths far from the miss were built to miss as well.
 synthesize -seed $arg(-seed) -goal speed
